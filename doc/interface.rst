@@ -1,0 +1,850 @@
+Celandine-PQC interface specification
+=====================================
+
+The engine runs CROSS-style key generation, signing and verification for
+firmware-loaded parameter sets. Firmware loads parameter sets over APB, posts
+jobs in a descriptor ring in system memory and rings a doorbell. The engine
+fetches jobs over its AXI4 manager, runs them one at a time in ring order,
+writes one completion record per job in ring order, and raises a coalesced
+level interrupt. Secret seeds never leave the engine.
+
+This document is the reference for the testbench and the reference model. The
+algorithms follow the CROSS KeyGen, Sign and Verify procedures as given in
+*High-Performance FPGA Accelerator for the Post-quantum Signature Scheme
+CROSS* (the reference paper), Section 2.2, Algorithms 1 to 3. The paper gives no byte
+encodings, so the encodings below are the project's own. Conformance to
+published parameter sets is a firmware matter and is not claimed.
+
+Ports
+-----
+
+One clock domain (``clk_i``) with one active-low asynchronous reset
+(``rst_ni``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 64 MHz target
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata_i``, ``prdata_o``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - must be ``4'hF`` on writes, otherwise the write is ignored with ``pslverr_o``
+   * - ``pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 response
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 
+     - AXI4 write channels: 40-bit address, 64-bit data, 4-bit ID, INCR bursts
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - 
+     - AXI4 read channels, same widths
+   * - ``entropy_valid_i``, ``entropy_ready_o``, ``entropy_data_i``
+     - in, out, in
+     - 1, 1, 32
+     - TRNG words, valid/ready
+   * - ``lc_state_i``
+     - in
+     - 8
+     - lifecycle: ``8'hA5`` is TEST, any other value is PROD
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+   * - ``alarm_o``
+     - out
+     - 1
+     - level, high while ``ALARM_CAUSE`` is not zero
+
+AXI4 manager rules
+~~~~~~~~~~~~~~~~~~
+
+* Every burst is INCR with ``AxSIZE = 3`` (8 bytes), 1 to 16 beats, and never
+  crosses a 4 KiB boundary. Addresses of bursts are 8-byte aligned. Unaligned
+  buffer starts and ends are handled with write strobes and by dropping read
+  bytes.
+* ID 0 carries descriptor reads and completion writes. ID 1 carries job data.
+* At most 8 read bursts are outstanding.
+* A response other than OKAY on a data or descriptor read, or on a data write,
+  is a bus error of the job (status ``BUS_ERROR``).
+* A response other than OKAY on a completion write stops the ring and sets
+  ``IRQ_STATUS.RING_ERROR``.
+* An R beat or B response with an ID that has nothing outstanding, or an RLAST
+  on the wrong beat, is a bus error. If a job is running it ends with
+  ``BUS_ERROR``, otherwise the ring stops with ``RING_ERROR``.
+* The engine never drives a secret seed, an unrevealed seed-tree node or an
+  error-vector element on the write data channel.
+
+Reset
+-----
+
+``rst_ni`` resets the whole engine, and the AXI subordinate must be reset with
+it. While ``rst_ni`` is low and during the first cycle after it rises,
+``pready_o``, ``entropy_ready_o`` and every AXI valid and ready output are low.
+
+After reset every key slot is empty, no parameter set is loaded, the ring is
+disabled and every register holds its reset value. The engine then sweeps
+every working memory to zero (matrix bank, e' store, tree memories, key slot
+storage and g^x tables) and sets ``STATUS.READY``. APB accesses are accepted
+from the second cycle after reset. Until ``STATUS.READY`` is set:
+
+* a parameter-set load reports ``NOT_READY`` and changes nothing;
+* a doorbell is recorded but no descriptor is fetched.
+
+For a reset of the engine alone (without the AXI subordinate), firmware first
+sets ``CTRL.QUIESCE`` and waits for ``STATUS.IDLE``. ``STATUS.IDLE`` is set when
+no job runs, no descriptor is prefetched and no AXI transfer is outstanding.
+
+Registers
+---------
+
+All registers are 32 bits. Reserved bits read as zero. A read or write of an
+unmapped address completes with ``pslverr_o`` and has no effect. Accesses
+complete in one wait state or none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - ``0x43454C31``
+   * - 0x004
+     - HWCFG
+     - RO
+     - [4:0] LANES, [7:5] KECCAK_ROUNDS, [13:8] KEY_SLOTS, [17:14] DESC_PREFETCH, [20:18] PARAM_SETS
+   * - 0x008
+     - CTRL
+     - RW
+     - [0] RING_EN, [1] QUIESCE, [2] RING_RESET (write 1, reads 0), [3] TEST_SEEDS
+   * - 0x00C
+     - STATUS
+     - RO
+     - [0] IDLE, [1] READY, [2] RING_STOPPED, [3] JOB_ACTIVE, [4] LC_TEST, [5] LOAD_BUSY
+   * - 0x010
+     - RING_BASE_LO
+     - RW
+     - [31:6] base address bits 31:6
+   * - 0x014
+     - RING_BASE_HI
+     - RW
+     - [7:0] base address bits 39:32
+   * - 0x018
+     - RING_SIZE
+     - RW
+     - [6:0] entries: 2, 4, 8, 16, 32 or 64
+   * - 0x01C
+     - RING_PROD
+     - RW
+     - [6:0] producer index (doorbell)
+   * - 0x020
+     - RING_CONS
+     - RO
+     - [6:0] jobs started
+   * - 0x024
+     - CPL_BASE_LO
+     - RW
+     - [31:4] completion ring address bits 31:4
+   * - 0x028
+     - CPL_BASE_HI
+     - RW
+     - [7:0] completion ring address bits 39:32
+   * - 0x02C
+     - CPL_PROD
+     - RO
+     - [6:0] completions written
+   * - 0x030
+     - CPL_CONS
+     - RW
+     - [6:0] completions consumed by firmware
+   * - 0x034
+     - ABORT
+     - WO
+     - [6:0] ring index of the job to abort
+   * - 0x038
+     - RUNNING
+     - RO
+     - [31] a job runs, [6:0] its ring index
+   * - 0x040
+     - IRQ_STATUS
+     - RW1C
+     - [0] CPL, [1] RING_ERROR, [2] ALARM, [3] LOAD_DONE
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - same bits as IRQ_STATUS
+   * - 0x048
+     - COAL_COUNT
+     - RW
+     - [7:0] completions per CPL interrupt, 0 and 1 mean every completion
+   * - 0x04C
+     - COAL_TIMER
+     - RW
+     - [15:0] cycles after the first uncounted completion, 0 disables the timer
+   * - 0x050
+     - ALARM_CAUSE
+     - RW1C
+     - [0] KECCAK, [1] SRAM_DED, [2] ILLEGAL_STATE, [3] BUDGET, [4] WATCHDOG, [5] PARITY, [6] LC_CHANGE, [7] LC_INVALID
+   * - 0x054
+     - LC_STATE
+     - RO
+     - [7:0] lifecycle value last seen
+   * - 0x058
+     - SEC_COUNT
+     - RW
+     - [31:0] corrected single-bit SRAM errors, saturating, a write clears it
+   * - 0x060
+     - CYCLES_LO
+     - RO
+     - cycle counter bits 31:0
+   * - 0x064
+     - CYCLES_HI
+     - RO
+     - cycle counter bits 63:32
+   * - 0x068
+     - SHAKE_BUSY_LO
+     - RO
+     - SHAKE-busy counter bits 31:0
+   * - 0x06C
+     - SHAKE_BUSY_HI
+     - RO
+     - SHAKE-busy counter bits 63:32
+   * - 0x070
+     - CNT_CTRL
+     - RW
+     - [0] count enable, [1] clear both (write 1, reads 0)
+   * - 0x080
+     - PS_MODE
+     - RW
+     - [0] variant (0 RSDP, 1 RSDP(G)), [1] tree (0 truncated, 1 fast), [3:2] lambda (0: 128, 1: 192, 2: 256)
+   * - 0x084 .. 0x08C
+     - PS_P, PS_Z, PS_G
+     - RW
+     - [9:0] each
+   * - 0x090 .. 0x098
+     - PS_N, PS_K, PS_M
+     - RW
+     - [8:0] each
+   * - 0x09C, 0x0A0
+     - PS_T, PS_W
+     - RW
+     - [10:0] each
+   * - 0x0A4 .. 0x0BC
+     - PS_BUDGET_V, _W, _E, _EROUND, _UROUND, _C1, _C2
+     - RW
+     - [15:0] squeeze budget in bytes of V^T, W, e (or e_G), e'[i] (or e'_G[i]), u'[i], chall1, chall2
+   * - 0x0C0
+     - PS_LOAD
+     - WO
+     - [1:0] set index, starts a load from the PS_* registers
+   * - 0x0C4
+     - PS_STATUS
+     - RO
+     - [0] BUSY, [11:8] result of the last load, [19:16] loaded sets
+   * - 0x0C8
+     - PS_SEL
+     - RW
+     - [1:0] set shown by the PS_INFO registers
+   * - 0x0CC
+     - PS_GEN
+     - RO
+     - [7:0] generation of the selected set
+   * - 0x0D0
+     - PS_SIG_BYTES
+     - RO
+     - signature length of the selected set
+   * - 0x0D4
+     - PS_PK_BYTES
+     - RO
+     - public key length of the selected set
+   * - 0x100 .. 0x13C
+     - TEST_SEED[0..15]
+     - WO
+     - 64 seed bytes, byte 4j+b in bits 8b+7:8b of word j
+   * - 0x140 .. 0x17C
+     - TEST_SALT[0..15]
+     - WO
+     - 64 salt bytes, same layout
+   * - 0x180
+     - SLOT_VALID
+     - RO
+     - bit s set when slot s holds a key
+   * - 0x184
+     - SLOT_SEL
+     - RW
+     - [4:0] slot shown by SLOT_INFO
+   * - 0x188
+     - SLOT_INFO
+     - RO
+     - [0] valid, [2:1] policy (1 verify, 3 sign and verify), [5:4] set, [15:8] set generation
+   * - 0x190
+     - PRESIGN
+     - RO
+     - [0] a presign is parked, [5:1] its slot, [7:6] its set
+
+TEST_SEED and TEST_SALT writes are accepted only while the lifecycle is TEST;
+otherwise they complete with ``pslverr_o``. Both read as zero.
+
+Load results (PS_STATUS[11:8]): 0 OK, 1 SET_BUSY (the running job uses the
+set), 2 RANGE (a field outside its legal range), 3 ORDER (g does not have
+order z modulo p), 4 NOT_READY (the post-reset sweep has not finished). A write
+to PS_LOAD while PS_STATUS.BUSY is set completes with ``pslverr_o`` and is
+ignored. PS_STATUS.BUSY stays set until the load has finished, including the
+g^x table build. A load sets IRQ_STATUS.LOAD_DONE when it finishes.
+
+Parameter sets
+--------------
+
+There are four parameter-set slots. A load checks the staged fields, then
+builds the set's g^x table, then marks the set loaded and increments its
+generation count (modulo 256). While a set is being loaded it is not loaded,
+and a job that names it ends with ``BAD_JOB``. A load that ends with RANGE or
+SET_BUSY changes nothing. A load that ends with ORDER leaves the set not
+loaded, with its generation incremented. A load touches no other set.
+
+.. list-table:: Legal ranges
+   :header-rows: 1
+
+   * - Field
+     - Range
+   * - lambda
+     - 128, 192 or 256
+   * - p
+     - prime, 3 <= p <= 1021
+   * - z
+     - prime, 3 <= z < p, z divides p - 1
+   * - g
+     - 2 <= g < p, of multiplicative order z modulo p
+   * - n
+     - 2 <= n <= 256
+   * - k
+     - 1 <= k < n
+   * - m (RSDP(G) only)
+     - 1 <= m < n
+   * - t
+     - 2 <= t <= 1024 (truncated tree), 4 <= t <= 1024 (fast tree)
+   * - w
+     - 1 <= w < t
+   * - every budget used by the variant
+     - 1 to 65535 bytes
+
+The engine does not test p and z for primality; that is firmware's duty. It
+checks the order of g while it builds the table: the load fails with ORDER
+unless g^z = 1 and g^x != 1 for 0 < x < z.
+
+Derived values, with LB = lambda / 8 bytes, ``wp`` the bit length of p - 1,
+``wz`` the bit length of z - 1, ``nv`` = n (RSDP) or m (RSDP(G)) and
+``D`` = ceil(log2 t):
+
+* ``y_bytes`` = ceil(n wp / 8), ``v_bytes`` = ceil(nv wz / 8),
+  ``s_bytes`` = ceil((n - k) wp / 8)
+* ``resp_bytes`` = y_bytes + v_bytes + 2 LB
+* ``nodes_max`` = w for the fast tree, min(w, (t - w) D) for the truncated tree
+* ``sig_bytes`` = 6 LB + (t - w) resp_bytes + 3 LB nodes_max
+* ``pk_bytes`` = 2 LB + s_bytes
+
+Algorithms and encodings
+------------------------
+
+Notation
+~~~~~~~~
+
+SHAKE-128 is used for lambda = 128 and SHAKE-256 otherwise. Byte strings are
+concatenated with ``||``. ``CSPRNG_i(x)`` is SHAKE on ``x || u16(i)`` and
+``Hash_i(x)`` is SHAKE on ``x || u16(2^15 + i)``, where ``u16`` is two bytes,
+low byte first. A Hash output is 2 LB bytes.
+
+Sizes: seed_sk, seed_e, seed_pk, salt, digests, cmt_0 and cmt_1 and Merkle
+nodes are 2 LB bytes. The root seed and seed-tree nodes are LB bytes.
+
+Bit strings and packing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A byte string is read as a bit string, bit b being bit (b mod 8) of byte
+floor(b / 8). ``pack_p(a)`` of a vector a of L elements of F_p places element j
+in bits [j wp, j wp + wp) of the bit string, least significant bit first, and
+pads with zero bits to ceil(L wp / 8) bytes. ``pack_z`` does the same with
+``wz``. Every packed vector starts on a byte boundary.
+
+Sampling
+~~~~~~~~
+
+Each sampled object has its own squeeze budget B (bytes) and reads the bit
+string of its B bytes from the start. A candidate takes the next ``width``
+bits, least significant first:
+
+* F_p: width wp, accepted when the candidate is below p;
+* F_z: width wz, accepted when below z;
+* F_p* (chall1): width wp, accepted when 1 <= candidate <= p - 1;
+* chall2: the Fisher-Yates procedure below.
+
+The j-th accepted candidate is element j. A candidate that would need a bit
+beyond 8 B is a budget fault, and the job ends with ``FAULT``. An object whose
+last candidate ends exactly on bit 8 B is accepted. Bits of the budget after
+the last element are dropped.
+
+When one CSPRNG call feeds two objects, the first object owns the first B1
+bytes of the output and the second the next B2 bytes.
+
+Matrices are sampled row by row: V^T has k rows of n - k elements and W has m
+rows of n - m elements, element (r, c) being number r (n - k) + c (or
+r (n - m) + c).
+
+chall2 is a vector of t bits with exactly w ones. It starts with bit i set for
+i < w. Then for i from t - 1 down to 1: candidates of width bitlen(i) (the
+number of bits of i) are drawn until one is at most i; this value r gives a
+swap of bits i and r.
+
+Code and error vectors
+~~~~~~~~~~~~~~~~~~~~~~
+
+``H^T`` has n rows: rows 0 to k - 1 are V^T, rows k to n - 1 are the identity
+of size n - k. For a row vector x of length n, ``x H^T`` has element
+``c = sum(r < k) x[r] V^T[r][c] + x[k + c]`` modulo p.
+
+For RSDP(G), ``M = [W | I_m]`` has m rows, so ``x M`` for x in F_z^m is
+``[x W, x]`` modulo z, of length n.
+
+``g^x`` for a vector x of F_z elements is the vector of g^x[j] modulo p.
+
+KeyGen
+~~~~~~
+
+#. seed_sk: 2 LB bytes from the TRNG, or TEST_SEED bytes 0 to 2 LB - 1 when
+   test seeds are in use.
+#. ``seed_e || seed_pk = CSPRNG_{3t+1}(seed_sk)``, 4 LB bytes squeezed.
+#. ``CSPRNG_{3t+2}(seed_pk)``: RSDP(G) samples W (F_z, budget W) then V^T
+   (F_p, budget V) from one output; RSDP samples V^T (budget V).
+#. ``CSPRNG_{3t+3}(seed_e)``: RSDP samples e-bar in F_z^n; RSDP(G) samples
+   e_G-bar in F_z^m (budget E) and sets ``e-bar = e_G-bar M``.
+#. ``e = g^(e-bar)``, ``s = e H^T``.
+#. The public key is ``seed_pk || pack_p(s)`` (pk_bytes). The slot keeps
+   seed_sk, seed_pk and s.
+
+Trees
+~~~~~
+
+The truncated tree is the binary tree of 2t - 1 nodes in heap order: node 0 is
+the root and node j has children 2j + 1 and 2j + 2. Its leaves are nodes t - 1
+to 2t - 2. Round i sits at the i-th leaf from the left. With
+``q = 2^D`` and ``c = 2t - q``, round i < c is node ``q - 1 + i`` and round
+i >= c is node ``q/2 - 1 + c/2 + (i - c)``.
+
+* Seed tree: the root holds the round seed ``seed`` (LB bytes). An internal
+  node j gives both children at once:
+  ``seed[2j+1] || seed[2j+2] = CSPRNG_j(seed[j] || salt)``, 2 LB bytes.
+* Merkle tree: leaf of round i holds cmt_0[i]. Internal node j is
+  ``Hash_{j+1}(node[2j+1] || node[2j+2])``. The root is dig_cmt0.
+
+The fast tree has three levels: root (node 0), four middle nodes (nodes 1 to
+4) and the t leaves. Middle node g covers a run of consecutive rounds: group g
+has floor(t/4) rounds, plus one for g < (t mod 4), the groups following each
+other from round 0.
+
+* Seeds: ``mid_0 || .. || mid_3 = CSPRNG_0(seed || salt)`` (4 LB bytes); the
+  seeds of group g, in round order, are ``CSPRNG_{1+g}(mid_g || salt)``
+  (LB bytes each, squeezed as one output).
+* Merkle: middle node g is ``Hash_{2+g}`` of the cmt_0 of its rounds
+  concatenated in round order. The root, dig_cmt0, is
+  ``Hash_1(mid_0 || mid_1 || mid_2 || mid_3)``.
+
+Reference tree and cover. A round with chall2[i] = 1 is revealed. For the
+truncated tree, a node is full when every leaf below it is revealed, and the
+cover is the set of full nodes whose parent is not full (the root, if full, is
+in the cover). For the fast tree, the cover is the set of revealed leaves. The
+cover, read from left to right, gives the node pairs of the signature body.
+
+Sign
+~~~~
+
+#. Expand seed_sk as in KeyGen steps 2 to 5, keeping e-bar (and e_G-bar).
+#. ``seed`` (LB bytes) then ``salt`` (2 LB bytes) from the TRNG, or from
+   TEST_SEED bytes 0 to LB - 1 and TEST_SALT bytes 0 to 2 LB - 1.
+#. Build the seed tree, giving seed[i] for every round.
+#. For every round i:
+
+   * ``CSPRNG_{2t-1+i}(seed[i] || salt)`` gives e'-bar[i] (F_z^n, RSDP) or
+     e'_G-bar[i] (F_z^m, RSDP(G)) with budget EROUND, then u'[i] (F_p^n) with
+     budget UROUND;
+   * RSDP(G): ``e'-bar[i] = e'_G-bar[i] M`` and
+     ``v_G-bar[i] = e_G-bar - e'_G-bar[i]`` modulo z;
+   * ``v-bar[i] = e-bar - e'-bar[i]`` modulo z, ``u[i] = g^(v-bar[i]) * u'[i]``
+     componentwise, ``s'[i] = u[i] H^T``;
+   * ``cmt_0[i] = Hash_{2t-1+i}(pack_p(s'[i]) || pack_z(v[i]) || salt)`` where
+     v[i] is v-bar[i] (RSDP) or v_G-bar[i] (RSDP(G));
+   * ``cmt_1[i] = Hash_{2t-1+i}(seed[i] || salt)``.
+
+#. dig_cmt0 is the Merkle root, ``dig_cmt1 = Hash_0(cmt_1[0] || .. ||
+   cmt_1[t-1])``, ``dig_cmt = Hash_0(dig_cmt0 || dig_cmt1)``.
+#. ``dig_msg = Hash_0(msg)``,
+   ``dig_chall1 = Hash_0(dig_msg || dig_cmt || salt)``,
+   ``chall1 = CSPRNG_{3t-1}(dig_chall1)``: t elements of F_p* (budget C1).
+#. ``y[i] = u'[i] + chall1[i] g^(e'-bar[i])`` modulo p.
+#. ``dig_chall2 = Hash_0(pack_p(y[0]) || .. || pack_p(y[t-1]) || dig_chall1)``
+   and ``chall2 = CSPRNG_{3t}(dig_chall2)`` (budget C2).
+#. The signature below.
+
+Signature
+~~~~~~~~~
+
+The signature is exactly sig_bytes long:
+
+#. header: ``salt || dig_cmt || dig_chall2``;
+#. body: for each round i in order,
+
+   * if chall2[i] = 0: ``pack_p(y[i]) || pack_z(v[i]) || cmt_1[i]``
+     (resp_bytes);
+   * if chall2[i] = 1 and round i is the leftmost leaf below a cover node:
+     ``seed_node || merkle_node`` of that cover node (3 LB bytes);
+   * otherwise nothing;
+
+#. zero bytes up to sig_bytes (3 LB for each node pair below nodes_max).
+
+Verify
+~~~~~~
+
+A signature is valid when all of these hold, and invalid otherwise:
+
+* its length equals sig_bytes (``sig_len`` of the job);
+* every y element is below p, every v element is below z, every padding bit of
+  a packed vector is zero, and every tail padding byte is zero;
+* with chall1 and chall2 recomputed from the header and the message, the seeds
+  of revealed rounds rebuilt from the cover nodes, for each round y[i] and
+  cmt_1[i] (revealed: recomputed from seed[i]; otherwise taken from the body),
+  cmt_0[i] for unrevealed rounds from
+  ``s'[i] = (g^(v-bar[i]) * y[i]) H^T - chall1[i] s`` (RSDP(G):
+  ``v-bar[i] = v_G-bar[i] M``), and the cover nodes' Merkle values, the
+  recomputed dig_cmt and dig_chall2 equal the header's.
+
+Verify reads the signature and the message to their ends whatever it finds,
+and malformed input ends with ``INVALID``, never with a hang or a fault.
+
+Key slots
+---------
+
+A slot holds seed_pk, s, a set index and that set's generation at the time
+the key was made, and a policy. KEYGEN creates a slot with policy sign and
+verify (3), IMPORT_PK one with policy verify (1). KEYGEN and IMPORT_PK need an
+empty slot. A slot is used by SIGN, PRESIGN and VERIFY only when it is valid,
+its policy allows the use, its set equals the job's set and its generation
+equals the set's current generation; otherwise the job ends with
+``KEY_POLICY``. A lifecycle change, a fault outside a job and the abort of a
+job that used the slot for signing zeroize slots as described under faults.
+
+Jobs
+----
+
+Job descriptor
+~~~~~~~~~~~~~~
+
+A descriptor is 64 bytes at ``RING_BASE + 64 (index mod RING_SIZE)``, little
+endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 1
+     - opcode: 1 KEYGEN, 2 SIGN, 3 PRESIGN, 4 VERIFY, 5 IMPORT_PK, 6 ZEROIZE_SLOT
+   * - 0x01
+     - 1
+     - flags: [0] verify after sign, [1] use presign
+   * - 0x02
+     - 1
+     - parameter set
+   * - 0x03
+     - 1
+     - key slot
+   * - 0x04
+     - 4
+     - tag, copied into the completion
+   * - 0x08
+     - 8
+     - message address
+   * - 0x10
+     - 4
+     - message length in bytes
+   * - 0x14
+     - 4
+     - signature buffer length in bytes
+   * - 0x18
+     - 8
+     - signature buffer address
+   * - 0x20
+     - 8
+     - public key buffer address
+   * - 0x28
+     - 4
+     - public key buffer length in bytes
+   * - 0x2C
+     - 20
+     - reserved, ignored
+
+Address bits 63:40 must be zero. Buffers may start and end on any byte. A
+zero-length message is legal.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+A completion is 16 bytes at ``CPL_BASE + 16 (index mod RING_SIZE)``, written
+in ring order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 4
+     - tag (zero when the descriptor read failed)
+   * - 0x04
+     - 1
+     - status
+   * - 0x05
+     - 1
+     - [6:0] ring index, [7] phase (bit 6 of the free-running index)
+   * - 0x06
+     - 2
+     - zero
+   * - 0x08
+     - 4
+     - output bytes written: pk_bytes for KEYGEN, sig_bytes for SIGN, else 0
+   * - 0x0C
+     - 4
+     - zero
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - success; for VERIFY the signature is valid
+   * - 1
+     - INVALID
+     - VERIFY found the signature invalid or malformed; IMPORT_PK found the key malformed
+   * - 2
+     - FAULT
+     - a detected fault aborted the job
+   * - 3
+     - ABORTED
+     - firmware aborted the job
+   * - 4
+     - BUS_ERROR
+     - a bus error on a descriptor read or a data transfer
+   * - 5
+     - BAD_JOB
+     - unknown opcode, set not loaded or out of range, slot out of range, address above 40 bits, output buffer too small
+   * - 6
+     - KEY_POLICY
+     - slot empty or not empty as required, policy, set or generation mismatch
+   * - 7
+     - NO_PRESIGN
+     - use presign with no parked presign bound to the slot, set and generation
+
+Checks at job start happen in this order: opcode, set, slot, buffer sizes
+(BAD_JOB), then the slot (KEY_POLICY), then the presign (NO_PRESIGN). KEYGEN
+needs pk_len >= pk_bytes, SIGN needs sig_len >= sig_bytes, IMPORT_PK needs
+pk_len = pk_bytes. VERIFY with sig_len other than sig_bytes reads nothing and
+ends with INVALID. ZEROIZE_SLOT ignores the set.
+
+Ring operation
+~~~~~~~~~~~~~~
+
+Indices are free-running modulo 128 and RING_SIZE is a power of two from 2 to
+64, so the ring holds up to RING_SIZE jobs. The ring holds jobs from RING_CONS
+up to RING_PROD. The completion ring has the same size; the completion of the
+job at index x goes to entry x mod RING_SIZE.
+
+* RING_BASE, RING_SIZE and CPL_BASE are sampled when RING_RESET is written.
+  RING_RESET clears RING_CONS, CPL_PROD, the prefetch buffer and the stopped
+  state. Firmware writes it with RING_EN clear and the engine idle.
+* With RING_EN set, the engine reads up to DESC_PREFETCH descriptors ahead of
+  the running job. A doorbell during a fetch extends the window; firmware must
+  not rewrite a descriptor between RING_CONS and RING_PROD.
+* A job starts only when its completion entry is free
+  (``CPL_PROD - CPL_CONS < RING_SIZE``), so its completion can always be
+  written.
+* Jobs run strictly one at a time in ring order. A job is validated when it
+  starts, against the parameter sets and slots as they are then. A set loaded
+  while a job waits in the ring is seen by that job.
+* The completion write waits until every data write of the job has its
+  response, so firmware and the next job see the output. The next job may
+  start once the completion write has been issued.
+* A bus error on a completion write stops the ring with RING_ERROR; the
+  engine fetches nothing more until RING_RESET.
+* ABORT names a ring index. It takes effect only if that job is running and
+  its status is not yet decided; otherwise it is ignored. An aborted job ends
+  with ABORTED.
+* IRQ_STATUS.CPL is set when COAL_COUNT completions have been written since
+  it was last set, or COAL_TIMER cycles after the first completion not yet
+  signalled.
+
+Presign
+~~~~~~~
+
+PRESIGN runs Sign up to dig_cmt and parks it in the single presign slot, bound
+to (slot, set, set generation). A SIGN with use presign takes the parked
+commitments when the binding matches, and ends with NO_PRESIGN otherwise.
+That SIGN consumes the presign whatever its outcome. VERIFY, IMPORT_PK and
+ZEROIZE_SLOT of another slot leave a parked presign in place. KEYGEN, PRESIGN
+and SIGN without use presign discard it, and so does every job that ends with
+FAULT or ABORTED, before working memory is cleared.
+
+Faults and abort
+~~~~~~~~~~~~~~~~
+
+These faults abort the running job with FAULT and set the matching
+ALARM_CAUSE bit: a Keccak main-shadow mismatch, an SRAM double-bit error, an
+illegal sequencer state, an exhausted squeeze budget, a watchdog expiry and a
+parity error on a sequencer counter. An abort stops every unit, lets the DMA
+drain (it accepts every outstanding R beat and B response and completes a
+started write burst with zero strobes), discards a parked presign, clears
+working memory (e' store, seed tree, e, v) and, for a signing job, zeroizes
+the job's key slot. If signature bytes were already written, the engine
+overwrites them with zeros and reports zero output bytes. The ring keeps
+running.
+
+A lifecycle change (``lc_state_i`` moving between TEST and PROD, or to an
+invalid value) aborts the running job with FAULT, discards the presign and
+zeroizes every slot, and sets LC_CHANGE (and LC_INVALID for an invalid value)
+in ALARM_CAUSE. A fault outside a job does the same. The seed source is
+latched when a job starts.
+
+Signing may run Verify on its own signature before completing (flag verify
+after sign). The path seeds are written only when that check accepts; if it
+rejects, the job ends with FAULT.
+
+Entropy
+-------
+
+The TRNG port delivers 32-bit words, used low byte first in the order they
+arrive. KEYGEN takes 2 LB bytes, SIGN and PRESIGN take LB bytes for the seed
+and then 2 LB bytes for the salt. With CTRL.TEST_SEEDS set while the lifecycle
+is TEST, the test registers are used instead and the TRNG is not read.
+
+Timing figures
+--------------
+
+The testbench host memory answers a read request with the first R beat 20
+cycles after the AR handshake, by default. With that latency, for back-to-back
+VERIFY jobs under one key, at most 300 cycles pass from the AW handshake of a
+completion write to the first absorb of the next job.
+
+In Sign's round loop on the largest test set, SHAKE is busy in at least 85% of
+cycles. A cycle is busy when the core permutes or moves a word into or out of
+the state.
+
+Test parameter sets
+-------------------
+
+The tests use these sets. Budgets are ``ceil(2 count width / 8) + 16`` bytes
+for each object, with count the number of elements and width its candidate
+width. For chall2 the count times width is the sum of bitlen(i) for i from 1
+to t - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Variant
+     - Tree
+     - lambda
+     - p, z, g
+     - n, k, m
+     - t, w
+   * - tiny-r-t128
+     - RSDP
+     - truncated
+     - 128
+     - 127, 7, 2
+     - 16, 8, -
+     - 16, 10
+   * - tiny-g-f128
+     - RSDP(G)
+     - fast
+     - 128
+     - 509, 127, 16
+     - 16, 8, 6
+     - 16, 10
+   * - small-r-f192
+     - RSDP
+     - fast
+     - 192
+     - 127, 7, 2
+     - 24, 12, -
+     - 20, 12
+   * - small-g-t192
+     - RSDP(G)
+     - truncated
+     - 192
+     - 509, 127, 16
+     - 24, 12, 10
+     - 21, 13
+   * - small-r-t256
+     - RSDP
+     - truncated
+     - 256
+     - 127, 7, 2
+     - 32, 16, -
+     - 24, 15
+   * - small-g-f256
+     - RSDP(G)
+     - fast
+     - 256
+     - 509, 127, 16
+     - 32, 16, 12
+     - 24, 15
+   * - large-r
+     - RSDP
+     - truncated
+     - 256
+     - 1019, 509, 4
+     - 256, 128, -
+     - 1024, 900
+   * - large-g
+     - RSDP(G)
+     - truncated
+     - 256
+     - 1019, 509, 4
+     - 256, 128, 128
+     - 1024, 900

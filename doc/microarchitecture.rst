@@ -1,0 +1,275 @@
+Celandine-PQC microarchitecture
+===============================
+
+The engine is one clock domain with eleven units under ``cel_top``. cel_seq
+runs one job at a time and drives every other unit through a command port.
+Data moves between units on valid/ready streams that ``cel_top`` wires point
+to point. The port lists in ``rtl/cel_*.sv`` and the types in ``cel_pkg`` are
+the contract between units.
+
+.. code-block:: text
+
+            APB4                 TRNG 32b        lc_state_i
+              |                     |                |
+          +---v---------------------v----------------v--+
+          |                 cel_csr                      |---> irq_o, alarm_o
+          +--+-------------------+-----------------------+
+             | sets, ring regs   | cfg, random bytes
+   +---------v--+   jobs   +-----v-----+   commands    +-----------+
+   |  cel_jobq  |<-------->|  cel_seq  |-------------->| all units |
+   +-----+------+ results  +-----------+               +-----------+
+         | descriptors, completions
+   +-----v------+  sig, pk bytes +----------+  packed    +-----------+
+   |  cel_dma   |<-------------->| cel_pack |----------->| cel_shake |<-- cel_keys
+   +-----+------+  msg bytes ------------------------->  +-----+-----+
+         | AXI4 64b                  ^ elements              | squeeze
+                              +------+-----+  e', u'   +-----v------+
+                              | cel_arith  |<----------| cel_sample |
+                              +------+-----+           +------------+
+                                     | rows, v
+                              +------v-----+           +------------+
+                              |  cel_mat   |           |  cel_tree  |<--> cel_shake, cel_pack
+                              +------------+           +------------+
+
+Conventions
+-----------
+
+* Every stream is valid/ready. A beat moves when both are high. Valid never
+  drops and the payload never changes until the beat moves.
+* A byte stream beat (``bs_beat_t``) carries 1 to 8 bytes in its low bytes,
+  byte 0 first. Only the final beat of a transfer may carry fewer than 8
+  bytes, and it carries ``last``.
+* An element stream beat (``es_beat_t``) carries 1 to 4 elements,
+  ``elem[0]`` first. The final beat of a vector carries ``last``.
+* A command port accepts a command when valid and ready are high. A unit
+  executes its commands in order and pulses ``done_o`` for one cycle per
+  command. A result (``equal_o``, ``tag_hit_o``, ``invalid_o``) is valid in
+  the cycle of the matching ``done_o``. Units with independent engines
+  (cel_sample's three samplers, cel_pack's parser and packer) may complete
+  out of order and report at most one ``done_o`` per cycle.
+* ``abort_i`` is held by cel_seq for at least four cycles. While it is high a
+  unit drops its queued and running commands without a ``done_o``, holds its
+  output valids low and its input readies high, and returns to idle. Memory
+  contents stay unless a clear command follows.
+* ``cfg_i`` is the running job's parameter set with its derived values. It is
+  stable while a job runs.
+* Producers and consumers of a transfer get their commands from cel_seq. The
+  sequencer issues the consumer's command no later than the producer's, so a
+  stream never waits on a command that is not yet issued.
+
+cel_seq
+-------
+
+cel_seq takes a job from cel_jobq, validates it (the order of checks is in
+the interface specification), runs its microcode program and returns one
+result. A microcode word issues one command to one unit, or waits, or
+branches. The scoreboard counts the commands issued to each unit and not yet
+done; a wait names the units that must reach zero. Every wait on a unit has a
+watchdog of 65,536 cycles; a wait on the DMA has none. The program counter,
+the job state and the loop state are encoded at distance three
+(``D3_CODE``); the round counter and the scoreboard counts carry parity checked
+on use. Any of these faults, or a unit fault, ends the job with FAULT.
+
+On a fault, a firmware abort or a bus error, cel_seq raises ``unit_abort_o``
+for four cycles, waits for ``wr_idle_i`` and the DMA to drain, clears working
+memory where the job held secrets, and returns the status.
+
+VERIFY program
+~~~~~~~~~~~~~~
+
+LB is ``cfg.lambda_bytes``, ``nv`` is ``cfg.v_count``, ``H(i)`` is
+``DS_HASH_BASE + i`` and ``C(i)`` is ``i``. Shake commands use
+``shake256 = (lambda != 128)`` and ``secret = 0``.
+
+#. Validate. If ``sig_len != cfg.sig_bytes`` the result is INVALID.
+#. KEY_SELECT(slot), then MAT_TAG_CHECK with ``seed_pk_i``. On a miss:
+   sample V^T (and W first for RSDP(G)) into cel_mat from
+   ``CSPRNG C(3t+2)`` of seed_pk (KEY_READ_SEEDPK, ``src = ABS_KEY_PUBLIC``,
+   ``dst0``/``dst1`` FIFO Z then P with the W and V budgets), MAT_EXPAND_W and
+   MAT_EXPAND_V, then MAT_TAG_SET.
+#. KEY_READ_S and MAT_LOAD_S.
+#. Header: DMA read of 6 LB bytes to cel_pack; three PK_PARSE_BYTES of 2 LB to
+   the tree with TR_LOAD of SALT, DIG_CMT and DIG_CHALL2.
+#. dig_msg: DMA read of the message to the shake (none when empty), shake
+   ``src = ABS_DMA`` (or ``ABS_NONE``), ``ds = H(0)``, 2 LB to the tree,
+   TR_CAPTURE(DIG_MSG).
+#. dig_chall1: TR_EMIT_CHALL1_IN, shake ``src = ABS_TREE``, ``ds = H(0)``,
+   TR_CAPTURE(DIG_CHALL1).
+#. chall2: TR_EMIT(DIG_CHALL2), shake ``ds = C(3t)`` to FIFO C with the C2
+   budget, SMP_CHALL2.
+#. chall1: TR_EMIT(DIG_CHALL1), shake ``ds = C(3t-1)`` to FIFO P with the C1
+   budget, SMP_FP_STAR(t) to the arithmetic, AR_CHALL1_LOAD.
+#. After SMP_CHALL2: TR_REF_BUILD, and a DMA read of the rest of the signature
+   to cel_pack.
+#. Round loop for i from 0 to t - 1:
+
+   * revealed round (``chall2_i[i]``): TR_COVER_QUERY(i); if it starts a
+     cover node, PK_PARSE_BYTES(3 LB) to the tree. TR_ROUND_SEED(i), wait.
+     cmt_1: TR_EMIT_SEED_SALT, shake ``src = ABS_TREE_FF``,
+     ``ds = H(2t-1+i)``, to the tree, TR_CAPTURE(CMT1). y: TR_EMIT_SEED_SALT,
+     shake ``ds = C(2t-1+i)``, FIFO Z (EROUND) then FIFO P (UROUND),
+     SMP_FZ(nv) and SMP_FP(n) to the arithmetic, AR_RESPONSE(i).
+   * unrevealed round: PK_PARSE_ELEMS(n, F_p) to the arithmetic,
+     PK_PARSE_ELEMS(nv, F_z) to cel_mat with MAT_LOAD_V,
+     PK_PARSE_BYTES(2 LB) to the tree with TR_LOAD(CMT1), AR_VERIFY_ZERO(i).
+     cmt_0: PK_EMIT of ``ARITH_S (n-k), MAT_V (nv), SALT (2 LB)``, shake
+     ``src = ABS_PACK``, ``ds = H(2t-1+i)``, 2 LB to the tree.
+   * every round: TR_LEAF(i) and wait for it. cmt_1 into context 0:
+     TR_EMIT(CMT1), shake ``resume`` (not in round 0), ``suspend``, ctx 0.
+     y into context 1: PK_EMIT of ``ARITH_Y (n)``, shake ``resume`` (not in
+     round 0), ``suspend``, ctx 1.
+
+#. dig_cmt1: shake ``resume`` ctx 0, ``ds = H(0)``, TR_CAPTURE(DIG_CMT1).
+   TR_ROOT. TR_EMIT_CMT_IN, shake ``src = ABS_TREE_FF``, ``ds = H(0)``,
+   TR_CAPTURE(CALC_CMT). TR_EMIT(DIG_CHALL1), shake ``resume`` ctx 1,
+   ``ds = H(0)``, TR_CAPTURE(CALC_CHALL2).
+#. PK_PARSE_END, TR_COMPARE. The result is OK when the parser saw nothing
+   malformed and the digests are equal, otherwise INVALID.
+
+cel_tree issues its own sponge commands while it runs TR_ROUND_SEED, TR_LEAF
+and TR_ROOT. To avoid a deadlock at the sponge, cel_seq issues no sponge
+command while one of these is queued or running in cel_tree.
+
+IMPORT_PK program
+~~~~~~~~~~~~~~~~~
+
+DMA read of pk_bytes to cel_pack; PK_PARSE_BYTES(2 LB) and
+PK_PARSE_ELEMS(n - k, F_p) to the keys with KEY_IMPORT; PK_PARSE_END. A clean
+parse ends with KEY_COMMIT and OK, a malformed key with KEY_ZEROIZE and
+INVALID.
+
+cel_shake
+---------
+
+cel_shake holds the main Keccak-f[1600] state, a shadow state, and three
+suspended contexts. It runs one ``shake_cmd_t`` at a time, taken from cel_seq
+or cel_tree (cel_tree first when both wait).
+
+#. Start from the zero state, or from context ``ctx`` when ``resume`` is set.
+#. Absorb ``src`` until its ``last`` beat (nothing for ``ABS_NONE``). For
+   ``ABS_TREE_FF`` one ``ff_beat_t`` carries 3 LB or 4 LB bytes.
+#. With ``suspend`` set, save the state, including a partly filled block,
+   into context ``ctx`` and finish.
+#. Otherwise absorb the two ``ds`` bytes when ``append_ds`` is set, apply the
+   SHAKE padding, and squeeze ``len0`` bytes to ``dst0`` and then ``len1``
+   bytes to ``dst1`` from one output stream. Each part ends with ``last``.
+
+Contexts: 0 holds dig_cmt1, 1 holds dig_chall2, 2 holds the open middle
+Merkle node of the fast tree. A fast-forward input is padded and loaded in
+one cycle. ``busy_o`` is high in every cycle in which the core permutes or
+moves a word into or out of the state. With ``secret`` set, the shadow
+state runs in lockstep and the two next states are compared every cycle; a
+mismatch raises ``fault_o``.
+
+cel_sample
+----------
+
+Three 64-word FIFOs take squeezed bytes (P, Z and C). The F_p sampler serves
+SMP_FP and SMP_FP_STAR from FIFO P, the F_z sampler serves SMP_FZ from
+FIFO Z, and the chall2 sampler serves SMP_CHALL2 from FIFO C. The three run
+in parallel, each at two or more accepted elements per cycle for F_p and
+F_z. A command consumes exactly ``budget`` bytes from its FIFO, emits
+``count`` elements to ``dst`` and then drops the rest of its budget. A budget
+overrun raises ``fault_o``. ``chall2_o`` holds the last chall2 until the next
+SMP_CHALL2 starts.
+
+cel_arith and cel_mat
+---------------------
+
+cel_arith has LANES lanes. Each lane has two groups (A and B) of 16
+multiply-accumulate columns, so one row chunk of ``2 x LANES x 16`` columns
+is multiplied by one broadcast element per cycle. Multiply, accumulate and
+Barrett reduction are separate pipeline stages. Each parameter set has its
+own g^x table pair and reduction constants, built through the load port
+(``load_ok_o`` low when g does not have order z).
+
+* AR_CHALL1_LOAD: t elements from ``fp_i`` into the chall1 memory.
+* AR_VERIFY_ZERO(i): n elements y from ``y_i``; v from ``v_i`` (RSDP(G):
+  ``v_G`` of m elements, expanded by W); ``s' = (g^v * y) H^T - chall1[i] s``
+  to ``s_o`` (n - k elements) and y unchanged to ``y_o`` (n elements).
+* AR_RESPONSE(i): e' (nv elements) from ``fz_i`` and u' (n elements) from
+  ``fp_i``; ``y = u' + chall1[i] g^e'`` to ``y_o``.
+
+Results are double-buffered, so ``done_o`` pulses when a result is complete
+in its buffer and the next command may start while cel_pack drains it.
+
+cel_mat holds the matrix bank (V^T, W and the s row) behind RAM wrappers with
+SECDED on every word, the e' store, e, and two v buffers in flops. A row read
+returns data two cycles after the request (macro output registered, then
+SECDED decoded). MAT_EXPAND_V and MAT_EXPAND_W clear the cache tag when they
+start. MAT_TAG_SET sets it to (seed_pk, set, generation). MAT_LOAD_V fills
+the named v buffer, and ``v_o`` shows the buffer last loaded.
+
+cel_tree
+--------
+
+cel_tree keeps a Verify side and a Sign side, each with the registers of
+``tree_reg_e``. For Verify it holds the reference tree (one bit per node,
+built from ``chall2_i``), a seed stack and a Merkle stack of D + 1 entries,
+and the four middle digests of the fast tree.
+
+* TR_LOAD, TR_CAPTURE: 2 LB bytes from the parser or the squeeze stream
+  into a register. TR_EMIT: a register onto ``abs_o`` (or ``out_o`` with
+  ``to_pack``). TR_EMIT_CHALL1_IN: ``dig_msg || dig_cmt || salt`` onto
+  ``abs_o``. TR_EMIT_CMT_IN: ``dig_cmt0 || dig_cmt1`` onto ``ff_o``.
+* TR_REF_BUILD: build the reference tree and cover and reset the stacks.
+* TR_COVER_QUERY(i): ``equal_o`` high when revealed round i is the leftmost
+  leaf of a cover node.
+* TR_ROUND_SEED(i): for a revealed round, take the node pair from the parser
+  if round i starts a cover node, expand seeds depth first (its own
+  ``CSPRNG_j`` sponge commands with fast-forward inputs) and hold seed[i].
+* TR_EMIT_SEED_SALT: ``seed[i] || salt`` on ``ff_o``.
+* TR_LEAF(i): the Merkle leaf of round i. An unrevealed round's cmt_0 comes
+  from the squeeze stream; a revealed round uses the cover node's Merkle value
+  (truncated tree: once, at the cover's first leaf). Truncated: push onto the
+  Merkle stack and hash siblings while the top two entries are siblings.
+  Fast: absorb into context 2 and finish middle node g at the group's last
+  round.
+* TR_ROOT: dig_cmt0 from the Merkle stack (truncated) or from
+  ``Hash_1(mid_0 || .. || mid_3)`` (fast).
+* TR_COMPARE: ``equal_o`` when CALC_CMT equals DIG_CMT and CALC_CHALL2 equals
+  DIG_CHALL2.
+
+cel_pack
+--------
+
+The parser takes the DMA read stream as a byte queue, independent of beat
+boundaries. PK_PARSE_BYTES forwards bytes, PK_PARSE_ELEMS unpacks elements
+of width ``wp`` or ``wz``, checks each against p or z and checks the padding
+bits, and forwards an out-of-range element as zero. PK_PARSE_ZERO checks
+zero bytes. PK_PARSE_END consumes the rest of the current read, which must be
+zero, reports the sticky ``invalid_o`` and clears it.
+
+The packer runs PK_EMIT: up to three sections in order, each packed from
+element 0 and padded to a byte, into one byte stream to the shake or to the
+DMA, at 8 bytes per cycle.
+
+cel_keys
+--------
+
+Slot valid, policy, set and generation are reset flops. seed_sk, seed_pk and
+s are stored in SECDED-protected RAM. seed_sk leaves only on ``secret_o``
+towards cel_shake. KEY_IMPORT stores seed_pk bytes and s elements from the
+parser without making the slot valid; KEY_COMMIT makes it valid.
+
+cel_dma
+-------
+
+The data read client delivers ``len`` bytes from ``addr`` as a contiguous
+byte stream to the destination in the command. The write client writes the
+bytes of ``wr_i`` to ``[addr, addr + len)``, with strobes for unaligned ends.
+``rd_done_o`` and ``wr_done_o`` pulse when a command has finished, a write
+only once every B response has arrived. On a bus error the read client still
+delivers the rest of the command's bytes as zeros and pulses ``rd_error_o``
+with ``rd_done_o``. ``abort_i`` drops the data client's commands and drains
+its outstanding bursts; descriptor and completion traffic continue.
+
+cel_jobq and cel_csr
+--------------------
+
+cel_jobq keeps the ring indices, fetches up to DESC_PREFETCH descriptors
+ahead through the descriptor client, hands jobs to cel_seq in order and
+writes each completion once cel_seq has returned the result and ``wr_idle_i``
+is high. cel_csr holds the register file, the descriptor table with derived
+values and generations, the entropy buffer that serves ``rng_req_t``
+requests, the alarm and the counters.

@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+"""Run make test targets in parallel and report a summary.
+
+A test named NAME runs as `make test-NAME`. Tests listed in
+dv/known_issues.txt may fail without failing the run.
+"""
+import argparse
+import concurrent.futures
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+
+def known_issues():
+    path = ROOT / "dv" / "known_issues.txt"
+    issues = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                issues[name] = reason.strip()
+    return issues
+
+
+def run_one(name, logs, timeout):
+    log = logs / f"{name}.log"
+    start = time.monotonic()
+    with log.open("w") as out:
+        try:
+            proc = subprocess.run(["make", "--no-print-directory", "-C", str(ROOT), f"test-{name}"],
+                                  stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
+            status = proc.returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nwall-clock limit of {timeout} s reached\n")
+            status = -1
+    return name, status, time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--logs", type=pathlib.Path, required=True)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("tests", nargs="*")
+    args = parser.parse_args()
+    args.logs.mkdir(parents=True, exist_ok=True)
+    issues = known_issues()
+    if not args.tests:
+        print("no tests registered")
+        return 1
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, args.logs, args.timeout) for t in args.tests]
+        for fut in concurrent.futures.as_completed(futures):
+            name, status, secs = fut.result()
+            if status == 0:
+                word = "PASS" if name not in issues else "PASS (listed as known issue)"
+            else:
+                word = "FAIL (known issue)" if name in issues else "FAIL"
+            print(f"{word:28s} {name} ({secs:.0f} s)", flush=True)
+            results.append((name, status))
+    passed = sum(1 for _, s in results if s == 0)
+    failed = [n for n, s in results if s != 0]
+    unexpected = [n for n in failed if n not in issues]
+    known = [n for n in failed if n in issues]
+    for name in known:
+        print(f"known issue: {name}: {issues[name]}")
+    for name in unexpected:
+        print(f"see {args.logs / (name + '.log')}")
+    print(f"unexpected failures: {len(unexpected)}, known-issue failures: {len(known)}")
+    print(f"summary: {passed} passed, {len(failed)} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,405 @@
+// Behavioural models of the SG13G2 SRAM macros used by the RAM wrappers.
+// Read data is registered and keeps its value until the next read; contents
+// start unknown.
+
+module RM_IHPSG13_1P_256x64_c2_bm_bist (
+    input  logic        A_CLK,
+    input  logic        A_MEN,
+    input  logic        A_WEN,
+    input  logic        A_REN,
+    input  logic [7:0]  A_ADDR,
+    input  logic [63:0] A_DIN,
+    input  logic        A_DLY,
+    output logic [63:0] A_DOUT,
+    input  logic [63:0] A_BM,
+    input  logic        A_BIST_CLK,
+    input  logic        A_BIST_EN,
+    input  logic        A_BIST_MEN,
+    input  logic        A_BIST_WEN,
+    input  logic        A_BIST_REN,
+    input  logic [7:0]  A_BIST_ADDR,
+    input  logic [63:0] A_BIST_DIN,
+    input  logic [63:0] A_BIST_BM
+);
+  logic [63:0] mem[256];
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+    if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
+  end
+endmodule
+
+module RM_IHPSG13_1P_512x64_c2_bm_bist (
+    input  logic        A_CLK,
+    input  logic        A_MEN,
+    input  logic        A_WEN,
+    input  logic        A_REN,
+    input  logic [8:0]  A_ADDR,
+    input  logic [63:0] A_DIN,
+    input  logic        A_DLY,
+    output logic [63:0] A_DOUT,
+    input  logic [63:0] A_BM,
+    input  logic        A_BIST_CLK,
+    input  logic        A_BIST_EN,
+    input  logic        A_BIST_MEN,
+    input  logic        A_BIST_WEN,
+    input  logic        A_BIST_REN,
+    input  logic [8:0]  A_BIST_ADDR,
+    input  logic [63:0] A_BIST_DIN,
+    input  logic [63:0] A_BIST_BM
+);
+  logic [63:0] mem[512];
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+    if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
+  end
+endmodule
+
+module RM_IHPSG13_1P_1024x64_c2_bm_bist (
+    input  logic        A_CLK,
+    input  logic        A_MEN,
+    input  logic        A_WEN,
+    input  logic        A_REN,
+    input  logic [9:0]  A_ADDR,
+    input  logic [63:0] A_DIN,
+    input  logic        A_DLY,
+    output logic [63:0] A_DOUT,
+    input  logic [63:0] A_BM,
+    input  logic        A_BIST_CLK,
+    input  logic        A_BIST_EN,
+    input  logic        A_BIST_MEN,
+    input  logic        A_BIST_WEN,
+    input  logic        A_BIST_REN,
+    input  logic [9:0]  A_BIST_ADDR,
+    input  logic [63:0] A_BIST_DIN,
+    input  logic [63:0] A_BIST_BM
+);
+  logic [63:0] mem[1024];
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+    if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
+  end
+endmodule
+
+module RM_IHPSG13_1P_2048x64_c2_bm_bist (
+    input  logic        A_CLK,
+    input  logic        A_MEN,
+    input  logic        A_WEN,
+    input  logic        A_REN,
+    input  logic [10:0]  A_ADDR,
+    input  logic [63:0] A_DIN,
+    input  logic        A_DLY,
+    output logic [63:0] A_DOUT,
+    input  logic [63:0] A_BM,
+    input  logic        A_BIST_CLK,
+    input  logic        A_BIST_EN,
+    input  logic        A_BIST_MEN,
+    input  logic        A_BIST_WEN,
+    input  logic        A_BIST_REN,
+    input  logic [10:0]  A_BIST_ADDR,
+    input  logic [63:0] A_BIST_DIN,
+    input  logic [63:0] A_BIST_BM
+);
+  logic [63:0] mem[2048];
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+    if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
+  end
+endmodule
+
+module RM_IHPSG13_2P_256x16_c2_bm_bist (
+    input  logic          A_CLK,
+    input  logic          A_MEN,
+    input  logic          A_WEN,
+    input  logic          A_REN,
+    input  logic [7:0]    A_ADDR,
+    input  logic [15:0]   A_DIN,
+    input  logic          A_DLY,
+    output logic [15:0]   A_DOUT,
+    input  logic [15:0]   A_BM,
+    input  logic          A_BIST_CLK,
+    input  logic          A_BIST_EN,
+    input  logic          A_BIST_MEN,
+    input  logic          A_BIST_WEN,
+    input  logic          A_BIST_REN,
+    input  logic [7:0]    A_BIST_ADDR,
+    input  logic [15:0]   A_BIST_DIN,
+    input  logic [15:0]   A_BIST_BM,
+    input  logic          B_CLK,
+    input  logic          B_MEN,
+    input  logic          B_WEN,
+    input  logic          B_REN,
+    input  logic [7:0]    B_ADDR,
+    input  logic [15:0]   B_DIN,
+    input  logic          B_DLY,
+    output logic [15:0]   B_DOUT,
+    input  logic [15:0]   B_BM,
+    input  logic          B_BIST_CLK,
+    input  logic          B_BIST_EN,
+    input  logic          B_BIST_MEN,
+    input  logic          B_BIST_WEN,
+    input  logic          B_BIST_REN,
+    input  logic [7:0]    B_BIST_ADDR,
+    input  logic [15:0]   B_BIST_DIN,
+    input  logic [15:0]   B_BIST_BM
+);
+  logic [15:0] mem[256];
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+    if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
+  end
+
+  always_ff @(posedge B_CLK) begin
+    if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
+    if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
+  end
+endmodule
+
+module RM_IHPSG13_2P_512x16_c2_bm_bist (
+    input  logic          A_CLK,
+    input  logic          A_MEN,
+    input  logic          A_WEN,
+    input  logic          A_REN,
+    input  logic [8:0]    A_ADDR,
+    input  logic [15:0]   A_DIN,
+    input  logic          A_DLY,
+    output logic [15:0]   A_DOUT,
+    input  logic [15:0]   A_BM,
+    input  logic          A_BIST_CLK,
+    input  logic          A_BIST_EN,
+    input  logic          A_BIST_MEN,
+    input  logic          A_BIST_WEN,
+    input  logic          A_BIST_REN,
+    input  logic [8:0]    A_BIST_ADDR,
+    input  logic [15:0]   A_BIST_DIN,
+    input  logic [15:0]   A_BIST_BM,
+    input  logic          B_CLK,
+    input  logic          B_MEN,
+    input  logic          B_WEN,
+    input  logic          B_REN,
+    input  logic [8:0]    B_ADDR,
+    input  logic [15:0]   B_DIN,
+    input  logic          B_DLY,
+    output logic [15:0]   B_DOUT,
+    input  logic [15:0]   B_BM,
+    input  logic          B_BIST_CLK,
+    input  logic          B_BIST_EN,
+    input  logic          B_BIST_MEN,
+    input  logic          B_BIST_WEN,
+    input  logic          B_BIST_REN,
+    input  logic [8:0]    B_BIST_ADDR,
+    input  logic [15:0]   B_BIST_DIN,
+    input  logic [15:0]   B_BIST_BM
+);
+  logic [15:0] mem[512];
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+    if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
+  end
+
+  always_ff @(posedge B_CLK) begin
+    if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
+    if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
+  end
+endmodule
+
+module RM_IHPSG13_2P_1024x16_c2_bm_bist (
+    input  logic          A_CLK,
+    input  logic          A_MEN,
+    input  logic          A_WEN,
+    input  logic          A_REN,
+    input  logic [9:0]    A_ADDR,
+    input  logic [15:0]   A_DIN,
+    input  logic          A_DLY,
+    output logic [15:0]   A_DOUT,
+    input  logic [15:0]   A_BM,
+    input  logic          A_BIST_CLK,
+    input  logic          A_BIST_EN,
+    input  logic          A_BIST_MEN,
+    input  logic          A_BIST_WEN,
+    input  logic          A_BIST_REN,
+    input  logic [9:0]    A_BIST_ADDR,
+    input  logic [15:0]   A_BIST_DIN,
+    input  logic [15:0]   A_BIST_BM,
+    input  logic          B_CLK,
+    input  logic          B_MEN,
+    input  logic          B_WEN,
+    input  logic          B_REN,
+    input  logic [9:0]    B_ADDR,
+    input  logic [15:0]   B_DIN,
+    input  logic          B_DLY,
+    output logic [15:0]   B_DOUT,
+    input  logic [15:0]   B_BM,
+    input  logic          B_BIST_CLK,
+    input  logic          B_BIST_EN,
+    input  logic          B_BIST_MEN,
+    input  logic          B_BIST_WEN,
+    input  logic          B_BIST_REN,
+    input  logic [9:0]    B_BIST_ADDR,
+    input  logic [15:0]   B_BIST_DIN,
+    input  logic [15:0]   B_BIST_BM
+);
+  logic [15:0] mem[1024];
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+    if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
+  end
+
+  always_ff @(posedge B_CLK) begin
+    if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
+    if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
+  end
+endmodule
+
+module RM_IHPSG13_2P_256x32_c2_bm_bist (
+    input  logic          A_CLK,
+    input  logic          A_MEN,
+    input  logic          A_WEN,
+    input  logic          A_REN,
+    input  logic [7:0]    A_ADDR,
+    input  logic [31:0]   A_DIN,
+    input  logic          A_DLY,
+    output logic [31:0]   A_DOUT,
+    input  logic [31:0]   A_BM,
+    input  logic          A_BIST_CLK,
+    input  logic          A_BIST_EN,
+    input  logic          A_BIST_MEN,
+    input  logic          A_BIST_WEN,
+    input  logic          A_BIST_REN,
+    input  logic [7:0]    A_BIST_ADDR,
+    input  logic [31:0]   A_BIST_DIN,
+    input  logic [31:0]   A_BIST_BM,
+    input  logic          B_CLK,
+    input  logic          B_MEN,
+    input  logic          B_WEN,
+    input  logic          B_REN,
+    input  logic [7:0]    B_ADDR,
+    input  logic [31:0]   B_DIN,
+    input  logic          B_DLY,
+    output logic [31:0]   B_DOUT,
+    input  logic [31:0]   B_BM,
+    input  logic          B_BIST_CLK,
+    input  logic          B_BIST_EN,
+    input  logic          B_BIST_MEN,
+    input  logic          B_BIST_WEN,
+    input  logic          B_BIST_REN,
+    input  logic [7:0]    B_BIST_ADDR,
+    input  logic [31:0]   B_BIST_DIN,
+    input  logic [31:0]   B_BIST_BM
+);
+  logic [31:0] mem[256];
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+    if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
+  end
+
+  always_ff @(posedge B_CLK) begin
+    if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
+    if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
+  end
+endmodule
+
+module RM_IHPSG13_2P_512x32_c2_bm_bist (
+    input  logic          A_CLK,
+    input  logic          A_MEN,
+    input  logic          A_WEN,
+    input  logic          A_REN,
+    input  logic [8:0]    A_ADDR,
+    input  logic [31:0]   A_DIN,
+    input  logic          A_DLY,
+    output logic [31:0]   A_DOUT,
+    input  logic [31:0]   A_BM,
+    input  logic          A_BIST_CLK,
+    input  logic          A_BIST_EN,
+    input  logic          A_BIST_MEN,
+    input  logic          A_BIST_WEN,
+    input  logic          A_BIST_REN,
+    input  logic [8:0]    A_BIST_ADDR,
+    input  logic [31:0]   A_BIST_DIN,
+    input  logic [31:0]   A_BIST_BM,
+    input  logic          B_CLK,
+    input  logic          B_MEN,
+    input  logic          B_WEN,
+    input  logic          B_REN,
+    input  logic [8:0]    B_ADDR,
+    input  logic [31:0]   B_DIN,
+    input  logic          B_DLY,
+    output logic [31:0]   B_DOUT,
+    input  logic [31:0]   B_BM,
+    input  logic          B_BIST_CLK,
+    input  logic          B_BIST_EN,
+    input  logic          B_BIST_MEN,
+    input  logic          B_BIST_WEN,
+    input  logic          B_BIST_REN,
+    input  logic [8:0]    B_BIST_ADDR,
+    input  logic [31:0]   B_BIST_DIN,
+    input  logic [31:0]   B_BIST_BM
+);
+  logic [31:0] mem[512];
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+    if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
+  end
+
+  always_ff @(posedge B_CLK) begin
+    if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
+    if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
+  end
+endmodule
+
+module RM_IHPSG13_2P_1024x32_c2_bm_bist (
+    input  logic          A_CLK,
+    input  logic          A_MEN,
+    input  logic          A_WEN,
+    input  logic          A_REN,
+    input  logic [9:0]    A_ADDR,
+    input  logic [31:0]   A_DIN,
+    input  logic          A_DLY,
+    output logic [31:0]   A_DOUT,
+    input  logic [31:0]   A_BM,
+    input  logic          A_BIST_CLK,
+    input  logic          A_BIST_EN,
+    input  logic          A_BIST_MEN,
+    input  logic          A_BIST_WEN,
+    input  logic          A_BIST_REN,
+    input  logic [9:0]    A_BIST_ADDR,
+    input  logic [31:0]   A_BIST_DIN,
+    input  logic [31:0]   A_BIST_BM,
+    input  logic          B_CLK,
+    input  logic          B_MEN,
+    input  logic          B_WEN,
+    input  logic          B_REN,
+    input  logic [9:0]    B_ADDR,
+    input  logic [31:0]   B_DIN,
+    input  logic          B_DLY,
+    output logic [31:0]   B_DOUT,
+    input  logic [31:0]   B_BM,
+    input  logic          B_BIST_CLK,
+    input  logic          B_BIST_EN,
+    input  logic          B_BIST_MEN,
+    input  logic          B_BIST_WEN,
+    input  logic          B_BIST_REN,
+    input  logic [9:0]    B_BIST_ADDR,
+    input  logic [31:0]   B_BIST_DIN,
+    input  logic [31:0]   B_BIST_BM
+);
+  logic [31:0] mem[1024];
+
+  always_ff @(posedge A_CLK) begin
+    if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
+    if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
+  end
+
+  always_ff @(posedge B_CLK) begin
+    if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
+    if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
+  end
+endmodule

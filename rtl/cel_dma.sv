@@ -1,0 +1,83 @@
+// AXI4 manager with two read clients, two write clients and byte realignment.
+module cel_dma
+  import cel_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // drop the running job's transfers and drain the bus
+    input  logic                    abort_i,
+    // descriptor reads for cel_jobq (AXI ID 0)
+    input  logic                    desc_cmd_valid_i,
+    output logic                    desc_cmd_ready_o,
+    input  dma_read_cmd_t           desc_cmd_i,
+    output logic                    desc_valid_o,
+    input  logic                    desc_ready_i,
+    output bs_beat_t                desc_o,
+    output logic                    desc_done_o,
+    output logic                    desc_error_o,
+    // data reads for the running job (AXI ID 1)
+    input  logic                    rd_cmd_valid_i,
+    output logic                    rd_cmd_ready_o,
+    input  dma_read_cmd_t           rd_cmd_i,
+    output logic                    rd_shake_valid_o,
+    input  logic                    rd_shake_ready_i,
+    output bs_beat_t                rd_shake_o,
+    output logic                    rd_pack_valid_o,
+    input  logic                    rd_pack_ready_i,
+    output bs_beat_t                rd_pack_o,
+    output logic                    rd_done_o,
+    output logic                    rd_error_o,
+    // completion writes for cel_jobq (AXI ID 0)
+    input  logic                    cpl_cmd_valid_i,
+    output logic                    cpl_cmd_ready_o,
+    input  dma_write_cmd_t          cpl_cmd_i,
+    input  logic                    cpl_valid_i,
+    output logic                    cpl_ready_o,
+    input  bs_beat_t                cpl_i,
+    output logic                    cpl_done_o,
+    output logic                    cpl_error_o,
+    // data writes from cel_pack (AXI ID 1)
+    input  logic                    wr_cmd_valid_i,
+    output logic                    wr_cmd_ready_o,
+    input  dma_write_cmd_t          wr_cmd_i,
+    input  logic                    wr_valid_i,
+    output logic                    wr_ready_o,
+    input  bs_beat_t                wr_i,
+    output logic                    wr_done_o,
+    output logic                    wr_error_o,
+    // every data write of the job has its response
+    output logic                    wr_idle_o,
+    // no transfer outstanding on any channel
+    output logic                    idle_o,
+    // AXI4 manager
+    output logic [AXI_ID_W-1:0]     m_axi_awid_o,
+    output logic [AXI_ADDR_W-1:0]   m_axi_awaddr_o,
+    output logic [AXI_LEN_W-1:0]    m_axi_awlen_o,
+    output logic [2:0]              m_axi_awsize_o,
+    output logic [1:0]              m_axi_awburst_o,
+    output logic                    m_axi_awvalid_o,
+    input  logic                    m_axi_awready_i,
+    output logic [AXI_DATA_W-1:0]   m_axi_wdata_o,
+    output logic [AXI_STRB_W-1:0]   m_axi_wstrb_o,
+    output logic                    m_axi_wlast_o,
+    output logic                    m_axi_wvalid_o,
+    input  logic                    m_axi_wready_i,
+    input  logic [AXI_ID_W-1:0]     m_axi_bid_i,
+    input  logic [1:0]              m_axi_bresp_i,
+    input  logic                    m_axi_bvalid_i,
+    output logic                    m_axi_bready_o,
+    output logic [AXI_ID_W-1:0]     m_axi_arid_o,
+    output logic [AXI_ADDR_W-1:0]   m_axi_araddr_o,
+    output logic [AXI_LEN_W-1:0]    m_axi_arlen_o,
+    output logic [2:0]              m_axi_arsize_o,
+    output logic [1:0]              m_axi_arburst_o,
+    output logic                    m_axi_arvalid_o,
+    input  logic                    m_axi_arready_i,
+    input  logic [AXI_ID_W-1:0]     m_axi_rid_i,
+    input  logic [AXI_DATA_W-1:0]   m_axi_rdata_i,
+    input  logic [1:0]              m_axi_rresp_i,
+    input  logic                    m_axi_rlast_i,
+    input  logic                    m_axi_rvalid_i,
+    output logic                    m_axi_rready_o
+);
+endmodule

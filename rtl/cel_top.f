@@ -1,0 +1,23 @@
++incdir+${CEL_ROOT}/rtl
+${CEL_ROOT}/rtl/cel_pkg.sv
+${CEL_ROOT}/rtl/prim/cel_secded_pkg.sv
+${CEL_ROOT}/rtl/prim/cel_fifo.sv
+${CEL_ROOT}/rtl/prim/cel_secded_enc.sv
+${CEL_ROOT}/rtl/prim/cel_secded_dec.sv
+${CEL_ROOT}/rtl/prim/cel_d3_check.sv
+${CEL_ROOT}/rtl/prim/cel_sram_1p_tile.sv
+${CEL_ROOT}/rtl/prim/cel_sram_2p_tile.sv
+${CEL_ROOT}/rtl/prim/cel_ram_1p.sv
+${CEL_ROOT}/rtl/prim/cel_ram_2p.sv
+${CEL_ROOT}/rtl/cel_shake.sv
+${CEL_ROOT}/rtl/cel_sample.sv
+${CEL_ROOT}/rtl/cel_arith.sv
+${CEL_ROOT}/rtl/cel_mat.sv
+${CEL_ROOT}/rtl/cel_tree.sv
+${CEL_ROOT}/rtl/cel_pack.sv
+${CEL_ROOT}/rtl/cel_keys.sv
+${CEL_ROOT}/rtl/cel_dma.sv
+${CEL_ROOT}/rtl/cel_jobq.sv
+${CEL_ROOT}/rtl/cel_csr.sv
+${CEL_ROOT}/rtl/cel_seq.sv
+${CEL_ROOT}/rtl/cel_top.sv
