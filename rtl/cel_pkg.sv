@@ -200,7 +200,7 @@ package cel_pkg;
   // fast-forward absorb: whole input in one transfer
   typedef struct packed {
     logic [FF_W-1:0] data;  // byte 0 in bits [7:0]
-    logic four_lambda;  // 4 lambda bits when set, else 3 lambda
+    logic [7:0] nbytes;  // 3 LB or 4 LB
   } ff_beat_t;
 
   // ---------------------------------------------------------------------------
