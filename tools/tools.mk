@@ -14,3 +14,12 @@ ELAB_CMD       = gatesyn lint --rules chip --no-latches --top $(1) --ours $(2) -
 EQUIV         ?= eqcheck
 # place and route
 PNR_EXE       ?= /usr/local/bin/laypnr
+
+# every tool the per-landing targets call must be on PATH
+TOOLS_REQUIRED := poppy gatesyn verilator slang verible-verilog-format
+.PHONY: tools-check
+tools-check:
+	@for t in $(TOOLS_REQUIRED); do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; \
+	done
+	@echo "tools present: $(TOOLS_REQUIRED)"
