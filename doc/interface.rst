@@ -744,6 +744,12 @@ the job's key slot. If signature bytes were already written, the engine
 overwrites them with zeros and reports zero output bytes. The ring keeps
 running.
 
+Every word of the seed tree, the Merkle tree and the e' store carries a
+written flag, and its check bits also cover the word's address. A clear
+resets the flags. Reading a word that was not written since the last clear,
+or one whose address check fails, is a fault. A lost or misdirected write can
+therefore never leave a valid-looking zero seed behind.
+
 A lifecycle change (``lc_state_i`` moving between TEST and PROD, or to an
 invalid value) aborts the running job with FAULT, discards the presign and
 zeroizes every slot, and sets LC_CHANGE (and LC_INVALID for an invalid value)

@@ -1,0 +1,105 @@
+Design review
+=============
+
+Before design work the plan was reviewed by engineers who had no part in it,
+working concrete cases through it (operations meeting on the same state, full
+queues, errors and resets in mid-operation) and recomputing its budgets. A
+second review of the plan added cases R14 to R17. Each row gives the failing
+case, its severity, the fix now in the specification or the reason for none,
+and the test or run that covers it. A row whose test does not exist yet says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A single g^x table serves four loadable sets. KEYGEN on set 0 after set 1 was loaded uses set 1's table, and a load during a job rewrites the table in mid-loop.
+     - high
+     - One g^x table pair per set, built at that set's load. A load touches only its own set.
+     - ``arith_load`` (unit), ``top_r1_set_isolation``
+   * - R2
+     - After a set reload with a different k, the same seed_pk hits the matrix cache and s is built from the old V^T. A presign mixes two descriptors.
+     - high
+     - Each set has a generation count bumped at every load. The cache tag, slot binding and presign binding include it. Jobs are validated at start.
+     - ``top_r2_reload``
+   * - R3
+     - The e' store holds exactly t x n elements, so e written there in phase 1 is overwritten.
+     - high
+     - e is held in flops in cel_mat.
+     - not built yet (Sign)
+   * - R4
+     - Reading v[i-1] from the e' store stalls the cmt_0 absorb about 49 cycles a round.
+     - high
+     - v is written into one of two flop buffers as the round is sampled.
+     - not built yet (Sign throughput test)
+   * - R5
+     - The 85% SHAKE-busy target fails for large RSDP(G) and for n - k = 129 with one 128-column array.
+     - high
+     - Two groups of 16 columns per lane; for RSDP(G) half A computes e'_G W while half B computes u H^T.
+     - ``arith_cycles`` (unit); Sign throughput test not built yet
+   * - R6
+     - Verify-after-sign checked a signature already in host memory, so an upset could publish (y, v) of a revealed round.
+     - high
+     - The path is written last, after the check accepts, from the on-chip seed tree. Round counters and reference-tree bits carry parity.
+     - not built yet (Sign)
+   * - R7
+     - A lifecycle change wiped only the slots; a running SIGN kept e and could switch seed source; a presign survived; slot policy was random after power-up.
+     - high
+     - A lifecycle change aborts the job with FAULT, discards the presign and zeroizes every slot. The seed source is latched at job start. Slot flags are reset flops and memories are swept after reset.
+     - ``top_reset`` (lifecycle change during a job)
+   * - R8
+     - An upset in a sequencer count leaves a unit waiting forever in a legal state.
+     - high
+     - Counters and scoreboard carry parity checked on use, and every wait on a unit has a watchdog.
+     - not yet covered (fault harness)
+   * - R9
+     - A SIGN with use-presign that ends in BUS_ERROR keeps the presign bound, so a retry gives two challenges on one commitment.
+     - high
+     - A SIGN with use-presign consumes the presign whatever its outcome.
+     - not built yet (presign)
+   * - R10
+     - Any VERIFY between PRESIGN and SIGN destroyed the presign, because Verify wrote the tree memories.
+     - medium
+     - Verify rebuilds leaves and the root depth first with stacks and its own registers, and touches neither tree memory nor the e' store.
+     - ``top_r10_presign_survives`` (listed known issue until PRESIGN exists)
+   * - R11
+     - IMPORT_PK reads a buffer that the previous KEYGEN wrote while those writes are still unacknowledged.
+     - medium
+     - The completion write waits for every data write response of its job.
+     - ``top_r11_write_order``, ``jobq_basic`` (unit)
+   * - R12
+     - A reset with eight read bursts outstanding feeds old beats to the first descriptor fetch after reset.
+     - medium
+     - The AXI subordinate is reset with the block; firmware quiesces before a block-only reset; an unexpected RID, BID or RLAST is a bus error.
+     - ``top_reset``, ``dma_unexpected_id`` (unit)
+   * - R13
+     - The cache tag does not cover s, so two slots sharing seed_pk verify against a stale s; a Verify that stops early could leave the tag set over a half-expanded bank.
+     - medium
+     - The s row is loaded from the slot at every Verify, and the tag is set only when an expansion completes.
+     - ``top_r13_shared_seed_pk``
+   * - R14
+     - A lost seed-tree write leaves a zero word with valid check bits, so seed[i] = 0; with chall2[i] = 0 Verify accepts, and cmt_1[i] reveals e'[i] and then e.
+     - high
+     - Seed-tree, Merkle and e' store words carry a written flag and address-covering check bits; reading an unwritten or misaddressed word is a fault.
+     - not built yet (Sign); rule in the specification
+   * - R15
+     - Verify with the fast tree and t = 1024 must keep an open middle Merkle node while dig_cmt1 and dig_chall2 occupy both sponge contexts.
+     - high
+     - cel_shake has a third suspended context for the open middle node; the path never holds middle seeds.
+     - ``shake_contexts`` (unit), ``top_verify`` on the fast sets
+   * - R16
+     - Aborting an unrelated VERIFY clears a parked presign's working memory but leaves it bound, so a later SIGN with use-presign runs on zeroed seeds.
+     - high
+     - Every job that ends with FAULT or ABORTED discards the presign binding before working memory is cleared.
+     - not built yet (presign); rule in the specification
+   * - R17
+     - The post-reset sweep can erase a g^x table that firmware loaded right after reset, and every later signature is wrong while Sign and Verify on the engine agree.
+     - high
+     - A parameter-set load before the sweep has finished reports NOT_READY and changes nothing; a set is marked loaded only when its table is complete.
+     - ``top_reset`` (load in the first cycle after reset)
