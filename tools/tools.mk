@@ -3,6 +3,8 @@
 # simulator: compile and run a SystemVerilog testbench in one step
 SIM_RUN       ?= poppy sim
 SIM_FLAGS     ?= --timescale 1ns/1ps -Wno-fatal
+# simulator: load a DPI-C shared library, $(call SIM_DPI_LIB,path without the .so suffix)
+SIM_DPI_LIB    = -sv_lib $(1)
 # simulator: build a C++ harness around the design, Verilator options
 SIM_VERILATE  ?= poppy verilate
 # synthesis
