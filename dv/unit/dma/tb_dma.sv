@@ -1,0 +1,824 @@
+// Unit testbench of cel_dma against the AXI memory model, selected by +test=NAME.
+module tb;
+  import cel_pkg::*;
+  import tb_axi_pkg::*;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // DUT SIGNALS
+  logic abort;
+  logic desc_cmd_valid, desc_cmd_ready, desc_valid, desc_ready, desc_done, desc_error;
+  dma_read_cmd_t desc_cmd;
+  bs_beat_t desc_beat;
+  logic rd_cmd_valid, rd_cmd_ready, rd_shake_valid, rd_shake_ready, rd_pack_valid, rd_pack_ready;
+  logic rd_done, rd_error;
+  dma_read_cmd_t rd_cmd;
+  bs_beat_t rd_shake, rd_pack;
+  logic cpl_cmd_valid, cpl_cmd_ready, cpl_valid, cpl_ready, cpl_done, cpl_error;
+  dma_write_cmd_t cpl_cmd;
+  bs_beat_t cpl_beat;
+  logic wr_cmd_valid, wr_cmd_ready, wr_valid, wr_ready, wr_done, wr_error, wr_idle, idle;
+  dma_write_cmd_t wr_cmd;
+  bs_beat_t wr_beat;
+  logic [3:0] awid, arid, bid, rid;
+  logic [39:0] awaddr, araddr;
+  logic [7:0] awlen, arlen, wstrb;
+  logic [2:0] awsize, arsize;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic awvalid, awready, wlast, wvalid, wready, bvalid, bready;
+  logic arvalid, arready, rlast, rvalid, rready;
+  logic [63:0] wdata, rdata;
+
+  cel_dma dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .abort_i         (abort),
+      .desc_cmd_valid_i(desc_cmd_valid),
+      .desc_cmd_ready_o(desc_cmd_ready),
+      .desc_cmd_i      (desc_cmd),
+      .desc_valid_o    (desc_valid),
+      .desc_ready_i    (desc_ready),
+      .desc_o          (desc_beat),
+      .desc_done_o     (desc_done),
+      .desc_error_o    (desc_error),
+      .rd_cmd_valid_i  (rd_cmd_valid),
+      .rd_cmd_ready_o  (rd_cmd_ready),
+      .rd_cmd_i        (rd_cmd),
+      .rd_shake_valid_o(rd_shake_valid),
+      .rd_shake_ready_i(rd_shake_ready),
+      .rd_shake_o      (rd_shake),
+      .rd_pack_valid_o (rd_pack_valid),
+      .rd_pack_ready_i (rd_pack_ready),
+      .rd_pack_o       (rd_pack),
+      .rd_done_o       (rd_done),
+      .rd_error_o      (rd_error),
+      .cpl_cmd_valid_i (cpl_cmd_valid),
+      .cpl_cmd_ready_o (cpl_cmd_ready),
+      .cpl_cmd_i       (cpl_cmd),
+      .cpl_valid_i     (cpl_valid),
+      .cpl_ready_o     (cpl_ready),
+      .cpl_i           (cpl_beat),
+      .cpl_done_o      (cpl_done),
+      .cpl_error_o     (cpl_error),
+      .wr_cmd_valid_i  (wr_cmd_valid),
+      .wr_cmd_ready_o  (wr_cmd_ready),
+      .wr_cmd_i        (wr_cmd),
+      .wr_valid_i      (wr_valid),
+      .wr_ready_o      (wr_ready),
+      .wr_i            (wr_beat),
+      .wr_done_o       (wr_done),
+      .wr_error_o      (wr_error),
+      .wr_idle_o       (wr_idle),
+      .idle_o          (idle),
+      .m_axi_awid_o    (awid),
+      .m_axi_awaddr_o  (awaddr),
+      .m_axi_awlen_o   (awlen),
+      .m_axi_awsize_o  (awsize),
+      .m_axi_awburst_o (awburst),
+      .m_axi_awvalid_o (awvalid),
+      .m_axi_awready_i (awready),
+      .m_axi_wdata_o   (wdata),
+      .m_axi_wstrb_o   (wstrb),
+      .m_axi_wlast_o   (wlast),
+      .m_axi_wvalid_o  (wvalid),
+      .m_axi_wready_i  (wready),
+      .m_axi_bid_i     (bid),
+      .m_axi_bresp_i   (bresp),
+      .m_axi_bvalid_i  (bvalid),
+      .m_axi_bready_o  (bready),
+      .m_axi_arid_o    (arid),
+      .m_axi_araddr_o  (araddr),
+      .m_axi_arlen_o   (arlen),
+      .m_axi_arsize_o  (arsize),
+      .m_axi_arburst_o (arburst),
+      .m_axi_arvalid_o (arvalid),
+      .m_axi_arready_i (arready),
+      .m_axi_rid_i     (rid),
+      .m_axi_rdata_i   (rdata),
+      .m_axi_rresp_i   (rresp),
+      .m_axi_rlast_i   (rlast),
+      .m_axi_rvalid_i  (rvalid),
+      .m_axi_rready_o  (rready)
+  );
+
+  tb_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready)
+  );
+
+  // SCOREBOARD STATE
+  localparam logic [39:0] READ_BASE = 40'h12_3400_0000;
+  localparam int unsigned READ_SPAN = 1 << 20;
+
+  typedef struct {
+    logic [39:0] addr;
+    int unsigned len;
+    read_dst_e   dst;
+    bit          loose;  // only a correct prefix followed by zeros is required
+  } rd_req_t;
+
+  typedef struct {
+    logic [39:0] addr;
+    int unsigned len;
+    logic [7:0]  data[$];
+    bit          loose;
+  } wr_req_t;
+
+  int unsigned        errors;
+  string              test_name;
+
+  // per client: 0 descriptor, 1 data read
+  rd_req_t            rd_todo     [2] [$];
+  rd_req_t            rd_live     [2] [$];
+  int unsigned        rd_pos      [2];
+  bit                 rd_err_seen [2];
+  bit                 rd_zero_seen[2];
+  int unsigned        rd_completed[2];
+  int unsigned        rd_ready_pct[2];
+  bit                 desc_stall;
+
+  // per client: 0 completion, 1 data write
+  wr_req_t            wr_todo     [2] [$];
+  wr_req_t            wr_stream   [2] [$];
+  wr_req_t            wr_live     [2] [$];
+  int unsigned        wr_pos      [2];
+  int unsigned        wr_completed[2];
+  int unsigned        wr_valid_pct[2];
+
+  // write ranges cut short by an abort or reset, checked byte by byte later
+  wr_req_t            wr_cut      [$];
+  logic        [39:0] wr_next;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("%0t: %s", $time, msg);
+  endfunction
+
+  function automatic logic [1:0] mem_resp(input logic [39:0] addr);
+    return u_mem.range_resp(addr);
+  endfunction
+
+  // expected read byte: zero from the first failing beat of the command on
+  function automatic int first_error_beat(input rd_req_t r);
+    logic [39:0] base;
+    int beats;
+    base  = {r.addr[39:3], 3'b000};
+    beats = (int'(r.addr[2:0]) + r.len + 7) / 8;
+    for (int b = 0; b < beats; b++) if (mem_resp(base + 40'(8 * b)) != 2'b00) return b;
+    return -1;
+  endfunction
+
+  // COMMAND DRIVERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_cmd_valid <= 1'b0;
+      rd_cmd_valid   <= 1'b0;
+      cpl_cmd_valid  <= 1'b0;
+      wr_cmd_valid   <= 1'b0;
+    end else begin
+      if (desc_cmd_valid && desc_cmd_ready) begin
+        rd_live[0].push_back(rd_todo[0].pop_front());
+      end
+      if (rd_cmd_valid && rd_cmd_ready) begin
+        if (!abort) rd_live[1].push_back(rd_todo[1][0]);
+        void'(rd_todo[1].pop_front());
+      end
+      if (cpl_cmd_valid && cpl_cmd_ready) begin
+        wr_stream[0].push_back(wr_todo[0][0]);
+        wr_live[0].push_back(wr_todo[0].pop_front());
+      end
+      if (wr_cmd_valid && wr_cmd_ready) begin
+        if (!abort) begin
+          wr_stream[1].push_back(wr_todo[1][0]);
+          wr_live[1].push_back(wr_todo[1][0]);
+        end
+        void'(wr_todo[1].pop_front());
+      end
+      desc_cmd_valid <= (rd_todo[0].size() != 0);
+      if (rd_todo[0].size() != 0)
+        desc_cmd <= '{addr: rd_todo[0][0].addr, len: rd_todo[0][0].len, dst: RDST_SHAKE};
+      rd_cmd_valid <= (rd_todo[1].size() != 0) && !abort;
+      if (rd_todo[1].size() != 0)
+        rd_cmd <= '{addr: rd_todo[1][0].addr, len: rd_todo[1][0].len, dst: rd_todo[1][0].dst};
+      cpl_cmd_valid <= (wr_todo[0].size() != 0);
+      if (wr_todo[0].size() != 0) cpl_cmd <= '{addr: wr_todo[0][0].addr, len: wr_todo[0][0].len};
+      wr_cmd_valid <= (wr_todo[1].size() != 0) && !abort;
+      if (wr_todo[1].size() != 0) wr_cmd <= '{addr: wr_todo[1][0].addr, len: wr_todo[1][0].len};
+    end
+  end
+
+  // WRITE STREAM DRIVERS
+  function automatic bs_beat_t next_beat(input int c);
+    bs_beat_t b;
+    int unsigned left;
+    b = '0;
+    left = wr_stream[c][0].len - wr_pos[c];
+    b.nbytes = (left >= 8) ? 4'd8 : 4'(left);
+    b.last = (left <= 8);
+    for (int k = 0; k < 8; k++)
+    if (k < int'(b.nbytes)) b.data[8*k+:8] = wr_stream[c][0].data[wr_pos[c]+k];
+    return b;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid <= 1'b0;
+      wr_valid  <= 1'b0;
+      wr_pos = '{0, 0};
+    end else begin
+      if (cpl_valid && cpl_ready) begin
+        wr_pos[0] += cpl_beat.nbytes;
+        if (cpl_beat.last) begin
+          void'(wr_stream[0].pop_front());
+          wr_pos[0] = 0;
+        end
+      end
+      if (wr_valid && wr_ready && !abort) begin
+        wr_pos[1] += wr_beat.nbytes;
+        if (wr_beat.last) begin
+          void'(wr_stream[1].pop_front());
+          wr_pos[1] = 0;
+        end
+      end
+      if (abort) begin
+        wr_stream[1].delete();
+        wr_pos[1] = 0;
+      end
+      if (!cpl_valid || cpl_ready) begin
+        cpl_valid <= (wr_stream[0].size() != 0) && chance(wr_valid_pct[0]);
+        if (wr_stream[0].size() != 0) cpl_beat <= next_beat(0);
+      end
+      if (!wr_valid || wr_ready || abort) begin
+        wr_valid <= (wr_stream[1].size() != 0) && chance(wr_valid_pct[1]) && !abort;
+        if (wr_stream[1].size() != 0) wr_beat <= next_beat(1);
+      end
+    end
+  end
+
+  // READ STREAM CHECKERS
+  task automatic check_read_beat(input int c, input bs_beat_t b, input read_dst_e dst,
+                                 input bit done, input bit error);
+    rd_req_t r;
+    int e;
+    logic [39:0] base;
+    if (rd_live[c].size() == 0) begin
+      fail($sformatf("client %0d: beat with no command", c));
+      return;
+    end
+    r = rd_live[c][0];
+    base = {r.addr[39:3], 3'b000};
+    e = first_error_beat(r);
+    if (c == 1 && dst != r.dst) fail($sformatf("read beat on the wrong destination"));
+    if (b.nbytes == 0 || b.nbytes > 8) fail($sformatf("client %0d: nbytes %0d", c, b.nbytes));
+    if (!b.last && b.nbytes != 8) fail($sformatf("client %0d: short beat before last", c));
+    if (b.last != (rd_pos[c] + b.nbytes == r.len)) begin
+      fail($sformatf("client %0d: last at %0d of %0d", c, rd_pos[c] + b.nbytes, r.len));
+    end
+    for (int k = 0; k < int'(b.nbytes); k++) begin
+      logic [39:0] a;
+      logic [7:0] got, want;
+      a = r.addr + 40'(rd_pos[c] + k);
+      got = b.data[8*k+:8];
+      want = pattern(a);
+      if (e >= 0 && int'((a - base) >> 3) >= e) want = 8'h00;
+      if (r.loose) begin
+        if (rd_zero_seen[c] && got != 0)
+          fail($sformatf("client %0d: data after zeros at %h", c, a));
+        if (got != want) begin
+          if (got != 0)
+            fail($sformatf("client %0d: loose byte %h: got %h want %h", c, a, got, want));
+          rd_zero_seen[c] = 1;
+        end
+      end else if (got != want) begin
+        fail($sformatf(
+             "client %0d: byte %h (cmd %h+%0d): got %h want %h", c, a, r.addr, r.len, got, want));
+      end
+    end
+    rd_pos[c] += b.nbytes;
+    if (done != b.last) fail($sformatf("client %0d: done %0b with last %0b", c, done, b.last));
+    if (b.last) begin
+      bit want_error;
+      want_error = (e >= 0) || r.loose;
+      if (error != want_error) begin
+        fail($sformatf(
+             "client %0d: error %0b, want %0b (cmd %h+%0d)", c, error, want_error, r.addr, r.len));
+      end
+      void'(rd_live[c].pop_front());
+      rd_pos[c] = 0;
+      rd_zero_seen[c] = 0;
+      rd_completed[c]++;
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_ready <= 1'b0;
+      rd_shake_ready <= 1'b0;
+      rd_pack_ready <= 1'b0;
+      rd_pos = '{0, 0};
+      rd_zero_seen = '{0, 0};
+    end else begin
+      if (desc_valid && desc_ready)
+        check_read_beat(0, desc_beat, RDST_SHAKE, desc_done, desc_error);
+      else if (desc_done) fail("desc_done without a last beat");
+      if (rd_shake_valid && rd_shake_ready)
+        check_read_beat(1, rd_shake, RDST_SHAKE, rd_done, rd_error);
+      else if (rd_pack_valid && rd_pack_ready)
+        check_read_beat(1, rd_pack, RDST_PACK, rd_done, rd_error);
+      else if (rd_done) fail("rd_done without a last beat");
+      if (rd_shake_valid && rd_pack_valid) fail("both data destinations valid");
+      if (abort && (rd_shake_valid || rd_pack_valid)) fail("data stream valid during abort");
+      if (abort) begin
+        rd_live[1].delete();
+        rd_pos[1] = 0;
+        rd_zero_seen[1] = 0;
+      end
+      desc_ready <= chance(rd_ready_pct[0]) && !desc_stall;
+      rd_shake_ready <= chance(rd_ready_pct[1]);
+      rd_pack_ready <= chance(rd_ready_pct[1]);
+    end
+  end
+
+  // WRITE COMPLETION CHECKERS
+  task automatic check_write(input int c, input bit error);
+    wr_req_t w;
+    bit want_error;
+    if (wr_live[c].size() == 0) begin
+      fail($sformatf("write client %0d: done with no command", c));
+      return;
+    end
+    w = wr_live[c].pop_front();
+    want_error = w.loose;
+    for (int unsigned i = 0; i < w.len; i += 8) begin
+      if (mem_resp({w.addr[39:3], 3'b000} + 40'(((w.addr[2:0] + i) >> 3) * 8)) != 2'b00)
+        want_error = 1;
+    end
+    if (mem_resp({w.addr[39:3], 3'b000} + 40'(((w.addr[2:0] + w.len - 1) >> 3) * 8)) != 2'b00)
+      want_error = 1;
+    if (error != want_error)
+      fail($sformatf(
+           "write client %0d: error %0b want %0b at %h+%0d", c, error, want_error, w.addr, w.len));
+    if (!want_error) begin
+      for (int unsigned i = 0; i < w.len; i++) begin
+        if (u_mem.read_byte(w.addr + 40'(i)) != w.data[i]) begin
+          fail($sformatf(
+               "write client %0d: byte %h got %h want %h",
+               c,
+               w.addr + 40'(i),
+               u_mem.read_byte(
+                   w.addr + 40'(i)
+               ),
+               w.data[i]
+               ));
+          break;
+        end
+      end
+    end
+    for (int k = 1; k <= 8; k++) begin
+      if (u_mem.read_byte(w.addr - 40'(k)) != pattern(w.addr - 40'(k)))
+        fail($sformatf("write below %h touched", w.addr));
+      if (u_mem.read_byte(w.addr + 40'(w.len - 1 + k)) != pattern(w.addr + 40'(w.len - 1 + k)))
+        fail($sformatf("write above %h+%0d touched", w.addr, w.len));
+    end
+    wr_completed[c]++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cpl_done) check_write(0, cpl_error);
+      else if (cpl_error) fail("cpl_error without done");
+      if (wr_done) check_write(1, wr_error);
+      else if (wr_error) fail("wr_error without done");
+      if (abort) begin
+        while (wr_live[1].size() != 0) wr_cut.push_back(wr_live[1].pop_front());
+      end
+    end
+  end
+
+  // ZERO STROBES AFTER ABORT
+  // W beats are matched with their bursts so that a beat of an aborted write
+  // with live strobes after the abort can be counted. The two beats already
+  // in the W output stage may still leave with their strobes.
+  typedef struct {
+    logic [39:0] addr;
+    logic [3:0]  id;
+    int unsigned beat;
+  } aw_seen_t;
+  aw_seen_t           aw_seen       [$];
+  logic        [72:0] w_seen        [$];
+  bit                 abort_started;
+  int unsigned        late_beats;
+
+  function automatic bit in_cut(input logic [39:0] a);
+    foreach (wr_cut[i]) begin
+      if (a + 8 > wr_cut[i].addr && a < wr_cut[i].addr + 40'(wr_cut[i].len)) return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_seen.delete();
+      w_seen.delete();
+    end else begin
+      if (awvalid && awready) aw_seen.push_back('{addr: awaddr, id: awid, beat: 0});
+      if (wvalid && wready) w_seen.push_back({wdata, wstrb, wlast});
+      while (aw_seen.size() != 0 && w_seen.size() != 0) begin
+        logic [72:0] w;
+        logic [39:0] a;
+        w = w_seen.pop_front();
+        a = aw_seen[0].addr + 40'(8 * aw_seen[0].beat);
+        if (abort_started && aw_seen[0].id == 4'd1 && w[8:1] != 0 && in_cut(a)) late_beats++;
+        aw_seen[0].beat++;
+        if (w[0]) void'(aw_seen.pop_front());
+      end
+    end
+  end
+
+  // QUIET IN RESET
+  always @(posedge clk) begin
+    if (!rst_n && (arvalid || awvalid || wvalid || rready || bready)) fail("AXI active in reset");
+    if (!rst_n && (desc_cmd_ready || rd_cmd_ready || cpl_cmd_ready || wr_cmd_ready))
+      fail("command ready in reset");
+  end
+
+  // REQUEST GENERATORS
+  function automatic logic [39:0] pick_read_addr(input int unsigned len);
+    logic [39:0] a;
+    if (chance(30)) begin
+      // start a little before a 4 KiB boundary
+      a = READ_BASE + 40'(rnd_range(1, READ_SPAN / 4096 - 2) * 4096) - 40'(rnd_range(1, 200));
+    end else begin
+      a = READ_BASE + 40'(rnd_range(0, READ_SPAN - 8192));
+    end
+    return a;
+  endfunction
+
+  task automatic add_read(input int c, input int unsigned len, input logic [39:0] addr = '0,
+                          input bit loose = 0);
+    rd_req_t r;
+    r.len   = len;
+    r.addr  = (addr == '0) ? pick_read_addr(len) : addr;
+    r.dst   = (c == 1 && chance(50)) ? RDST_PACK : RDST_SHAKE;
+    r.loose = loose;
+    rd_todo[c].push_back(r);
+  endtask
+
+  task automatic add_write(input int c, input int unsigned len, input logic [39:0] addr = '0,
+                           input bit loose = 0);
+    wr_req_t w;
+    w.len = len;
+    if (addr == '0) begin
+      wr_next += 40'(rnd_range(16, 5000));
+      w.addr = wr_next;
+      wr_next += 40'(len);
+    end else begin
+      w.addr = addr;
+    end
+    w.loose = loose;
+    for (int unsigned i = 0; i < len; i++) w.data.push_back(8'(rnd()));
+    wr_todo[c].push_back(w);
+  endtask
+
+  function automatic bit all_done();
+    bit d;
+    d = 1;
+    for (int c = 0; c < 2; c++) begin
+      d &= rd_todo[c].size() == 0 && rd_live[c].size() == 0;
+      d &= wr_todo[c].size() == 0 && wr_live[c].size() == 0;
+    end
+    return d;
+  endfunction
+
+  task automatic wait_drain(input int unsigned limit = 200000);
+    int unsigned n;
+    n = 0;
+    while (!(all_done() && idle && u_mem.quiet())) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        fail($sformatf(
+             "no drain: rd %0d/%0d live %0d/%0d wr %0d/%0d live %0d/%0d idle %0b",
+             rd_todo[0].size(),
+             rd_todo[1].size(),
+             rd_live[0].size(),
+             rd_live[1].size(),
+             wr_todo[0].size(),
+             wr_todo[1].size(),
+             wr_live[0].size(),
+             wr_live[1].size(),
+             idle
+             ));
+        $finish;
+      end
+    end
+    repeat (5) @(posedge clk);
+    if (!wr_idle) fail("wr_idle low when drained");
+  endtask
+
+  task automatic set_pressure(input int unsigned level);
+    u_mem.rd_latency = (level == 0) ? 2 : rnd_range(2, 40);
+    u_mem.wr_latency = rnd_range(1, 20);
+    u_mem.ar_ready_pct = (level == 0) ? 100 : rnd_range(30, 100);
+    u_mem.aw_ready_pct = (level == 0) ? 100 : rnd_range(30, 100);
+    u_mem.w_ready_pct = (level == 0) ? 100 : rnd_range(30, 100);
+    u_mem.r_valid_pct = (level == 0) ? 100 : rnd_range(30, 100);
+    u_mem.b_valid_pct = (level == 0) ? 100 : rnd_range(30, 100);
+    rd_ready_pct = (level == 0) ? '{100, 100} : '{rnd_range(20, 100), rnd_range(20, 100)};
+    wr_valid_pct = (level == 0) ? '{100, 100} : '{rnd_range(20, 100), rnd_range(20, 100)};
+  endtask
+
+  task automatic random_traffic(input int unsigned count, input int unsigned max_len);
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned kind;
+      kind = rnd_range(0, 3);
+      if (kind == 0) add_read(0, rnd_range(1, max_len / 4 + 1));
+      if (kind == 1) add_read(1, chance(20) ? rnd_range(1, 24) : rnd_range(1, max_len));
+      if (kind == 2) add_write(0, chance(50) ? 16 : rnd_range(1, 200));
+      if (kind == 3) add_write(1, chance(20) ? rnd_range(1, 24) : rnd_range(1, max_len));
+    end
+  endtask
+
+  task automatic pulse_abort(input int unsigned cycles);
+    abort_started = 1;
+    late_beats = 0;
+    abort <= 1'b1;
+    repeat (cycles) @(posedge clk);
+    abort <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic check_cut_writes();
+    if (late_beats > 2)
+      fail($sformatf("%0d beats of aborted writes kept their strobes", late_beats));
+    abort_started = 0;
+    foreach (wr_cut[i]) begin
+      for (int unsigned k = 0; k < wr_cut[i].len; k++) begin
+        logic [7:0] got;
+        got = u_mem.read_byte(wr_cut[i].addr + 40'(k));
+        if (got != wr_cut[i].data[k] && got != pattern(wr_cut[i].addr + 40'(k))) begin
+          fail($sformatf("aborted write byte %h holds %h", wr_cut[i].addr + 40'(k), got));
+          break;
+        end
+      end
+    end
+    wr_cut.delete();
+  endtask
+
+  // TESTS
+  task automatic test_random();
+    for (int phase = 0; phase < 6; phase++) begin
+      set_pressure(phase == 0 ? 0 : 1);
+      random_traffic(60, 5000);
+      wait_drain();
+    end
+  endtask
+
+  task automatic test_outstanding();
+    set_pressure(0);
+    u_mem.rd_latency = 120;
+    for (int i = 0; i < 40; i++) begin
+      add_read(0, rnd_range(1, 24));
+      add_read(1, rnd_range(1, 24));
+    end
+    // long reads near page ends split into short bursts as well
+    for (int i = 0; i < 8; i++) add_read(1, rnd_range(2000, 5000));
+    wait_drain();
+    if (u_mem.max_outstanding_seen != 8)
+      fail($sformatf("peak of %0d reads outstanding, want 8", u_mem.max_outstanding_seen));
+  endtask
+
+  task automatic test_errors();
+    logic [39:0] hole;
+    set_pressure(1);
+    // SLVERR in the middle of reads, DECERR on writes
+    u_mem.err_ranges.push_back('{lo: READ_BASE + 40'h1_0000, hi: READ_BASE + 40'h1_0013,
+                               resp: 2'b10});
+    u_mem.err_ranges.push_back('{lo: READ_BASE + 40'h2_0FF9, hi: READ_BASE + 40'h2_1001,
+                               resp: 2'b11});
+    for (int i = 0; i < 30; i++) begin
+      add_read(1, rnd_range(100, 5000), READ_BASE + 40'h1_0000 - 40'(rnd_range(1, 4000)));
+      add_read(0, rnd_range(1, 300), READ_BASE + 40'h2_0FF9 - 40'(rnd_range(0, 200)));
+      add_read(1, rnd_range(1, 3000));
+    end
+    wait_drain();
+    for (int j = 0; j < 8; j++) begin
+      int unsigned len;
+      wr_next += 40'h1_0000;
+      hole = wr_next + 40'(rnd_range(0, 4095));
+      u_mem.err_ranges.push_back('{lo: hole, hi: hole + 40'd1, resp: (j % 2 == 0) ? 2'b11 : 2'b10
+                                 });
+      case (j % 4)
+        0: begin
+          len = rnd_range(100, 5000);
+          add_write(1, len, hole - 40'(rnd_range(0, len - 1)));
+        end
+        1: begin
+          len = rnd_range(1, 9);
+          add_write(1, len, hole - 40'(rnd_range(0, len - 1)));
+        end
+        2: add_write(0, 16, {hole[39:4], 4'h0});
+        default: add_write(1, rnd_range(1, 300), {hole[39:3], 3'b000} + 40'd8);
+      endcase
+      wr_next += 40'h1_0000;
+    end
+    wait_drain();
+    u_mem.err_ranges.delete();
+  endtask
+
+  task automatic test_abort();
+    for (int round = 0; round < 12; round++) begin
+      set_pressure(1);
+      for (int i = 0; i < 4; i++) begin
+        add_read(1, rnd_range(1000, 5000));
+        add_write(1, rnd_range(1000, 5000));
+        add_read(0, rnd_range(1, 200));
+        add_write(0, 16);
+      end
+      repeat (rnd_range(20, 400)) @(posedge clk);
+      if (dut.u_rd_track.outstanding_q == 0) fail("abort test: no burst outstanding");
+      pulse_abort(rnd_range(4, 10));
+      while (rd_todo[1].size() != 0 || wr_todo[1].size() != 0) @(posedge clk);
+      wait_drain();
+      check_cut_writes();
+      // clean transfers after the abort
+      add_read(1, rnd_range(1, 3000));
+      add_write(1, rnd_range(1, 3000));
+      wait_drain();
+    end
+  endtask
+
+  task automatic test_protocol();
+    set_pressure(0);
+    // stray R beat on ID 1 while a read waits on its consumer
+    rd_ready_pct = '{100, 0};
+    add_read(1, 20, READ_BASE + 40'h300, 1);
+    repeat (60) @(posedge clk);
+    u_mem.stray_r_id = 1;
+    repeat (10) @(posedge clk);
+    rd_ready_pct = '{100, 100};
+    wait_drain();
+    // stray R beat on an unused ID
+    rd_ready_pct = '{100, 0};
+    add_read(1, 20, READ_BASE + 40'h400, 1);
+    repeat (60) @(posedge clk);
+    u_mem.stray_r_id = 7;
+    repeat (10) @(posedge clk);
+    rd_ready_pct = '{100, 100};
+    wait_drain();
+    // stray B on ID 1 while a write waits for its data
+    wr_valid_pct = '{100, 0};
+    add_write(1, 40, '0, 1);
+    repeat (30) @(posedge clk);
+    u_mem.stray_b_id = 1;
+    repeat (10) @(posedge clk);
+    wr_valid_pct = '{100, 100};
+    wait_drain();
+    // stray B between transfers fails the next completion write
+    u_mem.stray_b_id = 0;
+    repeat (20) @(posedge clk);
+    add_write(0, 16, '0, 1);
+    wait_drain();
+    add_write(0, 16);
+    wait_drain();
+    // early and missing RLAST
+    for (int i = 0; i < 4; i++) begin
+      u_mem.early_rlast_id = 1;
+      add_read(1, 500, READ_BASE + 40'h5000 + 40'(i * 1024), 1);
+      wait_drain();
+      u_mem.missing_rlast_id = 0;
+      add_read(0, 128, READ_BASE + 40'h9000 + 40'(i * 512), 1);
+      wait_drain();
+      add_read(1, 300);
+      add_read(0, 64);
+      wait_drain();
+    end
+  endtask
+
+  task automatic test_isolation();
+    set_pressure(0);
+    u_mem.rd_latency = 10;
+    desc_stall = 1;
+    for (int i = 0; i < 6; i++) add_read(0, 128);
+    for (int i = 0; i < 20; i++) add_read(1, rnd_range(100, 3000));
+    while (rd_todo[1].size() != 0 || rd_live[1].size() != 0) begin
+      @(posedge clk);
+      if (rd_completed[0] != 0) fail("descriptor client moved while stalled");
+    end
+    desc_stall = 0;
+    wait_drain();
+  endtask
+
+  task automatic test_reset();
+    for (int round = 0; round < 6; round++) begin
+      set_pressure(1);
+      random_traffic(30, 3000);
+      repeat (rnd_range(50, 600)) @(posedge clk);
+      #1 rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      for (int c = 0; c < 2; c++) begin
+        rd_todo[c].delete();
+        rd_live[c].delete();
+        wr_todo[c].delete();
+        wr_live[c].delete();
+        wr_stream[c].delete();
+      end
+      wr_cut.delete();
+      // commands wait at the first edge after reset
+      add_read(1, 100);
+      add_write(1, 100);
+      add_read(0, 64);
+      add_write(0, 16);
+      @(negedge clk);
+      desc_cmd = '{addr: rd_todo[0][0].addr, len: rd_todo[0][0].len, dst: RDST_SHAKE};
+      rd_cmd = '{addr: rd_todo[1][0].addr, len: rd_todo[1][0].len, dst: rd_todo[1][0].dst};
+      cpl_cmd = '{addr: wr_todo[0][0].addr, len: wr_todo[0][0].len};
+      wr_cmd = '{addr: wr_todo[1][0].addr, len: wr_todo[1][0].len};
+      desc_cmd_valid = 1'b1;
+      rd_cmd_valid = 1'b1;
+      cpl_cmd_valid = 1'b1;
+      wr_cmd_valid = 1'b1;
+      rst_n = 1'b1;
+      #1;
+      if (desc_cmd_ready || rd_cmd_ready || cpl_cmd_ready || wr_cmd_ready)
+        fail("command ready in the first cycle after reset");
+      if (arvalid || awvalid || wvalid || rready || bready)
+        fail("AXI active in the first cycle after reset");
+      wait_drain();
+      random_traffic(20, 3000);
+      wait_drain();
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    errors = 0;
+    abort = 1'b0;
+    desc_stall = 0;
+    abort_started = 0;
+    wr_next = 40'h80_0000_0000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    rng_seed(seed);
+    set_pressure(0);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    case (test_name)
+      "random": test_random();
+      "outstanding": test_outstanding();
+      "errors": test_errors();
+      "abort": test_abort();
+      "protocol": test_protocol();
+      "isolation": test_isolation();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    errors += u_mem.errors;
+    $display("tb_dma %s seed %0d: reads %0d/%0d writes %0d/%0d, peak outstanding %0d, errors %0d",
+             test_name, seed, rd_completed[0], rd_completed[1], wr_completed[0], wr_completed[1],
+             u_mem.max_outstanding_seen, errors);
+    if (errors != 0) $fatal(1, "FAIL");
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $fatal(1, "global timeout");
+  end
+endmodule

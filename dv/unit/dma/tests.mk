@@ -1,0 +1,26 @@
+DMA_DIR   := $(CEL_ROOT)/dv/unit/dma
+DMA_BUILD := $(BUILD)/dma
+DMA_CASES := random outstanding errors abort protocol isolation reset
+
+TESTS += $(addprefix dma_,$(DMA_CASES)) dma_random_seed2 dma_abort_seed2 dma_verilator
+
+define DMA_RULE
+.PHONY: test-dma_$(1)
+test-dma_$(1):
+	@mkdir -p $(DMA_BUILD)/$(1)
+	cd $(DMA_BUILD)/$(1) && $(SIM_RUN) $(SIM_FLAGS) -f $(DMA_DIR)/files.f --top tb --seed $(3) +test=$(2) +seed=$(3)
+endef
+
+$(foreach c,$(DMA_CASES),$(eval $(call DMA_RULE,$(c),$(c),1)))
+$(eval $(call DMA_RULE,random_seed2,random,2))
+$(eval $(call DMA_RULE,abort_seed2,abort,2))
+
+# the same testbench built and run by Verilator with assertions on
+.PHONY: test-dma_verilator
+test-dma_verilator:
+	@mkdir -p $(DMA_BUILD)/verilator
+	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb -f $(DMA_DIR)/files.f --Mdir $(DMA_BUILD)/verilator -o tb_dma
+	$(DMA_BUILD)/verilator/tb_dma +test=random +seed=1
+	$(DMA_BUILD)/verilator/tb_dma +test=abort +seed=1
+	$(DMA_BUILD)/verilator/tb_dma +test=protocol +seed=1

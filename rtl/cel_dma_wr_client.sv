@@ -1,0 +1,233 @@
+// DMA write client: byte packing with strobes, beat buffer and store-and-forward burst planning.
+module cel_dma_wr_client
+  import cel_pkg::*;
+#(
+    parameter  int unsigned BUF_BEATS   = 32,
+    parameter  int unsigned MAX_BURST   = AXI_MAX_BEATS,
+    localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - 3,
+    localparam int unsigned BURST_W     = $clog2(AXI_MAX_BEATS + 1)
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             enable_i,
+    input  logic                             abort_i,
+    // commands
+    input  logic                             cmd_valid_i,
+    output logic                             cmd_ready_o,
+    input  dma_write_cmd_t                   cmd_i,
+    // byte stream
+    input  logic                             in_valid_i,
+    output logic                             in_ready_o,
+    input  bs_beat_t                         in_i,
+    // bursts towards the write tracker, issued once all their beats are buffered
+    output logic                             burst_valid_o,
+    input  logic                             burst_ready_i,
+    output logic           [BEAT_ADDR_W-1:0] burst_addr_o,
+    output logic           [    BURST_W-1:0] burst_beats_o,
+    output logic                             burst_last_o,
+    // beats of issued bursts
+    output logic                             w_valid_o,
+    input  logic                             w_pop_i,
+    output logic           [ AXI_DATA_W-1:0] w_data_o,
+    output logic           [ AXI_STRB_W-1:0] w_strb_o,
+    output logic                             busy_o,
+    output logic                             idle_o
+);
+  `include "cel_assert.svh"
+
+  localparam int unsigned BEATS_W = LEN_W - 1;
+  localparam int unsigned LEVEL_W = $clog2(BUF_BEATS + 1);
+  localparam int unsigned BUF_W = AXI_DATA_W + AXI_STRB_W;
+  localparam int unsigned PAGE_BEATS = 512;
+
+  // BURST PLANNING
+  logic                   plan_active_q;
+  logic [BEAT_ADDR_W-1:0] plan_addr_q;
+  logic [    BEATS_W-1:0] plan_left_q;
+  logic [    LEVEL_W-1:0] claimed_q;
+  logic [    LEVEL_W-1:0] discard_q;
+  logic [    LEVEL_W-1:0] zero_q;
+  logic [    LEVEL_W-1:0] buf_level;
+  logic [    BURST_W-1:0] burst_beats;
+  logic [            9:0] page_left;
+  logic [    LEN_W+2-1:0] cmd_span;
+  logic                   pack_cmd_ready;
+  logic                   cmd_take;
+  logic                   burst_take;
+  logic                   buf_pop;
+  logic                   buf_valid;
+  logic                   drain;
+
+  assign page_left = 10'(PAGE_BEATS) - {1'b0, plan_addr_q[8:0]};
+
+  always_comb begin
+    burst_beats = BURST_W'(MAX_BURST);
+    if (page_left < 10'(MAX_BURST)) burst_beats = BURST_W'(page_left);
+    if (plan_left_q < BEATS_W'(burst_beats)) burst_beats = BURST_W'(plan_left_q);
+  end
+
+  assign cmd_span = (LEN_W + 2)'(cmd_i.addr[2:0]) + (LEN_W + 2)'(cmd_i.len) + (LEN_W + 2)'(7);
+  assign cmd_ready_o = enable_i && (abort_i || (!plan_active_q && pack_cmd_ready));
+  assign cmd_take = cmd_valid_i && cmd_ready_o && !abort_i;
+  assign burst_valid_o = plan_active_q && !abort_i && (discard_q == '0) &&
+      (buf_level - claimed_q >= LEVEL_W'(burst_beats));
+  assign burst_addr_o = plan_addr_q;
+  assign burst_beats_o = burst_beats;
+  assign burst_last_o = (plan_left_q == BEATS_W'(burst_beats));
+  assign burst_take = burst_valid_o && burst_ready_i;
+
+  // An abort sends the beats of bursts already issued with zero strobes and
+  // drops the beats behind them once those have left. No new burst is
+  // claimed until then, because claims take beats from the head.
+  assign drain = buf_valid && (claimed_q == '0) && (discard_q != '0);
+  assign buf_pop = w_pop_i || drain;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_active_q <= 1'b0;
+      plan_addr_q   <= '0;
+      plan_left_q   <= '0;
+      claimed_q     <= '0;
+      discard_q     <= '0;
+      zero_q        <= '0;
+    end else begin
+      if (abort_i) begin
+        plan_active_q <= 1'b0;
+      end else if (cmd_take) begin
+        plan_active_q <= 1'b1;
+        plan_addr_q   <= cmd_i.addr[AXI_ADDR_W-1:3];
+        plan_left_q   <= BEATS_W'(cmd_span >> 3);
+      end else if (burst_take) begin
+        plan_addr_q <= plan_addr_q + BEAT_ADDR_W'(burst_beats);
+        plan_left_q <= plan_left_q - BEATS_W'(burst_beats);
+        if (burst_last_o) plan_active_q <= 1'b0;
+      end
+      claimed_q <= claimed_q + (burst_take ? LEVEL_W'(burst_beats) : '0) - LEVEL_W'(w_pop_i);
+      if (abort_i) begin
+        zero_q    <= claimed_q - LEVEL_W'(w_pop_i);
+        discard_q <= buf_level - claimed_q - LEVEL_W'(drain);
+      end else begin
+        if (w_pop_i && zero_q != '0) zero_q <= zero_q - 1'b1;
+        if (drain) discard_q <= discard_q - 1'b1;
+      end
+    end
+  end
+
+  // PACKING
+  logic                    pack_cmd_valid;
+  logic [             2:0] pack_offset;
+  logic                    pack_cmd_pop;
+  logic                    fresh_q;
+  logic [             2:0] pos_q;
+  logic [  AXI_DATA_W-1:0] pend_q;
+  logic [  AXI_STRB_W-1:0] pend_strb_q;
+  logic                    flush_q;
+  logic [             2:0] pos;
+  logic [             4:0] fill;
+  logic [2*AXI_DATA_W-1:0] spread;
+  logic [2*AXI_STRB_W-1:0] spread_strb;
+  logic [  AXI_STRB_W-1:0] in_strb;
+  logic                    buf_room;
+  logic                    take;
+  logic                    emit;
+  logic                    buf_push;
+  logic [       BUF_W-1:0] buf_in;
+  logic [       BUF_W-1:0] buf_out;
+
+  cel_fifo #(
+      .WIDTH(3),
+      .DEPTH(2)
+  ) u_pack_cmd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (abort_i),
+      .in_valid_i (cmd_take),
+      .in_ready_o (pack_cmd_ready),
+      .in_data_i  (cmd_i.addr[2:0]),
+      .out_valid_o(pack_cmd_valid),
+      .out_ready_i(pack_cmd_pop),
+      .out_data_o (pack_offset),
+      .level_o    ()
+  );
+
+  assign pos = fresh_q ? pack_offset : pos_q;
+  assign fill = {2'b00, pos} + {1'b0, in_i.nbytes};
+  assign in_strb = AXI_STRB_W'((16'h00FF << in_i.nbytes) >> 8);
+  assign spread = {{AXI_DATA_W{1'b0}}, in_i.data} << {pos, 3'b000};
+  assign spread_strb = {{AXI_STRB_W{1'b0}}, in_strb} << pos;
+
+  assign in_ready_o = abort_i || (enable_i && pack_cmd_valid && !flush_q && buf_room);
+  assign take = in_valid_i && in_ready_o && !abort_i;
+  assign emit = take && (fill >= 5'd8 || in_i.last);
+  assign buf_push = ((flush_q && buf_room) || emit) && !abort_i;
+  assign pack_cmd_pop = ((flush_q && buf_room) || (take && in_i.last && fill <= 5'd8)) && !abort_i;
+
+  always_comb begin
+    if (flush_q) begin
+      buf_in = {pend_strb_q, pend_q};
+    end else begin
+      buf_in = {pend_strb_q | spread_strb[AXI_STRB_W-1:0], pend_q | spread[AXI_DATA_W-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q     <= 1'b1;
+      pos_q       <= '0;
+      pend_q      <= '0;
+      pend_strb_q <= '0;
+      flush_q     <= 1'b0;
+    end else if (abort_i || pack_cmd_pop) begin
+      fresh_q     <= 1'b1;
+      pend_q      <= '0;
+      pend_strb_q <= '0;
+      flush_q     <= 1'b0;
+    end else if (take) begin
+      fresh_q <= 1'b0;
+      pos_q   <= fill[2:0];
+      if (emit) begin
+        pend_q      <= spread[2*AXI_DATA_W-1:AXI_DATA_W];
+        pend_strb_q <= spread_strb[2*AXI_STRB_W-1:AXI_STRB_W];
+        flush_q     <= in_i.last;
+      end else begin
+        pend_q      <= buf_in[AXI_DATA_W-1:0];
+        pend_strb_q <= buf_in[BUF_W-1:AXI_DATA_W];
+      end
+    end
+  end
+
+  // BEAT BUFFER
+  cel_fifo #(
+      .WIDTH(BUF_W),
+      .DEPTH(BUF_BEATS)
+  ) u_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (buf_push),
+      .in_ready_o (buf_room),
+      .in_data_i  (buf_in),
+      .out_valid_o(buf_valid),
+      .out_ready_i(buf_pop),
+      .out_data_o (buf_out),
+      .level_o    (buf_level)
+  );
+
+  assign w_valid_o = buf_valid && (claimed_q != '0);
+  assign w_data_o = (zero_q != '0) ? '0 : buf_out[AXI_DATA_W-1:0];
+  assign w_strb_o = (zero_q != '0) ? '0 : buf_out[BUF_W-1:AXI_DATA_W];
+  assign busy_o = plan_active_q || pack_cmd_valid;
+  assign idle_o = !busy_o && (buf_level == '0);
+
+  // ASSERTIONS
+  `CEL_ASSERT(WrCmdLenNonZero, cmd_take |-> (cmd_i.len != '0))
+  `CEL_ASSERT(WrBeatBytes, take |-> (in_i.nbytes != '0 && in_i.nbytes <= 4'd8))
+  `CEL_ASSERT(WrFullBeats, (take && !in_i.last) |-> (in_i.nbytes == 4'd8))
+  `CEL_ASSERT(WrPopClaimed, w_pop_i |-> w_valid_o)
+  `CEL_ASSERT(WrClaimRange, (claimed_q + discard_q) <= buf_level)
+  `CEL_ASSERT(WrBurstRange,
+              burst_valid_o |-> (burst_beats != '0 && burst_beats <= BURST_W'(MAX_BURST)))
+  `CEL_ASSERT(WrBurstFits, MAX_BURST <= BUF_BEATS)
+  `CEL_ASSERT_HANDSHAKE(WrBurstHold, burst_valid_o, burst_ready_i, {burst_addr_o, burst_beats_o,
+                                                                    burst_last_o}, abort_i)
+endmodule

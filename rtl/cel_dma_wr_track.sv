@@ -1,0 +1,285 @@
+// DMA write address arbiter, W beat ordering and per-ID write response tracker.
+module cel_dma_wr_track
+  import cel_pkg::*;
+#(
+    localparam int unsigned CLIENTS     = 2,
+    localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - 3,
+    localparam int unsigned BURST_W     = $clog2(AXI_MAX_BEATS + 1)
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   enable_i,
+    // drops the responses of every outstanding data burst (ID 1)
+    input  logic                                   abort_i,
+    // burst requests, index = AXI ID
+    input  logic [   CLIENTS-1:0]                  req_valid_i,
+    output logic [   CLIENTS-1:0]                  req_ready_o,
+    input  logic [   CLIENTS-1:0][BEAT_ADDR_W-1:0] req_addr_i,
+    input  logic [   CLIENTS-1:0][    BURST_W-1:0] req_beats_i,
+    input  logic [   CLIENTS-1:0]                  req_last_i,
+    // beats of the clients
+    input  logic [   CLIENTS-1:0]                  w_valid_i,
+    output logic [   CLIENTS-1:0]                  w_pop_o,
+    input  logic [   CLIENTS-1:0][ AXI_DATA_W-1:0] w_data_i,
+    input  logic [   CLIENTS-1:0][ AXI_STRB_W-1:0] w_strb_i,
+    // command completion from the B channel
+    output logic [   CLIENTS-1:0]                  done_o,
+    output logic [   CLIENTS-1:0]                  error_o,
+    // a B response that no outstanding burst expects
+    output logic                                   stray_o,
+    // data bursts whose responses are still reported
+    output logic                                   data_pending_o,
+    // no data burst outstanding
+    output logic                                   data_idle_o,
+    output logic                                   idle_o,
+    // AXI4 write channels
+    output logic [  AXI_ID_W-1:0]                  m_axi_awid_o,
+    output logic [AXI_ADDR_W-1:0]                  m_axi_awaddr_o,
+    output logic [ AXI_LEN_W-1:0]                  m_axi_awlen_o,
+    output logic [           2:0]                  m_axi_awsize_o,
+    output logic [           1:0]                  m_axi_awburst_o,
+    output logic                                   m_axi_awvalid_o,
+    input  logic                                   m_axi_awready_i,
+    output logic [AXI_DATA_W-1:0]                  m_axi_wdata_o,
+    output logic [AXI_STRB_W-1:0]                  m_axi_wstrb_o,
+    output logic                                   m_axi_wlast_o,
+    output logic                                   m_axi_wvalid_o,
+    input  logic                                   m_axi_wready_i,
+    input  logic [  AXI_ID_W-1:0]                  m_axi_bid_i,
+    input  logic [           1:0]                  m_axi_bresp_i,
+    input  logic                                   m_axi_bvalid_i,
+    output logic                                   m_axi_bready_o
+);
+  `include "cel_assert.svh"
+
+  localparam int unsigned TRACK_DEPTH = 8;
+  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH + 1);
+  localparam int unsigned ORDER_DEPTH = 4;
+  localparam int unsigned DATA_ID = 1;
+
+  typedef struct packed {
+    logic       id;
+    logic [3:0] len;
+  } order_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } w_beat_t;
+
+  // ADDRESS CHANNEL
+  logic                   aw_valid_q;
+  logic                   aw_id_q;
+  logic [BEAT_ADDR_W-1:0] aw_addr_q;
+  logic [            3:0] aw_len_q;
+  logic                   last_grant_q;
+  logic [    CLIENTS-1:0] request;
+  logic [    CLIENTS-1:0] track_room;
+  logic                   order_room;
+  logic                   aw_load;
+  logic                   grant;
+
+  assign request = req_valid_i & {!abort_i, 1'b1} & track_room;
+  assign aw_load = (!aw_valid_q || (m_axi_awvalid_o && m_axi_awready_i)) && order_room &&
+      (request != '0);
+
+  always_comb begin
+    grant = request[1];
+    if (request == 2'b11) grant = !last_grant_q;
+  end
+
+  assign req_ready_o = aw_load ? (grant ? 2'b10 : 2'b01) : 2'b00;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q   <= 1'b0;
+      aw_id_q      <= 1'b0;
+      aw_addr_q    <= '0;
+      aw_len_q     <= '0;
+      last_grant_q <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid_q   <= 1'b1;
+      aw_id_q      <= grant;
+      aw_addr_q    <= req_addr_i[grant];
+      aw_len_q     <= 4'(req_beats_i[grant] - 1'b1);
+      last_grant_q <= grant;
+    end else if (m_axi_awvalid_o && m_axi_awready_i) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  assign m_axi_awvalid_o = aw_valid_q && enable_i;
+  assign m_axi_awid_o = AXI_ID_W'(aw_id_q);
+  assign m_axi_awaddr_o = {aw_addr_q, 3'b000};
+  assign m_axi_awlen_o = AXI_LEN_W'(aw_len_q);
+  assign m_axi_awsize_o = 3'd3;
+  assign m_axi_awburst_o = AXI_BURST_INCR;
+
+  // WRITE DATA CHANNEL
+  // Bursts leave in address order; a burst's beats are all buffered in its
+  // client before the burst is granted, so W never waits on a producer.
+  order_t  order_in;
+  order_t  order_head;
+  logic    order_valid;
+  logic    order_pop;
+  logic [3:0] beat_q;
+  logic    w_move;
+  w_beat_t w_in;
+  w_beat_t w_head;
+  logic    w_room;
+  logic    w_head_valid;
+  logic [1:0] w_level;
+
+  assign order_in = '{id: grant, len: 4'(req_beats_i[grant] - 1'b1)};
+
+  cel_fifo #(
+      .WIDTH($bits(order_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (aw_load),
+      .in_ready_o (order_room),
+      .in_data_i  (order_in),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_head),
+      .level_o    ()
+  );
+
+  assign w_move = order_valid && w_valid_i[order_head.id] && w_room;
+  assign order_pop = w_move && (beat_q == order_head.len);
+  assign w_pop_o = w_move ? (order_head.id ? 2'b10 : 2'b01) : 2'b00;
+  assign w_in = '{
+          data: w_data_i[order_head.id],
+          strb: w_strb_i[order_head.id],
+          last: (beat_q == order_head.len)
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (w_move) begin
+      beat_q <= order_pop ? 4'd0 : beat_q + 1'b1;
+    end
+  end
+
+  cel_fifo #(
+      .WIDTH($bits(w_beat_t)),
+      .DEPTH(2)
+  ) u_w (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (w_move),
+      .in_ready_o (w_room),
+      .in_data_i  (w_in),
+      .out_valid_o(w_head_valid),
+      .out_ready_i(m_axi_wready_i && enable_i),
+      .out_data_o (w_head),
+      .level_o    (w_level)
+  );
+
+  assign m_axi_wvalid_o = w_head_valid && enable_i;
+  assign m_axi_wdata_o  = w_head.data;
+  assign m_axi_wstrb_o  = w_head.strb;
+  assign m_axi_wlast_o  = w_head.last;
+
+  // RESPONSE TRACKERS
+  logic [CLIENTS-1:0]              track_push;
+  logic [CLIENTS-1:0]              track_pop;
+  logic [CLIENTS-1:0]              track_valid;
+  logic [CLIENTS-1:0]              track_last;
+  logic [CLIENTS-1:0][TRACK_W-1:0] track_level;
+  logic [CLIENTS-1:0]              acc_error_q;
+  logic [TRACK_W-1:0]              drop_q;
+  logic [TRACK_W-1:0]              drop_d;
+  logic                            b_take;
+  logic                            b_id;
+  logic                            b_known;
+  logic                            b_error;
+  logic                            b_drop;
+
+  for (genvar id = 0; id < CLIENTS; id++) begin : gen_track
+    assign track_push[id] = aw_load && (grant == 1'(id));
+    assign track_room[id] = (track_level[id] < TRACK_W'(TRACK_DEPTH));
+
+    cel_fifo #(
+        .WIDTH(1),
+        .DEPTH(TRACK_DEPTH)
+    ) u_track (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (1'b0),
+        .in_valid_i (track_push[id]),
+        .in_ready_o (),
+        .in_data_i  (req_last_i[id]),
+        .out_valid_o(track_valid[id]),
+        .out_ready_i(track_pop[id]),
+        .out_data_o (track_last[id]),
+        .level_o    (track_level[id])
+    );
+
+    assign track_pop[id] = b_take && b_known && (b_id == 1'(id));
+  end
+
+  assign m_axi_bready_o = enable_i;
+  assign b_take = m_axi_bvalid_i && m_axi_bready_o;
+  assign b_id = m_axi_bid_i[0];
+  assign b_known = (m_axi_bid_i < AXI_ID_W'(CLIENTS)) && track_valid[b_id];
+  assign b_error = (m_axi_bresp_i != AXI_RESP_OKAY);
+  assign b_drop = b_id && (drop_q != '0);
+  assign stray_o = b_take && !b_known;
+
+  always_comb begin
+    done_o  = '0;
+    error_o = '0;
+    if (b_take && b_known && !b_drop && track_last[b_id]) begin
+      done_o[b_id]  = !(abort_i && b_id);
+      error_o[b_id] = !(abort_i && b_id) && (acc_error_q[b_id] || b_error);
+    end
+  end
+
+  always_comb begin
+    drop_d = drop_q;
+    if (track_pop[DATA_ID] && drop_q != '0) drop_d = drop_d - 1'b1;
+    if (abort_i) begin
+      drop_d = track_level[DATA_ID] - TRACK_W'(track_pop[DATA_ID]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_error_q <= '0;
+      drop_q      <= '0;
+    end else begin
+      drop_q <= drop_d;
+      for (int unsigned id = 0; id < CLIENTS; id++) begin
+        if (track_pop[id] && !(b_drop && id == DATA_ID)) begin
+          acc_error_q[id] <= track_last[id] ? 1'b0 : (acc_error_q[id] || b_error);
+        end
+      end
+      if (abort_i) acc_error_q[DATA_ID] <= 1'b0;
+    end
+  end
+
+  assign data_pending_o = (track_level[DATA_ID] != drop_q);
+  assign data_idle_o = (track_level[DATA_ID] == '0);
+  assign idle_o = !aw_valid_q && !order_valid && (w_level == '0) && (track_level[0] == '0) &&
+      (track_level[1] == '0);
+
+  // ASSERTIONS
+  `CEL_ASSERT_HANDSHAKE(AwHold, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
+                                                                   m_axi_awlen_o}, 1'b0)
+  `CEL_ASSERT_HANDSHAKE(WHold, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
+                                                                m_axi_wlast_o}, 1'b0)
+  `CEL_ASSERT(AwSize, m_axi_awvalid_o |-> (m_axi_awsize_o == 3'd3 && m_axi_awaddr_o[2:0] == '0))
+  `CEL_ASSERT(AwLen, m_axi_awvalid_o |-> (m_axi_awlen_o < AXI_LEN_W'(AXI_MAX_BEATS)))
+  `CEL_ASSERT(
+      Aw4k,
+      m_axi_awvalid_o |-> ({1'b0, m_axi_awaddr_o[11:0]} + 13'({m_axi_awlen_o, 3'b000}) + 13'd8 <= 13'd4096))
+  `CEL_ASSERT(WrPopValid, (w_pop_o != '0) |-> ((w_pop_o & w_valid_i) == w_pop_o))
+  `CEL_ASSERT(WrDropRange, drop_q <= track_level[DATA_ID])
+endmodule
