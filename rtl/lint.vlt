@@ -2,3 +2,9 @@
 // Macro models stand in for the PDK's SRAMs and follow their naming.
 lint_off -rule DECLFILENAME -file "*/dv/sram/*"
 lint_off -rule UNUSEDSIGNAL -file "*/dv/sram/*"
+// DMA and job queue: status outputs of shared FIFOs and clients are left open where unused.
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_dma*"
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_jobq*"
+// DMA and job queue: assertions are disabled on the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_dma*"
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_jobq*"
