@@ -1,0 +1,731 @@
+#include "tb_env.h"
+
+#include <cinttypes>
+#include <cstdio>
+
+#include "Vcel_top_tb.h"
+#include "cel_regs.h"
+#include "verilated.h"
+
+namespace tb {
+
+std::string hex32(uint32_t v) {
+  char buf[16];
+  std::snprintf(buf, sizeof buf, "0x%08x", v);
+  return buf;
+}
+
+static std::string hex40(uint64_t v) {
+  char buf[24];
+  std::snprintf(buf, sizeof buf, "0x%010" PRIx64, v);
+  return buf;
+}
+
+std::map<std::string, TestFn>& registry() {
+  static std::map<std::string, TestFn> tests;
+  return tests;
+}
+
+// HOST MEMORY
+
+void HostMemory::write(uint64_t addr, const Bytes& data) {
+  for (size_t j = 0; j < data.size(); ++j) mem_[addr + j] = data[j];
+}
+
+uint8_t HostMemory::byte(uint64_t addr) const {
+  auto it = mem_.find(addr);
+  if (it != mem_.end()) return it->second;
+  // unwritten memory reads as an address pattern, never as zeros
+  uint64_t x = (addr + 0x51) * 0x9E3779B97F4A7C15ull;
+  return static_cast<uint8_t>(x >> 56);
+}
+
+Bytes HostMemory::read(uint64_t addr, size_t len) const {
+  Bytes out(len);
+  for (size_t j = 0; j < len; ++j) out[j] = byte(addr + j);
+  return out;
+}
+
+void HostMemory::reset() {
+  reads_.clear();
+  aws_.clear();
+  bq_.clear();
+  wdata_.clear();
+  r_ = Beat{};
+  b_ = Beat{};
+  r_burst_ = -1;
+  stray_id_ = -1;
+  ar_stall_ = aw_stall_ = w_stall_ = false;
+}
+
+unsigned HostMemory::reads_outstanding(unsigned id) const {
+  unsigned n = 0;
+  for (const ReadBurst& r : reads_) n += r.id == id;
+  return n;
+}
+
+unsigned HostMemory::writes_unanswered(unsigned id) const {
+  unsigned n = 0;
+  for (const WriteBurst& w : aws_) n += w.id == id;
+  for (const WriteBurst& w : bq_) n += w.id == id;
+  return n;
+}
+
+uint8_t HostMemory::error_for(bool read, uint64_t addr) {
+  for (ErrorRule& rule : errors) {
+    if (rule.read != read || rule.remaining == 0) continue;
+    if (addr + 8 <= rule.lo || addr >= rule.hi) continue;
+    if (rule.remaining > 0) --rule.remaining;
+    return rule.resp;
+  }
+  return 0;
+}
+
+void HostMemory::check_burst(const char* ch, unsigned id, uint64_t addr, unsigned len, unsigned size,
+                             unsigned burst) {
+  std::string where = std::string(ch) + " at " + hex40(addr);
+  if (size != 3) violations.push_back(where + ": AxSIZE " + std::to_string(size) + ", expected 3");
+  if (burst != 1) violations.push_back(where + ": AxBURST " + std::to_string(burst) + ", expected INCR");
+  if (len > 15) violations.push_back(where + ": AxLEN " + std::to_string(len) + " above 15");
+  if (addr % 8) violations.push_back(where + ": burst address not 8-byte aligned");
+  if ((addr & 0xFFF) + 8ull * (len + 1) > 0x1000) violations.push_back(where + ": burst crosses a 4 KiB boundary");
+  if (id > 1) violations.push_back(where + ": ID " + std::to_string(id) + " is neither 0 nor 1");
+}
+
+void HostMemory::drive(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
+  if (in_reset) {
+    arready_ = awready_ = wready_ = false;
+    r_ = Beat{};
+    b_ = Beat{};
+  } else {
+    arready_ = pct(cfg.ar_ready_pct);
+    awready_ = pct(cfg.aw_ready_pct);
+    wready_ = pct(cfg.w_ready_pct);
+
+    // R channel: a beat once offered is held until taken
+    if (!r_.valid && stray_id_ >= 0) {
+      r_ = Beat{true, static_cast<unsigned>(stray_id_), 0xDEADBEEFCAFEF00Dull, 0, true};
+      r_burst_ = -1;
+      stray_id_ = -1;
+    } else if (!r_.valid && pct(cfg.r_valid_pct)) {
+      std::vector<int> candidates;
+      std::set<unsigned> ids_seen;
+      for (size_t j = 0; j < reads_.size(); ++j) {
+        const ReadBurst& rb = reads_[j];
+        if (ids_seen.count(rb.id)) continue;  // same ID stays in order
+        ids_seen.insert(rb.id);
+        if (rb.ready_cycle <= cycle) candidates.push_back(static_cast<int>(j));
+        if (!cfg.interleave) break;
+      }
+      // without interleaving a started burst finishes first
+      if (!cfg.interleave && !candidates.empty()) candidates.resize(1);
+      if (cfg.interleave && !candidates.empty()) {
+        for (int j : candidates)
+          if (reads_[j].next_beat > 0 && rng_() % 2) {
+            candidates = {j};
+            break;
+          }
+      }
+      if (!candidates.empty()) {
+        int j = candidates[rng_() % candidates.size()];
+        ReadBurst& rb = reads_[j];
+        uint64_t addr = rb.addr + 8ull * rb.next_beat;
+        uint64_t data = 0;
+        for (unsigned b = 0; b < 8; ++b) data |= static_cast<uint64_t>(byte(addr + b)) << (8 * b);
+        r_ = Beat{true, rb.id, data, error_for(true, addr), rb.next_beat == rb.len};
+        r_burst_ = j;
+      }
+    }
+    if (!b_.valid && !bq_.empty() && bq_.front().b_cycle <= cycle && pct(cfg.b_valid_pct)) {
+      b_ = Beat{true, bq_.front().id, 0, bq_.front().resp, true};
+    }
+  }
+  dut->m_axi_arready_i = arready_;
+  dut->m_axi_awready_i = awready_;
+  dut->m_axi_wready_i = wready_;
+  dut->m_axi_rvalid_i = r_.valid;
+  dut->m_axi_rid_i = r_.id;
+  dut->m_axi_rdata_i = r_.data;
+  dut->m_axi_rresp_i = r_.resp;
+  dut->m_axi_rlast_i = r_.last;
+  dut->m_axi_bvalid_i = b_.valid;
+  dut->m_axi_bid_i = b_.id;
+  dut->m_axi_bresp_i = b_.resp;
+}
+
+void HostMemory::sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
+  if (in_reset) return;
+
+  // AR
+  if (dut->m_axi_arvalid_o) {
+    uint64_t payload[4] = {dut->m_axi_arid_o, dut->m_axi_araddr_o, dut->m_axi_arlen_o,
+                           static_cast<uint64_t>(dut->m_axi_arsize_o) << 8 | dut->m_axi_arburst_o};
+    if (ar_stall_ && !std::equal(payload, payload + 4, ar_hold_))
+      violations.push_back("AR payload changed while ARVALID waited for ARREADY at cycle " + std::to_string(cycle));
+    if (arready_) {
+      check_burst("AR", dut->m_axi_arid_o, dut->m_axi_araddr_o, dut->m_axi_arlen_o, dut->m_axi_arsize_o,
+                  dut->m_axi_arburst_o);
+      ReadBurst rb{dut->m_axi_arid_o, dut->m_axi_araddr_o, dut->m_axi_arlen_o, 0, cycle, cycle + cfg.read_latency};
+      reads_.push_back(rb);
+      ar_log.push_back(rb);
+      if (reads_.size() > 8)
+        violations.push_back("more than 8 read bursts outstanding at cycle " + std::to_string(cycle));
+      max_reads_outstanding = std::max(max_reads_outstanding, reads_.size());
+      ar_stall_ = false;
+    } else {
+      ar_stall_ = true;
+      std::copy(payload, payload + 4, ar_hold_);
+    }
+  } else if (ar_stall_) {
+    violations.push_back("ARVALID dropped before its handshake at cycle " + std::to_string(cycle));
+    ar_stall_ = false;
+  }
+
+  // R
+  if (r_.valid && dut->m_axi_rready_o) {
+    if (r_burst_ >= 0) {
+      ReadBurst& rb = reads_[r_burst_];
+      if (++rb.next_beat > rb.len) reads_.erase(reads_.begin() + r_burst_);
+    }
+    r_ = Beat{};
+    r_burst_ = -1;
+  }
+
+  // AW, checked against unanswered data writes before this cycle's B
+  if (dut->m_axi_awvalid_o) {
+    uint64_t payload[4] = {dut->m_axi_awid_o, dut->m_axi_awaddr_o, dut->m_axi_awlen_o,
+                           static_cast<uint64_t>(dut->m_axi_awsize_o) << 8 | dut->m_axi_awburst_o};
+    if (aw_stall_ && !std::equal(payload, payload + 4, aw_hold_))
+      violations.push_back("AW payload changed while AWVALID waited for AWREADY at cycle " + std::to_string(cycle));
+    if (awready_) {
+      check_burst("AW", dut->m_axi_awid_o, dut->m_axi_awaddr_o, dut->m_axi_awlen_o, dut->m_axi_awsize_o,
+                  dut->m_axi_awburst_o);
+      WriteBurst wb;
+      wb.id = dut->m_axi_awid_o;
+      wb.addr = dut->m_axi_awaddr_o;
+      wb.len = dut->m_axi_awlen_o;
+      wb.aw_cycle = cycle;
+      wb.data.assign(8 * (wb.len + 1), 0);
+      wb.strobe.assign(8 * (wb.len + 1), 0);
+      if (on_aw) on_aw(wb);
+      aws_.push_back(wb);
+      aw_stall_ = false;
+    } else {
+      aw_stall_ = true;
+      std::copy(payload, payload + 4, aw_hold_);
+    }
+  } else if (aw_stall_) {
+    violations.push_back("AWVALID dropped before its handshake at cycle " + std::to_string(cycle));
+    aw_stall_ = false;
+  }
+
+  // W
+  if (dut->m_axi_wvalid_o) {
+    uint64_t payload[3] = {dut->m_axi_wdata_o, dut->m_axi_wstrb_o, dut->m_axi_wlast_o};
+    if (w_stall_ && !std::equal(payload, payload + 3, w_hold_))
+      violations.push_back("W payload changed while WVALID waited for WREADY at cycle " + std::to_string(cycle));
+    if (wready_) {
+      wdata_.push_back(WBeat{dut->m_axi_wdata_o, static_cast<uint8_t>(dut->m_axi_wstrb_o),
+                             static_cast<bool>(dut->m_axi_wlast_o), cycle});
+      w_stall_ = false;
+    } else {
+      w_stall_ = true;
+      std::copy(payload, payload + 3, w_hold_);
+    }
+  } else if (w_stall_) {
+    violations.push_back("WVALID dropped before its handshake at cycle " + std::to_string(cycle));
+    w_stall_ = false;
+  }
+  match_writes(cycle);
+
+  // B
+  if (b_.valid && dut->m_axi_bready_o) {
+    WriteBurst& wb = bq_.front();
+    for (WriteBurst& logged : write_log) {
+      if (logged.aw_cycle == wb.aw_cycle && logged.addr == wb.addr && !logged.b_done) {
+        logged.b_done = true;
+        logged.b_cycle = cycle;
+        break;
+      }
+    }
+    if (cfg.commit_at_b) {
+      for (size_t j = 0; j < wb.data.size(); ++j)
+        if (wb.strobe[j]) mem_[wb.addr + j] = wb.data[j];
+    }
+    bq_.pop_front();
+    b_ = Beat{};
+  }
+}
+
+void HostMemory::match_writes(uint64_t cycle) {
+  while (!aws_.empty() && !wdata_.empty()) {
+    WriteBurst& wb = aws_.front();
+    WBeat beat = wdata_.front();
+    wdata_.pop_front();
+    for (unsigned b = 0; b < 8; ++b) {
+      wb.data[8 * wb.beats + b] = static_cast<uint8_t>(beat.data >> (8 * b));
+      wb.strobe[8 * wb.beats + b] = (beat.strb >> b) & 1u;
+    }
+    uint8_t resp = error_for(false, wb.addr + 8ull * wb.beats);
+    if (resp) wb.resp = resp;
+    bool final_beat = wb.beats == wb.len;
+    if (beat.last != final_beat)
+      violations.push_back("WLAST " + std::string(beat.last ? "on beat " : "missing on beat ") +
+                           std::to_string(wb.beats) + " of a " + std::to_string(wb.len + 1) + "-beat burst at " +
+                           hex40(wb.addr));
+    ++wb.beats;
+    if (!final_beat) continue;
+    wb.last_w_cycle = beat.cycle;
+    wb.b_cycle = cycle + cfg.write_latency;
+    if (!cfg.commit_at_b) {
+      for (size_t j = 0; j < wb.data.size(); ++j)
+        if (wb.strobe[j]) mem_[wb.addr + j] = wb.data[j];
+    }
+    WriteBurst done = wb;
+    aws_.pop_front();
+    bq_.push_back(done);
+    write_log.push_back(done);
+    write_log.back().b_cycle = 0;
+    if (on_write_done) on_write_done(done);
+  }
+}
+
+// ENTROPY SOURCE
+
+void Trng::drive(Vcel_top_tb* dut, bool in_reset) {
+  if (in_reset) valid_ = false;
+  if (!in_reset && !valid_ && rng_() % 100 < valid_pct) {
+    valid_ = true;
+    word_ = static_cast<uint32_t>(rng_());
+  }
+  dut->entropy_valid_i = valid_;
+  dut->entropy_data_i = word_;
+}
+
+void Trng::sample(Vcel_top_tb* dut, bool in_reset) {
+  if (in_reset || !valid_ || !dut->entropy_ready_o) return;
+  consumed.push_back(word_);
+  valid_ = false;
+}
+
+Bytes Trng::bytes_from(size_t from, size_t len) const {
+  Bytes out;
+  for (size_t j = from; j < consumed.size() && out.size() < len; ++j)
+    for (unsigned b = 0; b < 4 && out.size() < len; ++b) out.push_back(static_cast<uint8_t>(consumed[j] >> (8 * b)));
+  return out;
+}
+
+// JOBS
+
+Bytes Job::encode() const {
+  Bytes d(CEL_DESC_BYTES, 0);
+  auto put = [&](unsigned off, uint64_t v, unsigned n) {
+    for (unsigned j = 0; j < n; ++j) d[off + j] = static_cast<uint8_t>(v >> (8 * j));
+  };
+  put(CEL_DESC_OPCODE, op, 1);
+  put(CEL_DESC_FLAGS, flags, 1);
+  put(CEL_DESC_SET, set, 1);
+  put(CEL_DESC_SLOT, slot, 1);
+  put(CEL_DESC_TAG, tag, 4);
+  put(CEL_DESC_MSG_ADDR, msg_addr, 8);
+  put(CEL_DESC_MSG_LEN, msg_len, 4);
+  put(CEL_DESC_SIG_LEN, sig_len, 4);
+  put(CEL_DESC_SIG_ADDR, sig_addr, 8);
+  put(CEL_DESC_PK_ADDR, pk_addr, 8);
+  put(CEL_DESC_PK_LEN, pk_len, 4);
+  for (unsigned j = 0; j < CEL_DESC_RESERVED_BYTES; ++j) d[CEL_DESC_RESERVED + j] = 0xA5;  // ignored
+  return d;
+}
+
+// ENVIRONMENT
+
+Env::Env(const std::string& name, uint64_t s, int argc, char** argv)
+    : test(name), seed(s), rng(s * 7919 + 17), mem(rng), trng(rng) {
+  ctx_ = std::make_unique<VerilatedContext>();
+  ctx_->randReset(2);
+  ctx_->randSeed(static_cast<int>(s));
+  ctx_->commandArgs(argc, argv);
+  dut_ = new Vcel_top_tb(ctx_.get());
+  drive_idle_inputs();
+  dut_->rst_ni = 0;
+  in_reset_ = true;
+  dut_->clk_i = 0;
+  dut_->eval();
+  mem.on_write_done = [this](const WriteBurst& wb) { on_write(wb); };
+  mem.on_aw = [this](const WriteBurst& wb) {
+    if (wb.id == 0 && mem.writes_unanswered(1))
+      error("completion write AW at cycle " + std::to_string(cycle) + " while " +
+            std::to_string(mem.writes_unanswered(1)) + " data write bursts have no B response");
+  };
+}
+
+Env::~Env() {
+  dut_->final();
+  delete dut_;
+}
+
+void Env::drive_idle_inputs() {
+  dut_->psel_i = 0;
+  dut_->penable_i = 0;
+  dut_->pwrite_i = 0;
+  dut_->paddr_i = 0;
+  dut_->pwdata_i = 0;
+  dut_->pstrb_i = 0;
+  dut_->pprot_i = 0;
+  dut_->lc_state_i = lc_state;
+}
+
+void Env::error(const std::string& what) {
+  ++errors;
+  if (errors <= 40) std::printf("[%" PRIu64 "] ERROR %s\n", cycle, what.c_str());
+}
+
+void Env::check_reset_outputs() {
+  struct Out {
+    const char* name;
+    bool high;
+  } outs[] = {{"pready_o", static_cast<bool>(dut_->pready_o)},
+              {"entropy_ready_o", static_cast<bool>(dut_->entropy_ready_o)},
+              {"m_axi_awvalid_o", static_cast<bool>(dut_->m_axi_awvalid_o)},
+              {"m_axi_wvalid_o", static_cast<bool>(dut_->m_axi_wvalid_o)},
+              {"m_axi_bready_o", static_cast<bool>(dut_->m_axi_bready_o)},
+              {"m_axi_arvalid_o", static_cast<bool>(dut_->m_axi_arvalid_o)},
+              {"m_axi_rready_o", static_cast<bool>(dut_->m_axi_rready_o)}};
+  for (const Out& o : outs)
+    if (o.high)
+      error(std::string(o.name) + " high " + (in_reset_ ? "during reset" : "in the first cycle after reset"));
+}
+
+void Env::tick() {
+  if (cycle >= cycle_limit) throw Fatal("watchdog: cycle limit of " + std::to_string(cycle_limit) + " reached");
+  dut_->lc_state_i = lc_state;
+  mem.drive(dut_, cycle, in_reset_);
+  trng.drive(dut_, in_reset_);
+  dut_->clk_i = 0;
+  dut_->eval();
+
+  if (in_reset_ || (release_cycle_ && cycle == release_cycle_)) check_reset_outputs();
+  mem.sample(dut_, cycle, in_reset_);
+  for (const std::string& v : mem.violations) error("AXI rule: " + v);
+  mem.violations.clear();
+  trng.sample(dut_, in_reset_);
+  bool busy = dut_->shake_busy_o;
+  if (busy && !busy_last_) busy_rise.push_back(cycle);
+  busy_last_ = busy;
+  apb_ready_ = dut_->pready_o;
+  apb_rdata_ = dut_->prdata_o;
+  apb_slverr_ = dut_->pslverr_o;
+  for (auto& hook : hooks) hook();
+
+  dut_->clk_i = 1;
+  dut_->eval();
+  ++cycle;
+}
+
+void Env::run(uint64_t cycles) {
+  for (uint64_t j = 0; j < cycles; ++j) tick();
+}
+
+void Env::wait_until(const std::function<bool()>& cond, uint64_t timeout, const std::string& what) {
+  uint64_t end = cycle + timeout;
+  while (!cond()) {
+    if (cycle >= end) throw Fatal("time-out after " + std::to_string(timeout) + " cycles waiting for " + what);
+    tick();
+  }
+}
+
+void Env::reset(unsigned cycles) {
+  drive_idle_inputs();
+  dut_->rst_ni = 0;
+  in_reset_ = true;
+  mem.reset();
+  expects_.clear();
+  prod_ = cons_ = 0;
+  run(cycles);
+  dut_->rst_ni = 1;
+  in_reset_ = false;
+  release_cycle_ = cycle;
+}
+
+// APB
+
+uint32_t Env::apb(bool write, uint32_t addr, uint32_t data, uint8_t strb, bool* slverr) {
+  dut_->psel_i = 1;
+  dut_->penable_i = 0;
+  dut_->pwrite_i = write;
+  dut_->paddr_i = addr;
+  dut_->pwdata_i = write ? data : 0;
+  dut_->pstrb_i = write ? strb : 0;
+  dut_->pprot_i = 0;
+  uint64_t setup_cycle = cycle;
+  tick();
+  dut_->penable_i = 1;
+  unsigned waits = 0;
+  for (;;) {
+    tick();
+    if (apb_ready_) break;
+    if (++waits > 64) throw Fatal("APB access to " + hex32(addr) + " not completed after 64 wait states");
+  }
+  // one wait state at most, one more when the setup phase sat in the first cycle after reset
+  unsigned allowed = setup_cycle == release_cycle_ ? 2 : 1;
+  if (waits > allowed) error("APB access to " + hex32(addr) + " took " + std::to_string(waits) + " wait states");
+  dut_->psel_i = 0;
+  dut_->penable_i = 0;
+  dut_->pwrite_i = 0;
+  if (slverr) *slverr = apb_slverr_;
+  return write ? 0 : apb_rdata_;
+}
+
+uint32_t Env::read(uint32_t addr, bool* slverr) { return apb(false, addr, 0, 0, slverr); }
+
+bool Env::write(uint32_t addr, uint32_t data, uint8_t strb) {
+  bool slverr = false;
+  apb(true, addr, data, strb, &slverr);
+  return slverr;
+}
+
+// FIRMWARE
+
+void Env::boot() {
+  reset();
+  wait_until([&] { return (read(CEL_REG_STATUS) & CEL_STATUS_READY) != 0; }, 600000, "STATUS.READY after reset");
+  check(read(CEL_REG_ID) == CEL_ID_VALUE, "ID register");
+}
+
+void Env::stage_set(const cel::ParamSet& ps) {
+  unsigned lambda_code = ps.lambda == 128 ? CEL_LAMBDA_128 : ps.lambda == 192 ? CEL_LAMBDA_192 : CEL_LAMBDA_256;
+  bool bad = false;
+  bad |= write(CEL_REG_PS_MODE, CEL_PS_MODE(static_cast<unsigned>(ps.variant), static_cast<unsigned>(ps.tree), lambda_code));
+  bad |= write(CEL_REG_PS_P, ps.p);
+  bad |= write(CEL_REG_PS_Z, ps.z);
+  bad |= write(CEL_REG_PS_G, ps.g);
+  bad |= write(CEL_REG_PS_N, ps.n);
+  bad |= write(CEL_REG_PS_K, ps.k);
+  bad |= write(CEL_REG_PS_M, ps.m);
+  bad |= write(CEL_REG_PS_T, ps.t);
+  bad |= write(CEL_REG_PS_W, ps.w);
+  bad |= write(CEL_REG_PS_BUDGET_V, ps.budget.v);
+  bad |= write(CEL_REG_PS_BUDGET_W, ps.budget.w);
+  bad |= write(CEL_REG_PS_BUDGET_E, ps.budget.e);
+  bad |= write(CEL_REG_PS_BUDGET_EROUND, ps.budget.eround);
+  bad |= write(CEL_REG_PS_BUDGET_UROUND, ps.budget.uround);
+  bad |= write(CEL_REG_PS_BUDGET_C1, ps.budget.c1);
+  bad |= write(CEL_REG_PS_BUDGET_C2, ps.budget.c2);
+  check(!bad, "PS_* staging write answered with PSLVERR");
+  write(CEL_REG_IRQ_STATUS, CEL_IRQ_LOAD_DONE);
+}
+
+cel::LoadResult Env::finish_load(unsigned index, const cel::ParamSet* ps) {
+  wait_until(
+      [&] {
+        return (read(CEL_REG_IRQ_STATUS) & CEL_IRQ_LOAD_DONE) && !(read(CEL_REG_PS_STATUS) & CEL_PS_STATUS_BUSY);
+      },
+      400000, "parameter-set load to finish (PS_STATUS.BUSY clear and IRQ_STATUS.LOAD_DONE set)");
+  uint32_t status = read(CEL_REG_PS_STATUS);
+  write(CEL_REG_IRQ_STATUS, CEL_IRQ_LOAD_DONE);
+  auto result = static_cast<cel::LoadResult>((status >> CEL_PS_STATUS_RESULT_SHIFT) & CEL_PS_STATUS_RESULT_MASK);
+  if (result == cel::LoadResult::kOk && ps) {
+    cel::Derived d = cel::derive(*ps);
+    write(CEL_REG_PS_SEL, index);
+    check(((status >> CEL_PS_STATUS_LOADED_SHIFT) >> index) & 1u, "PS_STATUS shows set " + std::to_string(index) + " loaded");
+    uint32_t sig = read(CEL_REG_PS_SIG_BYTES), pk = read(CEL_REG_PS_PK_BYTES);
+    check(sig == d.sig_bytes, ps->name + ": PS_SIG_BYTES " + std::to_string(sig) + ", model " + std::to_string(d.sig_bytes));
+    check(pk == d.pk_bytes, ps->name + ": PS_PK_BYTES " + std::to_string(pk) + ", model " + std::to_string(d.pk_bytes));
+  }
+  return result;
+}
+
+cel::LoadResult Env::load_set(unsigned index, const cel::ParamSet& ps, bool check_sizes) {
+  stage_set(ps);
+  check(!write(CEL_REG_PS_LOAD, index), "PS_LOAD answered with PSLVERR");
+  return finish_load(index, check_sizes ? &ps : nullptr);
+}
+
+void Env::ring_config(unsigned size, uint64_t ring_base, uint64_t cpl_base, bool clear_prod) {
+  uint32_t flags = read(CEL_REG_CTRL) & CEL_CTRL_TEST_SEEDS;
+  write(CEL_REG_CTRL, flags);
+  write(CEL_REG_RING_BASE_LO, static_cast<uint32_t>(ring_base) & CEL_RING_BASE_LO_MASK);
+  write(CEL_REG_RING_BASE_HI, static_cast<uint32_t>(ring_base >> 32) & CEL_RING_BASE_HI_MASK);
+  write(CEL_REG_RING_SIZE, size);
+  write(CEL_REG_CPL_BASE_LO, static_cast<uint32_t>(cpl_base) & CEL_CPL_BASE_LO_MASK);
+  write(CEL_REG_CPL_BASE_HI, static_cast<uint32_t>(cpl_base >> 32) & CEL_CPL_BASE_HI_MASK);
+  if (clear_prod) write(CEL_REG_RING_PROD, 0);
+  write(CEL_REG_CPL_CONS, 0);
+  write(CEL_REG_CTRL, flags | CEL_CTRL_RING_RESET);
+  write(CEL_REG_CTRL, flags | CEL_CTRL_RING_EN);
+  ring_base_ = ring_base;
+  cpl_base_ = cpl_base;
+  ring_size_ = size;
+  cons_ = 0;
+  if (clear_prod) prod_ = 0;
+}
+
+void Env::ring_setup(unsigned size, uint64_t ring_base, uint64_t cpl_base) {
+  if (!expects_.empty()) error("ring set up with jobs still waiting for completions");
+  expects_.clear();
+  ring_config(size, ring_base, cpl_base, true);
+}
+
+void Env::forget_pending(const std::string& why) {
+  if (!expects_.empty()) std::printf("[%" PRIu64 "] %zu jobs dropped: %s\n", cycle, expects_.size(), why.c_str());
+  expects_.clear();
+}
+
+unsigned Env::post(const Job& job, Expect expect) {
+  if (!ring_size_) throw Fatal("post before ring_setup");
+  unsigned not_started = (prod_ - read(CEL_REG_RING_CONS)) & CEL_RING_IDX_MASK;
+  if (not_started >= ring_size_) throw Fatal("descriptor ring full");
+  unsigned index = prod_;
+  mem.write(ring_base_ + 64ull * (index % ring_size_), job.encode());
+  expect.index = index & CEL_RING_IDX_MASK;
+  expect.tag = job.tag;
+  if (expect.status.empty()) throw Fatal("expectation without a status");
+  expects_.push_back(std::move(expect));
+  ++prod_;
+  return index;
+}
+
+unsigned Env::adopt(const Job& job, Expect expect) {
+  expect.index = prod_ & CEL_RING_IDX_MASK;
+  expect.tag = job.tag;
+  expects_.push_back(std::move(expect));
+  return prod_++;
+}
+
+void Env::doorbell() { write(CEL_REG_RING_PROD, prod_ & CEL_RING_IDX_MASK); }
+
+unsigned Env::cpl_prod() { return read(CEL_REG_CPL_PROD) & CEL_RING_IDX_MASK; }
+
+void Env::consume(unsigned count) {
+  cons_ += count;
+  write(CEL_REG_CPL_CONS, cons_ & CEL_RING_IDX_MASK);
+}
+
+void Env::wait_completions(unsigned count, uint64_t timeout) {
+  size_t target = completions.size() + count;
+  wait_until([&] { return completions.size() >= target; }, timeout,
+             std::to_string(count) + " completions (" + std::to_string(target - completions.size()) + " missing)");
+}
+
+void Env::drain(uint64_t timeout) {
+  wait_until([&] { return expects_.empty(); }, timeout,
+             "completions of every posted job (" + std::to_string(expects_.size()) + " missing)");
+  // the register follows the bus within a few cycles
+  wait_until([&] { return cpl_prod() == (prod_ & CEL_RING_IDX_MASK); }, 200, "CPL_PROD to match the jobs completed");
+  consume(prod_ - cons_);
+}
+
+uint64_t Env::alloc(size_t len, bool unaligned) {
+  uint64_t addr = heap_ + (unaligned ? rng() % 8 : 0);
+  heap_ = (addr + len + 64 + 63) & ~63ull;
+  return addr;
+}
+
+uint64_t Env::place(const Bytes& data, bool unaligned) {
+  uint64_t addr = alloc(data.size(), unaligned);
+  mem.write(addr, data);
+  return addr;
+}
+
+void Env::on_write(const WriteBurst& wb) {
+  uint64_t cpl_end = cpl_base_ + 16ull * ring_size_;
+  bool in_cpl = ring_size_ && wb.addr < cpl_end && wb.addr + wb.data.size() > cpl_base_;
+  if (wb.id == 1 && in_cpl) error("data write (ID 1) into the completion ring at " + hex40(wb.addr));
+  if (wb.id != 0) return;
+  if (!in_cpl) {
+    error("ID 0 write outside the completion ring at " + hex40(wb.addr));
+    return;
+  }
+  for (size_t off = 0; off + 16 <= wb.data.size(); off += 16) {
+    uint64_t addr = wb.addr + off;
+    bool all = true, none = true;
+    for (size_t j = 0; j < 16; ++j) {
+      all &= wb.strobe[off + j] != 0;
+      none &= wb.strobe[off + j] == 0;
+    }
+    if (none) continue;
+    if (!all || (addr - cpl_base_) % 16) {
+      error("partial completion record write at " + hex40(addr));
+      continue;
+    }
+    const uint8_t* r = &wb.data[off];
+    Completion c;
+    c.aw_cycle = wb.aw_cycle;
+    c.entry = static_cast<unsigned>((addr - cpl_base_) / 16);
+    c.tag = r[0] | r[1] << 8 | r[2] << 16 | static_cast<uint32_t>(r[3]) << 24;
+    c.status = r[4];
+    c.index_byte = r[5];
+    c.out_bytes = r[8] | r[9] << 8 | r[10] << 16 | static_cast<uint32_t>(r[11]) << 24;
+    c.reserved_zero = !r[6] && !r[7] && !r[12] && !r[13] && !r[14] && !r[15];
+    completions.push_back(c);
+
+    if (expects_.empty()) {
+      error("completion with no job waiting: entry " + std::to_string(c.entry) + " tag " + hex32(c.tag));
+      continue;
+    }
+    Expect e = std::move(expects_.front());
+    expects_.pop_front();
+    std::string who = "job " + std::to_string(e.index) + " (" + e.what + ")";
+    unsigned want_byte = (e.index & 0x7F) | (((e.index >> 6) & 1u) << 7);
+    bool status_ok = false;
+    std::string allowed;
+    for (cel::Status s : e.status) {
+      status_ok |= c.status == static_cast<uint8_t>(s);
+      allowed += std::string(allowed.empty() ? "" : " or ") + cel::status_name(s);
+    }
+    check(c.entry == e.index % ring_size_, who + ": completion in entry " + std::to_string(c.entry));
+    uint32_t want_tag = e.tag_zero ? 0 : e.tag;
+    check(c.tag == want_tag, who + ": tag " + hex32(c.tag) + ", expected " + hex32(want_tag));
+    check(status_ok, who + ": status " + cel::status_name(static_cast<cel::Status>(c.status)) + " (" +
+                         std::to_string(c.status) + "), model " + allowed);
+    check(c.index_byte == want_byte, who + ": index byte " + std::to_string(c.index_byte) + ", expected " +
+                                          std::to_string(want_byte));
+    check(c.out_bytes == e.out_bytes, who + ": output bytes " + std::to_string(c.out_bytes) + ", expected " +
+                                          std::to_string(e.out_bytes));
+    check(c.reserved_zero, who + ": reserved completion bytes not zero");
+    if (status_ok && e.check) e.check();
+  }
+}
+
+unsigned Env::import_pk(unsigned set, unsigned slot, const Bytes& pk, cel::Status expect, const std::string& what) {
+  Job job;
+  job.op = CEL_OP_IMPORT_PK;
+  job.set = static_cast<uint8_t>(set);
+  job.slot = static_cast<uint8_t>(slot);
+  job.tag = static_cast<uint32_t>(rng());
+  job.pk_addr = place(pk);
+  job.pk_len = static_cast<uint32_t>(pk.size());
+  Expect e;
+  e.status = {expect};
+  e.what = what;
+  return post(job, e);
+}
+
+unsigned Env::verify_job(unsigned set, unsigned slot, const Bytes& msg, const Bytes& sig, cel::Status expect,
+                         const std::string& what, uint32_t sig_len_override) {
+  Job job;
+  job.op = CEL_OP_VERIFY;
+  job.set = static_cast<uint8_t>(set);
+  job.slot = static_cast<uint8_t>(slot);
+  job.tag = static_cast<uint32_t>(rng());
+  job.msg_addr = place(msg);
+  job.msg_len = static_cast<uint32_t>(msg.size());
+  job.sig_addr = place(sig);
+  job.sig_len = sig_len_override == UINT32_MAX ? static_cast<uint32_t>(sig.size()) : sig_len_override;
+  Expect e;
+  e.status = {expect};
+  e.what = what;
+  return post(job, e);
+}
+
+int Env::finish() {
+  for (const std::string& v : mem.violations) error("AXI rule: " + v);
+  mem.violations.clear();
+  for (const Expect& e : expects_) error("job " + std::to_string(e.index) + " (" + e.what + ") got no completion");
+  expects_.clear();
+  std::printf("%s seed %" PRIu64 ": %" PRIu64 " cycles, %zu completions, %u errors: %s\n", test.c_str(), seed, cycle,
+              completions.size(), errors, errors ? "FAIL" : "PASS");
+  return errors ? 1 : 0;
+}
+
+}  // namespace tb

@@ -1,0 +1,290 @@
+#ifndef CEL_TB_ENV_H
+#define CEL_TB_ENV_H
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "cel_model.h"
+
+class Vcel_top_tb;
+class VerilatedContext;
+
+namespace tb {
+
+using cel::Bytes;
+
+// Thrown on a fatal check, the watchdog or a wait that runs out.
+struct Fatal : std::runtime_error {
+  explicit Fatal(const std::string& what) : std::runtime_error(what) {}
+};
+
+// HOST MEMORY
+
+struct AxiConfig {
+  unsigned read_latency = 20;  // AR handshake to first R beat
+  unsigned write_latency = 6;  // last W beat to B response
+  unsigned ar_ready_pct = 100;
+  unsigned aw_ready_pct = 100;
+  unsigned w_ready_pct = 100;
+  unsigned r_valid_pct = 100;  // chance a ready beat is offered in a cycle
+  unsigned b_valid_pct = 100;
+  bool interleave = false;     // R beats of different IDs may interleave
+  bool commit_at_b = false;    // write data becomes visible with its B response
+};
+
+struct ErrorRule {
+  bool read;
+  uint64_t lo, hi;  // byte addresses [lo, hi)
+  uint8_t resp;     // 2 SLVERR, 3 DECERR
+  int remaining;    // beats left to hit, -1 without limit
+};
+
+struct ReadBurst {
+  unsigned id;
+  uint64_t addr;
+  unsigned len;  // beats - 1
+  unsigned next_beat = 0;
+  uint64_t ar_cycle;
+  uint64_t ready_cycle;
+};
+
+struct WriteBurst {
+  unsigned id;
+  uint64_t addr;
+  unsigned len;
+  uint64_t aw_cycle;
+  uint64_t last_w_cycle = 0;
+  uint64_t b_cycle = 0;
+  unsigned beats = 0;
+  Bytes data;  // (len + 1) * 8 bytes
+  std::vector<uint8_t> strobe;
+  uint8_t resp = 0;
+  bool b_done = false;
+};
+
+struct Beat {
+  bool valid = false;
+  unsigned id = 0;
+  uint64_t data = 0;
+  uint8_t resp = 0;
+  bool last = false;
+};
+
+class HostMemory {
+ public:
+  explicit HostMemory(std::mt19937_64& rng) : rng_(rng) {}
+  AxiConfig cfg;
+  std::vector<ErrorRule> errors;
+
+  void write(uint64_t addr, const Bytes& data);
+  Bytes read(uint64_t addr, size_t len) const;
+  uint8_t byte(uint64_t addr) const;
+  void reset();  // drops every transfer in flight, keeps the contents
+
+  // handshake logs
+  std::vector<ReadBurst> ar_log;
+  std::vector<WriteBurst> write_log;  // completed bursts in order of last W beat
+  std::vector<std::string> violations;
+  std::function<void(const WriteBurst&)> on_write_done;
+  std::function<void(const WriteBurst&)> on_aw;
+
+  unsigned reads_outstanding() const { return static_cast<unsigned>(reads_.size()); }
+  unsigned reads_outstanding(unsigned id) const;
+  unsigned writes_unanswered(unsigned id) const;
+  size_t max_reads_outstanding = 0;
+  // a spurious R beat on the next free cycle, to test the unexpected-ID rule
+  void inject_stray_beat(unsigned id) { stray_id_ = static_cast<int>(id); }
+
+  void drive(Vcel_top_tb* dut, uint64_t cycle, bool in_reset);
+  void sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset);
+
+ private:
+  std::mt19937_64& rng_;
+  std::map<uint64_t, uint8_t> mem_;
+  std::deque<ReadBurst> reads_;
+  std::deque<WriteBurst> aws_;     // AW accepted, waiting for data
+  std::deque<WriteBurst> bq_;      // waiting for the B handshake
+  Beat r_, b_;
+  int r_burst_ = -1;
+  int stray_id_ = -1;
+  bool arready_ = false, awready_ = false, wready_ = false;
+  // payload held while valid is stalled
+  bool ar_stall_ = false, aw_stall_ = false, w_stall_ = false;
+  uint64_t ar_hold_[4] = {}, aw_hold_[4] = {}, w_hold_[3] = {};
+  struct WBeat {
+    uint64_t data;
+    uint8_t strb;
+    bool last;
+    uint64_t cycle;
+  };
+  std::deque<WBeat> wdata_;
+
+  bool pct(unsigned p) { return p >= 100 || rng_() % 100 < p; }
+  uint8_t error_for(bool read, uint64_t addr);
+  void check_burst(const char* ch, unsigned id, uint64_t addr, unsigned len, unsigned size, unsigned burst);
+  void match_writes(uint64_t cycle);
+};
+
+// ENTROPY SOURCE
+
+class Trng {
+ public:
+  explicit Trng(std::mt19937_64& rng) : rng_(rng) {}
+  unsigned valid_pct = 60;
+  std::vector<uint32_t> consumed;
+  void drive(Vcel_top_tb* dut, bool in_reset);
+  void sample(Vcel_top_tb* dut, bool in_reset);
+  // bytes the engine took, low byte of each word first, from word `from`
+  Bytes bytes_from(size_t from, size_t len) const;
+
+ private:
+  std::mt19937_64& rng_;
+  bool valid_ = false;
+  uint32_t word_ = 0;
+};
+
+// JOBS AND COMPLETIONS
+
+struct Job {
+  uint8_t op = 0, flags = 0, set = 0, slot = 0;
+  uint32_t tag = 0;
+  uint64_t msg_addr = 0;
+  uint32_t msg_len = 0;
+  uint32_t sig_len = 0;
+  uint64_t sig_addr = 0;
+  uint64_t pk_addr = 0;
+  uint32_t pk_len = 0;
+  Bytes encode() const;
+};
+
+struct Expect {
+  unsigned index = 0;  // free-running ring index
+  uint32_t tag = 0;
+  std::vector<cel::Status> status;  // accepted outcomes
+  uint32_t out_bytes = 0;
+  bool tag_zero = false;  // descriptor read failed
+  std::string what;
+  std::function<void()> check;  // output bytes, run after the completion
+};
+
+struct Completion {
+  uint64_t aw_cycle;
+  unsigned entry;
+  uint32_t tag;
+  uint8_t status;
+  uint8_t index_byte;
+  uint32_t out_bytes;
+  bool reserved_zero;
+};
+
+// ENVIRONMENT
+
+class Env {
+ public:
+  Env(const std::string& test, uint64_t seed, int argc, char** argv);
+  ~Env();
+
+  std::string test;
+  uint64_t seed;
+  std::mt19937_64 rng;
+  HostMemory mem;
+  Trng trng;
+  uint64_t cycle = 0;
+  uint64_t cycle_limit = 2000000;
+  unsigned errors = 0;
+  uint8_t lc_state = 0xA5;
+
+  // clock and reset
+  void tick();
+  void run(uint64_t cycles);
+  void wait_until(const std::function<bool()>& cond, uint64_t timeout, const std::string& what);
+  void reset(unsigned cycles = 5);  // resets the engine and the memory model
+  bool in_reset() const { return in_reset_; }
+  uint64_t reset_release_cycle() const { return release_cycle_; }
+  std::vector<std::function<void()>> hooks;  // run every cycle after sampling
+
+  // APB
+  uint32_t read(uint32_t addr, bool* slverr = nullptr);
+  bool write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+
+  // firmware
+  void boot();  // reset, wait for STATUS.READY
+  cel::LoadResult load_set(unsigned index, const cel::ParamSet& ps, bool check_sizes = true);
+  void ring_setup(unsigned size, uint64_t ring_base = 0x1234560000ull, uint64_t cpl_base = 0x1234570000ull);
+  unsigned post(const Job& job, Expect expect);  // writes the descriptor, returns its index
+  unsigned adopt(const Job& job, Expect expect);  // a job whose descriptor and doorbell are already in place
+  void doorbell();
+  void consume(unsigned count);  // firmware frees completion entries
+  void forget_pending(const std::string& why);  // jobs a ring stop or reset drops
+  void stage_set(const cel::ParamSet& ps);
+  cel::LoadResult finish_load(unsigned index, const cel::ParamSet* ps);
+  void ring_config(unsigned size, uint64_t ring_base, uint64_t cpl_base, bool clear_prod);
+  unsigned pending() const { return static_cast<unsigned>(expects_.size()); }
+  unsigned cpl_prod();           // CPL_PROD register
+  void drain(uint64_t timeout = 1500000);  // waits for every posted job and consumes it
+  void wait_completions(unsigned count, uint64_t timeout);
+  uint64_t alloc(size_t len, bool unaligned = true);
+  uint64_t place(const Bytes& data, bool unaligned = true);
+
+  // job helpers
+  unsigned import_pk(unsigned set, unsigned slot, const Bytes& pk, cel::Status expect, const std::string& what);
+  unsigned verify_job(unsigned set, unsigned slot, const Bytes& msg, const Bytes& sig, cel::Status expect,
+                      const std::string& what, uint32_t sig_len_override = UINT32_MAX);
+
+  // results
+  void error(const std::string& what);
+  void check(bool ok, const std::string& what) {
+    if (!ok) error(what);
+  }
+  int finish();
+
+  std::vector<Completion> completions;
+  std::vector<uint64_t> busy_rise;  // cycles where the SHAKE busy probe rose
+  unsigned posted() const { return prod_; }
+  unsigned consumed_count() const { return cons_; }
+  uint64_t ring_base() const { return ring_base_; }
+  uint64_t cpl_base() const { return cpl_base_; }
+  unsigned ring_size() const { return ring_size_; }
+  Vcel_top_tb* dut() { return dut_; }
+
+ private:
+  std::unique_ptr<VerilatedContext> ctx_;
+  Vcel_top_tb* dut_ = nullptr;
+  bool in_reset_ = false;
+  uint64_t release_cycle_ = 0;
+  bool busy_last_ = false;
+  uint64_t ring_base_ = 0, cpl_base_ = 0;
+  unsigned ring_size_ = 0;
+  unsigned prod_ = 0, cons_ = 0;  // free-running job and consumed counts
+  uint64_t heap_ = 0x0A00000000ull;
+  std::deque<Expect> expects_;
+  bool apb_ready_ = false, apb_slverr_ = false;
+  uint32_t apb_rdata_ = 0;
+
+  uint32_t apb(bool write, uint32_t addr, uint32_t data, uint8_t strb, bool* slverr);
+
+  void drive_idle_inputs();
+  void check_reset_outputs();
+  void on_write(const WriteBurst& wb);
+};
+
+// TEST REGISTRY
+
+using TestFn = std::function<void(Env&)>;
+std::map<std::string, TestFn>& registry();
+struct Register {
+  Register(const std::string& name, TestFn fn) { registry()[name] = std::move(fn); }
+};
+
+std::string hex32(uint32_t v);
+
+}  // namespace tb
+
+#endif
