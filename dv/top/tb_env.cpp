@@ -344,6 +344,7 @@ Env::Env(const std::string& name, uint64_t s, int argc, char** argv)
   ctx_ = std::make_unique<VerilatedContext>();
   ctx_->randReset(2);
   ctx_->randSeed(static_cast<int>(s));
+  ctx_->fatalOnError(false);  // a failed assertion ends the test through finish()
   ctx_->commandArgs(argc, argv);
   dut_ = new Vcel_top_tb(ctx_.get());
   drive_idle_inputs();
@@ -351,6 +352,7 @@ Env::Env(const std::string& name, uint64_t s, int argc, char** argv)
   in_reset_ = true;
   dut_->clk_i = 0;
   dut_->eval();
+  if (ctx_->gotError()) error("design assertion failed at time zero, with rst_ni low");
   mem.on_write_done = [this](const WriteBurst& wb) { on_write(wb); };
   mem.on_aw = [this](const WriteBurst& wb) {
     if (wb.id == 0 && mem.writes_unanswered(1))
@@ -402,6 +404,7 @@ void Env::tick() {
   mem.drive(dut_, cycle, in_reset_);
   trng.drive(dut_, in_reset_);
   dut_->clk_i = 0;
+  ctx_->timeInc(5);
   dut_->eval();
 
   if (in_reset_ || (release_cycle_ && cycle == release_cycle_)) check_reset_outputs();
@@ -418,8 +421,10 @@ void Env::tick() {
   for (auto& hook : hooks) hook();
 
   dut_->clk_i = 1;
+  ctx_->timeInc(5);
   dut_->eval();
   ++cycle;
+  if (ctx_->gotError() || ctx_->gotFinish()) throw Fatal("design assertion failed or $finish/$stop called");
 }
 
 void Env::run(uint64_t cycles) {
@@ -434,11 +439,11 @@ void Env::wait_until(const std::function<bool()>& cond, uint64_t timeout, const 
   }
 }
 
-void Env::reset(unsigned cycles) {
+void Env::reset(unsigned cycles, bool with_memory) {
   drive_idle_inputs();
   dut_->rst_ni = 0;
   in_reset_ = true;
-  mem.reset();
+  if (with_memory) mem.reset();
   expects_.clear();
   prod_ = cons_ = 0;
   run(cycles);

@@ -205,7 +205,7 @@ class Env {
   void tick();
   void run(uint64_t cycles);
   void wait_until(const std::function<bool()>& cond, uint64_t timeout, const std::string& what);
-  void reset(unsigned cycles = 5);  // resets the engine and the memory model
+  void reset(unsigned cycles = 5, bool with_memory = true);  // engine, and the memory model with it
   bool in_reset() const { return in_reset_; }
   uint64_t reset_release_cycle() const { return release_cycle_; }
   std::vector<std::function<void()>> hooks;  // run every cycle after sampling

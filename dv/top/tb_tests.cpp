@@ -146,6 +146,7 @@ void top_ring(Env& env) {
   for (unsigned j = 0; j < 4; ++j) sigs.push_back(make_signed(ps, key, 300 + 10 * j, 20 + 50 * j));
   env.mem.cfg.ar_ready_pct = env.mem.cfg.aw_ready_pct = env.mem.cfg.w_ready_pct = 70;
   env.mem.cfg.r_valid_pct = env.mem.cfg.b_valid_pct = 70;
+  env.mem.cfg.interleave = true;
   env.write(CEL_REG_COAL_COUNT, 8);
   env.write(CEL_REG_COAL_TIMER, 0);
   env.write(CEL_REG_IRQ_ENABLE, CEL_IRQ_CPL);
@@ -241,6 +242,8 @@ void top_abort(Env& env) {
   env.import_pk(0, 0, key.pk, Status::kOk, "IMPORT_PK");
   flush(env);
   env.mem.cfg.read_latency = 80;
+  env.mem.cfg.interleave = true;
+  env.mem.cfg.r_valid_pct = 80;
   Signed big = make_signed(ps, key, 900, 16384);
   Signed small = make_signed(ps, key, 910, 100);
   unsigned victim = env.verify_job(0, 0, big.msg, big.sig, Status::kAborted, "VERIFY aborted with reads outstanding");
@@ -446,6 +449,27 @@ void top_reset(Env& env) {
   env.import_pk(0, 3, key.pk, Status::kOk, "IMPORT_PK after the lifecycle change");
   env.verify_job(0, 3, small.msg, small.sig, Status::kOk, "VERIFY after the lifecycle change");
   flush(env);
+
+  // quiesce, then a reset of the engine alone
+  unsigned first = env.verify_job(0, 3, big.msg, big.sig, Status::kOk, "VERIFY running when quiesce is requested");
+  env.verify_job(0, 3, small.msg, small.sig, Status::kOk, "VERIFY queued behind quiesce");
+  env.verify_job(0, 3, small.msg, small.sig, Status::kOk, "VERIFY queued behind quiesce");
+  env.doorbell();
+  env.wait_until([&] { return running(env, first); }, 200000, "the first job to run");
+  env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) | CEL_CTRL_QUIESCE);
+  env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_IDLE) != 0; }, 800000, "STATUS.IDLE under quiesce");
+  env.check(env.mem.reads_outstanding() == 0 && env.mem.writes_unanswered(0) == 0 && env.mem.writes_unanswered(1) == 0,
+            "no AXI transfer outstanding when STATUS.IDLE is set");
+  unsigned started = env.read(CEL_REG_RING_CONS);
+  env.check(env.completions.size() > 0 && env.cpl_prod() == started, "every started job completed before STATUS.IDLE");
+  env.forget_pending("jobs not started before the engine-only reset");
+  env.reset(5, false);
+  env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_READY) != 0; }, 600000, "STATUS.READY");
+  env.check(env.load_set(0, ps) == cel::LoadResult::kOk, "load after the engine-only reset");
+  env.ring_setup(16);
+  env.import_pk(0, 1, key.pk, Status::kOk, "IMPORT_PK after the engine-only reset");
+  env.verify_job(0, 1, small.msg, small.sig, Status::kOk, "VERIFY after the engine-only reset");
+  flush(env);
 }
 Register r_reset("top_reset", top_reset);
 
@@ -460,7 +484,7 @@ void top_r1_set_isolation(Env& env) {
   env.import_pk(0, 0, key0.pk, Status::kOk, "IMPORT_PK set 0");
   flush(env);
   unsigned gen0 = gen_of(env, 0);
-  Signed big = make_signed(set0, key0, 2100, 8192);
+  Signed big = make_signed(set0, key0, 2100, 16384);
   unsigned long_job = env.verify_job(0, 0, big.msg, big.sig, Status::kOk, "long VERIFY on set 0");
   for (unsigned j = 0; j < 3; ++j) {
     Signed s = make_signed(set0, key0, 2110 + 10 * j, 40);
