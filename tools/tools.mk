@@ -25,3 +25,5 @@ tools-check:
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; \
 	done
 	@echo "tools present: $(TOOLS_REQUIRED)"
+# simulator: load a shared library for DPI-C imports, $(call SIM_LIB,path without suffix)
+SIM_LIB        = -sv_lib $(1)
