@@ -1,0 +1,4 @@
++incdir+${CEL_ROOT}/rtl
+${CEL_ROOT}/rtl/cel_pkg.sv
+${CEL_ROOT}/rtl/cel_jobq_fetch.sv
+${CEL_ROOT}/rtl/cel_jobq.sv
