@@ -8,3 +8,6 @@ lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_jobq*"
 // DMA and job queue: assertions are disabled on the asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_dma*"
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_jobq*"
+// Job queue: the ring base is 64-byte and the completion base 16-byte aligned, so their low bits are ignored.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_jobq.sv" -match "*'ring_base_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_jobq.sv" -match "*'cpl_base_i'*"
