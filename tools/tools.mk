@@ -27,3 +27,5 @@ tools-check:
 	@echo "tools present: $(TOOLS_REQUIRED)"
 # simulator: load a shared library for DPI-C imports, $(call SIM_LIB,path without suffix)
 SIM_LIB        = -sv_lib $(1)
+# simulator: override a parameter of the top module, $(call SIM_PARAM,NAME=VALUE)
+SIM_PARAM      = -G $(1)
