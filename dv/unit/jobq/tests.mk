@@ -8,7 +8,7 @@ define JOBQ_RULE
 .PHONY: test-jobq_p$(1)_$(2)
 test-jobq_p$(1)_$(2):
 	@mkdir -p $(JOBQ_BUILD)/p$(1)_$(2)
-	cd $(JOBQ_BUILD)/p$(1)_$(2) && $(SIM_RUN) $(SIM_FLAGS) -G PREFETCH=$(1) -f $(JOBQ_DIR)/files.f \
+	cd $(JOBQ_BUILD)/p$(1)_$(2) && $(SIM_RUN) $(SIM_FLAGS) $(call SIM_PARAM,PREFETCH=$(1)) -f $(JOBQ_DIR)/files.f \
 	  --top tb --seed 1 +test=$(2) +seed=1
 endef
 
