@@ -16,7 +16,12 @@ ${CEL_ROOT}/rtl/cel_mat.sv
 ${CEL_ROOT}/rtl/cel_tree.sv
 ${CEL_ROOT}/rtl/cel_pack.sv
 ${CEL_ROOT}/rtl/cel_keys.sv
+${CEL_ROOT}/rtl/cel_dma_rd_client.sv
+${CEL_ROOT}/rtl/cel_dma_rd_track.sv
+${CEL_ROOT}/rtl/cel_dma_wr_client.sv
+${CEL_ROOT}/rtl/cel_dma_wr_track.sv
 ${CEL_ROOT}/rtl/cel_dma.sv
+${CEL_ROOT}/rtl/cel_jobq_fetch.sv
 ${CEL_ROOT}/rtl/cel_jobq.sv
 ${CEL_ROOT}/rtl/cel_csr.sv
 ${CEL_ROOT}/rtl/cel_seq.sv
