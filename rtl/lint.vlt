@@ -11,3 +11,12 @@ lint_off -rule SYNCASYNCNET -file "*/rtl/cel_jobq*"
 // Job queue: the ring base is 64-byte and the completion base 16-byte aligned, so their low bits are ignored.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_jobq.sv" -match "*'ring_base_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_jobq.sv" -match "*'cpl_base_i'*"
+// Tree: the second entry of the seed stack and the FIFO level are not needed.
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_tree*"
+// Tree: assertions are disabled on the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_tree*"
+// Tree: the set struct and the command are taken whole and used in part.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_tree_verify.sv" -match "*'cfg_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_tree_verify.sv" -match "*'cmd_q'*"
+// Tree: random bytes serve the Sign side, which is not built.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_tree.sv" -match "*'rng_*"

@@ -1,0 +1,826 @@
+// Unit testbench of cel_tree: Verify-side rebuild of seeds and Merkle root.
+module tb;
+  import cel_pkg::*;
+
+  // REFERENCE AND SPONGE (C)
+  import "DPI-C" function int tb_ref_build(
+    input int fast,
+    input int lb,
+    input int t,
+    input int w,
+    input int mode,
+    input int seed
+  );
+  import "DPI-C" function int tb_ref_depth();
+  import "DPI-C" function int tb_ref_chall2(input int i);
+  import "DPI-C" function int tb_ref_starts(input int i);
+  import "DPI-C" function int tb_ref_cover(input int i);
+  import "DPI-C" function int tb_ref_salt(input int k);
+  import "DPI-C" function int tb_ref_root(input int k);
+  import "DPI-C" function int tb_ref_cmt0(
+    input int i,
+    input int k
+  );
+  import "DPI-C" function int tb_ref_seed(
+    input int i,
+    input int k
+  );
+  import "DPI-C" function int tb_ref_pair(
+    input int i,
+    input int k
+  );
+  import "DPI-C" function void tb_scratch_set(
+    input int k,
+    input int v
+  );
+  import "DPI-C" function void tb_scratch_hash(
+    input int shake256,
+    input int inlen,
+    input int ds,
+    input int outlen
+  );
+  import "DPI-C" function int tb_scratch_out(input int k);
+  import "DPI-C" function void tb_sp_begin(
+    input int resume,
+    input int ctx
+  );
+  import "DPI-C" function void tb_sp_absorb(input int b);
+  import "DPI-C" function void tb_sp_suspend(input int ctx);
+  import "DPI-C" function void tb_sp_finish(
+    input int shake256,
+    input int append_ds,
+    input int ds,
+    input int outlen
+  );
+  import "DPI-C" function int tb_sp_out(input int k);
+
+  localparam int unsigned CMD_TIMEOUT = 100000;
+
+  // CLOCK AND RESET
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  // DUT
+  logic abort;
+  set_cfg_t cfg;
+  logic cmd_valid;
+  logic cmd_ready;
+  tree_cmd_t cmd;
+  logic done;
+  logic equal;
+  logic shake_cmd_valid;
+  logic shake_cmd_ready;
+  shake_cmd_t shake_cmd;
+  logic shake_done;
+  logic pack_valid;
+  logic pack_ready;
+  bs_beat_t pack_beat;
+  logic rng_ready;
+  logic sqz_valid;
+  logic sqz_ready;
+  bs_beat_t sqz_beat;
+  logic abs_valid;
+  logic abs_ready;
+  bs_beat_t abs_beat;
+  logic ff_valid;
+  logic ff_ready;
+  ff_beat_t ff_beat;
+  logic out_valid;
+  logic out_ready;
+  bs_beat_t out_beat;
+  logic [MAX_T-1:0] chall2;
+  logic [DIGEST_W-1:0] salt_verify;
+  logic [DIGEST_W-1:0] salt_sign;
+  logic sweep_done;
+  logic fault;
+  logic sec;
+
+  cel_tree dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .abort_i          (abort),
+      .cfg_i            (cfg),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_ready_o      (cmd_ready),
+      .cmd_i            (cmd),
+      .done_o           (done),
+      .equal_o          (equal),
+      .shake_cmd_valid_o(shake_cmd_valid),
+      .shake_cmd_ready_i(shake_cmd_ready),
+      .shake_cmd_o      (shake_cmd),
+      .shake_done_i     (shake_done),
+      .pack_valid_i     (pack_valid),
+      .pack_ready_o     (pack_ready),
+      .pack_i           (pack_beat),
+      .rng_valid_i      (1'b0),
+      .rng_ready_o      (rng_ready),
+      .rng_i            ('0),
+      .sqz_valid_i      (sqz_valid),
+      .sqz_ready_o      (sqz_ready),
+      .sqz_i            (sqz_beat),
+      .abs_valid_o      (abs_valid),
+      .abs_ready_i      (abs_ready),
+      .abs_o            (abs_beat),
+      .ff_valid_o       (ff_valid),
+      .ff_ready_i       (ff_ready),
+      .ff_o             (ff_beat),
+      .out_valid_o      (out_valid),
+      .out_ready_i      (out_ready),
+      .out_o            (out_beat),
+      .chall2_i         (chall2),
+      .salt_verify_o    (salt_verify),
+      .salt_sign_o      (salt_sign),
+      .sweep_done_o     (sweep_done),
+      .fault_o          (fault),
+      .sec_o            (sec)
+  );
+
+  // TEST STATE
+  int   errors = 0;
+  int   checks = 0;
+  int   stall_pct = 0;
+  int   lb;
+  int   done_count = 0;
+  logic last_equal;
+  bit   flush;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%s", msg);
+  endtask
+
+  function automatic bit stall();
+    return ($urandom_range(0, 99) < stall_pct);
+  endfunction
+
+  // BYTE SOURCES
+  // Transfers are queued byte by byte with a last flag on their final byte.
+  byte unsigned pack_bytes[$];
+  bit pack_last[$];
+  byte unsigned sqz_bytes[$];
+  bit sqz_last[$];
+
+  function automatic bs_beat_t next_beat(ref byte unsigned bytes[$], ref bit last[$]);
+    bs_beat_t beat;
+    beat = '0;
+    while (bytes.size() > 0 && beat.nbytes < 8) begin
+      beat.data[beat.nbytes*8+:8] = bytes.pop_front();
+      beat.nbytes++;
+      if (last.pop_front()) begin
+        beat.last = 1'b1;
+        break;
+      end
+    end
+    return beat;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni || flush) begin
+      pack_valid <= 1'b0;
+      sqz_valid  <= 1'b0;
+    end else begin
+      if (!pack_valid || pack_ready) begin
+        if (pack_bytes.size() > 0 && !stall()) begin
+          pack_beat  <= next_beat(pack_bytes, pack_last);
+          pack_valid <= 1'b1;
+        end else begin
+          pack_valid <= 1'b0;
+        end
+      end
+      if (!sqz_valid || sqz_ready) begin
+        if (sqz_bytes.size() > 0 && !stall()) begin
+          sqz_beat  <= next_beat(sqz_bytes, sqz_last);
+          sqz_valid <= 1'b1;
+        end else begin
+          sqz_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic push_pack(input byte unsigned data[], input int n);
+    for (int k = 0; k < n; k++) begin
+      pack_bytes.push_back(data[k]);
+      pack_last.push_back(k == n - 1);
+    end
+  endtask
+
+  task automatic push_sqz(input byte unsigned data[], input int n);
+    for (int k = 0; k < n; k++) begin
+      sqz_bytes.push_back(data[k]);
+      sqz_last.push_back(k == n - 1);
+    end
+  endtask
+
+  // SINKS
+  byte unsigned abs_bytes[$];
+  bit abs_last[$];
+  byte unsigned out_bytes[$];
+  bit out_last[$];
+  ff_beat_t ff_beats[$];
+  shake_cmd_t sponge_cmds[$];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abs_ready <= 1'b0;
+      out_ready <= 1'b0;
+      ff_ready <= 1'b0;
+      shake_cmd_ready <= 1'b0;
+    end else begin
+      if (abs_valid && abs_ready) begin
+        for (int k = 0; k < abs_beat.nbytes; k++) begin
+          abs_bytes.push_back(abs_beat.data[k*8+:8]);
+          abs_last.push_back(abs_beat.last && (k == abs_beat.nbytes - 1));
+        end
+      end
+      if (out_valid && out_ready) begin
+        for (int k = 0; k < out_beat.nbytes; k++) begin
+          out_bytes.push_back(out_beat.data[k*8+:8]);
+          out_last.push_back(out_beat.last && (k == out_beat.nbytes - 1));
+        end
+      end
+      if (ff_valid && ff_ready) ff_beats.push_back(ff_beat);
+      if (shake_cmd_valid && shake_cmd_ready) sponge_cmds.push_back(shake_cmd);
+      abs_ready <= !stall();
+      out_ready <= !stall();
+      ff_ready <= !stall();
+      shake_cmd_ready <= !stall();
+    end
+  end
+
+  // SPONGE RESPONDER
+  // Runs the tree's own sponge commands with OpenSSL SHAKE, one at a time.
+  typedef enum logic [2:0] {
+    RS_IDLE,
+    RS_ABSORB,
+    RS_SQUEEZE,
+    RS_DRAIN,
+    RS_DONE
+  } rs_state_e;
+
+  rs_state_e rs_state;
+  shake_cmd_t rs_cmd;
+  int rs_delay;
+  int sponge_calls = 0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni || flush) begin
+      rs_state   <= RS_IDLE;
+      shake_done <= 1'b0;
+    end else begin
+      shake_done <= 1'b0;
+      unique case (rs_state)
+        RS_IDLE: begin
+          if (sponge_cmds.size() > 0) begin
+            rs_cmd = sponge_cmds.pop_front();
+            sponge_calls++;
+            if (rs_cmd.secret) fail("tree issued a secret sponge command on the Verify side");
+            tb_sp_begin(int'(rs_cmd.resume), int'(rs_cmd.ctx));
+            rs_state <= RS_ABSORB;
+          end
+        end
+        RS_ABSORB: begin
+          if (rs_cmd.src == ABS_TREE_FF) begin
+            if (ff_beats.size() > 0) begin
+              ff_beat_t b;
+              b = ff_beats.pop_front();
+              for (int k = 0; k < b.nbytes; k++) tb_sp_absorb(int'(b.data[k*8+:8]));
+              rs_state <= RS_SQUEEZE;
+            end
+          end else if (rs_cmd.src == ABS_TREE) begin
+            while (abs_bytes.size() > 0) begin
+              bit l;
+              tb_sp_absorb(int'(abs_bytes.pop_front()));
+              l = abs_last.pop_front();
+              if (l) begin
+                rs_state <= RS_SQUEEZE;
+                break;
+              end
+            end
+          end else begin
+            fail($sformatf("tree sponge command with source %0d", rs_cmd.src));
+            rs_state <= RS_SQUEEZE;
+          end
+        end
+        RS_SQUEEZE: begin
+          if (rs_cmd.suspend) begin
+            tb_sp_suspend(int'(rs_cmd.ctx));
+          end else begin
+            tb_sp_finish(int'(rs_cmd.shake256), int'(rs_cmd.append_ds), int'(rs_cmd.ds),
+                         int'(rs_cmd.len0));
+            if (rs_cmd.dst0 == SQZ_TREE) begin
+              for (int k = 0; k < int'(rs_cmd.len0); k++) begin
+                sqz_bytes.push_back(byte'(tb_sp_out(k)));
+                sqz_last.push_back(k == int'(rs_cmd.len0) - 1);
+              end
+            end
+          end
+          rs_delay <= $urandom_range(0, 3);
+          rs_state <= RS_DRAIN;
+        end
+        RS_DRAIN: begin
+          if (sqz_bytes.size() == 0 && !sqz_valid) begin
+            if (rs_delay == 0) rs_state <= RS_DONE;
+            else rs_delay <= rs_delay - 1;
+          end
+        end
+        RS_DONE: begin
+          shake_done <= 1'b1;
+          rs_state   <= RS_IDLE;
+        end
+        default: rs_state <= RS_IDLE;
+      endcase
+    end
+  end
+
+  // DONE MONITOR
+  always @(posedge clk_i) begin
+    if (rst_ni && done) begin
+      done_count++;
+      last_equal = equal;
+    end
+  end
+
+  // COMMANDS
+  function automatic tree_cmd_t make_cmd(input tree_op_e op, input tree_reg_e sel = TREG_SALT,
+                                         input int round = 0, input bit to_pack = 1'b0);
+    tree_cmd_t c;
+    c = '0;
+    c.op = op;
+    c.side = TSIDE_VERIFY;
+    c.reg_sel = sel;
+    c.round = ROUND_W'(round);
+    c.to_pack = to_pack;
+    return c;
+  endfunction
+
+  task automatic issue(input tree_cmd_t c);
+    cmd <= c;
+    cmd_valid <= 1'b1;
+    @(posedge clk_i);
+    while (!cmd_ready) @(posedge clk_i);
+    cmd_valid <= 1'b0;
+  endtask
+
+  task automatic wait_dones(input int target);
+    int cycles = 0;
+    while (done_count < target) begin
+      @(posedge clk_i);
+      cycles++;
+      if (cycles > CMD_TIMEOUT) begin
+        fail($sformatf("tree hangs: %0d of %0d commands done", done_count, target));
+        $finish;
+      end
+    end
+  endtask
+
+  // issue one command and wait for its done
+  task automatic run(input tree_cmd_t c, output logic eq);
+    int target;
+    target = done_count + 1;
+    issue(c);
+    wait_dones(target);
+    eq = last_equal;
+  endtask
+
+  task automatic pop_abs(input int n, output byte unsigned data[]);
+    data = new[n];
+    for (int k = 0; k < n; k++) begin
+      bit l;
+      int cycles = 0;
+      while (abs_bytes.size() == 0) begin
+        @(posedge clk_i);
+        if (++cycles > CMD_TIMEOUT) begin
+          fail("absorb stream ran dry");
+          $finish;
+        end
+      end
+      data[k] = abs_bytes.pop_front();
+      l = abs_last.pop_front();
+      if (l != (k == n - 1))
+        fail($sformatf("absorb stream last flag wrong at byte %0d of %0d", k, n));
+    end
+  endtask
+
+  function automatic bit ff_matches(input ff_beat_t b, input byte unsigned want[], input int n);
+    if (int'(b.nbytes) != n) return 1'b0;
+    for (int k = 0; k < n; k++) begin
+      if (b.data[k*8+:8] != want[k]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ONE CASE
+  // corrupt: 0 none, 1 Merkle value of a node pair, 2 seed of a node pair,
+  // 3 recomputed dig_chall2 differs, 4 last leaf missing
+  task automatic run_case(input int fast, input int lambda_bytes, input int t, input int w,
+                          input int mode, input int seed, input int corrupt);
+    int   pairs;
+    int   corrupt_round;
+    int   corrupt_cover;
+    int   seed_mismatches;
+    int   expect_mismatches;
+    int   skip_leaf;
+    int   errors_before;
+    logic eq;
+    byte unsigned salt[], dig_cmt[], dig_chall2[], dig_msg[], dig_cmt1[], data[], want[];
+    byte unsigned root[], calc_cmt[], calc_chall2[];
+    ff_beat_t b;
+
+    errors_before = errors;
+    lb = lambda_bytes;
+    pairs = tb_ref_build(fast, lb, t, w, mode, seed);
+    if (pairs < 0) fail("reference cover exceeds nodes_max");
+
+    cfg = '0;
+    cfg.desc.tree = fast ? TREE_FAST : TREE_TRUNCATED;
+    cfg.desc.lambda = (lb == 16) ? LAMBDA_128 : (lb == 24) ? LAMBDA_192 : LAMBDA_256;
+    cfg.desc.t = T_W'(t);
+    cfg.desc.w = T_W'(w);
+    cfg.lambda_bytes = 6'(lb);
+    cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+    chall2 = '0;
+    for (int i = 0; i < t; i++) chall2[i] = (tb_ref_chall2(i) != 0);
+
+    // a revealed round that starts a cover node, picked at random
+    corrupt_round = -1;
+    if (corrupt == 1 || corrupt == 2) begin
+      int candidates[$];
+      for (int i = 0; i < t; i++) if (tb_ref_starts(i) != 0) candidates.push_back(i);
+      corrupt_round = candidates[$urandom_range(0, candidates.size()-1)];
+    end
+    corrupt_cover = (corrupt_round >= 0) ? tb_ref_cover(corrupt_round) : -1;
+
+    salt = new[2 * lb];
+    dig_cmt = new[2 * lb];
+    dig_chall2 = new[2 * lb];
+    dig_msg = new[2 * lb];
+    dig_cmt1 = new[2 * lb];
+    for (int k = 0; k < 2 * lb; k++) begin
+      salt[k] = byte'(tb_ref_salt(k));
+      dig_chall2[k] = byte'($urandom);
+      dig_msg[k] = byte'($urandom);
+      dig_cmt1[k] = byte'($urandom);
+    end
+    // dig_cmt = Hash_0(dig_cmt0 || dig_cmt1) over the reference root
+    for (int k = 0; k < 2 * lb; k++) begin
+      tb_scratch_set(k, tb_ref_root(k));
+      tb_scratch_set(2 * lb + k, int'(dig_cmt1[k]));
+    end
+    tb_scratch_hash(int'(lb != 16), 4 * lb, 'h8000, 2 * lb);
+    for (int k = 0; k < 2 * lb; k++) dig_cmt[k] = byte'(tb_scratch_out(k));
+
+    // HEADER
+    run(make_cmd(TR_CLEAR), eq);
+    push_pack(salt, 2 * lb);
+    push_pack(dig_cmt, 2 * lb);
+    push_pack(dig_chall2, 2 * lb);
+    begin
+      int target = done_count + 3;
+      issue(make_cmd(TR_LOAD, TREG_SALT));
+      issue(make_cmd(TR_LOAD, TREG_DIG_CMT));
+      issue(make_cmd(TR_LOAD, TREG_DIG_CHALL2));
+      wait_dones(target);
+    end
+    checks++;
+    for (int k = 0; k < 2 * lb; k++) begin
+      if (salt_verify[k*8+:8] != salt[k]) begin
+        fail($sformatf("salt_verify_o byte %0d", k));
+        break;
+      end
+    end
+
+    push_sqz(dig_msg, 2 * lb);
+    run(make_cmd(TR_CAPTURE, TREG_DIG_MSG), eq);
+    run(make_cmd(TR_EMIT_CHALL1_IN), eq);
+    pop_abs(6 * lb, data);
+    checks++;
+    for (int k = 0; k < 2 * lb; k++) begin
+      if (data[k] != dig_msg[k] || data[2*lb+k] != dig_cmt[k] || data[4*lb+k] != salt[k]) begin
+        fail($sformatf("dig_chall1 input byte %0d", k));
+        break;
+      end
+    end
+
+    run(make_cmd(TR_REF_BUILD), eq);
+
+    // ROUNDS
+    seed_mismatches = 0;
+    expect_mismatches = 0;
+    // the leaf left out must be one that adds to the Merkle tree
+    skip_leaf = -1;
+    if (corrupt == 4) begin
+      for (int i = 0; i < t; i++) if (tb_ref_chall2(i) == 0 || tb_ref_starts(i) != 0) skip_leaf = i;
+    end
+    for (int i = 0; i < t; i++) begin
+      bit revealed = tb_ref_chall2(i) != 0;
+      bit starts = tb_ref_starts(i) != 0;
+      if (revealed || ($urandom_range(0, 7) == 0)) begin
+        run(make_cmd(TR_COVER_QUERY, TREG_SALT, i), eq);
+        checks++;
+        if (eq !== (revealed && starts)) begin
+          fail($sformatf("cover query of round %0d: got %0b, want %0b", i, eq, revealed && starts));
+        end
+      end
+      if (revealed) begin
+        if (starts) begin
+          data = new[3 * lb];
+          for (int k = 0; k < 3 * lb; k++) data[k] = byte'(tb_ref_pair(i, k));
+          if (i == corrupt_round && corrupt == 1) data[lb+$urandom_range(0, 2*lb-1)] ^= 8'h01;
+          if (i == corrupt_round && corrupt == 2) data[$urandom_range(0, lb-1)] ^= 8'h80;
+          push_pack(data, 3 * lb);
+        end
+        run(make_cmd(TR_ROUND_SEED, TREG_SALT, i), eq);
+        run(make_cmd(TR_EMIT_SEED_SALT, TREG_SALT, i), eq);
+        want = new[3 * lb];
+        for (int k = 0; k < lb; k++) want[k] = byte'(tb_ref_seed(i, k));
+        for (int k = 0; k < 2 * lb; k++) want[lb+k] = salt[k];
+        checks++;
+        if (ff_beats.size() != 1) begin
+          fail($sformatf("round %0d: %0d fast-forward beats for seed || salt", i, ff_beats.size()));
+        end else begin
+          b = ff_beats.pop_front();
+          if (!ff_matches(b, want, 3 * lb)) seed_mismatches++;
+        end
+        if (corrupt == 2 && tb_ref_cover(i) == corrupt_cover) expect_mismatches++;
+      end else if (i != skip_leaf) begin
+        data = new[2 * lb];
+        for (int k = 0; k < 2 * lb; k++) data[k] = byte'(tb_ref_cmt0(i, k));
+        push_sqz(data, 2 * lb);
+      end
+      if (i != skip_leaf) run(make_cmd(TR_LEAF, TREG_SALT, i), eq);
+
+      // register path towards the packer now and then
+      if ($urandom_range(0, 15) == 0) begin
+        data = new[2 * lb];
+        for (int k = 0; k < 2 * lb; k++) data[k] = byte'($urandom);
+        push_pack(data, 2 * lb);
+        run(make_cmd(TR_LOAD, TREG_CMT1), eq);
+        run(make_cmd(TR_EMIT, TREG_CMT1, 0, 1'b1), eq);
+        checks++;
+        for (int k = 0; k < 2 * lb; k++) begin
+          if (out_bytes.size() == 0) begin
+            fail("packer stream short");
+            break;
+          end
+          if (out_bytes.pop_front() != data[k] || out_last.pop_front() != (k == 2 * lb - 1)) begin
+            fail($sformatf("TR_EMIT to the packer, byte %0d", k));
+            break;
+          end
+        end
+      end
+    end
+    checks++;
+    if (seed_mismatches != expect_mismatches) begin
+      fail($sformatf(
+           "%0d rebuilt seeds differ from the reference, %0d expected",
+           seed_mismatches,
+           expect_mismatches
+           ));
+    end
+
+    // ROOT AND DIGESTS
+    run(make_cmd(TR_ROOT), eq);
+    run(make_cmd(TR_EMIT, TREG_DIG_CMT0), eq);
+    pop_abs(2 * lb, root);
+    begin
+      bit same = 1'b1;
+      for (int k = 0; k < 2 * lb; k++) if (root[k] != byte'(tb_ref_root(k))) same = 1'b0;
+      checks++;
+      if (corrupt == 0 || corrupt == 2 || corrupt == 3) begin
+        if (!same) fail("rebuilt root differs from the reference");
+      end else if (corrupt == 1 && same) begin
+        fail("root unchanged by a corrupted Merkle node");
+      end
+    end
+
+    push_pack(dig_cmt1, 2 * lb);
+    run(make_cmd(TR_LOAD, TREG_DIG_CMT1), eq);
+    run(make_cmd(TR_EMIT_CMT_IN), eq);
+    want = new[4 * lb];
+    for (int k = 0; k < 2 * lb; k++) begin
+      want[k] = root[k];
+      want[2*lb+k] = dig_cmt1[k];
+    end
+    checks++;
+    if (ff_beats.size() != 1) fail("no dig_cmt input beat");
+    else if (!ff_matches(ff_beats.pop_front(), want, 4 * lb)) fail("dig_cmt input beat");
+
+    calc_cmt = new[2 * lb];
+    for (int k = 0; k < 4 * lb; k++) tb_scratch_set(k, int'(want[k]));
+    tb_scratch_hash(int'(lb != 16), 4 * lb, 'h8000, 2 * lb);
+    for (int k = 0; k < 2 * lb; k++) calc_cmt[k] = byte'(tb_scratch_out(k));
+    push_sqz(calc_cmt, 2 * lb);
+    run(make_cmd(TR_CAPTURE, TREG_CALC_CMT), eq);
+    calc_chall2 = new[2 * lb];
+    foreach (calc_chall2[k]) calc_chall2[k] = dig_chall2[k];
+    if (corrupt == 3) calc_chall2[$urandom_range(0, 2*lb-1)] ^= 8'h10;
+    push_sqz(calc_chall2, 2 * lb);
+    run(make_cmd(TR_CAPTURE, TREG_CALC_CHALL2), eq);
+
+    run(make_cmd(TR_COMPARE), eq);
+    checks++;
+    if (eq !== (corrupt == 0 || corrupt == 2)) begin
+      fail($sformatf("TR_COMPARE gave %0b with corruption %0d", eq, corrupt));
+    end
+    if (fault) fail("reference tree parity fault without an upset");
+
+    if (abs_bytes.size() != 0 || ff_beats.size() != 0 || sqz_bytes.size() != 0 ||
+        pack_bytes.size() != 0 || out_bytes.size() != 0 || sponge_cmds.size() != 0) begin
+      fail("streams left with data at the end of a case");
+    end
+    $display("case %s lb=%0d t=%0d w=%0d mode=%0d corrupt=%0d pairs=%0d sponge=%0d: %s",
+             fast ? "fast" : "truncated", lb, t, w, mode, corrupt, pairs, sponge_calls,
+             errors == errors_before ? "ok" : "FAILED");
+  endtask
+
+  // ABORT IN MID-COMMAND
+  // Abort while the tree runs its own sponge commands, then flush the
+  // testbench streams and check that the next case runs cleanly.
+  task automatic run_abort_case(input int fast, input int lambda_bytes, input int t,
+                                input int seed);
+    logic eq;
+    byte unsigned data[];
+    int target;
+    int errors_before = errors;
+    lb = lambda_bytes;
+    void'(tb_ref_build(fast, lb, t, 1, 0, seed));
+    cfg = '0;
+    cfg.desc.tree = fast ? TREE_FAST : TREE_TRUNCATED;
+    cfg.desc.lambda = (lb == 16) ? LAMBDA_128 : (lb == 24) ? LAMBDA_192 : LAMBDA_256;
+    cfg.desc.t = T_W'(t);
+    cfg.desc.w = 1;
+    cfg.lambda_bytes = 6'(lb);
+    cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+    chall2 = '0;
+    for (int i = 0; i < t; i++) chall2[i] = (tb_ref_chall2(i) != 0);
+    run(make_cmd(TR_CLEAR), eq);
+    run(make_cmd(TR_REF_BUILD), eq);
+    for (int i = 0; i < t; i++) begin
+      if (tb_ref_chall2(i) != 0) begin
+        data = new[3 * lb];
+        for (int k = 0; k < 3 * lb; k++) data[k] = byte'(tb_ref_pair(i, k));
+        push_pack(data, 3 * lb);
+        target = done_count + 2;
+        issue(make_cmd(TR_ROUND_SEED, TREG_SALT, i));
+        issue(make_cmd(TR_LEAF, TREG_SALT, i));
+        repeat ($urandom_range(2, 30)) @(posedge clk_i);
+        break;
+      end
+    end
+    abort <= 1'b1;
+    flush <= 1'b1;
+    repeat (4) @(posedge clk_i);
+    abort <= 1'b0;
+    flush <= 1'b0;
+    pack_bytes.delete();
+    pack_last.delete();
+    sqz_bytes.delete();
+    sqz_last.delete();
+    abs_bytes.delete();
+    abs_last.delete();
+    ff_beats.delete();
+    sponge_cmds.delete();
+    @(posedge clk_i);
+    checks++;
+    if (!cmd_ready) fail("tree not ready after an abort");
+    if (done_count > target) fail("extra done after an abort");
+    done_count = 0;
+    $display("abort case %s lb=%0d t=%0d: %s", fast ? "fast" : "truncated", lb, t,
+             errors == errors_before ? "ok" : "FAILED");
+  endtask
+
+  // SUITES
+  // Cases are queued first and run from one call site, which keeps the
+  // compiled testbench small.
+  typedef struct {
+    int abort_first;
+    int fast;
+    int lb;
+    int t;
+    int w;
+    int mode;
+    int seed;
+    int corrupt;
+    int stall;
+  } case_t;
+
+  case_t cases[$];
+  int t_list[] = '{2, 3, 4, 5, 16, 21, 24};
+  int lb_list[] = '{16, 24, 32};
+
+  function automatic void add(input int fast, input int lb, input int t, input int w,
+                              input int mode, input int seed, input int corrupt, input int stall,
+                              input int abort_first = 0);
+    case_t c;
+    c.abort_first = abort_first;
+    c.fast = fast;
+    c.lb = lb;
+    c.t = t;
+    c.w = w;
+    c.mode = mode;
+    c.seed = seed;
+    c.corrupt = corrupt;
+    c.stall = stall;
+    cases.push_back(c);
+  endfunction
+
+  // w near 1, near t - 1 and in between, with ones spread or at either end
+  function automatic void add_weights(input int fast, input int lb, input int t, inout int seed);
+    int stall;
+    stall = (seed % 3 == 0) ? 0 : (seed % 3 == 1) ? 30 : 60;
+    add(fast, lb, t, 1, 0, seed++, 0, stall);
+    add(fast, lb, t, t - 1, 0, seed++, 0, stall);
+    if (t > 2) begin
+      add(fast, lb, t, 1, 1, seed++, 0, stall);
+      add(fast, lb, t, t - 1, 2, seed++, 0, stall);
+    end
+    if (t > 3) begin
+      add(fast, lb, t, 2, 0, seed++, 0, stall);
+      add(fast, lb, t, t - 2, 0, seed++, 0, stall);
+      add(fast, lb, t, t / 2, 0, seed++, 0, stall);
+      add(fast, lb, t, t / 2, 1, seed++, 0, stall);
+      add(fast, lb, t, t / 2, 2, seed++, 0, stall);
+    end
+  endfunction
+
+  function automatic void suite_small(input int fast);
+    int seed = 1;
+    foreach (lb_list[l]) begin
+      foreach (t_list[n]) begin
+        if (fast && t_list[n] < 4) continue;
+        add_weights(fast, lb_list[l], t_list[n], seed);
+      end
+    end
+  endfunction
+
+  function automatic void suite_large(input int fast);
+    add(fast, 32, 1024, 900, 0, 11, 0, 20);
+    add(fast, 16, 1024, 1, 0, 12, 0, 20);
+    add(fast, 24, 1024, 1023, 0, 13, 0, 20);
+    add(fast, 32, 1024, 700, 1, 14, 0, 20);
+    add(fast, 16, 1024, 700, 2, 15, 0, 20);
+    add(fast, 24, 1024, 3, 2, 16, 0, 50);
+  endfunction
+
+  function automatic void suite_corrupt();
+    int seed = 100;
+    foreach (lb_list[l]) begin
+      for (int fast = 0; fast < 2; fast++) begin
+        for (int corrupt = 1; corrupt <= 4; corrupt++) begin
+          add(fast, lb_list[l], 21, 12, 0, seed++, corrupt, 25);
+          add(fast, lb_list[l], 5, 4, 2, seed++, corrupt, 25);
+        end
+      end
+    end
+    add(0, 32, 24, 23, 0, seed++, 1, 40);
+    add(0, 16, 16, 15, 1, seed++, 4, 40);
+    add(0, 24, 1024, 512, 0, seed++, 1, 10);
+    add(1, 24, 1024, 512, 0, seed++, 4, 10);
+    for (int k = 0; k < 6; k++) add(k % 2, lb_list[k%3], 24, 15, 0, seed++, 0, 30, 1);
+  endfunction
+
+  // MAIN
+  string suite;
+  int rand_seed;
+
+  initial begin
+    abort = 1'b0;
+    flush = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    cfg = '0;
+    chall2 = '0;
+    if (!$value$plusargs("suite=%s", suite)) suite = "small";
+    if ($value$plusargs("seed=%d", rand_seed)) void'($urandom(rand_seed));
+    repeat (3) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    @(posedge clk_i);
+    // the first case issues a command in the first cycle after reset
+    add(0, 16, 3, 2, 0, 7, 0, 0);
+    case (suite)
+      "small": suite_small(0);
+      "fast": suite_small(1);
+      "large": suite_large(0);
+      "large_fast": suite_large(1);
+      "corrupt": suite_corrupt();
+      default: fail($sformatf("unknown suite %s", suite));
+    endcase
+    foreach (cases[n]) begin
+      stall_pct = cases[n].stall;
+      if (cases[n].abort_first != 0) begin
+        run_abort_case(cases[n].fast, cases[n].lb, cases[n].t, cases[n].seed + 1000);
+      end
+      run_case(cases[n].fast, cases[n].lb, cases[n].t, cases[n].w, cases[n].mode, cases[n].seed,
+               cases[n].corrupt);
+    end
+    if (!sweep_done) fail("sweep_done_o low after reset");
+    if (errors == 0 && checks > 0) begin
+      $display("PASS suite %s: %0d checks", suite, checks);
+    end else begin
+      $fatal(1, "FAIL suite %s: %0d errors in %0d checks", suite, errors, checks);
+    end
+    $finish;
+  end
+endmodule

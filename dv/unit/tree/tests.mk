@@ -1,0 +1,28 @@
+TREE_DIR    := $(CEL_ROOT)/dv/unit/tree
+TREE_BUILD  := $(BUILD)/tree
+TREE_SRCS   := -f $(CEL_ROOT)/rtl/cel_tree.f $(TREE_DIR)/tb_tree.sv $(TREE_DIR)/tree_ref.c
+TREE_CRYPTO := $(basename $(shell $(CC) -print-file-name=libcrypto.so))
+TREE_SUITES := small fast large large_fast corrupt
+
+TESTS += $(addprefix tree_,$(TREE_SUITES)) tree_verilator
+
+define TREE_SIM_RULE
+.PHONY: test-tree_$(1)
+test-tree_$(1):
+	@mkdir -p $(TREE_BUILD)/$(1)
+	cd $(TREE_BUILD)/$(1) && $(SIM_RUN) $(SIM_FLAGS) $(TREE_SRCS) $(call SIM_LIB,$(TREE_CRYPTO)) --top tb --seed $(2) +suite=$(1) +seed=$(2)
+endef
+$(eval $(call TREE_SIM_RULE,small,1))
+$(eval $(call TREE_SIM_RULE,fast,2))
+$(eval $(call TREE_SIM_RULE,large,3))
+$(eval $(call TREE_SIM_RULE,large_fast,4))
+$(eval $(call TREE_SIM_RULE,corrupt,5))
+
+.PHONY: test-tree_verilator
+test-tree_verilator:
+	@mkdir -p $(TREE_BUILD)/verilator
+	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	  --build-jobs 2 --Mdir $(TREE_BUILD)/verilator $(TREE_SRCS) -LDFLAGS -lcrypto --top-module tb -o Vtb
+	$(TREE_BUILD)/verilator/Vtb +suite=small +seed=1
+	$(TREE_BUILD)/verilator/Vtb +suite=fast +seed=2
+	$(TREE_BUILD)/verilator/Vtb +suite=corrupt +seed=5

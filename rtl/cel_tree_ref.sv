@@ -1,0 +1,239 @@
+// One-bit reference tree of the truncated shape with parity and a cover walker.
+module cel_tree_ref
+  import cel_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    abort_i,
+    input  logic                    clear_i,
+    input  logic [         T_W-1:0] t_i,
+    input  logic [TREE_DEPTH_W-1:0] depth_i,
+    input  logic [       MAX_T-1:0] chall2_i,
+    // build
+    input  logic                    build_i,
+    output logic                    build_done_o,
+    // cover query of one round
+    input  logic                    query_i,
+    input  logic [     ROUND_W-1:0] query_round_i,
+    output logic                    query_done_o,
+    output logic                    revealed_o,
+    output logic                    starts_o,
+    output logic [  NODE_IDX_W-1:0] cover_o,
+    output logic [  NODE_IDX_W-1:0] leaf_o,
+    output logic                    fault_o
+);
+  `include "cel_assert.svh"
+
+  localparam int unsigned NODES = 2 ** NODE_IDX_W;  // 2048, node 2047 unused
+  localparam int unsigned GROUP_W = 32;
+  localparam int unsigned GROUPS = NODES / GROUP_W;
+  localparam int unsigned INTERNAL_MAX = MAX_T - 1;
+
+  typedef enum logic [2:0] {
+    B_IDLE,
+    B_LEAVES,
+    B_INTERNAL,
+    B_PARITY
+  } build_state_e;
+
+  typedef enum logic [1:0] {
+    Q_IDLE,
+    Q_LEAF,
+    Q_UP
+  } query_state_e;
+
+  // TREE SHAPE
+  logic [NODE_IDX_W-1:0] q_nodes;  // 2^D
+  logic [NODE_IDX_W-1:0] split_round;  // c = 2t - 2^D
+  logic [NODE_IDX_W-1:0] t_ext;
+  logic [NODE_IDX_W-1:0] first_leaf;  // t - 1
+
+  assign t_ext = NODE_IDX_W'(t_i);
+  assign q_nodes = NODE_IDX_W'(1) << depth_i;
+  assign split_round = (t_ext << 1) - q_nodes;
+  assign first_leaf = t_ext - 1'b1;
+
+  function automatic logic [NODE_IDX_W-1:0] leaf_of(input logic [ROUND_W-1:0] round);
+    logic [NODE_IDX_W-1:0] r;
+    r = NODE_IDX_W'(round);
+    if (r < split_round) return r + q_nodes - 1'b1;
+    return r + q_nodes - 1'b1 - t_ext;
+  endfunction
+
+  // NODE BITS AND PARITY
+  logic [NODES-1:0] node_q;
+  logic [GROUPS-1:0] parity_q;
+  logic parity_valid_q;
+  logic [GROUPS-1:0] group_parity;
+
+  build_state_e build_state_q;
+  logic [ROUND_W-1:0] build_round_q;
+  logic [TREE_DEPTH_W-1:0] build_pass_q;
+  logic leaf_we;
+  logic [NODE_IDX_W-1:0] leaf_addr;
+  logic leaf_bit;
+  logic internal_we;
+
+  assign leaf_addr = leaf_of(build_round_q);
+  assign leaf_bit = chall2_i[build_round_q];
+  assign leaf_we = (build_state_q == B_LEAVES);
+  assign internal_we = (build_state_q == B_INTERNAL);
+
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_parity[g] = ^node_q[g*GROUP_W+:GROUP_W];
+    end
+  end
+
+  // Internal nodes are refreshed in parallel, one level of height per pass,
+  // so D passes settle the root.
+  always_ff @(posedge clk_i) begin
+    if (clear_i || (build_i && build_state_q == B_IDLE)) begin
+      node_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < INTERNAL_MAX; j++) begin
+        if (internal_we && (NODE_IDX_W'(j) < first_leaf)) begin
+          node_q[j] <= node_q[2*j+1] & node_q[2*j+2];
+        end
+      end
+      if (leaf_we) node_q[leaf_addr] <= leaf_bit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (clear_i) parity_q <= '0;
+    else if (build_state_q == B_PARITY) parity_q <= group_parity;
+  end
+
+  // BUILD SEQUENCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_state_q  <= B_IDLE;
+      build_round_q  <= '0;
+      build_pass_q   <= '0;
+      parity_valid_q <= 1'b0;
+    end else if (abort_i || clear_i) begin
+      build_state_q  <= B_IDLE;
+      build_round_q  <= '0;
+      build_pass_q   <= '0;
+      parity_valid_q <= 1'b0;
+    end else begin
+      unique case (build_state_q)
+        B_IDLE: begin
+          if (build_i) begin
+            build_state_q  <= B_LEAVES;
+            build_round_q  <= '0;
+            parity_valid_q <= 1'b0;
+          end
+        end
+        B_LEAVES: begin
+          build_round_q <= build_round_q + 1'b1;
+          if (T_W'(build_round_q) == t_i - 1'b1) begin
+            build_state_q <= B_INTERNAL;
+            build_pass_q  <= '0;
+          end
+        end
+        B_INTERNAL: begin
+          build_pass_q <= build_pass_q + 1'b1;
+          if (build_pass_q + 1'b1 >= depth_i) build_state_q <= B_PARITY;
+        end
+        B_PARITY: begin
+          build_state_q  <= B_IDLE;
+          parity_valid_q <= 1'b1;
+        end
+        default: build_state_q <= B_IDLE;
+      endcase
+    end
+  end
+
+  assign build_done_o = (build_state_q == B_PARITY);
+
+  // PARITY CHECK
+  logic fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fault_q <= 1'b0;
+    else if (abort_i || clear_i) fault_q <= 1'b0;
+    else fault_q <= parity_valid_q && (group_parity != parity_q);
+  end
+
+  assign fault_o = fault_q;
+
+  // COVER WALK
+  // Walk up from the leaf while the parent is full. The last full node is the
+  // cover node, and the leaf starts it when every step came from a left child.
+  query_state_e query_state_q;
+  logic [NODE_IDX_W-1:0] walk_q;
+  logic [NODE_IDX_W-1:0] cover_q;
+  logic [NODE_IDX_W-1:0] leaf_q;
+  logic starts_q;
+  logic revealed_q;
+  logic done_q;
+  logic [NODE_IDX_W-1:0] parent;
+  logic parent_full;
+
+  assign parent = (walk_q - 1'b1) >> 1;
+  assign parent_full = node_q[parent];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_state_q <= Q_IDLE;
+      walk_q <= '0;
+      cover_q <= '0;
+      leaf_q <= '0;
+      starts_q <= 1'b0;
+      revealed_q <= 1'b0;
+      done_q <= 1'b0;
+    end else if (abort_i || clear_i) begin
+      query_state_q <= Q_IDLE;
+      done_q <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      unique case (query_state_q)
+        Q_IDLE: begin
+          if (query_i) begin
+            query_state_q <= Q_LEAF;
+            leaf_q <= leaf_of(query_round_i);
+            walk_q <= leaf_of(query_round_i);
+            cover_q <= leaf_of(query_round_i);
+          end
+        end
+        Q_LEAF: begin
+          revealed_q <= node_q[walk_q];
+          starts_q   <= node_q[walk_q];
+          if (node_q[walk_q] && (walk_q != '0)) begin
+            query_state_q <= Q_UP;
+          end else begin
+            query_state_q <= Q_IDLE;
+            done_q <= 1'b1;
+          end
+        end
+        Q_UP: begin
+          if (parent_full) begin
+            cover_q  <= parent;
+            walk_q   <= parent;
+            starts_q <= starts_q && walk_q[0];
+          end
+          if (!parent_full || (parent == '0)) begin
+            query_state_q <= Q_IDLE;
+            done_q <= 1'b1;
+          end
+        end
+        default: query_state_q <= Q_IDLE;
+      endcase
+    end
+  end
+
+  assign query_done_o = done_q;
+  assign revealed_o = revealed_q;
+  assign starts_o = starts_q;
+  assign cover_o = cover_q;
+  assign leaf_o = leaf_q;
+
+  // ASSERTIONS
+  `CEL_ASSERT_DIS(RefBuildIdle, build_i |-> (build_state_q == B_IDLE), abort_i || clear_i)
+  `CEL_ASSERT_DIS(RefQueryIdle, query_i |-> (query_state_q == Q_IDLE), abort_i || clear_i)
+  `CEL_ASSERT_DIS(RefLeafInTree,
+                  leaf_we |-> (leaf_addr >= first_leaf) && (leaf_addr <= (t_ext << 1) - 2),
+                  abort_i || clear_i)
+endmodule
