@@ -13,7 +13,12 @@ ${CEL_ROOT}/rtl/cel_shake.sv
 ${CEL_ROOT}/rtl/cel_sample.sv
 ${CEL_ROOT}/rtl/cel_arith.sv
 ${CEL_ROOT}/rtl/cel_mat.sv
+${CEL_ROOT}/rtl/cel_tree_stack.sv
+${CEL_ROOT}/rtl/cel_tree_ref.sv
+${CEL_ROOT}/rtl/cel_tree_verify.sv
 ${CEL_ROOT}/rtl/cel_tree.sv
+${CEL_ROOT}/rtl/cel_pack_parse.sv
+${CEL_ROOT}/rtl/cel_pack_emit.sv
 ${CEL_ROOT}/rtl/cel_pack.sv
 ${CEL_ROOT}/rtl/cel_keys.sv
 ${CEL_ROOT}/rtl/cel_dma_rd_client.sv

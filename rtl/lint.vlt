@@ -20,3 +20,14 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_tree_verify.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_tree_verify.sv" -match "*'cmd_q'*"
 // Tree: random bytes serve the Sign side, which is not built.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_tree.sv" -match "*'rng_*"
+// Pack: the command FIFO levels are not needed.
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_pack*"
+// Pack: assertions are disabled on the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_pack*"
+// Pack: the set struct, the command and section records are taken whole and used in part.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_*.sv" -match "*'cfg_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_*.sv" -match "*'cmd_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_emit.sv" -match "*'section'*"
+// Pack: section lengths come from the command, so the last flags of the inputs are not needed.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_emit.sv" -match "*'tree_in_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_emit.sv" -match "*'elem_beat'*"
