@@ -307,7 +307,8 @@ module cel_top
     unit_fault = '0;
     unit_fault.keccak_mismatch = shake_fault;
     unit_fault.budget = sample_fault;
-    unit_fault.sram_ded = arith_fault | mat_fault | tree_fault | keys_fault;
+    unit_fault.sram_ded = arith_fault | mat_fault | keys_fault;
+    unit_fault.parity = tree_fault;  // reference-tree parity
   end
 
   // ---------------------------------------------------------------------------
