@@ -1,59 +1,601 @@
 // SHAKE-128/256 sponge with lockstep shadow state and suspended contexts.
 module cel_shake
   import cel_pkg::*;
+  import cel_shake_pkg::*;
 #(
     parameter int unsigned KECCAK_ROUNDS = KECCAK_ROUNDS_DEFAULT
 ) (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  logic           abort_i,
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       abort_i,
     // commands from cel_seq
-    input  logic           seq_cmd_valid_i,
-    output logic           seq_cmd_ready_o,
-    input  shake_cmd_t     seq_cmd_i,
-    output logic           seq_done_o,
+    input  logic       seq_cmd_valid_i,
+    output logic       seq_cmd_ready_o,
+    input  shake_cmd_t seq_cmd_i,
+    output logic       seq_done_o,
     // commands from cel_tree
-    input  logic           tree_cmd_valid_i,
-    output logic           tree_cmd_ready_o,
-    input  shake_cmd_t     tree_cmd_i,
-    output logic           tree_done_o,
+    input  logic       tree_cmd_valid_i,
+    output logic       tree_cmd_ready_o,
+    input  shake_cmd_t tree_cmd_i,
+    output logic       tree_done_o,
     // absorb sources
-    input  logic           dma_valid_i,
-    output logic           dma_ready_o,
-    input  bs_beat_t       dma_i,
-    input  logic           pack_valid_i,
-    output logic           pack_ready_o,
-    input  bs_beat_t       pack_i,
-    input  logic           tree_valid_i,
-    output logic           tree_ready_o,
-    input  bs_beat_t       tree_i,
-    input  logic           tree_ff_valid_i,
-    output logic           tree_ff_ready_o,
-    input  ff_beat_t       tree_ff_i,
-    input  logic           key_secret_valid_i,
-    output logic           key_secret_ready_o,
-    input  bs_beat_t       key_secret_i,
-    input  logic           key_public_valid_i,
-    output logic           key_public_ready_o,
-    input  bs_beat_t       key_public_i,
+    input  logic       dma_valid_i,
+    output logic       dma_ready_o,
+    input  bs_beat_t   dma_i,
+    input  logic       pack_valid_i,
+    output logic       pack_ready_o,
+    input  bs_beat_t   pack_i,
+    input  logic       tree_valid_i,
+    output logic       tree_ready_o,
+    input  bs_beat_t   tree_i,
+    input  logic       tree_ff_valid_i,
+    output logic       tree_ff_ready_o,
+    input  ff_beat_t   tree_ff_i,
+    input  logic       key_secret_valid_i,
+    output logic       key_secret_ready_o,
+    input  bs_beat_t   key_secret_i,
+    input  logic       key_public_valid_i,
+    output logic       key_public_ready_o,
+    input  bs_beat_t   key_public_i,
     // squeeze sinks
-    output logic           fifo_p_valid_o,
-    input  logic           fifo_p_ready_i,
-    output bs_beat_t       fifo_p_o,
-    output logic           fifo_z_valid_o,
-    input  logic           fifo_z_ready_i,
-    output bs_beat_t       fifo_z_o,
-    output logic           fifo_c_valid_o,
-    input  logic           fifo_c_ready_i,
-    output bs_beat_t       fifo_c_o,
-    output logic           tree_sqz_valid_o,
-    input  logic           tree_sqz_ready_i,
-    output bs_beat_t       tree_sqz_o,
-    output logic           keys_sqz_valid_o,
-    input  logic           keys_sqz_ready_i,
-    output bs_beat_t       keys_sqz_o,
+    output logic       fifo_p_valid_o,
+    input  logic       fifo_p_ready_i,
+    output bs_beat_t   fifo_p_o,
+    output logic       fifo_z_valid_o,
+    input  logic       fifo_z_ready_i,
+    output bs_beat_t   fifo_z_o,
+    output logic       fifo_c_valid_o,
+    input  logic       fifo_c_ready_i,
+    output bs_beat_t   fifo_c_o,
+    output logic       tree_sqz_valid_o,
+    input  logic       tree_sqz_ready_i,
+    output bs_beat_t   tree_sqz_o,
+    output logic       keys_sqz_valid_o,
+    input  logic       keys_sqz_ready_i,
+    output bs_beat_t   keys_sqz_o,
     // status
-    output logic           busy_o,
-    output logic           fault_o
+    output logic       busy_o,
+    output logic       fault_o
 );
+
+  `include "cel_assert.svh"
+
+  localparam int unsigned CONTEXTS = 3;
+  localparam int unsigned PERM_CYCLES = KECCAK_ROUNDS_TOTAL / KECCAK_ROUNDS;
+
+  typedef enum logic [2:0] {
+    PH_IDLE    = 3'd0,
+    PH_ABSORB  = 3'd1,
+    PH_TAIL    = 3'd2,  // domain value and first pad byte
+    PH_FINAL   = 3'd3,  // last block waits for the core
+    PH_SQUEEZE = 3'd4,
+    PH_SAVE    = 3'd5   // suspend into a context
+  } phase_e;
+
+  // ---------------------------------------------------------------------------
+  // DECLARATIONS
+  // ---------------------------------------------------------------------------
+  phase_e                           phase_q;
+  phase_e                           phase_d;
+  shake_cmd_t                       cmd_q;
+  logic                             from_tree_q;
+  logic                             lockstep_q;
+  logic                             done_q;
+  logic                             done_tree_q;
+  logic                             fault_q;
+
+  logic                             awake_q;
+  logic                             drop;  // abort: every input taken and dropped
+  logic                             accept;
+  shake_cmd_t                       cmd_new;
+  logic                             new_secret;
+  logic                             new_ctx_ok;
+  logic                             resume_hit;
+  logic                             end_cmd;
+
+  logic         [      STATE_W-1:0] ctx_state_q                                   [CONTEXTS];
+  logic         [        POS_W-1:0] ctx_pos_q                                     [CONTEXTS];
+  logic         [     CONTEXTS-1:0] ctx_valid_q;
+  logic         [     CONTEXTS-1:0] ctx_rate256_q;
+  logic         [      STATE_W-1:0] ctx_state_sel;
+  logic         [        POS_W-1:0] ctx_pos_sel;
+  logic                             ctx_ok;
+  logic                             save;
+  logic         [      STATE_W-1:0] save_state;
+
+  logic                             perm_q;
+  logic         [  ROUND_IDX_W-1:0] cycle_q;
+  logic                             perm_start;
+  logic                             core_load;
+  logic         [      STATE_W-1:0] core_load_state;
+  logic                             core_step;
+  logic         [  ROUND_IDX_W-1:0] core_cycle;
+  logic         [   RATE_MAX_W-1:0] core_absorb;
+  logic         [      STATE_W-1:0] main_state;
+  logic         [      STATE_W-1:0] shadow_state;
+  logic                             shadow_enable;
+  logic                             mismatch;
+
+  logic                             src_valid;
+  bs_beat_t                         src_beat;
+  logic                             src_stream;
+  logic                             src_ready;
+  logic                             beat_fire;
+  logic                             tail_fire;
+  logic                             ff_fire;
+  logic                             can_write;
+  logic                             write;
+  logic         [             63:0] write_data;
+  logic         [              3:0] write_bytes;
+  logic         [             63:0] tail_word;
+  logic         [        POS_W-1:0] pos;
+  logic                             full;
+  logic                             over;
+  logic         [   RATE_MAX_W-1:0] block;
+  logic                             take_block;
+  logic                             take_final;
+  logic                             take;
+
+  logic         [SQUEEZE_LEN_W-1:0] squeeze_total;
+  logic         [SQUEEZE_LEN_W-1:0] squeeze_left_q;
+  logic         [SQUEEZE_LEN_W-1:0] rate_bytes;
+  logic                             squeeze_pending_q;
+  logic                             squeeze_more;
+  logic                             squeeze_start;
+  logic                             squeeze_load;
+  logic                             squeeze_can_load;
+  logic                             squeeze_take;
+  logic                             squeeze_done;
+  logic                             squeeze_clear;
+  logic                             no_output;
+  logic                             out_valid;
+  logic                             out_ready;
+  bs_beat_t                         out_beat;
+  squeeze_dst_e                     out_dst;
+
+  // ---------------------------------------------------------------------------
+  // COMMAND PORTS
+  // ---------------------------------------------------------------------------
+  // Ports take nothing until the first clock edge after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) awake_q <= 1'b0;
+    else awake_q <= 1'b1;
+  end
+
+  assign drop = awake_q && abort_i;
+  assign tree_cmd_ready_o = drop || (awake_q && phase_q == PH_IDLE);
+  assign seq_cmd_ready_o = drop || (awake_q && phase_q == PH_IDLE && !tree_cmd_valid_i);
+  assign accept = awake_q && !abort_i && (phase_q == PH_IDLE)
+      && (tree_cmd_valid_i || seq_cmd_valid_i);
+  assign cmd_new = tree_cmd_valid_i ? tree_cmd_i : seq_cmd_i;
+
+  // seed_sk never enters the core without the shadow state
+  assign new_secret = cmd_new.secret || (cmd_new.src == ABS_KEY_SECRET);
+
+  assign seq_done_o = done_q && !done_tree_q && !abort_i;
+  assign tree_done_o = done_q && done_tree_q && !abort_i;
+
+  // ---------------------------------------------------------------------------
+  // CONTEXTS
+  // ---------------------------------------------------------------------------
+  assign new_ctx_ok = (32'(cmd_new.ctx) < CONTEXTS);
+  assign ctx_ok = (32'(cmd_q.ctx) < CONTEXTS);
+
+  always_comb begin
+    ctx_state_sel = '0;
+    ctx_pos_sel = '0;
+    resume_hit = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (new_ctx_ok && cmd_new.ctx == 2'(c)) begin
+        ctx_state_sel = ctx_state_q[c];
+        ctx_pos_sel = ctx_pos_q[c];
+        resume_hit = cmd_new.resume && ctx_valid_q[c];
+      end
+    end
+  end
+
+  // A suspended context keeps the partly filled block XORed into its state.
+  assign save_state = main_state ^ STATE_W'(block);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_valid_q   <= '0;
+      ctx_rate256_q <= '0;
+    end else if (abort_i) begin
+      ctx_valid_q <= '0;
+    end else if (save && ctx_ok) begin
+      ctx_valid_q[cmd_q.ctx]   <= 1'b1;
+      ctx_rate256_q[cmd_q.ctx] <= cmd_q.shake256;
+    end
+  end
+
+  // Context contents are qualified by ctx_valid_q, so they carry no reset.
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (save && cmd_q.ctx == 2'(c)) begin
+        ctx_state_q[c] <= save_state;
+        ctx_pos_q[c]   <= pos;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ABSORB SOURCES
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    src_valid = 1'b0;
+    src_beat  = '0;
+    unique case (cmd_q.src)
+      ABS_DMA: begin
+        src_valid = dma_valid_i;
+        src_beat  = dma_i;
+      end
+      ABS_PACK: begin
+        src_valid = pack_valid_i;
+        src_beat  = pack_i;
+      end
+      ABS_TREE: begin
+        src_valid = tree_valid_i;
+        src_beat  = tree_i;
+      end
+      ABS_KEY_SECRET: begin
+        src_valid = key_secret_valid_i;
+        src_beat  = key_secret_i;
+      end
+      ABS_KEY_PUBLIC: begin
+        src_valid = key_public_valid_i;
+        src_beat  = key_public_i;
+      end
+      default: ;
+    endcase
+  end
+
+  assign src_stream = cmd_q.src inside {ABS_DMA, ABS_PACK, ABS_TREE, ABS_KEY_SECRET, ABS_KEY_PUBLIC};
+  assign can_write = !full || take_block;
+  assign src_ready = (phase_q == PH_ABSORB) && src_stream && can_write;
+  assign beat_fire = src_valid && src_ready;
+  assign tail_fire = (phase_q == PH_TAIL) && can_write;
+  assign tree_ff_ready_o = drop || (phase_q == PH_ABSORB && cmd_q.src == ABS_TREE_FF);
+  assign ff_fire = tree_ff_valid_i && (phase_q == PH_ABSORB) && (cmd_q.src == ABS_TREE_FF);
+
+  assign dma_ready_o = drop || (src_ready && cmd_q.src == ABS_DMA);
+  assign pack_ready_o = drop || (src_ready && cmd_q.src == ABS_PACK);
+  assign tree_ready_o = drop || (src_ready && cmd_q.src == ABS_TREE);
+  assign key_secret_ready_o = drop || (src_ready && cmd_q.src == ABS_KEY_SECRET);
+  assign key_public_ready_o = drop || (src_ready && cmd_q.src == ABS_KEY_PUBLIC);
+
+  assign tail_word = cmd_q.append_ds ? {40'b0, PAD_FIRST, cmd_q.ds} : {56'b0, PAD_FIRST};
+  assign write = beat_fire || tail_fire;
+  assign write_data = tail_fire ? tail_word : src_beat.data;
+  assign write_bytes = tail_fire ? (cmd_q.append_ds ? 4'd3 : 4'd1) : src_beat.nbytes;
+
+  cel_shake_absorb u_absorb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .shake256_i   (cmd_q.shake256),
+      .clear_i      (accept || end_cmd || abort_i),
+      .start_pos_i  (resume_hit ? ctx_pos_sel : '0),
+      .write_i      (write && !abort_i),
+      .write_data_i (write_data),
+      .write_bytes_i(write_bytes),
+      .ff_load_i    (ff_fire && !abort_i),
+      .ff_i         (tree_ff_i),
+      .ds_en_i      (cmd_q.append_ds),
+      .ds_i         (cmd_q.ds),
+      .take_i       (take && !abort_i),
+      .final_i      (take_final),
+      .pos_o        (pos),
+      .full_o       (full),
+      .over_o       (over),
+      .block_o      (block)
+  );
+
+  // ---------------------------------------------------------------------------
+  // BLOCK SCHEDULE
+  // ---------------------------------------------------------------------------
+  // In PH_FINAL a block that ends exactly on the rate is the padded last
+  // block; only bytes past the rate need a plain block first.
+  assign take_block = !perm_q && full && !(phase_q == PH_FINAL && !over)
+      && (phase_q inside {PH_ABSORB, PH_TAIL, PH_FINAL, PH_SAVE});
+  assign take_final = !perm_q && (phase_q == PH_FINAL) && !over;
+  assign take = take_block || take_final;
+  assign save = !perm_q && (phase_q == PH_SAVE) && !full;
+
+  assign rate_bytes = cmd_q.shake256 ? SQUEEZE_LEN_W'(RATE256_BYTES) : SQUEEZE_LEN_W'(RATE128_BYTES);
+  assign squeeze_total = SQUEEZE_LEN_W'(cmd_q.len0) + SQUEEZE_LEN_W'(cmd_q.len1);
+  assign no_output = (squeeze_total == '0);
+  assign squeeze_start = take_final && !no_output;
+  assign squeeze_load = (phase_q == PH_SQUEEZE) && !perm_q && squeeze_pending_q && squeeze_can_load;
+  assign squeeze_more = (squeeze_left_q > rate_bytes);
+
+  assign perm_start = take_block || squeeze_start || (squeeze_load && squeeze_more);
+  assign end_cmd = save || squeeze_done || (take_final && no_output);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perm_q            <= 1'b0;
+      cycle_q           <= '0;
+      squeeze_pending_q <= 1'b0;
+      squeeze_left_q    <= '0;
+    end else if (abort_i) begin
+      perm_q            <= 1'b0;
+      cycle_q           <= '0;
+      squeeze_pending_q <= 1'b0;
+      squeeze_left_q    <= '0;
+    end else begin
+      if (perm_start) begin
+        perm_q  <= 1'b1;
+        cycle_q <= ROUND_IDX_W'(1);
+      end else if (perm_q) begin
+        perm_q  <= (cycle_q != ROUND_IDX_W'(PERM_CYCLES - 1));
+        cycle_q <= (cycle_q == ROUND_IDX_W'(PERM_CYCLES - 1)) ? '0 : cycle_q + 1'b1;
+      end
+
+      if (squeeze_start) begin
+        squeeze_pending_q <= 1'b1;
+        squeeze_left_q    <= squeeze_total;
+      end else if (squeeze_load) begin
+        squeeze_pending_q <= squeeze_more;
+        squeeze_left_q    <= squeeze_more ? squeeze_left_q - rate_bytes : '0;
+      end else if (end_cmd) begin
+        squeeze_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MAIN AND SHADOW CORES
+  // ---------------------------------------------------------------------------
+  assign core_load = accept || end_cmd || abort_i;
+  assign core_load_state = (accept && resume_hit) ? ctx_state_sel : '0;
+  assign core_step = (perm_start || perm_q) && !abort_i;
+  assign core_cycle = perm_q ? cycle_q : '0;
+  assign core_absorb = (take || save) ? block : '0;
+  assign shadow_enable = lockstep_q || (accept && new_secret) || end_cmd || abort_i;
+
+  // Synthesis must keep the two cores apart, or the compare below folds to a
+  // constant. Both instances carry keep_hierarchy, and the shadow has its own
+  // enable, so its flops are never equivalent to the main ones.
+  (* keep_hierarchy = "yes" *)
+  cel_shake_core #(
+      .KECCAK_ROUNDS(KECCAK_ROUNDS)
+  ) u_main (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (1'b1),
+      .load_i      (core_load),
+      .load_state_i(core_load_state),
+      .step_i      (core_step),
+      .cycle_i     (core_cycle),
+      .absorb_i    (core_absorb),
+      .state_o     (main_state)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  cel_shake_core #(
+      .KECCAK_ROUNDS(KECCAK_ROUNDS)
+  ) u_shadow (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (shadow_enable),
+      .load_i      (core_load),
+      .load_state_i(core_load_state),
+      .step_i      (core_step),
+      .cycle_i     (core_cycle),
+      .absorb_i    (core_absorb),
+      .state_o     (shadow_state)
+  );
+
+  // LOCKSTEP COMPARE
+  // The registered states are the next states of the previous cycle, so the
+  // flag rises one cycle after the cores diverge.
+  assign mismatch = lockstep_q && (main_state != shadow_state);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fault_q <= 1'b0;
+    else if (abort_i) fault_q <= 1'b0;
+    else if (mismatch) fault_q <= 1'b1;
+  end
+
+  assign fault_o = fault_q;
+
+  // ---------------------------------------------------------------------------
+  // SQUEEZE
+  // ---------------------------------------------------------------------------
+  assign squeeze_clear = end_cmd || abort_i;
+
+  cel_shake_squeeze u_squeeze (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .shake256_i (cmd_q.shake256),
+      .clear_i    (squeeze_clear),
+      .start_i    (squeeze_start),
+      .dst0_i     (cmd_q.dst0),
+      .len0_i     (cmd_q.len0),
+      .dst1_i     (cmd_q.dst1),
+      .len1_i     (cmd_q.len1),
+      .load_i     (squeeze_load && !abort_i),
+      .block_i    (main_state[RATE_MAX_W-1:0]),
+      .can_load_o (squeeze_can_load),
+      .take_o     (squeeze_take),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_o      (out_beat),
+      .out_dst_o  (out_dst),
+      .done_o     (squeeze_done)
+  );
+
+  always_comb begin
+    unique case (out_dst)
+      SQZ_FIFO_P: out_ready = fifo_p_ready_i;
+      SQZ_FIFO_Z: out_ready = fifo_z_ready_i;
+      SQZ_FIFO_C: out_ready = fifo_c_ready_i;
+      SQZ_TREE:   out_ready = tree_sqz_ready_i;
+      SQZ_KEYS:   out_ready = keys_sqz_ready_i;
+      default:    out_ready = 1'b1;
+    endcase
+  end
+
+  // Each sink sees data only while the output is its own.
+  assign fifo_p_valid_o = !abort_i && out_valid && (out_dst == SQZ_FIFO_P);
+  assign fifo_z_valid_o = !abort_i && out_valid && (out_dst == SQZ_FIFO_Z);
+  assign fifo_c_valid_o = !abort_i && out_valid && (out_dst == SQZ_FIFO_C);
+  assign tree_sqz_valid_o = !abort_i && out_valid && (out_dst == SQZ_TREE);
+  assign keys_sqz_valid_o = !abort_i && out_valid && (out_dst == SQZ_KEYS);
+  assign fifo_p_o = (out_dst == SQZ_FIFO_P) ? out_beat : '0;
+  assign fifo_z_o = (out_dst == SQZ_FIFO_Z) ? out_beat : '0;
+  assign fifo_c_o = (out_dst == SQZ_FIFO_C) ? out_beat : '0;
+  assign tree_sqz_o = (out_dst == SQZ_TREE) ? out_beat : '0;
+  assign keys_sqz_o = (out_dst == SQZ_KEYS) ? out_beat : '0;
+
+  // ---------------------------------------------------------------------------
+  // PHASE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    phase_d = phase_q;
+    unique case (phase_q)
+      PH_IDLE: begin
+        if (accept) begin
+          if (cmd_new.src != ABS_NONE) phase_d = PH_ABSORB;
+          else if (cmd_new.suspend) phase_d = PH_SAVE;
+          else phase_d = PH_TAIL;
+        end
+      end
+      PH_ABSORB: begin
+        if (ff_fire) phase_d = PH_FINAL;
+        else if (beat_fire && src_beat.last) phase_d = cmd_q.suspend ? PH_SAVE : PH_TAIL;
+      end
+      PH_TAIL: if (tail_fire) phase_d = PH_FINAL;
+      PH_FINAL: if (take_final) phase_d = no_output ? PH_IDLE : PH_SQUEEZE;
+      PH_SQUEEZE: if (squeeze_done) phase_d = PH_IDLE;
+      PH_SAVE: if (save) phase_d = PH_IDLE;
+      default: phase_d = PH_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q     <= PH_IDLE;
+      cmd_q       <= '0;
+      from_tree_q <= 1'b0;
+      lockstep_q  <= 1'b0;
+      done_q      <= 1'b0;
+      done_tree_q <= 1'b0;
+    end else if (abort_i) begin
+      phase_q    <= PH_IDLE;
+      lockstep_q <= 1'b0;
+      done_q     <= 1'b0;
+    end else begin
+      phase_q     <= phase_d;
+      done_q      <= end_cmd;
+      done_tree_q <= from_tree_q;
+      if (accept) begin
+        cmd_q       <= cmd_new;
+        from_tree_q <= tree_cmd_valid_i;
+        lockstep_q  <= new_secret;
+      end else if (end_cmd) begin
+        lockstep_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BUSY
+  // ---------------------------------------------------------------------------
+  assign busy_o = core_step || write || ff_fire || take || squeeze_load || squeeze_take || save
+      || (accept && resume_hit);
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic done_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done_owed_q <= 1'b0;
+    else if (abort_i) done_owed_q <= 1'b0;
+    else if (accept) done_owed_q <= 1'b1;
+    else if (done_q) done_owed_q <= 1'b0;
+  end
+
+  `CEL_ASSERT_DIS(DoneOncePerCommand, done_q |-> done_owed_q, abort_i)
+  `CEL_ASSERT_DIS(AcceptAfterDone, accept |-> (!done_owed_q || done_q), abort_i)
+  `CEL_ASSERT(DoneExclusive, !(seq_done_o && tree_done_o))
+  `CEL_ASSERT_DIS(DoneFollowsEnd, done_q |-> $past(end_cmd), abort_i)
+
+  // handshakes
+  `CEL_ASSERT_HANDSHAKE(SeqCmdHold, seq_cmd_valid_i, seq_cmd_ready_o, seq_cmd_i, abort_i)
+  `CEL_ASSERT_HANDSHAKE(TreeCmdHold, tree_cmd_valid_i, tree_cmd_ready_o, tree_cmd_i, abort_i)
+  `CEL_ASSERT_HANDSHAKE(DmaInHold, dma_valid_i, dma_ready_o, dma_i, abort_i)
+  `CEL_ASSERT_HANDSHAKE(PackInHold, pack_valid_i, pack_ready_o, pack_i, abort_i)
+  `CEL_ASSERT_HANDSHAKE(TreeInHold, tree_valid_i, tree_ready_o, tree_i, abort_i)
+  `CEL_ASSERT_HANDSHAKE(TreeFfInHold, tree_ff_valid_i, tree_ff_ready_o, tree_ff_i, abort_i)
+  `CEL_ASSERT_HANDSHAKE(KeySecretInHold, key_secret_valid_i, key_secret_ready_o, key_secret_i,
+                        abort_i)
+  `CEL_ASSERT_HANDSHAKE(KeyPublicInHold, key_public_valid_i, key_public_ready_o, key_public_i,
+                        abort_i)
+  `CEL_ASSERT_HANDSHAKE(FifoPOutHold, fifo_p_valid_o, fifo_p_ready_i, fifo_p_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(FifoZOutHold, fifo_z_valid_o, fifo_z_ready_i, fifo_z_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(FifoCOutHold, fifo_c_valid_o, fifo_c_ready_i, fifo_c_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(TreeSqzOutHold, tree_sqz_valid_o, tree_sqz_ready_i, tree_sqz_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(KeysSqzOutHold, keys_sqz_valid_o, keys_sqz_ready_i, keys_sqz_o, abort_i)
+
+  // byte-stream beats: 1 to 8 bytes, short only on the last
+  `CEL_ASSERT_DIS(
+      DmaInBeat,
+      dma_valid_i |-> (dma_i.nbytes inside {[4'd1 : 4'd8]}) && (dma_i.nbytes == 4'd8 || dma_i.last),
+      abort_i)
+  `CEL_ASSERT_DIS(
+      PackInBeat,
+      pack_valid_i |-> (pack_i.nbytes inside {[4'd1 : 4'd8]}) && (pack_i.nbytes == 4'd8 || pack_i.last),
+      abort_i)
+  `CEL_ASSERT_DIS(
+      TreeInBeat,
+      tree_valid_i |-> (tree_i.nbytes inside {[4'd1 : 4'd8]}) && (tree_i.nbytes == 4'd8 || tree_i.last),
+      abort_i)
+  `CEL_ASSERT_DIS(
+      KeySecretInBeat,
+      key_secret_valid_i |-> (key_secret_i.nbytes inside {[4'd1 : 4'd8]}) && (key_secret_i.nbytes == 4'd8 || key_secret_i.last),
+      abort_i)
+  `CEL_ASSERT_DIS(
+      KeyPublicInBeat,
+      key_public_valid_i |-> (key_public_i.nbytes inside {[4'd1 : 4'd8]}) && (key_public_i.nbytes == 4'd8 || key_public_i.last),
+      abort_i)
+
+  // commands
+  `CEL_ASSERT(CmdContextRange, (accept && (cmd_new.resume || cmd_new.suspend)) |-> new_ctx_ok)
+  `CEL_ASSERT(CmdFastForwardFresh,
+              (accept && cmd_new.src == ABS_TREE_FF) |-> !cmd_new.resume && !cmd_new.suspend)
+  `CEL_ASSERT(CmdSourceKnown, accept |-> (cmd_new.src inside {[ABS_NONE : ABS_KEY_PUBLIC]}))
+  `CEL_ASSERT(
+      CmdNoneHasNoBytes,
+      accept |-> (cmd_new.dst0 != SQZ_NONE || cmd_new.len0 == '0) && (cmd_new.dst1 != SQZ_NONE || cmd_new.len1 == '0))
+  `CEL_ASSERT(
+      CmdDstKnown,
+      accept |-> (cmd_new.dst0 inside {[SQZ_NONE : SQZ_DISCARD]}) && (cmd_new.dst1 inside {[SQZ_NONE : SQZ_DISCARD]}))
+  `CEL_ASSERT(CmdResumeRate,
+              (accept && resume_hit) |-> (ctx_rate256_q[cmd_new.ctx] == cmd_new.shake256))
+  `CEL_ASSERT_DIS(FastForwardLength,
+                  ff_fire |-> (tree_ff_i.nbytes != '0) && (32'(tree_ff_i.nbytes) <= FF_W / 8),
+                  abort_i)
+
+  // invariants
+  `CEL_ASSERT(PhaseLegal,
+              phase_q inside {PH_IDLE, PH_ABSORB, PH_TAIL, PH_FINAL, PH_SQUEEZE, PH_SAVE})
+  `CEL_ASSERT(PermCycleRange, perm_q |-> (32'(cycle_q) < PERM_CYCLES))
+  `CEL_ASSERT_DIS(TakeNeedsCore, take |-> !perm_q, abort_i)
+  `CEL_ASSERT_DIS(SqueezeLeftWhileLoading, squeeze_load |-> (squeeze_left_q != '0), abort_i)
+  `CEL_ASSERT(IdleQuiet, (phase_q == PH_IDLE) |-> !perm_q && !out_valid)
+  `CEL_ASSERT(
+      AbortQuiet,
+      abort_i |-> !fifo_p_valid_o && !fifo_z_valid_o && !fifo_c_valid_o && !tree_sqz_valid_o && !keys_sqz_valid_o)
+  `CEL_ASSERT_KNOWN(BusyKnown, busy_o)
+  `CEL_ASSERT_KNOWN(FaultKnown, fault_o)
+  `CEL_ASSERT_KNOWN(DoneKnown, {seq_done_o, tree_done_o})
+  `CEL_ASSERT_KNOWN(OutValidKnown, {fifo_p_valid_o, fifo_z_valid_o, fifo_c_valid_o,
+                                    tree_sqz_valid_o, keys_sqz_valid_o})
+  `CEL_ASSERT_KNOWN(InReadyKnown, {seq_cmd_ready_o, tree_cmd_ready_o, dma_ready_o, pack_ready_o,
+                                   tree_ready_o, tree_ff_ready_o, key_secret_ready_o,
+                                   key_public_ready_o})
+`endif
 endmodule

@@ -31,3 +31,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_emit.sv" -match "*'section'*"
 // Pack: section lengths come from the command, so the last flags of the inputs are not needed.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_emit.sv" -match "*'tree_in_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_emit.sv" -match "*'elem_beat'*"
+// Shake: assertion disable clauses sample the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_shake*.sv" -match "*rst_ni*"
+// Shake: the stored command keeps its secret and resume bits, which act only at accept.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_shake.sv" -match "*'cmd_q'*"
