@@ -9,6 +9,11 @@ ${CEL_ROOT}/rtl/prim/cel_sram_1p_tile.sv
 ${CEL_ROOT}/rtl/prim/cel_sram_2p_tile.sv
 ${CEL_ROOT}/rtl/prim/cel_ram_1p.sv
 ${CEL_ROOT}/rtl/prim/cel_ram_2p.sv
+${CEL_ROOT}/rtl/cel_shake_pkg.sv
+${CEL_ROOT}/rtl/cel_shake_round.sv
+${CEL_ROOT}/rtl/cel_shake_core.sv
+${CEL_ROOT}/rtl/cel_shake_absorb.sv
+${CEL_ROOT}/rtl/cel_shake_squeeze.sv
 ${CEL_ROOT}/rtl/cel_shake.sv
 ${CEL_ROOT}/rtl/cel_sample.sv
 ${CEL_ROOT}/rtl/cel_arith.sv
