@@ -35,3 +35,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_emit.sv" -match "*'elem_beat'*
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_shake*.sv" -match "*rst_ni*"
 // Shake: the stored command keeps its secret and resume bits, which act only at accept.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_shake.sv" -match "*'cmd_q'*"
+// APB protection attributes are ignored by the register block.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_csr.sv" -match "*pprot_i*"
+// Assertion disable clauses in the register block sample the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_csr*.sv" -match "*rst_ni*"

@@ -1,0 +1,498 @@
+// Register block checks: APB responses, set loads, lifecycle and entropy.
+module tb;
+  import cel_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = 4'hF;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+
+  logic entropy_valid = 1'b0;
+  logic entropy_ready;
+  logic [31:0] entropy_data;
+  logic [7:0] lc_state = LC_PROD;
+  logic irq;
+  logic alarm;
+  logic [SET_W-1:0] job_set = '0;
+  logic job_active = 1'b0;
+  set_cfg_t cfg;
+  logic [PARAM_SETS-1:0] set_loaded;
+  logic load_valid;
+  logic load_ready = 1'b1;
+  logic [SET_W-1:0] load_set;
+  set_desc_t load_desc;
+  logic load_done = 1'b0;
+  logic load_ok = 1'b1;
+  logic rng_req_valid = 1'b0;
+  logic rng_req_ready;
+  rng_req_t rng_req = '0;
+  logic rng_keys_valid;
+  logic rng_keys_ready = 1'b1;
+  bs_beat_t rng_keys;
+  logic rng_tree_valid;
+  logic rng_tree_ready = 1'b1;
+  bs_beat_t rng_tree;
+  logic sweep_done = 1'b0;
+  fault_t fault = '0;
+  logic fault_valid = 1'b0;
+  logic lc_change;
+  logic zeroize_all;
+  logic test_mode;
+  logic ring_enable, ring_reset, abort_valid, quiesce;
+  logic [AXI_ADDR_W-1:0] ring_base, cpl_base;
+  logic [6:0] ring_size;
+  logic [RING_IDX_W-1:0] ring_prod, cpl_cons, abort_idx;
+  logic [7:0] coal_count;
+  logic [15:0] coal_timer;
+
+  int errors = 0;
+
+  cel_csr dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (3'b0),
+      .pready_o        (pready),
+      .prdata_o        (prdata),
+      .pslverr_o       (pslverr),
+      .entropy_valid_i (entropy_valid),
+      .entropy_ready_o (entropy_ready),
+      .entropy_data_i  (entropy_data),
+      .lc_state_i      (lc_state),
+      .irq_o           (irq),
+      .alarm_o         (alarm),
+      .job_set_i       (job_set),
+      .job_active_i    (job_active),
+      .cfg_o           (cfg),
+      .set_loaded_o    (set_loaded),
+      .load_valid_o    (load_valid),
+      .load_ready_i    (load_ready),
+      .load_set_o      (load_set),
+      .load_desc_o     (load_desc),
+      .load_done_i     (load_done),
+      .load_ok_i       (load_ok),
+      .rng_req_valid_i (rng_req_valid),
+      .rng_req_ready_o (rng_req_ready),
+      .rng_req_i       (rng_req),
+      .rng_keys_valid_o(rng_keys_valid),
+      .rng_keys_ready_i(rng_keys_ready),
+      .rng_keys_o      (rng_keys),
+      .rng_tree_valid_o(rng_tree_valid),
+      .rng_tree_ready_i(rng_tree_ready),
+      .rng_tree_o      (rng_tree),
+      .ring_enable_o   (ring_enable),
+      .ring_reset_o    (ring_reset),
+      .ring_base_o     (ring_base),
+      .ring_size_o     (ring_size),
+      .ring_prod_o     (ring_prod),
+      .cpl_base_o      (cpl_base),
+      .cpl_cons_o      (cpl_cons),
+      .abort_valid_o   (abort_valid),
+      .abort_idx_o     (abort_idx),
+      .coal_count_o    (coal_count),
+      .coal_timer_o    (coal_timer),
+      .ring_cons_i     (7'd5),
+      .cpl_prod_i      (7'd3),
+      .cpl_irq_i       (1'b0),
+      .error_irq_i     (1'b0),
+      .ring_stopped_i  (1'b0),
+      .engine_idle_i   (1'b1),
+      .sweep_done_i    (sweep_done),
+      .fault_i         (fault),
+      .fault_valid_i   (fault_valid),
+      .shake_busy_i    (1'b1),
+      .sec_i           (1'b0),
+      .lc_change_o     (lc_change),
+      .zeroize_all_o   (zeroize_all),
+      .quiesce_o       (quiesce),
+      .test_mode_o     (test_mode)
+  );
+
+  // ---------------------------------------------------------------------------
+  // APB DRIVER
+  // ---------------------------------------------------------------------------
+  task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= data;
+    pstrb <= write ? strb : 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    do @(posedge clk); while (!pready);
+    rdata = prdata;
+    err   = pslverr;
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input logic expect_err = 0);
+    logic [31:0] r;
+    logic e;
+    apb(1'b1, addr, data, 4'hF, r, e);
+    if (e !== expect_err) begin
+      $error("write %h: pslverr %b, expected %b", addr, e, expect_err);
+      errors++;
+    end
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data, input logic expect_err = 0);
+    logic e;
+    apb(1'b0, addr, '0, 4'h0, data, e);
+    if (e !== expect_err) begin
+      $error("read %h: pslverr %b, expected %b", addr, e, expect_err);
+      errors++;
+    end
+  endtask
+
+  task automatic check(input string what, input longint got, input longint want);
+    if (got != want) begin
+      $error("%s: got %0d (0x%0h), expected %0d (0x%0h)", what, got, got, want, want);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TABLE BUILD STAND-IN
+  // ---------------------------------------------------------------------------
+  int build_cycles = 7;
+  always @(posedge clk) begin
+    load_done <= 1'b0;
+    if (load_valid && load_ready) begin
+      fork
+        begin
+          repeat (build_cycles) @(posedge clk);
+          load_done <= 1'b1;
+        end
+      join_none
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE SIZES FROM THE SPECIFICATION FORMULAS
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    string name;
+    int variant, tree, lambda, p, z, g, n, k, m, t, w;
+  } set_t;
+
+  function automatic int bitlen(int x);
+    int b = 0;
+    while (x > 0) begin
+      b++;
+      x = x / 2;
+    end
+    return b;
+  endfunction
+
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic void ref_sizes(input set_t s, output int sig, output int pk, output int nodes);
+    int lb = (s.lambda == 0) ? 16 : (s.lambda == 1) ? 24 : 32;
+    int wp = bitlen(s.p - 1);
+    int wz = bitlen(s.z - 1);
+    int nv = s.variant ? s.m : s.n;
+    int d = bitlen(s.t - 1);
+    int y = ceil_div(s.n * wp, 8);
+    int v = ceil_div(nv * wz, 8);
+    int sb = ceil_div((s.n - s.k) * wp, 8);
+    int resp = y + v + 2 * lb;
+    nodes = s.tree ? s.w : (((s.t - s.w) * d < s.w) ? (s.t - s.w) * d : s.w);
+    sig = 6 * lb + (s.t - s.w) * resp + 3 * lb * nodes;
+    pk = 2 * lb + sb;
+  endfunction
+
+  task automatic stage(input set_t s, input int budget = 100);
+    wr(12'h080, 32'(s.variant | (s.tree << 1) | (s.lambda << 2)));
+    wr(12'h084, 32'(s.p));
+    wr(12'h088, 32'(s.z));
+    wr(12'h08C, 32'(s.g));
+    wr(12'h090, 32'(s.n));
+    wr(12'h094, 32'(s.k));
+    wr(12'h098, 32'(s.m));
+    wr(12'h09C, 32'(s.t));
+    wr(12'h0A0, 32'(s.w));
+    for (int i = 0; i < 7; i++) wr(12'(12'h0A4 + 4 * i), 32'(budget));
+  endtask
+
+  task automatic load(input int set, output int result);
+    logic [31:0] r;
+    wr(12'h0C0, 32'(set));
+    do rd(12'h0C4, r); while (r[0]);
+    result = int'(r[11:8]);
+  endtask
+
+  set_t sets[10] = '{
+      '{"tiny-r-t128", 0, 0, 0, 127, 7, 2, 16, 8, 0, 16, 10},
+      '{"tiny-g-f128", 1, 1, 0, 509, 127, 16, 16, 8, 6, 16, 10},
+      '{"small-r-f192", 0, 1, 1, 127, 7, 2, 24, 12, 0, 20, 12},
+      '{"small-g-t192", 1, 0, 1, 509, 127, 16, 24, 12, 10, 21, 13},
+      '{"small-r-t256", 0, 0, 2, 127, 7, 2, 32, 16, 0, 24, 15},
+      '{"small-g-f256", 1, 1, 2, 509, 127, 16, 32, 16, 12, 24, 15},
+      '{"large-r", 0, 0, 2, 1019, 509, 4, 256, 128, 0, 1024, 900},
+      '{"large-g", 1, 0, 2, 1019, 509, 4, 256, 128, 128, 1024, 900},
+      '{"odd-g-t192", 1, 0, 1, 509, 127, 16, 17, 3, 5, 16, 14},
+      '{"odd-r-t128", 0, 0, 0, 1021, 17, 3, 255, 254, 0, 1023, 1}
+  };
+
+  // ---------------------------------------------------------------------------
+  // ENTROPY HELPERS
+  // ---------------------------------------------------------------------------
+  int unsigned trng_next = 32'h03020100;
+  logic trng_on = 1'b0;
+  always @(posedge clk) begin
+    if (entropy_valid && entropy_ready) trng_next <= trng_next + 32'h04040404;
+    entropy_valid <= trng_on;
+  end
+  assign entropy_data = trng_next;
+
+  task automatic request(input rng_kind_e kind, input rng_dst_e dst, input int len,
+                         output byte got[$]);
+    bit last_seen = 0;
+    got = {};
+    @(posedge clk);
+    rng_req_valid <= 1'b1;
+    rng_req <= '{kind: kind, dst: dst, len: 7'(len)};
+    do @(posedge clk); while (!rng_req_ready);
+    rng_req_valid <= 1'b0;
+    while (!last_seen) begin
+      @(posedge clk);
+      if (dst == RNG_TO_KEYS && rng_keys_valid && rng_keys_ready) begin
+        for (int b = 0; b < rng_keys.nbytes; b++) got.push_back(rng_keys.data[8*b+:8]);
+        last_seen = rng_keys.last;
+      end
+      if (dst == RNG_TO_TREE && rng_tree_valid && rng_tree_ready) begin
+        for (int b = 0; b < rng_tree.nbytes; b++) got.push_back(rng_tree.data[8*b+:8]);
+        last_seen = rng_tree.last;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    logic [31:0] r;
+    int result, sig, pk, nodes;
+    byte got[$];
+    byte expected_byte;
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (pready || entropy_ready) begin
+      $error("ready in the first cycle after reset");
+      errors++;
+    end
+
+    // identity, unmapped, strobes
+    rd(12'h000, r);
+    check("ID", r, 32'h43454C31);
+    rd(12'h004, r);
+    check("HWCFG", r, {11'b0, 3'd4, 4'd4, 6'd16, 3'd2, 5'd8});
+    rd(12'h03C, r, 1'b1);
+    rd(12'hFFC, r, 1'b1);
+    wr(12'h074, 32'h1, 1'b1);
+    begin
+      logic e;
+      apb(1'b1, 12'h048, 32'h55, 4'h3, r, e);
+      check("pstrb error", e, 1);
+      rd(12'h048, r);
+      check("COAL_COUNT untouched", r, 0);
+    end
+    wr(12'h010, 32'hFFFF_FFFF);
+    wr(12'h014, 32'h0000_01AB);
+    check("ring_base_o", ring_base, 40'hAB_FFFF_FFC0);
+    rd(12'h038, r);
+    check("RUNNING idle", r, 0);
+
+    // loads before the sweep has finished
+    stage(sets[0]);
+    load(0, result);
+    check("NOT_READY", result, 4);
+    rd(12'h0C4, r);
+    check("IRQ-less status loaded", r[19:16], 0);
+    sweep_done <= 1'b1;
+
+    // every test set into the four slots, twice around
+    for (int i = 0; i < 10; i++) begin
+      stage(sets[i]);
+      load(i % 4, result);
+      check({sets[i].name, " result"}, result, 0);
+      ref_sizes(sets[i], sig, pk, nodes);
+      wr(12'h0C8, 32'(i % 4));
+      rd(12'h0D0, r);
+      check({sets[i].name, " sig_bytes"}, r, sig);
+      rd(12'h0D4, r);
+      check({sets[i].name, " pk_bytes"}, r, pk);
+      rd(12'h0CC, r);
+      check({sets[i].name, " gen"}, r, i / 4 + 1);
+      job_set <= SET_W'(i % 4);
+      repeat (2) @(posedge clk);
+      check({sets[i].name, " cfg nodes_max"}, cfg.nodes_max, nodes);
+      check({sets[i].name, " cfg sig"}, cfg.sig_bytes, sig);
+      check({sets[i].name, " cfg width_p"}, cfg.width_p, bitlen(sets[i].p - 1));
+      check({sets[i].name, " cfg depth"}, cfg.depth, bitlen(sets[i].t - 1));
+      check({sets[i].name, " cfg n"}, cfg.desc.n, sets[i].n);
+    end
+    check("all loaded", set_loaded, 4'hF);
+    rd(12'h040, r);
+    check("LOAD_DONE", r[3], 1);
+
+    // range failures change nothing
+    begin
+      set_t bad;
+      bad   = sets[1];
+      bad.t = 3;  // fast tree needs four
+      stage(bad);
+      load(1, result);
+      check("RANGE fast t", result, 2);
+      bad   = sets[0];
+      bad.z = 11;  // does not divide 126
+      stage(bad);
+      load(1, result);
+      check("RANGE z", result, 2);
+      bad   = sets[0];
+      bad.w = bad.t;
+      stage(bad);
+      load(1, result);
+      check("RANGE w", result, 2);
+      stage(sets[0], 0);
+      load(1, result);
+      check("RANGE budget", result, 2);
+      wr(12'h0C8, 32'h1);
+      rd(12'h0CC, r);
+      check("gen kept after RANGE", r, 3);
+      check("still loaded", set_loaded, 4'hF);
+    end
+
+    // a running job holds its set
+    job_set <= 2'd2;
+    job_active <= 1'b1;
+    stage(sets[0]);
+    load(2, result);
+    check("SET_BUSY", result, 1);
+    job_active <= 1'b0;
+
+    // ORDER leaves the set not loaded with a new generation
+    load_ok <= 1'b0;
+    load(3, result);
+    check("ORDER", result, 3);
+    check("ORDER not loaded", set_loaded, 4'h7);
+    wr(12'h0C8, 32'h3);
+    rd(12'h0CC, r);
+    check("gen after ORDER", r, 3);
+    load_ok <= 1'b1;
+
+    // PS_LOAD while busy
+    build_cycles = 60;
+    wr(12'h0C0, 32'h3);
+    wr(12'h0C0, 32'h3, 1'b1);
+    do rd(12'h0C4, r); while (r[0]);
+    build_cycles = 7;
+
+    // test registers and lifecycle
+    wr(12'h100, 32'h1, 1'b1);
+    lc_state <= LC_TEST;
+    @(posedge clk);
+    @(posedge clk);
+    rd(12'h050, r);
+    check("LC_CHANGE", r, 8'h40);
+    check("alarm", alarm, 1);
+    wr(12'h050, 32'hFF);
+    check("alarm cleared", alarm, 0);
+    for (int j = 0; j < 16; j++) begin
+      wr(12'(12'h100 + 4 * j), {8'(4 * j + 3), 8'(4 * j + 2), 8'(4 * j + 1), 8'(4 * j)});
+      wr(12'(12'h140 + 4 * j), {8'(4 * j + 131), 8'(4 * j + 130), 8'(4 * j + 129), 8'(4 * j + 128)
+         });
+    end
+    rd(12'h100, r);
+    check("TEST_SEED reads zero", r, 0);
+    rd(12'h054, r);
+    check("LC_STATE", r, 8'hA5);
+
+    // TRNG bytes in arrival order, low byte first
+    trng_on <= 1'b1;
+    repeat (40) @(posedge clk);
+    job_active <= 1'b1;
+    repeat (2) @(posedge clk);
+    request(RNG_SEED_SK, RNG_TO_KEYS, 32, got);
+    check("trng length", got.size(), 32);
+    foreach (got[i]) check("trng byte", got[i], byte'(i));
+    request(RNG_SALT, RNG_TO_TREE, 6, got);
+    foreach (got[i]) check("trng salt byte", got[i], byte'(32 + i));
+    request(RNG_SEED, RNG_TO_TREE, 10, got);
+    foreach (got[i]) check("trng seed byte", got[i], byte'(38 + i));
+    job_active <= 1'b0;
+    repeat (2) @(posedge clk);
+
+    // test seeds latched at job start
+    wr(12'h008, 32'h8);
+    job_active <= 1'b1;
+    repeat (2) @(posedge clk);
+    check("test_mode", test_mode, 1);
+    request(RNG_SEED, RNG_TO_TREE, 24, got);
+    foreach (got[i]) check("test seed byte", got[i], byte'(i));
+    rng_tree_ready <= 1'b0;
+    fork
+      begin
+        repeat (5) @(posedge clk);
+        rng_tree_ready <= 1'b1;
+      end
+    join_none
+    request(RNG_SALT, RNG_TO_TREE, 48, got);
+    foreach (got[i]) check("test salt byte", got[i], byte'(128 + i));
+    job_active <= 1'b0;
+
+    // a change back to PROD clears the test source and zeroizes
+    fork
+      begin
+        @(posedge lc_change);
+        @(negedge clk);
+        check("zeroize with lc_change", zeroize_all, 1);
+      end
+    join_none
+    lc_state <= 8'h00;
+    repeat (3) @(posedge clk);
+    rd(12'h050, r);
+    check("LC_CHANGE and LC_INVALID", r, 8'hC0);
+    check("test_mode off", test_mode, 0);
+
+    // counters
+    wr(12'h070, 32'h3);
+    repeat (10) @(posedge clk);
+    rd(12'h060, r);
+    if (r < 10 || r > 20) begin
+      $error("CYCLES_LO %0d", r);
+      errors++;
+    end
+
+    if (errors == 0) $display("PASS tb_csr");
+    else $fatal(1, "FAIL tb_csr: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $fatal(1, "FAIL tb_csr: time-out");
+  end
+endmodule
