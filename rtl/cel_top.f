@@ -33,6 +33,10 @@ ${CEL_ROOT}/rtl/cel_dma_wr_track.sv
 ${CEL_ROOT}/rtl/cel_dma.sv
 ${CEL_ROOT}/rtl/cel_jobq_fetch.sv
 ${CEL_ROOT}/rtl/cel_jobq.sv
+${CEL_ROOT}/rtl/cel_csr_pkg.sv
+${CEL_ROOT}/rtl/cel_csr_derive.sv
+${CEL_ROOT}/rtl/cel_csr_sets.sv
+${CEL_ROOT}/rtl/cel_csr_entropy.sv
 ${CEL_ROOT}/rtl/cel_csr.sv
 ${CEL_ROOT}/rtl/cel_seq.sv
 ${CEL_ROOT}/rtl/cel_top.sv
