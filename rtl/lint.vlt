@@ -2,6 +2,10 @@
 // Macro models stand in for the PDK's SRAMs and follow their naming.
 lint_off -rule DECLFILENAME -file "*/dv/sram/*"
 lint_off -rule UNUSEDSIGNAL -file "*/dv/sram/*"
+// The package serves every unit, and a unit lint sees only the part it uses.
+lint_off -rule UNUSEDPARAM -file "*/rtl/cel_pkg.sv"
+// Assertion disable clauses sample the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_sample*.sv" -match "*rst_ni*"
 // DMA and job queue: status outputs of shared FIFOs and clients are left open where unused.
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_dma*"
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_jobq*"
