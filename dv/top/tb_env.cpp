@@ -348,9 +348,13 @@ Env::Env(const std::string& name, uint64_t s, int argc, char** argv)
   ctx_->commandArgs(argc, argv);
   dut_ = new Vcel_top_tb(ctx_.get());
   drive_idle_inputs();
+  // reset falls after time zero so that asynchronous reset edges are seen
+  dut_->rst_ni = 1;
+  dut_->clk_i = 0;
+  dut_->eval();
   dut_->rst_ni = 0;
   in_reset_ = true;
-  dut_->clk_i = 0;
+  ctx_->timeInc(1);
   dut_->eval();
   if (ctx_->gotError()) error("design assertion failed at time zero, with rst_ni low");
   mem.on_write_done = [this](const WriteBurst& wb) { on_write(wb); };
@@ -400,6 +404,9 @@ void Env::check_reset_outputs() {
 
 void Env::tick() {
   if (cycle >= cycle_limit) throw Fatal("watchdog: cycle limit of " + std::to_string(cycle_limit) + " reached");
+  if ((cycle & 4095) == 0 &&
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - start_).count() > wall_limit)
+    throw Fatal("watchdog: wall-clock limit of " + std::to_string(static_cast<int>(wall_limit)) + " s reached");
   dut_->lc_state_i = lc_state;
   mem.drive(dut_, cycle, in_reset_);
   trng.drive(dut_, in_reset_);
@@ -663,6 +670,8 @@ void Env::on_write(const WriteBurst& wb) {
     c.out_bytes = r[8] | r[9] << 8 | r[10] << 16 | static_cast<uint32_t>(r[11]) << 24;
     c.reserved_zero = !r[6] && !r[7] && !r[12] && !r[13] && !r[14] && !r[15];
     completions.push_back(c);
+    std::printf("[%" PRIu64 "] completion entry %u tag %s status %u out %u\n", cycle, c.entry, hex32(c.tag).c_str(),
+                c.status, c.out_bytes);
 
     if (expects_.empty()) {
       error("completion with no job waiting: entry " + std::to_string(c.entry) + " tag " + hex32(c.tag));

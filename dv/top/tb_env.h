@@ -1,6 +1,7 @@
 #ifndef CEL_TB_ENV_H
 #define CEL_TB_ENV_H
 
+#include <chrono>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -198,6 +199,7 @@ class Env {
   Trng trng;
   uint64_t cycle = 0;
   uint64_t cycle_limit = 2000000;
+  double wall_limit = 110.0;  // seconds, keeps every test inside the suite's two minutes
   unsigned errors = 0;
   uint8_t lc_state = 0xA5;
 
@@ -256,6 +258,7 @@ class Env {
 
  private:
   std::unique_ptr<VerilatedContext> ctx_;
+  std::chrono::steady_clock::time_point start_ = std::chrono::steady_clock::now();
   Vcel_top_tb* dut_ = nullptr;
   bool in_reset_ = false;
   uint64_t release_cycle_ = 0;

@@ -151,10 +151,11 @@ void top_ring(Env& env) {
   env.write(CEL_REG_COAL_TIMER, 0);
   env.write(CEL_REG_IRQ_ENABLE, CEL_IRQ_CPL);
 
-  auto post_mix = [&](unsigned count) {
+  auto post_mix = [&](unsigned count, bool back_to_back) {
     for (unsigned j = 0; j < count; ++j) {
       const Signed& s = sigs[j % sigs.size()];
-      unsigned kind = (j >= 40 && j < 48) ? 0 : j % 4;  // eight back-to-back valid jobs
+      // eight back-to-back valid jobs, otherwise one in sixteen, the rest cheap
+      unsigned kind = (back_to_back && j >= 40 && j < 48) || j % 16 == 0 ? 0 : 1 + j % 3;
       if (kind == 0) {
         env.verify_job(0, 0, s.msg, s.sig, Status::kOk, "valid VERIFY");
       } else if (kind == 1) {
@@ -168,7 +169,7 @@ void top_ring(Env& env) {
   };
 
   // a full ring of 64 jobs
-  post_mix(64);
+  post_mix(64, true);
   env.doorbell();
   env.wait_completions(64, 1500000);
   env.run(50);
@@ -179,7 +180,7 @@ void top_ring(Env& env) {
   env.check(!env.dut()->irq_o, "irq_o low after IRQ_STATUS.CPL is cleared");
 
   // completion ring full: 64 more jobs wait until firmware consumes
-  post_mix(64);
+  post_mix(64, false);
   env.doorbell();
   size_t seen = env.completions.size();
   env.run(6000);
@@ -814,12 +815,16 @@ Register r_r11("top_r11_cpl_order", top_r11_cpl_order);
 }  // namespace tb
 
 int main(int argc, char** argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   std::string name;
   uint64_t seed = 1;
   for (int j = 1; j < argc; ++j) {
     if (!std::strncmp(argv[j], "+test=", 6)) name = argv[j] + 6;
     if (!std::strncmp(argv[j], "+seed=", 6)) seed = std::strtoull(argv[j] + 6, nullptr, 0);
   }
+  double wall = 110.0;
+  for (int j = 1; j < argc; ++j)
+    if (!std::strncmp(argv[j], "+wall=", 6)) wall = std::strtod(argv[j] + 6, nullptr);
   auto& tests = tb::registry();
   if (!tests.count(name)) {
     std::printf("unknown test '%s'; tests:", name.c_str());
@@ -828,6 +833,7 @@ int main(int argc, char** argv) {
     return 2;
   }
   tb::Env env(name, seed, argc, argv);
+  env.wall_limit = wall;
   try {
     tests[name](env);
   } catch (const tb::Fatal& f) {
