@@ -1,0 +1,66 @@
+# Synthesis at the slow corner of IHP SG13G2 with gatesyn.
+#   make synth                    whole design (cel_top)
+#   make synth-unit UNIT=cel_dma  one unit from rtl/<unit>.f
+#   make elab-unit UNIT=cel_dma   structural checks of one unit
+# Results and reports go to build/synth/<top>/.
+
+SYNTH_KIT      = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SYNTH_CORNER   = slow_1p08V_125C
+SYNTH_STD_LIB  = $(SYNTH_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_$(SYNTH_CORNER).lib
+SYNTH_TECH_LEF = $(SYNTH_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef
+SYNTH_CELL_LEF = $(SYNTH_KIT)/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+
+# macros that the RAM wrappers instantiate
+SYNTH_MACROS    = $(sort $(shell grep -ho 'RM_IHPSG13_[A-Za-z0-9_]*' $(CEL_ROOT)/rtl/prim/*.sv))
+SYNTH_MACRO_LIBS = $(foreach m,$(SYNTH_MACROS),$(SYNTH_KIT)/sg13g2_sram/lib/$(m)_$(SYNTH_CORNER).lib)
+SYNTH_MACRO_LEFS = $(foreach m,$(SYNTH_MACROS),$(SYNTH_KIT)/sg13g2_sram/lef/$(m).lef)
+
+# the same cells the layout platform bars
+SYNTH_DONT_USE ?= sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+SYNTH_THREADS  ?= $(JOBS)
+SYNTH_PATH_COUNT ?= 50
+# largest array built from flops, as in the layout flow; RAM wrappers take the rest
+SYNTH_MEMORY_MAX_BITS ?= 4096
+SYNTH_SCRIPT   = $(CEL_ROOT)/tools/synth.tcl
+SYNTH_DIR      = $(BUILD)/synth
+
+# a unit takes syn/<unit>.sdc where one exists, else the top-level constraints
+synth_sdc = $(firstword $(wildcard $(CEL_ROOT)/syn/$(1).sdc) $(CEL_ROOT)/syn/cel_top.sdc)
+
+# $(call synth_run,top,file list)
+define synth_run
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	@for f in $(SYNTH_STD_LIB) $(SYNTH_MACRO_LIBS) $(SYNTH_TECH_LEF) $(SYNTH_CELL_LEF) $(SYNTH_MACRO_LEFS) $(2); do \
+	  test -f $$f || { echo "missing: $$f"; exit 1; }; \
+	done
+	@mkdir -p $(SYNTH_DIR)/$(1)
+	@echo "synthesis of $(1) in $(SYNTH_DIR)/$(1)"
+	@cd $(SYNTH_DIR)/$(1) && \
+	SYNTH_TOP=$(1) \
+	SYNTH_FILE_LIST=$(2) \
+	SYNTH_SDC=$(call synth_sdc,$(1)) \
+	SYNTH_OUT=$(SYNTH_DIR)/$(1) \
+	SYNTH_LIBS="$(SYNTH_STD_LIB) $(SYNTH_MACRO_LIBS)" \
+	SYNTH_LEFS="$(SYNTH_TECH_LEF) $(SYNTH_CELL_LEF) $(SYNTH_MACRO_LEFS)" \
+	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	SYNTH_THREADS=$(SYNTH_THREADS) \
+	SYNTH_PATH_COUNT=$(SYNTH_PATH_COUNT) \
+	SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
+	$(SYNTH) --run-record $(SYNTH_DIR)/$(1)/run.json $(SYNTH_SCRIPT) > $(SYNTH_DIR)/$(1)/synth.log 2>&1; \
+	status=$$?; \
+	grep -E 'ERROR|FLOW-04[0-9]' $(SYNTH_DIR)/$(1)/synth.log; \
+	exit $$status
+endef
+
+.PHONY: synth synth-unit elab-unit
+synth:
+	$(call synth_run,cel_top,$(CEL_ROOT)/rtl/cel_top.f)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; exit 1; }
+	$(call synth_run,$(UNIT),$(CEL_ROOT)/rtl/$(UNIT).f)
+
+elab-unit:
+	@test -n "$(UNIT)" || { echo "usage: make elab-unit UNIT=<module>"; exit 1; }
+	@mkdir -p $(BUILD)/elab/$(UNIT)
+	cd $(BUILD)/elab/$(UNIT) && $(call ELAB_CMD,$(UNIT),$(SRAM_MODELS),$(CEL_ROOT)/rtl/$(UNIT).f)

@@ -1,0 +1,95 @@
+# gatesyn script for one top at the slow corner; synth.mk sets the SYNTH_* variables.
+
+proc setting {name} {
+  global env
+  if {![info exists env($name)] || [string trim $env($name)] eq ""} {
+    error "synth.tcl: $name is not set"
+  }
+  return [string trim $env($name)]
+}
+
+# File lists hold one word a line: +incdir+DIR, a source, or a comment.
+proc expand_env {text} {
+  global env
+  while {[regexp {\$\{?([A-Za-z_][A-Za-z0-9_]*)\}?} $text match name]} {
+    if {![info exists env($name)]} {
+      error "synth.tcl: file list names \$$name, which is not set"
+    }
+    set text [string map [list $match $env($name)] $text]
+  }
+  return $text
+}
+
+proc read_file_list {path} {
+  set includes {}
+  set sources {}
+  set channel [open $path r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  foreach line $lines {
+    regsub {//.*$} $line {} line
+    regsub {^\s*#.*$} $line {} line
+    set line [string trim $line]
+    if {$line eq ""} {
+      continue
+    }
+    set line [expand_env $line]
+    if {[string match {+incdir+*} $line]} {
+      foreach dir [split [string range $line 8 end] +] {
+        if {$dir ne ""} {
+          lappend includes $dir
+        }
+      }
+    } elseif {[string index $line 0] eq "-" || [string index $line 0] eq "+"} {
+      error "synth.tcl: $path: option not understood: $line"
+    } else {
+      lappend sources $line
+    }
+  }
+  return [list $includes $sources]
+}
+
+# SETTINGS
+set top [setting SYNTH_TOP]
+set file_list [setting SYNTH_FILE_LIST]
+set sdc_file [setting SYNTH_SDC]
+set out_dir [setting SYNTH_OUT]
+set path_count [setting SYNTH_PATH_COUNT]
+file mkdir $out_dir
+
+# LIBRARIES
+# The standard cells come first because the first library sets the time unit.
+foreach lib [setting SYNTH_LIBS] {
+  read_liberty $lib
+}
+set_dont_use [setting SYNTH_DONT_USE]
+foreach lef [setting SYNTH_LEFS] {
+  read_lef $lef
+}
+set_thread_count [setting SYNTH_THREADS]
+
+# SOURCES
+lassign [read_file_list $file_list] includes sources
+set read_args [list -top $top]
+foreach dir $includes {
+  lappend read_args -include $dir
+}
+read_rtl {*}$read_args {*}$sources
+set_memory_limit [setting SYNTH_MEMORY_MAX_BITS]
+set_reset_inputs rst_ni
+set_design_rules -same_polarity
+
+# CONSTRAINTS
+read_sdc $sdc_file
+
+# BUILD
+synthesize
+write_netlist $out_dir/$top.v
+
+# REPORTS
+report_results > $out_dir/results.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_checks -path_count $path_count -format end > $out_dir/endpoints.rpt
+report_checks -path_count $path_count > $out_dir/paths.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_memories > $out_dir/memories.rpt
