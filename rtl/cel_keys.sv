@@ -43,9 +43,502 @@ module cel_keys
     output logic                       s_valid_o,
     input  logic                       s_ready_i,
     output es_beat_t                   s_o,
-    output logic [DIGEST_W-1:0]        seed_pk_o,
+    output logic       [ DIGEST_W-1:0] seed_pk_o,
     output logic                       sweep_done_o,
     output logic                       fault_o,
     output logic                       sec_o
 );
+
+  `include "cel_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // STORAGE LAYOUT
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SLOT_BITS = (KEY_SLOTS > 1) ? $clog2(KEY_SLOTS) : 1;
+  localparam int unsigned SEED_WORDS = DIGEST_W / 64;  // per seed
+  localparam int unsigned SEED_WORD_W = $clog2(2 * SEED_WORDS);
+  localparam int unsigned S_PER_WORD = 4;
+  localparam int unsigned S_WORDS = MAX_N / S_PER_WORD;
+  localparam int unsigned S_WORD_W = $clog2(S_WORDS);
+  localparam int unsigned S_DATA_W = S_PER_WORD * ELEM_W;
+  localparam int unsigned SEED_CHECK_W = cel_secded_pkg::hamming_bits(64) + 1;
+  localparam int unsigned S_CHECK_W = cel_secded_pkg::hamming_bits(S_DATA_W) + 1;
+  localparam int unsigned SEED_DEPTH = KEY_SLOTS * 2 * SEED_WORDS;
+  localparam int unsigned S_DEPTH = KEY_SLOTS * S_WORDS;
+  localparam int unsigned SEED_ADDR_W = $clog2(SEED_DEPTH);
+  localparam int unsigned S_ADDR_W = $clog2(S_DEPTH);
+  localparam int unsigned SWEEP_W = S_ADDR_W + 1;
+  localparam int unsigned OUT_DEPTH = 4;
+
+  typedef enum logic [3:0] {
+    KS_SWEEP,
+    KS_IDLE,
+    KS_IMPORT_SEED,
+    KS_IMPORT_S,
+    KS_READ,
+    KS_ZERO,
+    KS_COMMIT
+  } key_state_e;
+
+  typedef enum logic [1:0] {
+    READ_SELECT,  // seed_pk into seed_pk_o
+    READ_PUBLIC,  // seed_pk on public_o
+    READ_S  // s on s_o
+  } read_kind_e;
+
+  // ---------------------------------------------------------------------------
+  // CONTROL STATE
+  // ---------------------------------------------------------------------------
+  key_state_e                 state_q;
+  key_state_e                 state_d;
+  read_kind_e                 kind_q;
+  logic       [SLOT_BITS-1:0] slot_q;
+  logic       [  SWEEP_W-1:0] count_q;  // words written or requested
+  logic       [  SWEEP_W-1:0] count_d;
+  logic       [   S_WORD_W:0] recv_q;  // words returned by a read
+  logic       [   S_WORD_W:0] total_q;  // words of the running command
+  logic       [      N_W-1:0] left_q;  // elements still to import
+  logic                       pending_q;  // read data arrives next cycle
+  logic                       zeroize_all_q;
+  slot_info_t [KEY_SLOTS-1:0] info_q;
+  logic       [ DIGEST_W-1:0] seed_pk_q;
+  logic                       done_q;
+  logic                       fault_q;
+  logic                       sec_q;
+  logic                       sweep_done_q;
+
+  logic       [   S_WORD_W:0] seed_total;
+  logic       [   S_WORD_W:0] s_total;
+  logic       [          1:0] s_last_count;
+
+  // 2 LB bytes in 8-byte words, n - k elements in words of four
+  assign seed_total = (S_WORD_W + 1)'(cfg_i.lambda_bytes >> 2);
+  assign s_total = (S_WORD_W + 1)'((cfg_i.n_minus_k + N_W'(S_PER_WORD - 1)) >> 2);
+  assign s_last_count = cfg_i.n_minus_k[1:0];
+
+  // ---------------------------------------------------------------------------
+  // RAMS WITH SECDED
+  // ---------------------------------------------------------------------------
+  logic                          seed_req;
+  logic                          seed_we;
+  logic [       SEED_ADDR_W-1:0] seed_addr;
+  logic [                  63:0] seed_wdata;
+  logic [      SEED_CHECK_W-1:0] seed_wcheck;
+  logic [   64+SEED_CHECK_W-1:0] seed_rword;
+  logic [                  63:0] seed_rdata;
+  logic                          seed_single;
+  logic                          seed_double;
+  logic                          s_req;
+  logic                          s_we;
+  logic [          S_ADDR_W-1:0] s_addr;
+  logic [          S_DATA_W-1:0] s_wdata;
+  logic [         S_CHECK_W-1:0] s_wcheck;
+  logic [S_DATA_W+S_CHECK_W-1:0] s_rword;
+  logic [          S_DATA_W-1:0] s_rdata;
+  logic                          s_single;
+  logic                          s_double;
+
+  cel_secded_enc #(
+      .DATA_W(64)
+  ) u_seed_enc (
+      .data_i (seed_wdata),
+      .check_o(seed_wcheck)
+  );
+
+  cel_ram_1p #(
+      .WIDTH(64 + SEED_CHECK_W),
+      .DEPTH(SEED_DEPTH)
+  ) u_seed_ram (
+      .clk_i  (clk_i),
+      .req_i  (seed_req),
+      .we_i   (seed_we),
+      .addr_i (seed_addr),
+      .wdata_i({seed_wcheck, seed_wdata}),
+      .rdata_o(seed_rword)
+  );
+
+  cel_secded_dec #(
+      .DATA_W(64)
+  ) u_seed_dec (
+      .data_i  (seed_rword[63:0]),
+      .check_i (seed_rword[64+:SEED_CHECK_W]),
+      .data_o  (seed_rdata),
+      .single_o(seed_single),
+      .double_o(seed_double)
+  );
+
+  cel_secded_enc #(
+      .DATA_W(S_DATA_W)
+  ) u_s_enc (
+      .data_i (s_wdata),
+      .check_o(s_wcheck)
+  );
+
+  cel_ram_1p #(
+      .WIDTH(S_DATA_W + S_CHECK_W),
+      .DEPTH(S_DEPTH)
+  ) u_s_ram (
+      .clk_i  (clk_i),
+      .req_i  (s_req),
+      .we_i   (s_we),
+      .addr_i (s_addr),
+      .wdata_i({s_wcheck, s_wdata}),
+      .rdata_o(s_rword)
+  );
+
+  cel_secded_dec #(
+      .DATA_W(S_DATA_W)
+  ) u_s_dec (
+      .data_i  (s_rword[S_DATA_W-1:0]),
+      .check_i (s_rword[S_DATA_W+:S_CHECK_W]),
+      .data_o  (s_rdata),
+      .single_o(s_single),
+      .double_o(s_double)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ELEMENT GATHERING FOR IMPORT
+  // ---------------------------------------------------------------------------
+  localparam int unsigned GATHER = 2 * S_PER_WORD - 1;
+
+  elem_t [GATHER-1:0] gather_q;
+  elem_t [GATHER-1:0] gather_d;
+  logic  [       2:0] gathered_q;
+  logic  [       2:0] gathered_d;
+  logic               gather_write;
+  logic               elem_take;
+
+  assign elem_take = pack_elem_valid_i && pack_elem_ready_o;
+
+  always_comb begin
+    elem_t [GATHER-1:0] shifted;
+    logic  [       2:0] kept;
+
+    // a word leaves once four elements are held, or the rest at the end
+    gather_write = (state_q == KS_IMPORT_S) &&
+                   ((gathered_q >= 3'(S_PER_WORD)) || ((left_q == '0) && (gathered_q != '0)));
+    shifted = gather_q;
+    kept = gathered_q;
+    if (gather_write) begin
+      for (int unsigned j = 0; j < GATHER; j++) begin
+        shifted[j] = (j + S_PER_WORD < GATHER) ? gather_q[j+S_PER_WORD] : '0;
+      end
+      kept = (gathered_q >= 3'(S_PER_WORD)) ? gathered_q - 3'(S_PER_WORD) : '0;
+    end
+
+    gather_d   = shifted;
+    gathered_d = kept;
+    if (elem_take) begin
+      for (int unsigned j = 0; j < GATHER; j++) begin
+        for (int unsigned e = 0; e < ELEMS_PER_BEAT; e++) begin
+          if ((3'(j) == kept + 3'(e)) && (3'(e) < pack_elem_i.count))
+            gather_d[j] = pack_elem_i.elem[e];
+        end
+      end
+      gathered_d = kept + pack_elem_i.count;
+    end
+    if (state_q != KS_IMPORT_S) begin
+      gather_d   = '0;
+      gathered_d = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ RETURN
+  // ---------------------------------------------------------------------------
+  logic                           out_push;
+  logic                           out_ready;
+  logic                           out_valid;
+  logic [                   64:0] out_data;  // word and last flag
+  logic [                   64:0] out_head;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_level;
+  logic                           out_pop;
+  logic                           read_last;
+  logic                           read_room;
+  logic [                   63:0] read_word;
+
+  assign read_word = (kind_q == READ_S) ? 64'(s_rdata) : seed_rdata;
+  assign read_last = (recv_q == total_q - 1'b1);
+  assign out_push = pending_q && (kind_q != READ_SELECT);
+  assign out_data = {read_last, read_word};
+
+  // requests stop while the words in flight could overrun the output queue
+  assign read_room = (kind_q == READ_SELECT) || ((32'(out_level) + 32'(pending_q)) < OUT_DEPTH - 1);
+
+  cel_fifo #(
+      .WIDTH(65),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (abort_i || zeroize_all_q),
+      .in_valid_i (out_push),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_data),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_pop),
+      .out_data_o (out_head),
+      .level_o    (out_level)
+  );
+
+  assign public_valid_o = out_valid && (kind_q == READ_PUBLIC) && !abort_i;
+  assign public_o = '{data: out_head[63:0], nbytes: 4'd8, last: out_head[64]};
+  assign s_valid_o = out_valid && (kind_q == READ_S) && !abort_i;
+  always_comb begin
+    s_o = '0;
+    for (int unsigned e = 0; e < S_PER_WORD; e++) begin
+      s_o.elem[e] = out_head[e*ELEM_W+:ELEM_W];
+    end
+    s_o.last  = out_head[64];
+    s_o.count = (out_head[64] && (s_last_count != '0)) ? EPB_W'(s_last_count) : EPB_W'(S_PER_WORD);
+  end
+  assign out_pop = (public_valid_o && public_ready_i) || (s_valid_o && s_ready_i);
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCING
+  // ---------------------------------------------------------------------------
+  logic take_cmd;
+  logic seed_take;
+  logic cmd_built;
+  logic read_req;
+  logic read_done;
+
+  assign cmd_ready_o = (state_q == KS_IDLE) && !zeroize_all_q && !abort_i;
+  assign take_cmd = cmd_valid_i && cmd_ready_o;
+  assign cmd_built = (cmd_i.op != KEY_READ_SK) && (cmd_i.op != KEY_STORE_GEN);
+  assign seed_take = pack_valid_i && pack_ready_o;
+  assign pack_ready_o = (state_q == KS_IMPORT_SEED) || abort_i;
+  assign pack_elem_ready_o = ((state_q == KS_IMPORT_S) && (left_q != '0)) || abort_i;
+  assign read_req = (state_q == KS_READ) && (count_q < SWEEP_W'(total_q)) && read_room;
+  assign read_done = (kind_q == READ_SELECT) ? (pending_q && read_last) : (out_pop && out_head[64]);
+
+  always_comb begin
+    state_d = state_q;
+    count_d = count_q;
+
+    seed_req = 1'b0;
+    seed_we = 1'b0;
+    seed_addr = '0;
+    seed_wdata = '0;
+    s_req = 1'b0;
+    s_we = 1'b0;
+    s_addr = '0;
+    s_wdata = '0;
+
+    unique case (state_q)
+      KS_SWEEP: begin
+        seed_req = (count_q < SWEEP_W'(SEED_DEPTH));
+        seed_we = 1'b1;
+        seed_addr = SEED_ADDR_W'(count_q);
+        s_req = 1'b1;
+        s_we = 1'b1;
+        s_addr = S_ADDR_W'(count_q);
+        count_d = count_q + 1'b1;
+        if (count_q == SWEEP_W'(S_DEPTH - 1)) state_d = KS_IDLE;
+      end
+      KS_IDLE: begin
+        count_d = '0;
+        if (take_cmd) begin
+          unique case (cmd_i.op)
+            KEY_IMPORT: state_d = KS_IMPORT_SEED;
+            KEY_SELECT, KEY_READ_SEEDPK, KEY_READ_S: state_d = KS_READ;
+            KEY_ZEROIZE: state_d = KS_ZERO;
+            KEY_COMMIT: state_d = KS_COMMIT;
+            default: state_d = KS_IDLE;
+          endcase
+        end
+      end
+      KS_IMPORT_SEED: begin
+        seed_req  = seed_take;
+        seed_we   = 1'b1;
+        seed_addr = {slot_q, 1'b1, count_q[SEED_WORD_W-2:0]};
+        for (int unsigned b = 0; b < 8; b++) begin
+          if (4'(b) < pack_i.nbytes) seed_wdata[b*8+:8] = pack_i.data[b*8+:8];
+        end
+        if (seed_take) begin
+          count_d = count_q + 1'b1;
+          if (count_q == SWEEP_W'(seed_total - 1'b1)) begin
+            state_d = KS_IMPORT_S;
+            count_d = '0;
+          end
+        end
+      end
+      KS_IMPORT_S: begin
+        s_req  = gather_write;
+        s_we   = 1'b1;
+        s_addr = {slot_q, count_q[S_WORD_W-1:0]};
+        for (int unsigned e = 0; e < S_PER_WORD; e++) begin
+          if (3'(e) < gathered_q) s_wdata[e*ELEM_W+:ELEM_W] = gather_q[e];
+        end
+        if (gather_write) count_d = count_q + 1'b1;
+        if ((left_q == '0) && (gathered_q == '0)) state_d = KS_IDLE;
+      end
+      KS_READ: begin
+        if (kind_q == READ_S) begin
+          s_req  = read_req;
+          s_addr = {slot_q, count_q[S_WORD_W-1:0]};
+        end else begin
+          seed_req  = read_req;
+          seed_addr = {slot_q, 1'b1, count_q[SEED_WORD_W-2:0]};
+        end
+        if (read_req) count_d = count_q + 1'b1;
+        if (read_done) state_d = KS_IDLE;
+      end
+      KS_ZERO: begin
+        seed_req = (count_q < SWEEP_W'(2 * SEED_WORDS));
+        seed_we = 1'b1;
+        seed_addr = {slot_q, count_q[SEED_WORD_W-1:0]};
+        s_req = 1'b1;
+        s_we = 1'b1;
+        s_addr = {slot_q, count_q[S_WORD_W-1:0]};
+        count_d = count_q + 1'b1;
+        if (count_q == SWEEP_W'(S_WORDS - 1)) state_d = KS_IDLE;
+      end
+      KS_COMMIT: state_d = KS_IDLE;
+      default:   state_d = KS_IDLE;
+    endcase
+
+    // an abort drops the command, a zeroize of every slot sweeps again
+    if (abort_i && (state_q != KS_SWEEP) && (state_q != KS_ZERO)) state_d = KS_IDLE;
+    if (zeroize_all_q) begin
+      state_d = KS_SWEEP;
+      count_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= KS_SWEEP;
+      kind_q        <= READ_SELECT;
+      slot_q        <= '0;
+      count_q       <= '0;
+      recv_q        <= '0;
+      total_q       <= '0;
+      left_q        <= '0;
+      pending_q     <= 1'b0;
+      zeroize_all_q <= 1'b0;
+      gather_q      <= '0;
+      gathered_q    <= '0;
+      sweep_done_q  <= 1'b0;
+    end else begin
+      state_q       <= state_d;
+      count_q       <= count_d;
+      gather_q      <= gather_d;
+      gathered_q    <= gathered_d;
+      zeroize_all_q <= zeroize_all_i;
+      pending_q     <= read_req && !abort_i;
+      if ((state_q == KS_SWEEP) && (state_d == KS_IDLE)) sweep_done_q <= 1'b1;
+
+      if (take_cmd) begin
+        slot_q <= cmd_i.slot[SLOT_BITS-1:0];
+        recv_q <= '0;
+        unique case (cmd_i.op)
+          KEY_READ_S: begin
+            kind_q  <= READ_S;
+            total_q <= s_total;
+          end
+          KEY_READ_SEEDPK: begin
+            kind_q  <= READ_PUBLIC;
+            total_q <= seed_total;
+          end
+          default: begin
+            kind_q  <= READ_SELECT;
+            total_q <= seed_total;
+          end
+        endcase
+        left_q <= cfg_i.n_minus_k;
+      end else begin
+        if (pending_q) recv_q <= recv_q + 1'b1;
+        if (elem_take) left_q <= left_q - N_W'(pack_elem_i.count);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SLOT FLAGS AND SELECTED SEED_PK
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_q    <= '0;
+      seed_pk_q <= '0;
+    end else if (zeroize_all_i || zeroize_all_q) begin
+      info_q <= '0;
+    end else begin
+      if (take_cmd) begin
+        unique case (cmd_i.op)
+          KEY_IMPORT, KEY_ZEROIZE: info_q[cmd_i.slot[SLOT_BITS-1:0]] <= '0;
+          KEY_COMMIT: begin
+            info_q[cmd_i.slot[SLOT_BITS-1:0]] <= '{
+                valid: 1'b1,
+                policy: POLICY_VERIFY,
+                set: cmd_i.set,
+                gen: cmd_i.gen
+            };
+          end
+          KEY_SELECT: seed_pk_q <= '0;
+          default: ;
+        endcase
+      end
+      if (pending_q && (kind_q == READ_SELECT)) begin
+        seed_pk_q[recv_q[SEED_WORD_W-2:0]*64+:64] <= seed_rdata;
+      end
+    end
+  end
+
+  assign slot_info_o = info_q;
+  assign seed_pk_o   = seed_pk_q;
+
+  // ---------------------------------------------------------------------------
+  // DONE, FAULTS AND UNUSED PORTS
+  // ---------------------------------------------------------------------------
+  logic read_checked;
+
+  assign read_checked = pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q  <= 1'b0;
+      fault_q <= 1'b0;
+      sec_q   <= 1'b0;
+    end else begin
+      done_q <= !abort_i && !zeroize_all_q &&
+                (((state_q == KS_IMPORT_S) && (state_d == KS_IDLE)) ||
+                 ((state_q == KS_READ) && read_done) ||
+                 ((state_q == KS_ZERO) && (state_d == KS_IDLE)) ||
+                 (state_q == KS_COMMIT));
+      // KEY_READ_SK and KEY_STORE_GEN are not built and fault instead of completing
+      fault_q <= (read_checked && (kind_q == READ_S ? s_double : seed_double)) ||
+                 (take_cmd && !cmd_built);
+      sec_q <= read_checked && (kind_q == READ_S ? s_single : seed_single);
+    end
+  end
+
+  assign done_o = done_q;
+  assign fault_o = fault_q;
+  assign sec_o = sec_q;
+  assign sweep_done_o = sweep_done_q;
+
+  assign secret_valid_o = 1'b0;
+  assign secret_o = '0;
+  assign seed_ready_o = abort_i;
+  assign sqz_ready_o = abort_i;
+  assign s_ready_o = abort_i;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `CEL_ASSERT(KeysSlotInRange, cmd_valid_i |-> (int'(cmd_i.slot) < int'(KEY_SLOTS)))
+  `CEL_ASSERT(KeysOnlyBuiltOps, take_cmd |-> cmd_built)
+  `CEL_ASSERT(KeysNoSecretOut, !secret_valid_o)
+  `CEL_ASSERT_DIS(KeysElemCount, elem_take |-> (N_W'(pack_elem_i.count) <= left_q), abort_i)
+  `CEL_ASSERT_DIS(KeysElemLast,
+                  elem_take |-> (pack_elem_i.last == (N_W'(pack_elem_i.count) == left_q)), abort_i)
+  `CEL_ASSERT_DIS(
+      KeysSeedBeatFull,
+      seed_take |-> ((pack_i.nbytes == 4'd8) || ((count_q == SWEEP_W'(seed_total - 1'b1)) && pack_i.last)),
+      abort_i)
+  `CEL_ASSERT_DIS(KeysOutNoOverflow, out_push |-> out_ready, abort_i)
+  `CEL_ASSERT_HANDSHAKE(KeysPublicHold, public_valid_o, public_ready_i, public_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(KeysSHold, s_valid_o, s_ready_i, s_o, abort_i)
+  `CEL_ASSERT(KeysCmdOnlyIdle, take_cmd |-> (state_q == KS_IDLE))
 endmodule

@@ -43,3 +43,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_shake.sv" -match "*'cmd_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_csr.sv" -match "*pprot_i*"
 // Assertion disable clauses in the register block sample the asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_csr*.sv" -match "*rst_ni*"
+// Key slots use the set's lambda and n - k only.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'cfg_i'*"
+// KEYGEN inputs and the secret port serve KEY_STORE_GEN and KEY_READ_SK, which are not built.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'seed_*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'sqz_*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'s_valid_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'s_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'secret_ready_i'*"
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_keys.sv"
