@@ -1,88 +1,648 @@
 // Microcoded job sequencer for KeyGen, Sign, Verify and the slot jobs.
 module cel_seq
   import cel_pkg::*;
+  import cel_seq_pkg::*;
 #(
     parameter int unsigned KEY_SLOTS = KEY_SLOTS_DEFAULT
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // jobs from cel_jobq
-    input  logic                       job_valid_i,
-    output logic                       job_ready_o,
-    input  job_t                       job_i,
-    input  logic                       abort_i,
-    output logic                       result_valid_o,
-    input  logic                       result_ready_i,
-    output job_result_t                result_o,
+    input  logic                            job_valid_i,
+    output logic                            job_ready_o,
+    input  job_t                            job_i,
+    input  logic                            abort_i,
+    output logic                            result_valid_o,
+    input  logic                            result_ready_i,
+    output job_result_t                     result_o,
     // parameter sets and random bytes from cel_csr
-    output logic [SET_W-1:0]           job_set_o,
-    output logic                       job_active_o,
-    input  set_cfg_t                   cfg_i,
-    input  logic [PARAM_SETS-1:0]      set_loaded_i,
-    input  logic                       lc_change_i,
-    input  logic                       test_mode_i,
-    output logic                       rng_req_valid_o,
-    input  logic                       rng_req_ready_i,
-    output rng_req_t                   rng_req_o,
+    output logic           [     SET_W-1:0] job_set_o,
+    output logic                            job_active_o,
+    input  set_cfg_t                        cfg_i,
+    input  logic           [PARAM_SETS-1:0] set_loaded_i,
+    input  logic                            lc_change_i,
+    input  logic                            test_mode_i,
+    output logic                            rng_req_valid_o,
+    input  logic                            rng_req_ready_i,
+    output rng_req_t                        rng_req_o,
     // every unit stops its command and drops its streams
-    output logic                       unit_abort_o,
+    output logic                            unit_abort_o,
     // cel_keys
-    output logic                       key_cmd_valid_o,
-    input  logic                       key_cmd_ready_i,
-    output key_cmd_t                   key_cmd_o,
-    input  logic                       key_done_i,
-    input  slot_info_t [KEY_SLOTS-1:0] slot_info_i,
-    input  logic [DIGEST_W-1:0]        seed_pk_i,
+    output logic                            key_cmd_valid_o,
+    input  logic                            key_cmd_ready_i,
+    output key_cmd_t                        key_cmd_o,
+    input  logic                            key_done_i,
+    input  slot_info_t     [ KEY_SLOTS-1:0] slot_info_i,
+    input  logic           [  DIGEST_W-1:0] seed_pk_i,
     // cel_shake
-    output logic                       shake_cmd_valid_o,
-    input  logic                       shake_cmd_ready_i,
-    output shake_cmd_t                 shake_cmd_o,
-    input  logic                       shake_done_i,
+    output logic                            shake_cmd_valid_o,
+    input  logic                            shake_cmd_ready_i,
+    output shake_cmd_t                      shake_cmd_o,
+    input  logic                            shake_done_i,
     // cel_sample
-    output logic                       sample_cmd_valid_o,
-    input  logic                       sample_cmd_ready_i,
-    output sample_cmd_t                sample_cmd_o,
-    input  logic                       sample_done_i,
-    input  logic [MAX_T-1:0]           chall2_i,
+    output logic                            sample_cmd_valid_o,
+    input  logic                            sample_cmd_ready_i,
+    output sample_cmd_t                     sample_cmd_o,
+    input  logic                            sample_done_i,
+    input  logic           [     MAX_T-1:0] chall2_i,
     // cel_arith
-    output logic                       arith_cmd_valid_o,
-    input  logic                       arith_cmd_ready_i,
-    output arith_cmd_t                 arith_cmd_o,
-    input  logic                       arith_done_i,
+    output logic                            arith_cmd_valid_o,
+    input  logic                            arith_cmd_ready_i,
+    output arith_cmd_t                      arith_cmd_o,
+    input  logic                            arith_done_i,
     // cel_mat
-    output logic                       mat_cmd_valid_o,
-    input  logic                       mat_cmd_ready_i,
-    output mat_cmd_t                   mat_cmd_o,
-    input  logic                       mat_done_i,
-    input  logic                       mat_tag_hit_i,
+    output logic                            mat_cmd_valid_o,
+    input  logic                            mat_cmd_ready_i,
+    output mat_cmd_t                        mat_cmd_o,
+    input  logic                            mat_done_i,
+    input  logic                            mat_tag_hit_i,
     // cel_tree
-    output logic                       tree_cmd_valid_o,
-    input  logic                       tree_cmd_ready_i,
-    output tree_cmd_t                  tree_cmd_o,
-    input  logic                       tree_done_i,
-    input  logic                       tree_equal_i,
+    output logic                            tree_cmd_valid_o,
+    input  logic                            tree_cmd_ready_i,
+    output tree_cmd_t                       tree_cmd_o,
+    input  logic                            tree_done_i,
+    input  logic                            tree_equal_i,
     // cel_pack
-    output logic                       pack_cmd_valid_o,
-    input  logic                       pack_cmd_ready_i,
-    output pack_cmd_t                  pack_cmd_o,
-    input  logic                       pack_done_i,
-    input  logic                       pack_invalid_i,
+    output logic                            pack_cmd_valid_o,
+    input  logic                            pack_cmd_ready_i,
+    output pack_cmd_t                       pack_cmd_o,
+    input  logic                            pack_done_i,
+    input  logic                            pack_invalid_i,
     // cel_dma data transfers
-    output logic                       rd_cmd_valid_o,
-    input  logic                       rd_cmd_ready_i,
-    output dma_read_cmd_t              rd_cmd_o,
-    input  logic                       rd_done_i,
-    input  logic                       rd_error_i,
-    output logic                       wr_cmd_valid_o,
-    input  logic                       wr_cmd_ready_i,
-    output dma_write_cmd_t             wr_cmd_o,
-    input  logic                       wr_done_i,
-    input  logic                       wr_error_i,
-    input  logic                       wr_idle_i,
+    output logic                            rd_cmd_valid_o,
+    input  logic                            rd_cmd_ready_i,
+    output dma_read_cmd_t                   rd_cmd_o,
+    input  logic                            rd_done_i,
+    input  logic                            rd_error_i,
+    output logic                            wr_cmd_valid_o,
+    input  logic                            wr_cmd_ready_i,
+    output dma_write_cmd_t                  wr_cmd_o,
+    input  logic                            wr_done_i,
+    input  logic                            wr_error_i,
+    input  logic                            wr_idle_i,
     // faults
-    input  fault_t                     unit_fault_i,
-    output logic                       fault_valid_o,
-    output fault_t                     fault_o,
-    output logic                       idle_o
+    input  fault_t                          unit_fault_i,
+    output logic                            fault_valid_o,
+    output fault_t                          fault_o,
+    output logic                            idle_o
 );
+
+  `include "cel_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  job_state_e                state_q;
+  job_state_e                state_d;
+  loop_state_e               loop_q;
+  loop_state_e               loop_d;
+  logic        [   PC_W-1:0] pc_q;
+  logic        [   PC_W-1:0] pc_d;
+  logic        [ROUND_W-1:0] round_q;
+  logic        [ROUND_W-1:0] round_d;
+  logic                      round_parity_q;
+  logic        [        2:0] held_q;  // a job is owed a result, three copies
+  logic                      held_d;
+  job_t                      job_q;
+  job_const_t                const_q;
+  job_const_t                const_d;
+  job_status_e               status_q;
+  job_status_e               status_d;
+  logic        [        1:0] start_count_q;
+  logic        [        1:0] abort_count_q;
+  logic                      cleaned_q;
+  logic                      cleaned_d;
+  logic        [       15:0] watchdog_q;
+  logic                      tag_hit_q;
+  logic                      equal_q;
+  logic                      invalid_q;
+  logic                      arm_mat_q;
+  logic                      arm_tree_q;
+  logic                      arm_pack_q;
+  fault_t                    fault_q;
+  logic                      fault_valid_q;
+
+  logic                      held;
+  logic                      in_start;
+  logic                      in_run;
+  logic                      in_abort;
+  logic                      in_clean;
+  logic                      in_result;
+  logic                      executing;
+
+  assign held = (held_q[0] & held_q[1]) | (held_q[0] & held_q[2]) | (held_q[1] & held_q[2]);
+  assign in_start = (state_q == JOB_START);
+  assign in_run = (state_q == JOB_RUN);
+  assign in_abort = (state_q == JOB_ABORT);
+  assign in_clean = (state_q == JOB_CLEAN);
+  assign in_result = (state_q == JOB_RESULT);
+  assign executing = in_run || in_clean;
+
+  // ---------------------------------------------------------------------------
+  // CODED STATE CHECKS
+  // ---------------------------------------------------------------------------
+  logic state_illegal;
+  logic loop_illegal;
+  logic pc_high_illegal;
+  logic pc_low_illegal;
+
+  cel_d3_check u_state_check (
+      .state_i  (state_q),
+      .illegal_o(state_illegal)
+  );
+
+  cel_d3_check u_loop_check (
+      .state_i  (loop_q),
+      .illegal_o(loop_illegal)
+  );
+
+  cel_d3_check u_pc_high_check (
+      .state_i  (pc_q[PC_W-1:D3_W]),
+      .illegal_o(pc_high_illegal)
+  );
+
+  cel_d3_check u_pc_low_check (
+      .state_i  (pc_q[D3_W-1:0]),
+      .illegal_o(pc_low_illegal)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MICROCODE FETCH
+  // ---------------------------------------------------------------------------
+  function automatic logic [3:0] digit_value(input logic [D3_W-1:0] code);
+    logic [3:0] value;
+    value = '0;
+    for (int unsigned i = 1; i <= PC_DIGITS; i++) begin
+      if (code == D3_CODE[i]) value = 4'(i - 1);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [PC_W-1:0] pc_code(input logic [7:0] digits);
+    return {D3_CODE[4'(digits[7:4]+1'b1)], D3_CODE[4'(digits[3:0]+1'b1)]};
+  endfunction
+
+  logic   [        3:0] pc_high;
+  logic   [        3:0] pc_low;
+  logic   [UADDR_W-1:0] uaddr;
+  logic   [        7:0] pc_next_digits;
+  uword_t               word;
+
+  assign pc_high = digit_value(pc_q[PC_W-1:D3_W]);
+  assign pc_low  = digit_value(pc_q[D3_W-1:0]);
+  assign uaddr   = ({pc_high, 4'd0} - UADDR_W'(pc_high)) + UADDR_W'(pc_low);
+
+  always_comb begin
+    if (pc_low == 4'(PC_DIGITS - 1)) pc_next_digits = {pc_high + 1'b1, 4'd0};
+    else pc_next_digits = {pc_high, pc_low + 1'b1};
+  end
+
+  cel_seq_rom u_rom (
+      .addr_i(uaddr),
+      .word_o(word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SCOREBOARD AND COMMAND ISSUE
+  // ---------------------------------------------------------------------------
+  unit_mask_t done;
+  unit_mask_t empty;
+  unit_mask_t free;
+  logic       sponge_pending;
+  logic       board_parity_error;
+  logic       board_count_error;
+  logic       cmd_parity_error;
+  logic       issue_ok;
+  logic       issue;
+  logic       sponge_op;
+  logic       cmd_clear;
+
+  assign done = executing ? {wr_done_i, rd_done_i, pack_done_i, tree_done_i, mat_done_i,
+                             arith_done_i, sample_done_i, shake_done_i, key_done_i} : '0;
+
+  assign sponge_op = (word.unit == UNIT_TREE) &&
+                     ((word.op == 4'(TR_ROUND_SEED)) || (word.op == 4'(TR_LEAF)) ||
+                      (word.op == 4'(TR_ROOT)));
+
+  // no sponge command while cel_tree holds one that issues its own
+  assign issue_ok = free[word.unit] && !((word.unit == UNIT_SHAKE) && sponge_pending);
+
+  cel_seq_board u_board (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (in_start || in_abort),
+      .issue_i         (issue),
+      .issue_unit_i    (word.unit),
+      .issue_sponge_i  (sponge_op),
+      .done_i          (done),
+      .empty_o         (empty),
+      .sponge_pending_o(sponge_pending),
+      .parity_error_o  (board_parity_error),
+      .count_error_o   (board_count_error)
+  );
+
+  cel_seq_issue u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (cmd_clear),
+      .load_i            (issue),
+      .word_i            (word),
+      .job_i             (job_q),
+      .const_i           (const_q),
+      .cfg_i             (cfg_i),
+      .round_i           (round_q),
+      .first_round_i     (loop_q == LOOP_FIRST),
+      .seed_pk_i         (seed_pk_i),
+      .free_o            (free),
+      .parity_error_o    (cmd_parity_error),
+      .key_cmd_valid_o   (key_cmd_valid_o),
+      .key_cmd_ready_i   (key_cmd_ready_i),
+      .key_cmd_o         (key_cmd_o),
+      .shake_cmd_valid_o (shake_cmd_valid_o),
+      .shake_cmd_ready_i (shake_cmd_ready_i),
+      .shake_cmd_o       (shake_cmd_o),
+      .sample_cmd_valid_o(sample_cmd_valid_o),
+      .sample_cmd_ready_i(sample_cmd_ready_i),
+      .sample_cmd_o      (sample_cmd_o),
+      .arith_cmd_valid_o (arith_cmd_valid_o),
+      .arith_cmd_ready_i (arith_cmd_ready_i),
+      .arith_cmd_o       (arith_cmd_o),
+      .mat_cmd_valid_o   (mat_cmd_valid_o),
+      .mat_cmd_ready_i   (mat_cmd_ready_i),
+      .mat_cmd_o         (mat_cmd_o),
+      .tree_cmd_valid_o  (tree_cmd_valid_o),
+      .tree_cmd_ready_i  (tree_cmd_ready_i),
+      .tree_cmd_o        (tree_cmd_o),
+      .pack_cmd_valid_o  (pack_cmd_valid_o),
+      .pack_cmd_ready_i  (pack_cmd_ready_i),
+      .pack_cmd_o        (pack_cmd_o),
+      .rd_cmd_valid_o    (rd_cmd_valid_o),
+      .rd_cmd_ready_i    (rd_cmd_ready_i),
+      .rd_cmd_o          (rd_cmd_o),
+      .wr_cmd_valid_o    (wr_cmd_valid_o),
+      .wr_cmd_ready_i    (wr_cmd_ready_i),
+      .wr_cmd_o          (wr_cmd_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // JOB CHECKS AND CONSTANTS
+  // ---------------------------------------------------------------------------
+  job_status_e       check_status;
+  logic        [7:0] entry_digits;
+
+  cel_seq_check #(
+      .KEY_SLOTS(KEY_SLOTS)
+  ) u_check (
+      .job_i       (job_q),
+      .cfg_i       (cfg_i),
+      .set_loaded_i(set_loaded_i),
+      .slot_info_i (slot_info_i),
+      .status_o    (check_status),
+      .entry_o     (entry_digits)
+  );
+
+  always_comb begin
+    logic [8:0] lambda_bytes;
+    lambda_bytes = 9'(cfg_i.lambda_bytes);
+    const_d.lb2 = 8'(lambda_bytes << 1);
+    const_d.lb3 = 8'(lambda_bytes + (lambda_bytes << 1));
+    const_d.lb6 = 9'((lambda_bytes + (lambda_bytes << 1)) << 1);
+    const_d.v_elems = 15'(cfg_i.desc.k) * 15'(cfg_i.n_minus_k);
+    const_d.w_elems = 15'(cfg_i.desc.m) * 15'(cfg_i.n_minus_m);
+    const_d.ds_round_base = DS_W'({cfg_i.desc.t, 1'b0}) - 1'b1;
+    const_d.ds_c3t = DS_W'({cfg_i.desc.t, 1'b0}) + DS_W'(cfg_i.desc.t);
+    const_d.round_before_last = ROUND_W'(cfg_i.desc.t - 2'd2);
+    const_d.sig_body_addr = job_q.sig_addr + AXI_ADDR_W'(const_d.lb6);
+    const_d.sig_body_len = job_q.sig_len - LEN_W'(const_d.lb6);
+  end
+
+  // ---------------------------------------------------------------------------
+  // BRANCH CONDITIONS
+  // ---------------------------------------------------------------------------
+  logic condition;
+
+  always_comb begin
+    unique case (word.cond)
+      COND_TAG_HIT:   condition = tag_hit_q;
+      COND_REVEALED:  condition = chall2_i[round_q];
+      COND_EQUAL:     condition = equal_q;
+      COND_INVALID:   condition = invalid_q;
+      COND_VARIANT_G: condition = (cfg_i.desc.variant == VARIANT_RSDPG);
+      COND_MSG_EMPTY: condition = (job_q.msg_len == '0);
+      COND_FAULT:     condition = (status_q == ST_FAULT);
+      default:        condition = 1'b1;
+    endcase
+    condition = condition ^ word.negate;
+  end
+
+  // ---------------------------------------------------------------------------
+  // FAULTS AND EVENTS
+  // ---------------------------------------------------------------------------
+  logic   exec_illegal;
+  logic   own_illegal;
+  logic   own_parity;
+  logic   own_watchdog;
+  logic   own_fault;
+  logic   any_fault;
+  logic   stop_fault;
+  logic   stop_bus;
+  logic   stop_abort;
+  fault_t fault_d;
+
+  assign exec_illegal = executing &&
+      (pc_high_illegal || pc_low_illegal || loop_illegal || (word.kind == UOP_TRAP) ||
+       (word.in_loop != (loop_q != LOOP_OFF)));
+  assign own_illegal = state_illegal || exec_illegal || (executing && board_count_error);
+  assign own_parity = board_parity_error || cmd_parity_error ||
+                      (executing && ((^round_q) != round_parity_q));
+  assign own_watchdog = executing && (watchdog_q == '1);
+  assign own_fault = own_illegal || own_parity || own_watchdog;
+  assign any_fault = own_fault || (unit_fault_i != '0);
+
+  assign stop_fault = (in_start || in_run) && (any_fault || lc_change_i);
+  assign stop_bus = (in_start || in_run) && (rd_error_i || wr_error_i);
+  assign stop_abort = (in_start || in_run) && abort_i;
+
+  always_comb begin
+    fault_d = unit_fault_i;
+    fault_d.illegal_state = unit_fault_i.illegal_state || own_illegal;
+    fault_d.parity = unit_fault_i.parity || own_parity;
+    fault_d.watchdog = unit_fault_i.watchdog || own_watchdog;
+  end
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCING
+  // ---------------------------------------------------------------------------
+  logic advance;
+  logic taken;
+  logic loop_start;
+  logic loop_next;
+
+  always_comb begin
+    state_d = state_q;
+    status_d = status_q;
+    cleaned_d = cleaned_q;
+    held_d = held;
+    pc_d = pc_q;
+    loop_d = loop_q;
+    round_d = round_q;
+    advance = 1'b0;
+    taken = 1'b0;
+    issue = 1'b0;
+    loop_start = 1'b0;
+    loop_next = 1'b0;
+
+    // micro-instruction
+    if (executing) begin
+      unique case (word.kind)
+        UOP_ISSUE: begin
+          advance = issue_ok;
+          issue   = issue_ok;
+        end
+        UOP_WAIT, UOP_END: advance = ((empty | ~word.mask) == '1);
+        UOP_JUMP: begin
+          advance = 1'b1;
+          taken   = condition;
+        end
+        UOP_LOOP_START: begin
+          advance = 1'b1;
+          loop_start = 1'b1;
+        end
+        UOP_LOOP_NEXT: begin
+          advance   = 1'b1;
+          loop_next = 1'b1;
+        end
+        default: advance = 1'b0;
+      endcase
+
+      if (loop_start) begin
+        round_d = '0;
+        loop_d  = LOOP_FIRST;
+      end
+
+      if (loop_next) begin
+        if (loop_q == LOOP_LAST) begin
+          loop_d = LOOP_OFF;
+        end else begin
+          round_d = round_q + 1'b1;
+          loop_d  = (round_q == const_q.round_before_last) ? LOOP_LAST : LOOP_MID;
+          taken   = 1'b1;
+        end
+      end
+
+      if (advance) pc_d = taken ? pc_code(word.target) : pc_code(pc_next_digits);
+
+      if (advance && (word.kind == UOP_END)) begin
+        state_d = JOB_RESULT;
+        if (in_run) status_d = word.status;
+      end
+    end
+
+    // job state
+    unique case (state_q)
+      JOB_IDLE: begin
+        if (job_valid_i) begin
+          state_d = JOB_START;
+          status_d = ST_OK;
+          cleaned_d = 1'b0;
+          held_d = 1'b1;
+        end
+      end
+      JOB_START: begin
+        if (start_count_q == 2'd2) begin
+          if (check_status == ST_OK) begin
+            state_d = JOB_RUN;
+            pc_d = pc_code(entry_digits);
+            loop_d = LOOP_OFF;
+          end else begin
+            state_d  = JOB_RESULT;
+            status_d = check_status;
+          end
+        end
+      end
+      JOB_ABORT: begin
+        if (any_fault || lc_change_i) status_d = ST_FAULT;
+        if ((abort_count_q == 2'd3) && wr_idle_i) begin
+          if (cleaned_q || (status_d == ST_BUS_ERROR)) begin
+            state_d = JOB_RESULT;
+          end else begin
+            state_d = JOB_CLEAN;
+            cleaned_d = 1'b1;
+            pc_d = pc_code(pc_digits(ENTRY_CLEAN));
+            loop_d = LOOP_OFF;
+          end
+        end
+      end
+      JOB_CLEAN: begin
+        // cleaning goes on after a unit fault and stops after an own fault
+        if (any_fault || lc_change_i) status_d = ST_FAULT;
+        if (own_fault) state_d = JOB_ABORT;
+      end
+      JOB_RESULT: begin
+        if (result_ready_i) begin
+          state_d = JOB_IDLE;
+          held_d  = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+
+    // a stop wins over the micro-instruction of the same cycle
+    if (stop_fault || stop_bus || stop_abort) begin
+      state_d = JOB_ABORT;
+      issue   = 1'b0;
+      if (stop_fault) status_d = ST_FAULT;
+      else if (stop_bus) status_d = ST_BUS_ERROR;
+      else status_d = ST_ABORTED;
+    end
+
+    // an illegal job state ends a held job with FAULT, else returns to idle
+    if (state_illegal) begin
+      issue = 1'b0;
+      if (held) begin
+        state_d  = JOB_ABORT;
+        status_d = ST_FAULT;
+      end else begin
+        state_d = JOB_IDLE;
+      end
+    end
+  end
+
+  assign cmd_clear = (state_d == JOB_ABORT);
+
+  // ---------------------------------------------------------------------------
+  // REGISTERS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= JOB_IDLE;
+      loop_q         <= LOOP_OFF;
+      pc_q           <= pc_code(pc_digits(ENTRY_CLEAN));
+      round_q        <= '0;
+      round_parity_q <= 1'b0;
+      held_q         <= '0;
+      status_q       <= ST_OK;
+      cleaned_q      <= 1'b0;
+      start_count_q  <= '0;
+      abort_count_q  <= '0;
+      watchdog_q     <= '0;
+    end else begin
+      state_q <= state_d;
+      loop_q <= loop_d;
+      pc_q <= pc_d;
+      round_q <= round_d;
+      round_parity_q <= round_parity_q ^ (^(round_d ^ round_q));
+      held_q <= {3{held_d}};
+      status_q <= status_d;
+      cleaned_q <= cleaned_d;
+      start_count_q <= in_start ? start_count_q + 1'b1 : '0;
+      abort_count_q  <= (in_abort && (abort_count_q != 2'd3)) ? abort_count_q + 1'b1 :
+                        (in_abort ? abort_count_q : '0);
+      // the watchdog is held while a data transfer is outstanding
+      if (!executing || advance || (state_d != state_q)) watchdog_q <= '0;
+      else if (empty[UNIT_READ] && empty[UNIT_WRITE]) watchdog_q <= watchdog_q + 1'b1;
+    end
+  end
+
+  // job descriptor and constants
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q   <= '0;
+      const_q <= '0;
+    end else begin
+      if (state_q == JOB_IDLE && job_valid_i) job_q <= job_i;
+      if (in_start) const_q <= const_d;
+    end
+  end
+
+  // results of MAT_TAG_CHECK, TR_COVER_QUERY, TR_COMPARE and PK_PARSE_END
+  logic arm_mat;
+  logic arm_tree;
+  logic arm_pack;
+
+  assign arm_mat = issue && (word.unit == UNIT_MAT) && (word.op == 4'(MAT_TAG_CHECK));
+  assign arm_tree = issue && (word.unit == UNIT_TREE) &&
+                    ((word.op == 4'(TR_COVER_QUERY)) || (word.op == 4'(TR_COMPARE)));
+  assign arm_pack = issue && (word.unit == UNIT_PACK) && (word.op == 4'(PK_PARSE_END));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_hit_q  <= 1'b0;
+      equal_q    <= 1'b0;
+      invalid_q  <= 1'b0;
+      arm_mat_q  <= 1'b0;
+      arm_tree_q <= 1'b0;
+      arm_pack_q <= 1'b0;
+    end else if (!executing) begin
+      arm_mat_q  <= 1'b0;
+      arm_tree_q <= 1'b0;
+      arm_pack_q <= 1'b0;
+    end else begin
+      if (arm_mat) arm_mat_q <= 1'b1;
+      else if (done[UNIT_MAT]) arm_mat_q <= 1'b0;
+      if (arm_tree) arm_tree_q <= 1'b1;
+      else if (done[UNIT_TREE]) arm_tree_q <= 1'b0;
+      if (arm_pack) arm_pack_q <= 1'b1;
+      else if (done[UNIT_PACK]) arm_pack_q <= 1'b0;
+      if (arm_mat_q && done[UNIT_MAT]) tag_hit_q <= mat_tag_hit_i;
+      if (arm_tree_q && done[UNIT_TREE]) equal_q <= tree_equal_i;
+      if (arm_pack_q && done[UNIT_PACK]) invalid_q <= pack_invalid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q       <= '0;
+      fault_valid_q <= 1'b0;
+    end else begin
+      fault_q       <= fault_d;
+      fault_valid_q <= (fault_d != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  assign job_ready_o = (state_q == JOB_IDLE);
+  assign result_valid_o = in_result;
+  assign result_o = '{status: status_q, out_bytes: '0};
+  assign job_set_o = job_q.set[SET_W-1:0];
+  assign job_active_o = (state_q != JOB_IDLE);
+  assign unit_abort_o = in_abort;
+  assign fault_valid_o = fault_valid_q;
+  assign fault_o = fault_q;
+  assign idle_o = (state_q == JOB_IDLE);
+
+  // KEYGEN, SIGN and PRESIGN are not programmed yet, so no random bytes are requested
+  assign rng_req_valid_o = 1'b0;
+  assign rng_req_o = '0;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [1:0] jobs_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_open_q <= '0;
+    end else begin
+      jobs_open_q <= jobs_open_q + 2'(job_valid_i && job_ready_o) -
+                     2'(result_valid_o && result_ready_i);
+    end
+  end
+
+  `CEL_ASSERT(SeqOneJobAtATime, jobs_open_q <= 2'd1)
+  `CEL_ASSERT(SeqOneResultPerJob, (result_valid_o && result_ready_i) |-> (jobs_open_q == 2'd1))
+  `CEL_ASSERT(SeqAcceptOnlyIdle, (job_valid_i && job_ready_o) |-> (jobs_open_q == 2'd0))
+  `CEL_ASSERT(SeqAbortFourCycles, $rose(unit_abort_o) |-> unit_abort_o [* 4])
+  `CEL_ASSERT(
+      SeqIdleNoCommand,
+      idle_o |-> !(key_cmd_valid_o || shake_cmd_valid_o || sample_cmd_valid_o || arith_cmd_valid_o || mat_cmd_valid_o || tree_cmd_valid_o || pack_cmd_valid_o || rd_cmd_valid_o || wr_cmd_valid_o))
+  `CEL_ASSERT(SeqResultAfterEmpty, (in_run && (state_d == JOB_RESULT)) |-> (empty == '1))
+  `CEL_ASSERT(SeqResultCommandAlone, (arm_mat || arm_tree || arm_pack) |-> empty[word.unit])
+  `CEL_ASSERT_HANDSHAKE(SeqResultHold, result_valid_o, result_ready_i, result_o, 1'b0)
+  `CEL_ASSERT_KNOWN(SeqResultValidKnown, result_valid_o)
+  `CEL_ASSERT_KNOWN(SeqAbortKnown, unit_abort_o)
+`endif
 endmodule

@@ -52,3 +52,15 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'s_valid_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'s_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'secret_ready_i'*"
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_keys.sv"
+// Sequencer blocks take the shared job, set and micro-instruction structs whole and use a part of each.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'cfg*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'job*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'jc'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_issue.sv" -match "*'word_i'*"
+// Unit masks are defined for every unit, whether or not a program waits on it.
+lint_off -rule UNUSEDPARAM -file "*/rtl/cel_seq_pkg.sv"
+// Test seeds and random bytes serve KEYGEN and SIGN, which have no program yet.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq.sv" -match "*'test_mode_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq.sv" -match "*'rng_req_ready_i'*"
+// Assertions disable on the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_seq*.sv"

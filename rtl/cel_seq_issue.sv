@@ -1,0 +1,338 @@
+// Builds unit commands from a micro-instruction and holds them until accepted.
+module cel_seq_issue
+  import cel_pkg::*;
+  import cel_seq_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    input  logic                          load_i,
+    input  uword_t                        word_i,
+    input  job_t                          job_i,
+    input  job_const_t                    const_i,
+    input  set_cfg_t                      cfg_i,
+    input  logic           [ ROUND_W-1:0] round_i,
+    input  logic                          first_round_i,
+    input  logic           [DIGEST_W-1:0] seed_pk_i,
+    output unit_mask_t                    free_o,
+    output logic                          parity_error_o,
+    // commands
+    output logic                          key_cmd_valid_o,
+    input  logic                          key_cmd_ready_i,
+    output key_cmd_t                      key_cmd_o,
+    output logic                          shake_cmd_valid_o,
+    input  logic                          shake_cmd_ready_i,
+    output shake_cmd_t                    shake_cmd_o,
+    output logic                          sample_cmd_valid_o,
+    input  logic                          sample_cmd_ready_i,
+    output sample_cmd_t                   sample_cmd_o,
+    output logic                          arith_cmd_valid_o,
+    input  logic                          arith_cmd_ready_i,
+    output arith_cmd_t                    arith_cmd_o,
+    output logic                          mat_cmd_valid_o,
+    input  logic                          mat_cmd_ready_i,
+    output mat_cmd_t                      mat_cmd_o,
+    output logic                          tree_cmd_valid_o,
+    input  logic                          tree_cmd_ready_i,
+    output tree_cmd_t                     tree_cmd_o,
+    output logic                          pack_cmd_valid_o,
+    input  logic                          pack_cmd_ready_i,
+    output pack_cmd_t                     pack_cmd_o,
+    output logic                          rd_cmd_valid_o,
+    input  logic                          rd_cmd_ready_i,
+    output dma_read_cmd_t                 rd_cmd_o,
+    output logic                          wr_cmd_valid_o,
+    input  logic                          wr_cmd_ready_i,
+    output dma_write_cmd_t                wr_cmd_o
+);
+
+  // ---------------------------------------------------------------------------
+  // FIELD SELECTION
+  // ---------------------------------------------------------------------------
+  function automatic logic [LEN_W-1:0] value(input val_e sel, input set_cfg_t cfg,
+                                             input job_const_t jc, input job_t job);
+    unique case (sel)
+      VAL_ZERO:          return '0;
+      VAL_LB2:           return LEN_W'(jc.lb2);
+      VAL_LB3:           return LEN_W'(jc.lb3);
+      VAL_LB6:           return LEN_W'(jc.lb6);
+      VAL_N:             return LEN_W'(cfg.desc.n);
+      VAL_NV:            return LEN_W'(cfg.v_count);
+      VAL_N_MINUS_K:     return LEN_W'(cfg.n_minus_k);
+      VAL_T:             return LEN_W'(cfg.desc.t);
+      VAL_V_ELEMS:       return LEN_W'(jc.v_elems);
+      VAL_W_ELEMS:       return LEN_W'(jc.w_elems);
+      VAL_BUDGET_V:      return LEN_W'(cfg.desc.budget.mat_v);
+      VAL_BUDGET_W:      return LEN_W'(cfg.desc.budget.mat_w);
+      VAL_BUDGET_E:      return LEN_W'(cfg.desc.budget.err);
+      VAL_BUDGET_EROUND: return LEN_W'(cfg.desc.budget.err_round);
+      VAL_BUDGET_UROUND: return LEN_W'(cfg.desc.budget.u_round);
+      VAL_BUDGET_C1:     return LEN_W'(cfg.desc.budget.chall1);
+      VAL_BUDGET_C2:     return LEN_W'(cfg.desc.budget.chall2);
+      VAL_PK_BYTES:      return LEN_W'(cfg.pk_bytes);
+      VAL_MSG_LEN:       return job.msg_len;
+      VAL_SIG_BODY:      return jc.sig_body_len;
+      default:           return '0;
+    endcase
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] address(input addr_e sel, input job_const_t jc,
+                                                    input job_t job);
+    unique case (sel)
+      ADDR_MSG:      return job.msg_addr;
+      ADDR_SIG:      return job.sig_addr;
+      ADDR_SIG_BODY: return jc.sig_body_addr;
+      default:       return job.pk_addr;
+    endcase
+  endfunction
+
+  logic [DS_W-1:0] ds_round;
+  logic [DS_W-1:0] ds_value;
+  logic [LEN_W-1:0] len0;
+  logic [BUDGET_W-1:0] len1;
+  logic [2:0][LEN_W-1:0] sec_count;
+
+  assign ds_round = const_i.ds_round_base + DS_W'(round_i);
+  assign len0 = value(word_i.len0, cfg_i, const_i, job_i);
+  assign len1 = BUDGET_W'(value(word_i.len1, cfg_i, const_i, job_i));
+
+  for (genvar j = 0; j < 3; j++) begin : g_sec
+    assign sec_count[j] = value(word_i.sec[j].count, cfg_i, const_i, job_i);
+  end
+
+  always_comb begin
+    unique case (word_i.ds)
+      DSEL_H0:     ds_value = DS_HASH_BASE;
+      DSEL_HROUND: ds_value = DS_HASH_BASE + ds_round;
+      DSEL_CROUND: ds_value = ds_round;
+      DSEL_C3T_M1: ds_value = const_i.ds_c3t - 1'b1;
+      DSEL_C3T:    ds_value = const_i.ds_c3t;
+      DSEL_C3T_P2: ds_value = const_i.ds_c3t + DS_W'(2);
+      default:     ds_value = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // COMMANDS
+  // ---------------------------------------------------------------------------
+  key_cmd_t       key_next;
+  shake_cmd_t     shake_next;
+  sample_cmd_t    sample_next;
+  arith_cmd_t     arith_next;
+  mat_cmd_t       mat_next;
+  tree_cmd_t      tree_next;
+  pack_cmd_t      pack_next;
+  dma_read_cmd_t  rd_next;
+  dma_write_cmd_t wr_next;
+
+  always_comb begin
+    key_next = '{
+        op: key_op_e'(word_i.op[2:0]),
+        slot: job_i.slot[SLOT_W-1:0],
+        set: job_i.set[SET_W-1:0],
+        gen: cfg_i.gen
+    };
+
+    shake_next = '0;
+    shake_next.shake256 = (cfg_i.desc.lambda != LAMBDA_128);
+    shake_next.secret = 1'b0;
+    shake_next.resume = (word_i.resume == RES_ALWAYS) ||
+                        ((word_i.resume == RES_AFTER_FIRST) && !first_round_i);
+    shake_next.suspend = word_i.suspend;
+    shake_next.ctx = word_i.ctx;
+    shake_next.src = word_i.src;
+    shake_next.append_ds = (word_i.ds != DSEL_NONE);
+    shake_next.ds = ds_value;
+    shake_next.dst0 = word_i.dst0;
+    shake_next.len0 = len0[BUDGET_W-1:0];
+    shake_next.dst1 = word_i.dst1;
+    shake_next.len1 = len1;
+
+    sample_next = '{
+        op: sample_op_e'(word_i.op[2:0]),
+        dst: sample_dst_e'(word_i.dst[1:0]),
+        count: len0[14:0],
+        budget: len1
+    };
+
+    arith_next = '{op: arith_op_e'(word_i.op[2:0]), set: job_i.set[SET_W-1:0], round: round_i};
+
+    mat_next = '{op: mat_op_e'(word_i.op), buffer: round_i[0], seed_pk: seed_pk_i};
+
+    tree_next = '{
+        op: tree_op_e'(word_i.op),
+        side: word_i.side,
+        reg_sel: word_i.reg_sel,
+        to_pack: 1'b0,
+        round: round_i
+    };
+
+    pack_next = '0;
+    pack_next.op = pack_op_e'(word_i.op[2:0]);
+    pack_next.dst = parse_dst_e'(word_i.dst);
+    pack_next.field_z = word_i.field_z;
+    pack_next.count = len0[15:0];
+    pack_next.to_dma = word_i.to_dma;
+    pack_next.side = word_i.side;
+    for (int unsigned j = 0; j < 3; j++) begin
+      pack_next.sec[j].src   = word_i.sec[j].src;
+      pack_next.sec[j].count = sec_count[j][N_W-1:0];
+    end
+
+    rd_next = '{
+        addr: address(word_i.addr, const_i, job_i),
+        len: len0,
+        dst: read_dst_e'(word_i.dst[1:0])
+    };
+
+    wr_next = '{addr: address(word_i.addr, const_i, job_i), len: len0};
+  end
+
+  // ---------------------------------------------------------------------------
+  // HOLDING REGISTERS
+  // ---------------------------------------------------------------------------
+  unit_mask_t load;
+  unit_mask_t parity_error;
+
+  always_comb begin
+    load = '0;
+    if (load_i) load[word_i.unit] = 1'b1;
+  end
+
+  cel_seq_cmd_reg #(
+      .WIDTH($bits(key_cmd_t))
+  ) u_key_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .load_i        (load[UNIT_KEYS]),
+      .data_i        (key_next),
+      .free_o        (free_o[UNIT_KEYS]),
+      .valid_o       (key_cmd_valid_o),
+      .ready_i       (key_cmd_ready_i),
+      .data_o        (key_cmd_o),
+      .parity_error_o(parity_error[UNIT_KEYS])
+  );
+
+  cel_seq_cmd_reg #(
+      .WIDTH($bits(shake_cmd_t))
+  ) u_shake_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .load_i        (load[UNIT_SHAKE]),
+      .data_i        (shake_next),
+      .free_o        (free_o[UNIT_SHAKE]),
+      .valid_o       (shake_cmd_valid_o),
+      .ready_i       (shake_cmd_ready_i),
+      .data_o        (shake_cmd_o),
+      .parity_error_o(parity_error[UNIT_SHAKE])
+  );
+
+  cel_seq_cmd_reg #(
+      .WIDTH($bits(sample_cmd_t))
+  ) u_sample_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .load_i        (load[UNIT_SAMPLE]),
+      .data_i        (sample_next),
+      .free_o        (free_o[UNIT_SAMPLE]),
+      .valid_o       (sample_cmd_valid_o),
+      .ready_i       (sample_cmd_ready_i),
+      .data_o        (sample_cmd_o),
+      .parity_error_o(parity_error[UNIT_SAMPLE])
+  );
+
+  cel_seq_cmd_reg #(
+      .WIDTH($bits(arith_cmd_t))
+  ) u_arith_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .load_i        (load[UNIT_ARITH]),
+      .data_i        (arith_next),
+      .free_o        (free_o[UNIT_ARITH]),
+      .valid_o       (arith_cmd_valid_o),
+      .ready_i       (arith_cmd_ready_i),
+      .data_o        (arith_cmd_o),
+      .parity_error_o(parity_error[UNIT_ARITH])
+  );
+
+  cel_seq_cmd_reg #(
+      .WIDTH($bits(mat_cmd_t))
+  ) u_mat_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .load_i        (load[UNIT_MAT]),
+      .data_i        (mat_next),
+      .free_o        (free_o[UNIT_MAT]),
+      .valid_o       (mat_cmd_valid_o),
+      .ready_i       (mat_cmd_ready_i),
+      .data_o        (mat_cmd_o),
+      .parity_error_o(parity_error[UNIT_MAT])
+  );
+
+  cel_seq_cmd_reg #(
+      .WIDTH($bits(tree_cmd_t))
+  ) u_tree_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .load_i        (load[UNIT_TREE]),
+      .data_i        (tree_next),
+      .free_o        (free_o[UNIT_TREE]),
+      .valid_o       (tree_cmd_valid_o),
+      .ready_i       (tree_cmd_ready_i),
+      .data_o        (tree_cmd_o),
+      .parity_error_o(parity_error[UNIT_TREE])
+  );
+
+  cel_seq_cmd_reg #(
+      .WIDTH($bits(pack_cmd_t))
+  ) u_pack_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .load_i        (load[UNIT_PACK]),
+      .data_i        (pack_next),
+      .free_o        (free_o[UNIT_PACK]),
+      .valid_o       (pack_cmd_valid_o),
+      .ready_i       (pack_cmd_ready_i),
+      .data_o        (pack_cmd_o),
+      .parity_error_o(parity_error[UNIT_PACK])
+  );
+
+  cel_seq_cmd_reg #(
+      .WIDTH($bits(dma_read_cmd_t))
+  ) u_read_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .load_i        (load[UNIT_READ]),
+      .data_i        (rd_next),
+      .free_o        (free_o[UNIT_READ]),
+      .valid_o       (rd_cmd_valid_o),
+      .ready_i       (rd_cmd_ready_i),
+      .data_o        (rd_cmd_o),
+      .parity_error_o(parity_error[UNIT_READ])
+  );
+
+  cel_seq_cmd_reg #(
+      .WIDTH($bits(dma_write_cmd_t))
+  ) u_write_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .load_i        (load[UNIT_WRITE]),
+      .data_i        (wr_next),
+      .free_o        (free_o[UNIT_WRITE]),
+      .valid_o       (wr_cmd_valid_o),
+      .ready_i       (wr_cmd_ready_i),
+      .data_o        (wr_cmd_o),
+      .parity_error_o(parity_error[UNIT_WRITE])
+  );
+
+  assign parity_error_o = |parity_error;
+endmodule

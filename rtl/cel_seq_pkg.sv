@@ -1,0 +1,190 @@
+// Micro-instruction format and selectors of the job sequencer.
+package cel_seq_pkg;
+  import cel_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // UNITS ON THE SCOREBOARD
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    UNIT_KEYS = 4'd0,
+    UNIT_SHAKE = 4'd1,
+    UNIT_SAMPLE = 4'd2,
+    UNIT_ARITH = 4'd3,
+    UNIT_MAT = 4'd4,
+    UNIT_TREE = 4'd5,
+    UNIT_PACK = 4'd6,
+    UNIT_READ = 4'd7,
+    UNIT_WRITE = 4'd8
+  } unit_e;
+
+  localparam int unsigned UNITS = 9;
+  localparam int unsigned COUNT_W = 4;  // commands outstanding per unit
+
+  typedef logic [UNITS-1:0] unit_mask_t;
+
+  localparam unit_mask_t M_KEYS = unit_mask_t'(1) << UNIT_KEYS;
+  localparam unit_mask_t M_SHAKE = unit_mask_t'(1) << UNIT_SHAKE;
+  localparam unit_mask_t M_SAMPLE = unit_mask_t'(1) << UNIT_SAMPLE;
+  localparam unit_mask_t M_ARITH = unit_mask_t'(1) << UNIT_ARITH;
+  localparam unit_mask_t M_MAT = unit_mask_t'(1) << UNIT_MAT;
+  localparam unit_mask_t M_TREE = unit_mask_t'(1) << UNIT_TREE;
+  localparam unit_mask_t M_PACK = unit_mask_t'(1) << UNIT_PACK;
+  localparam unit_mask_t M_READ = unit_mask_t'(1) << UNIT_READ;
+  localparam unit_mask_t M_WRITE = unit_mask_t'(1) << UNIT_WRITE;
+  localparam unit_mask_t M_DMA = M_READ | M_WRITE;
+  localparam unit_mask_t M_ALL = '1;
+
+  // ---------------------------------------------------------------------------
+  // MICRO-INSTRUCTIONS
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    UOP_ISSUE = 3'd0,  // one command to one unit
+    UOP_WAIT = 3'd1,  // until every unit in the mask has nothing outstanding
+    UOP_JUMP = 3'd2,  // to target when the condition holds
+    UOP_LOOP_START = 3'd3,  // round := 0
+    UOP_LOOP_NEXT = 3'd4,  // next round and jump to target, fall through after t - 1
+    UOP_END = 3'd5,  // wait for every unit, then return the status
+    UOP_TRAP = 3'd6  // unused address, an illegal state
+  } uop_e;
+
+  typedef enum logic [3:0] {
+    COND_ALWAYS = 4'd0,
+    COND_TAG_HIT = 4'd1,  // last MAT_TAG_CHECK
+    COND_REVEALED = 4'd2,  // chall2[round]
+    COND_EQUAL = 4'd3,  // last TR_COVER_QUERY or TR_COMPARE
+    COND_INVALID = 4'd4,  // last PK_PARSE_END
+    COND_VARIANT_G = 4'd5,
+    COND_MSG_EMPTY = 4'd6,
+    COND_FAULT = 4'd7  // the job ends with FAULT
+  } cond_e;
+
+  // lengths, counts and budgets taken from the set and the job
+  typedef enum logic [4:0] {
+    VAL_ZERO = 5'd0,
+    VAL_LB2 = 5'd1,
+    VAL_LB3 = 5'd2,
+    VAL_LB6 = 5'd3,
+    VAL_N = 5'd4,
+    VAL_NV = 5'd5,
+    VAL_N_MINUS_K = 5'd6,
+    VAL_T = 5'd7,
+    VAL_V_ELEMS = 5'd8,  // k (n - k)
+    VAL_W_ELEMS = 5'd9,  // m (n - m)
+    VAL_BUDGET_V = 5'd10,
+    VAL_BUDGET_W = 5'd11,
+    VAL_BUDGET_E = 5'd12,
+    VAL_BUDGET_EROUND = 5'd13,
+    VAL_BUDGET_UROUND = 5'd14,
+    VAL_BUDGET_C1 = 5'd15,
+    VAL_BUDGET_C2 = 5'd16,
+    VAL_PK_BYTES = 5'd17,
+    VAL_MSG_LEN = 5'd18,
+    VAL_SIG_BODY = 5'd19  // sig_len - 6 LB
+  } val_e;
+
+  typedef enum logic [1:0] {
+    ADDR_MSG = 2'd0,
+    ADDR_SIG = 2'd1,
+    ADDR_SIG_BODY = 2'd2,  // sig_addr + 6 LB
+    ADDR_PK = 2'd3
+  } addr_e;
+
+  typedef enum logic [2:0] {
+    DSEL_NONE = 3'd0,  // no domain value appended
+    DSEL_H0 = 3'd1,  // Hash_0
+    DSEL_HROUND = 3'd2,  // Hash_{2t-1+i}
+    DSEL_CROUND = 3'd3,  // CSPRNG_{2t-1+i}
+    DSEL_C3T_M1 = 3'd4,  // CSPRNG_{3t-1}
+    DSEL_C3T = 3'd5,  // CSPRNG_{3t}
+    DSEL_C3T_P2 = 3'd6  // CSPRNG_{3t+2}
+  } ds_e;
+
+  typedef enum logic [1:0] {
+    RES_NEVER = 2'd0,
+    RES_ALWAYS = 2'd1,
+    RES_AFTER_FIRST = 2'd2  // resume in every round but round 0
+  } resume_e;
+
+  typedef struct packed {
+    section_e src;
+    val_e     count;
+  } usec_t;
+
+  // One word of the microcode ROM. Fields that a unit does not use are zero.
+  typedef struct packed {
+    uop_e         kind;
+    logic         in_loop;  // must run inside the round loop
+    unit_e        unit;
+    logic [3:0]   op;       // opcode of the unit's command
+    unit_mask_t   mask;
+    cond_e        cond;
+    logic         negate;
+    logic [7:0]   target;   // two base-15 digits
+    job_status_e  status;
+    absorb_src_e  src;
+    ds_e          ds;
+    resume_e      resume;
+    logic         suspend;
+    logic [1:0]   ctx;
+    squeeze_dst_e dst0;
+    val_e         len0;     // also the count of sample, parse and read commands
+    squeeze_dst_e dst1;
+    val_e         len1;     // also the budget of sample commands
+    logic [2:0]   dst;      // sample, parse or read destination
+    logic         field_z;
+    logic         to_dma;
+    tree_side_e   side;
+    tree_reg_e    reg_sel;
+    addr_e        addr;
+    usec_t [2:0]  sec;
+  } uword_t;
+
+  // values fixed for the whole job, taken once the job's set is selected
+  typedef struct packed {
+    logic [7:0]            lb2;
+    logic [7:0]            lb3;
+    logic [8:0]            lb6;
+    logic [14:0]           v_elems;
+    logic [14:0]           w_elems;
+    logic [DS_W-1:0]       ds_round_base;      // 2t - 1
+    logic [DS_W-1:0]       ds_c3t;
+    logic [ROUND_W-1:0]    round_before_last;  // t - 2
+    logic [AXI_ADDR_W-1:0] sig_body_addr;
+    logic [LEN_W-1:0]      sig_body_len;
+  } job_const_t;
+
+  // ---------------------------------------------------------------------------
+  // CODED STATE
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PC_DIGITS = 15;  // D3_CODE[1..15] carry digits 0..14
+  localparam int unsigned PC_W = 2 * D3_W;
+  localparam int unsigned UADDR_W = 8;  // linear microcode address
+
+  typedef enum logic [D3_W-1:0] {
+    JOB_IDLE = D3_CODE[1],
+    JOB_START = D3_CODE[2],
+    JOB_RUN = D3_CODE[3],
+    JOB_ABORT = D3_CODE[4],
+    JOB_CLEAN = D3_CODE[5],
+    JOB_RESULT = D3_CODE[6]
+  } job_state_e;
+
+  typedef enum logic [D3_W-1:0] {
+    LOOP_OFF   = D3_CODE[8],
+    LOOP_FIRST = D3_CODE[9],
+    LOOP_MID   = D3_CODE[10],
+    LOOP_LAST  = D3_CODE[11]
+  } loop_state_e;
+
+  // program entry points
+  localparam int unsigned ENTRY_ZEROIZE = 0;
+  localparam int unsigned ENTRY_IMPORT = 2;
+  localparam int unsigned ENTRY_CLEAN = 14;
+  localparam int unsigned ENTRY_VERIFY = 20;
+
+  // branch target as {tens, units} in base 15
+  function automatic logic [7:0] pc_digits(input int unsigned addr);
+    return {4'(addr / PC_DIGITS), 4'(addr % PC_DIGITS)};
+  endfunction
+
+endpackage

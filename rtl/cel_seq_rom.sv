@@ -1,0 +1,365 @@
+// Microcode ROM of the job sequencer, a constant table.
+module cel_seq_rom
+  import cel_pkg::*;
+  import cel_seq_pkg::*;
+(
+    input  logic   [UADDR_W-1:0] addr_i,
+    output uword_t               word_o
+);
+
+  // ---------------------------------------------------------------------------
+  // PROGRAM ENTRY POINTS AND LABELS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned L_ZEROIZE = ENTRY_ZEROIZE;
+  localparam int unsigned L_IMPORT = ENTRY_IMPORT;
+  localparam int unsigned L_CLEAN = ENTRY_CLEAN;
+  localparam int unsigned L_VERIFY = ENTRY_VERIFY;
+  localparam int unsigned L_V_EXPAND_V = L_VERIFY + 13;
+  localparam int unsigned L_V_TAG = L_V_EXPAND_V + 4;
+  localparam int unsigned L_V_HEADER = L_V_TAG + 2;
+  localparam int unsigned L_V_EMPTY = L_V_HEADER + 14;
+  localparam int unsigned L_V_CHALL = L_V_EMPTY + 1;
+  localparam int unsigned L_V_ROUND = L_V_CHALL + 14;
+  localparam int unsigned L_V_HIDDEN = L_V_ROUND + 17;
+  localparam int unsigned L_V_LEAF = L_V_HIDDEN + 9;
+  localparam int unsigned L_V_FINAL = L_V_LEAF + 7;
+  localparam int unsigned L_END = L_V_FINAL + 19;
+
+  if (L_END > PC_DIGITS * PC_DIGITS) begin : g_rom_size
+    $error("microcode does not fit the program counter");
+  end
+
+  // ---------------------------------------------------------------------------
+  // WORD BUILDERS
+  // ---------------------------------------------------------------------------
+  function automatic uword_t u_issue(input unit_e unit, input logic [3:0] op);
+    uword_t w;
+    w = '0;
+    w.kind = UOP_ISSUE;
+    w.unit = unit;
+    w.op = op;
+    return w;
+  endfunction
+
+  function automatic uword_t u_wait(input unit_mask_t mask);
+    uword_t w;
+    w = '0;
+    w.kind = UOP_WAIT;
+    w.mask = mask;
+    return w;
+  endfunction
+
+  function automatic uword_t u_jump(input cond_e cond, input logic negate,
+                                    input int unsigned target);
+    uword_t w;
+    w = '0;
+    w.kind = UOP_JUMP;
+    w.cond = cond;
+    w.negate = negate;
+    w.target = pc_digits(target);
+    return w;
+  endfunction
+
+  function automatic uword_t u_end(input job_status_e status);
+    uword_t w;
+    w = '0;
+    w.kind = UOP_END;
+    w.mask = M_ALL;
+    w.status = status;
+    return w;
+  endfunction
+
+  function automatic uword_t u_loop_start();
+    uword_t w;
+    w = '0;
+    w.kind = UOP_LOOP_START;
+    return w;
+  endfunction
+
+  function automatic uword_t u_loop_next(input int unsigned target);
+    uword_t w;
+    w = '0;
+    w.kind = UOP_LOOP_NEXT;
+    w.in_loop = 1'b1;
+    w.target = pc_digits(target);
+    return w;
+  endfunction
+
+  function automatic uword_t u_key(input key_op_e op);
+    return u_issue(UNIT_KEYS, 4'(op));
+  endfunction
+
+  function automatic uword_t u_arith(input arith_op_e op);
+    return u_issue(UNIT_ARITH, 4'(op));
+  endfunction
+
+  function automatic uword_t u_mat(input mat_op_e op);
+    return u_issue(UNIT_MAT, 4'(op));
+  endfunction
+
+  function automatic uword_t u_tree(input tree_op_e op, input tree_reg_e reg_sel);
+    uword_t w;
+    w = u_issue(UNIT_TREE, 4'(op));
+    w.side = TSIDE_VERIFY;
+    w.reg_sel = reg_sel;
+    return w;
+  endfunction
+
+  function automatic uword_t u_tree_sign(input tree_op_e op);
+    uword_t w;
+    w = u_issue(UNIT_TREE, 4'(op));
+    w.side = TSIDE_SIGN;
+    return w;
+  endfunction
+
+  function automatic uword_t u_sample(input sample_op_e op, input sample_dst_e dst,
+                                      input val_e count, input val_e budget);
+    uword_t w;
+    w = u_issue(UNIT_SAMPLE, 4'(op));
+    w.dst = 3'(dst);
+    w.len0 = count;
+    w.len1 = budget;
+    return w;
+  endfunction
+
+  function automatic uword_t u_shake(input absorb_src_e src, input ds_e ds,
+                                     input squeeze_dst_e dst0, input val_e len0,
+                                     input squeeze_dst_e dst1, input val_e len1);
+    uword_t w;
+    w = u_issue(UNIT_SHAKE, 4'd0);
+    w.src = src;
+    w.ds = ds;
+    w.dst0 = dst0;
+    w.len0 = len0;
+    w.dst1 = dst1;
+    w.len1 = len1;
+    return w;
+  endfunction
+
+  // absorb into a suspended context
+  function automatic uword_t u_absorb(input absorb_src_e src, input logic [1:0] ctx);
+    uword_t w;
+    w = u_shake(src, DSEL_NONE, SQZ_NONE, VAL_ZERO, SQZ_NONE, VAL_ZERO);
+    w.resume = RES_AFTER_FIRST;
+    w.suspend = 1'b1;
+    w.ctx = ctx;
+    return w;
+  endfunction
+
+  // resume a context, absorb, then finish as Hash_0 into the tree
+  function automatic uword_t u_finish(input absorb_src_e src, input logic [1:0] ctx);
+    uword_t w;
+    w = u_shake(src, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+    w.resume = RES_ALWAYS;
+    w.ctx = ctx;
+    return w;
+  endfunction
+
+  function automatic uword_t u_parse(input pack_op_e op, input parse_dst_e dst, input logic field_z,
+                                     input val_e count);
+    uword_t w;
+    w = u_issue(UNIT_PACK, 4'(op));
+    w.dst = 3'(dst);
+    w.field_z = field_z;
+    w.len0 = count;
+    return w;
+  endfunction
+
+  function automatic uword_t u_emit(input section_e src0, input val_e count0, input section_e src1,
+                                    input val_e count1, input section_e src2, input val_e count2);
+    uword_t w;
+    w = u_issue(UNIT_PACK, 4'(PK_EMIT));
+    w.side = TSIDE_VERIFY;
+    w.sec[0] = '{src: src0, count: count0};
+    w.sec[1] = '{src: src1, count: count1};
+    w.sec[2] = '{src: src2, count: count2};
+    return w;
+  endfunction
+
+  function automatic uword_t u_read(input addr_e addr, input val_e len, input read_dst_e dst);
+    uword_t w;
+    w = u_issue(UNIT_READ, 4'd0);
+    w.addr = addr;
+    w.len0 = len;
+    w.dst = 3'(dst);
+    return w;
+  endfunction
+
+  // marks a word of the round loop body
+  function automatic uword_t lp(input uword_t word);
+    uword_t w;
+    w = word;
+    w.in_loop = 1'b1;
+    return w;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TABLE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    unique case (int'(addr_i))
+      // ZEROIZE_SLOT
+      L_ZEROIZE + 0: word_o = u_key(KEY_ZEROIZE);
+      L_ZEROIZE + 1: word_o = u_end(ST_OK);
+
+      // IMPORT_PK
+      L_IMPORT + 0:  word_o = u_key(KEY_IMPORT);
+      L_IMPORT + 1:  word_o = u_parse(PK_PARSE_BYTES, PDST_KEYS, 1'b0, VAL_LB2);
+      L_IMPORT + 2:  word_o = u_read(ADDR_PK, VAL_PK_BYTES, RDST_PACK);
+      L_IMPORT + 3:  word_o = u_parse(PK_PARSE_ELEMS, PDST_KEYS, 1'b0, VAL_N_MINUS_K);
+      L_IMPORT + 4:  word_o = u_wait(M_PACK);
+      L_IMPORT + 5:  word_o = u_parse(PK_PARSE_END, PDST_DROP, 1'b0, VAL_ZERO);
+      L_IMPORT + 6:  word_o = u_wait(M_PACK | M_KEYS | M_READ);
+      L_IMPORT + 7:  word_o = u_jump(COND_INVALID, 1'b0, L_IMPORT + 10);
+      L_IMPORT + 8:  word_o = u_key(KEY_COMMIT);
+      L_IMPORT + 9:  word_o = u_end(ST_OK);
+      L_IMPORT + 10: word_o = u_key(KEY_ZEROIZE);
+      L_IMPORT + 11: word_o = u_end(ST_INVALID);
+
+      // clear working memory after FAULT or ABORTED
+      L_CLEAN + 0: word_o = u_mat(MAT_CLEAR);
+      L_CLEAN + 1: word_o = u_tree_sign(TR_CLEAR);
+      L_CLEAN + 2: word_o = u_arith(AR_CLEAR);
+      L_CLEAN + 3: word_o = u_jump(COND_FAULT, 1'b1, L_CLEAN + 5);
+      L_CLEAN + 4: word_o = u_mat(MAT_TAG_CLEAR);
+      L_CLEAN + 5: word_o = u_end(ST_FAULT);
+
+      // VERIFY: key select and matrix cache
+      L_VERIFY + 0: word_o = u_key(KEY_SELECT);
+      L_VERIFY + 1: word_o = u_wait(M_KEYS);
+      L_VERIFY + 2: word_o = u_mat(MAT_TAG_CHECK);
+      L_VERIFY + 3: word_o = u_wait(M_MAT);
+      L_VERIFY + 4: word_o = u_jump(COND_TAG_HIT, 1'b0, L_V_HEADER);
+      L_VERIFY + 5: word_o = u_jump(COND_VARIANT_G, 1'b1, L_V_EXPAND_V);
+      L_VERIFY + 6: word_o = u_mat(MAT_EXPAND_W);
+      L_VERIFY + 7: word_o = u_sample(SMP_FZ, SDST_MAT, VAL_W_ELEMS, VAL_BUDGET_W);
+      L_VERIFY + 8: word_o = u_sample(SMP_FP, SDST_MAT, VAL_V_ELEMS, VAL_BUDGET_V);
+      L_VERIFY + 9:
+      word_o =
+          u_shake(ABS_KEY_PUBLIC, DSEL_C3T_P2, SQZ_FIFO_Z, VAL_BUDGET_W, SQZ_FIFO_P, VAL_BUDGET_V);
+      L_VERIFY + 10: word_o = u_key(KEY_READ_SEEDPK);
+      L_VERIFY + 11: word_o = u_mat(MAT_EXPAND_V);
+      L_VERIFY + 12: word_o = u_jump(COND_ALWAYS, 1'b0, L_V_TAG);
+
+      // V^T alone for RSDP
+      L_V_EXPAND_V + 0: word_o = u_mat(MAT_EXPAND_V);
+      L_V_EXPAND_V + 1: word_o = u_sample(SMP_FP, SDST_MAT, VAL_V_ELEMS, VAL_BUDGET_V);
+      L_V_EXPAND_V + 2:
+      word_o = u_shake(ABS_KEY_PUBLIC, DSEL_C3T_P2, SQZ_FIFO_P, VAL_BUDGET_V, SQZ_NONE, VAL_ZERO);
+      L_V_EXPAND_V + 3: word_o = u_key(KEY_READ_SEEDPK);
+
+      // tag set only once the expansion is complete
+      L_V_TAG + 0: word_o = u_wait(M_MAT | M_SAMPLE | M_SHAKE | M_KEYS);
+      L_V_TAG + 1: word_o = u_mat(MAT_TAG_SET);
+
+      // s row, signature header and message digest
+      L_V_HEADER + 0:  word_o = u_mat(MAT_LOAD_S);
+      L_V_HEADER + 1:  word_o = u_key(KEY_READ_S);
+      L_V_HEADER + 2:  word_o = u_tree(TR_LOAD, TREG_SALT);
+      L_V_HEADER + 3:  word_o = u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2);
+      L_V_HEADER + 4:  word_o = u_read(ADDR_SIG, VAL_LB6, RDST_PACK);
+      L_V_HEADER + 5:  word_o = u_tree(TR_LOAD, TREG_DIG_CMT);
+      L_V_HEADER + 6:  word_o = u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2);
+      L_V_HEADER + 7:  word_o = u_tree(TR_LOAD, TREG_DIG_CHALL2);
+      L_V_HEADER + 8:  word_o = u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2);
+      L_V_HEADER + 9:  word_o = u_tree(TR_CAPTURE, TREG_DIG_MSG);
+      L_V_HEADER + 10: word_o = u_jump(COND_MSG_EMPTY, 1'b0, L_V_EMPTY);
+      L_V_HEADER + 11: word_o = u_shake(ABS_DMA, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+      L_V_HEADER + 12: word_o = u_read(ADDR_MSG, VAL_MSG_LEN, RDST_SHAKE);
+      L_V_HEADER + 13: word_o = u_jump(COND_ALWAYS, 1'b0, L_V_CHALL);
+
+      L_V_EMPTY + 0: word_o = u_shake(ABS_NONE, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+
+      // dig_chall1, chall2, chall1
+      L_V_CHALL + 0: word_o = u_shake(ABS_TREE, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+      L_V_CHALL + 1: word_o = u_tree(TR_EMIT_CHALL1_IN, TREG_SALT);
+      L_V_CHALL + 2: word_o = u_tree(TR_CAPTURE, TREG_DIG_CHALL1);
+      L_V_CHALL + 3: word_o = u_sample(SMP_CHALL2, SDST_ARITH, VAL_T, VAL_BUDGET_C2);
+      L_V_CHALL + 4:
+      word_o = u_shake(ABS_TREE, DSEL_C3T, SQZ_FIFO_C, VAL_BUDGET_C2, SQZ_NONE, VAL_ZERO);
+      L_V_CHALL + 5: word_o = u_tree(TR_EMIT, TREG_DIG_CHALL2);
+      L_V_CHALL + 6: word_o = u_arith(AR_CHALL1_LOAD);
+      L_V_CHALL + 7: word_o = u_sample(SMP_FP_STAR, SDST_ARITH, VAL_T, VAL_BUDGET_C1);
+      L_V_CHALL + 8:
+      word_o = u_shake(ABS_TREE, DSEL_C3T_M1, SQZ_FIFO_P, VAL_BUDGET_C1, SQZ_NONE, VAL_ZERO);
+      L_V_CHALL + 9: word_o = u_tree(TR_EMIT, TREG_DIG_CHALL1);
+      L_V_CHALL + 10: word_o = u_wait(M_SAMPLE);
+      L_V_CHALL + 11: word_o = u_tree(TR_REF_BUILD, TREG_SALT);
+      L_V_CHALL + 12: word_o = u_read(ADDR_SIG_BODY, VAL_SIG_BODY, RDST_PACK);
+      L_V_CHALL + 13: word_o = u_loop_start();
+
+      // revealed round: seed from the cover, then cmt_1 and y
+      L_V_ROUND + 0: word_o = lp(u_jump(COND_REVEALED, 1'b1, L_V_HIDDEN));
+      L_V_ROUND + 1: word_o = lp(u_wait(M_TREE));
+      L_V_ROUND + 2: word_o = lp(u_tree(TR_COVER_QUERY, TREG_SALT));
+      L_V_ROUND + 3: word_o = lp(u_wait(M_TREE));
+      L_V_ROUND + 4: word_o = lp(u_tree(TR_ROUND_SEED, TREG_SALT));
+      L_V_ROUND + 5: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_V_ROUND + 7));
+      L_V_ROUND + 6: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB3));
+      L_V_ROUND + 7: word_o = lp(u_wait(M_TREE));
+      L_V_ROUND + 8:
+      word_o = lp(u_shake(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
+      L_V_ROUND + 9: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
+      L_V_ROUND + 10: word_o = lp(u_tree(TR_CAPTURE, TREG_CMT1));
+      L_V_ROUND + 11: word_o = lp(u_arith(AR_RESPONSE));
+      L_V_ROUND + 12: word_o = lp(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND));
+      L_V_ROUND + 13: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+      L_V_ROUND + 14:
+      word_o = lp(
+        u_shake(
+          ABS_TREE_FF, DSEL_CROUND, SQZ_FIFO_Z, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
+      );
+      L_V_ROUND + 15: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
+      L_V_ROUND + 16: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_V_LEAF));
+
+      // unrevealed round: y, v and cmt_1 from the body, then cmt_0
+      L_V_HIDDEN + 0: word_o = lp(u_wait(M_PACK));
+      L_V_HIDDEN + 1: word_o = lp(u_arith(AR_VERIFY_ZERO));
+      L_V_HIDDEN + 2: word_o = lp(u_parse(PK_PARSE_ELEMS, PDST_ARITH, 1'b0, VAL_N));
+      L_V_HIDDEN + 3: word_o = lp(u_mat(MAT_LOAD_V));
+      L_V_HIDDEN + 4: word_o = lp(u_parse(PK_PARSE_ELEMS, PDST_MAT, 1'b1, VAL_NV));
+      L_V_HIDDEN + 5: word_o = lp(u_tree(TR_LOAD, TREG_CMT1));
+      L_V_HIDDEN + 6: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2));
+      L_V_HIDDEN + 7:
+      word_o = lp(u_shake(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
+      L_V_HIDDEN + 8:
+      word_o = lp(u_emit(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2));
+
+      // every round: Merkle leaf, cmt_1 into context 0, y into context 1
+      L_V_LEAF + 0: word_o = lp(u_tree(TR_LEAF, TREG_SALT));
+      L_V_LEAF + 1: word_o = lp(u_wait(M_TREE));
+      L_V_LEAF + 2: word_o = lp(u_absorb(ABS_TREE, 2'd0));
+      L_V_LEAF + 3: word_o = lp(u_tree(TR_EMIT, TREG_CMT1));
+      L_V_LEAF + 4: word_o = lp(u_absorb(ABS_PACK, 2'd1));
+      L_V_LEAF + 5: word_o = lp(u_emit(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO));
+      L_V_LEAF + 6: word_o = u_loop_next(L_V_ROUND);
+
+      // digests and the final compare
+      L_V_FINAL + 0:  word_o = u_finish(ABS_NONE, 2'd0);
+      L_V_FINAL + 1:  word_o = u_tree(TR_CAPTURE, TREG_DIG_CMT1);
+      L_V_FINAL + 2:  word_o = u_tree(TR_ROOT, TREG_SALT);
+      L_V_FINAL + 3:  word_o = u_wait(M_TREE);
+      L_V_FINAL + 4:  word_o = u_shake(ABS_TREE_FF, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+      L_V_FINAL + 5:  word_o = u_tree(TR_EMIT_CMT_IN, TREG_SALT);
+      L_V_FINAL + 6:  word_o = u_tree(TR_CAPTURE, TREG_CALC_CMT);
+      L_V_FINAL + 7:  word_o = u_finish(ABS_TREE, 2'd1);
+      L_V_FINAL + 8:  word_o = u_tree(TR_EMIT, TREG_DIG_CHALL1);
+      L_V_FINAL + 9:  word_o = u_tree(TR_CAPTURE, TREG_CALC_CHALL2);
+      L_V_FINAL + 10: word_o = u_wait(M_ALL & ~M_DMA);
+      L_V_FINAL + 11: word_o = u_parse(PK_PARSE_END, PDST_DROP, 1'b0, VAL_ZERO);
+      L_V_FINAL + 12: word_o = u_wait(M_PACK);
+      L_V_FINAL + 13: word_o = u_tree(TR_COMPARE, TREG_SALT);
+      L_V_FINAL + 14: word_o = u_wait(M_TREE | M_READ);
+      L_V_FINAL + 15: word_o = u_jump(COND_INVALID, 1'b0, L_V_FINAL + 18);
+      L_V_FINAL + 16: word_o = u_jump(COND_EQUAL, 1'b1, L_V_FINAL + 18);
+      L_V_FINAL + 17: word_o = u_end(ST_OK);
+      L_V_FINAL + 18: word_o = u_end(ST_INVALID);
+
+      default: begin
+        word_o = '0;
+        word_o.kind = UOP_TRAP;
+      end
+    endcase
+  end
+
+endmodule
