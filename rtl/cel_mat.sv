@@ -1,43 +1,458 @@
 // Matrix bank, e' store, e and v buffers, all SECDED protected.
 module cel_mat
   import cel_pkg::*;
+  import cel_arith_pkg::*;
 #(
     parameter int unsigned LANES = LANES_DEFAULT
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         abort_i,
-    input  set_cfg_t                                     cfg_i,
-    input  logic             [SET_W-1:0]                 cfg_set_i,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           abort_i,
+    input  set_cfg_t                                       cfg_i,
+    input  logic     [SET_W-1:0]                           cfg_set_i,
     // commands from cel_seq
-    input  logic                                         cmd_valid_i,
-    output logic                                         cmd_ready_o,
-    input  mat_cmd_t                                     cmd_i,
-    output logic                                         done_o,
-    output logic                                         tag_hit_o,
+    input  logic                                           cmd_valid_i,
+    output logic                                           cmd_ready_o,
+    input  mat_cmd_t                                       cmd_i,
+    output logic                                           done_o,
+    output logic                                           tag_hit_o,
     // element inputs
-    input  logic                                         fp_valid_i,
-    output logic                                         fp_ready_o,
-    input  es_beat_t                                     fp_i,
-    input  logic                                         fz_valid_i,
-    output logic                                         fz_ready_o,
-    input  es_beat_t                                     fz_i,
-    input  logic                                         s_valid_i,
-    output logic                                         s_ready_o,
-    input  es_beat_t                                     s_i,
-    input  logic                                         v_valid_i,
-    output logic                                         v_ready_o,
-    input  es_beat_t                                     v_i,
+    input  logic                                           fp_valid_i,
+    output logic                                           fp_ready_o,
+    input  es_beat_t                                       fp_i,
+    input  logic                                           fz_valid_i,
+    output logic                                           fz_ready_o,
+    input  es_beat_t                                       fz_i,
+    input  logic                                           s_valid_i,
+    output logic                                           s_ready_o,
+    input  es_beat_t                                       s_i,
+    input  logic                                           v_valid_i,
+    output logic                                           v_ready_o,
+    input  es_beat_t                                       v_i,
     // row reads for cel_arith, two cycles from request to data
-    input  logic                                         row_req_i,
-    input  logic             [1:0][8:0]                  row_addr_i,
-    input  logic                                         row_s_i,
-    output logic                                         row_valid_o,
-    output elem_t            [1:0][LANES*COLS_PER_GROUP-1:0] row_o,
+    input  logic                                           row_req_i,
+    input  logic     [      1:0][                     8:0] row_addr_i,
+    input  logic                                           row_s_i,
+    output logic                                           row_valid_o,
+    output elem_t    [      1:0][LANES*COLS_PER_GROUP-1:0] row_o,
     // v buffer selected by the last MAT_LOAD_V
-    output elem_t            [MAX_N-1:0]                 v_o,
-    output logic                                         sweep_done_o,
-    output logic                                         fault_o,
-    output logic                                         sec_o
+    output elem_t    [MAX_N-1:0]                           v_o,
+    output logic                                           v_loaded_o,
+    output logic                                           sweep_done_o,
+    output logic                                           fault_o,
+    output logic                                           sec_o
 );
+  `include "cel_assert.svh"
+
+  localparam int unsigned HALF_COLS = LANES * COLS_PER_GROUP;
+  localparam int unsigned HALF_SHIFT = $clog2(HALF_COLS);
+  localparam int unsigned DEPTH = bank_depth(LANES);
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned LANE_W = $clog2(LANES);
+
+  typedef enum logic [2:0] {
+    MatIdle,
+    MatReply,
+    MatWrite,
+    MatWriteEnd,
+    MatLoadV
+  } mat_state_e;
+
+  typedef enum logic [1:0] {
+    SrcP,
+    SrcZ,
+    SrcS
+  } mat_src_e;
+
+  mat_state_e state_q, state_d;
+  logic kill;
+  logic cmd_fire;
+  logic rsdpg;
+
+  // ---------------------------------------------------------------------------
+  // SWEEP
+  // ---------------------------------------------------------------------------
+  logic [ADDR_W:0] sweep_q;
+  logic sweep_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= '0;
+      sweep_done_q <= 1'b0;
+    end else if (!sweep_done_q) begin
+      sweep_q <= sweep_q + 1'b1;
+      if (sweep_q == (ADDR_W + 1)'(DEPTH - 1)) sweep_done_q <= 1'b1;
+    end
+  end
+
+  assign kill = abort_i;
+  assign rsdpg = (cfg_i.desc.variant == VARIANT_RSDPG);
+  assign cmd_ready_o = sweep_done_q && (state_q == MatIdle) && !kill;
+  assign cmd_fire = cmd_valid_i && cmd_ready_o;
+
+  // ---------------------------------------------------------------------------
+  // ELEMENT INPUTS
+  // ---------------------------------------------------------------------------
+  logic [2:0][EPB_W-1:0] avail;
+  elem_t [2:0][ELEMS_PER_BEAT-1:0] elems;
+  logic [2:0][EPB_W-1:0] take;
+  logic [2:0] in_valid, in_ready;
+  es_beat_t [2:0] in_beat;
+  mat_src_e src_q;
+
+  assign in_valid = {s_valid_i, fz_valid_i, fp_valid_i};
+  assign in_beat = {s_i, fz_i, fp_i};
+  assign fp_ready_o = in_ready[SrcP];
+  assign fz_ready_o = in_ready[SrcZ];
+  assign s_ready_o = in_ready[SrcS];
+
+  for (genvar i = 0; i < 3; i++) begin : g_in
+    cel_arith_elem_in u_in (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .clear_i   (kill),
+        .in_valid_i(in_valid[i]),
+        .in_ready_o(in_ready[i]),
+        .in_i      (in_beat[i]),
+        .avail_o   (avail[i]),
+        .elem_o    (elems[i]),
+        .last_o    (),
+        .take_i    (take[i])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // ROW WRITER: 16 columns of one row into one lane and half per word
+  // ---------------------------------------------------------------------------
+  logic [N_W-1:0] rows_q, cols_q;
+  logic [2:0] chunks_q;
+  logic dual_q;
+  logic home_half_q;
+  logic [N_W-1:0] row_q, col_q;
+  logic [COL_W:0] pos_q;
+  logic [LANE_W:0] lane_q;
+  logic half_q;
+  logic [2:0] chunk_q;
+  logic [ADDR_W-1:0] row_base_q;
+  elem_t [COLS_PER_GROUP-1:0] word_q, word_d;
+  logic wr_valid_q;
+  logic wr_half_q;
+  logic [LANE_W:0] wr_lane_q;
+  logic [ADDR_W-1:0] wr_addr_q;
+  elem_t [COLS_PER_GROUP-1:0] wr_word_q;
+  logic [BANK_CHECK_W-1:0] wr_check;
+  logic [EPB_W-1:0] src_avail;
+  elem_t [ELEMS_PER_BEAT-1:0] src_elem;
+  logic [EPB_W-1:0] wr_take;
+  logic flush, row_end;
+  logic [N_W-1:0] n_minus_k;
+  logic [2:0] chunks_v, chunks_w;
+  logic [ADDR_W-1:0] s_base;
+
+  assign n_minus_k = cfg_i.n_minus_k;
+  assign chunks_v = rsdpg ? 3'((32'(n_minus_k) + HALF_COLS - 1) >> HALF_SHIFT) :
+      3'((32'(n_minus_k) + 2 * HALF_COLS - 1) >> (HALF_SHIFT + 1));
+  assign chunks_w = 3'((32'(cfg_i.n_minus_m) + HALF_COLS - 1) >> HALF_SHIFT);
+  assign s_base = ADDR_W'(cfg_i.desc.k * chunks_v);
+
+  assign src_avail = avail[src_q];
+  assign src_elem = elems[src_q];
+
+  always_comb begin
+    logic [N_W-1:0] room;
+    room = N_W'(COLS_PER_GROUP) - N_W'(pos_q);
+    if (cols_q - col_q < room) room = cols_q - col_q;
+    wr_take = (state_q != MatWrite) ? '0 : (N_W'(src_avail) < room) ? src_avail : EPB_W'(room);
+    take = '0;
+    take[src_q] = wr_take;
+    word_d = word_q;
+    for (int unsigned c = 0; c < COLS_PER_GROUP; c++) begin
+      for (int unsigned i = 0; i < ELEMS_PER_BEAT; i++) begin
+        if ((i < 32'(wr_take)) && (c == 32'(pos_q) + i)) word_d[c] = src_elem[i];
+      end
+    end
+    row_end = (wr_take != '0) && (col_q + N_W'(wr_take) == cols_q);
+    flush   = row_end || ((wr_take != '0) && (32'(pos_q) + 32'(wr_take) == COLS_PER_GROUP));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_q <= '0;
+      cols_q <= '0;
+      chunks_q <= '0;
+      dual_q <= 1'b0;
+      home_half_q <= 1'b0;
+      src_q <= SrcP;
+      row_q <= '0;
+      col_q <= '0;
+      pos_q <= '0;
+      lane_q <= '0;
+      half_q <= 1'b0;
+      chunk_q <= '0;
+      row_base_q <= '0;
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= flush && !kill;
+      if (cmd_fire) begin
+        row_q   <= '0;
+        col_q   <= '0;
+        pos_q   <= '0;
+        lane_q  <= '0;
+        chunk_q <= '0;
+        unique case (cmd_i.op)
+          MAT_EXPAND_W: begin
+            src_q <= SrcZ;
+            rows_q <= cfg_i.desc.m;
+            cols_q <= cfg_i.n_minus_m;
+            chunks_q <= chunks_w;
+            dual_q <= 1'b0;
+            home_half_q <= 1'b0;
+            half_q <= 1'b0;
+            row_base_q <= '0;
+          end
+          MAT_LOAD_S: begin
+            src_q <= SrcS;
+            rows_q <= N_W'(1);
+            cols_q <= n_minus_k;
+            chunks_q <= chunks_v;
+            dual_q <= !rsdpg;
+            home_half_q <= rsdpg;
+            half_q <= rsdpg;
+            row_base_q <= s_base;
+          end
+          default: begin
+            src_q <= SrcP;
+            rows_q <= cfg_i.desc.k;
+            cols_q <= n_minus_k;
+            chunks_q <= chunks_v;
+            dual_q <= !rsdpg;
+            home_half_q <= rsdpg;
+            half_q <= rsdpg;
+            row_base_q <= '0;
+          end
+        endcase
+      end else if (state_q == MatWrite) begin
+        pos_q <= flush ? '0 : pos_q + (COL_W + 1)'(wr_take);
+        col_q <= row_end ? '0 : col_q + N_W'(wr_take);
+        if (row_end) begin
+          row_q <= row_q + 1'b1;
+          row_base_q <= row_base_q + ADDR_W'(chunks_q);
+          lane_q <= '0;
+          chunk_q <= '0;
+          half_q <= home_half_q;
+        end else if (flush) begin
+          if (lane_q == (LANE_W + 1)'(LANES - 1)) begin
+            lane_q <= '0;
+            if (dual_q && !half_q) begin
+              half_q <= 1'b1;
+            end else begin
+              half_q  <= dual_q ? 1'b0 : half_q;
+              chunk_q <= chunk_q + 1'b1;
+            end
+          end else begin
+            lane_q <= lane_q + 1'b1;
+          end
+        end
+      end
+      if (kill) wr_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_fire || flush) word_q <= '0;
+    else if (state_q == MatWrite) word_q <= word_d;
+    if (flush) begin
+      wr_word_q <= word_d;
+      wr_half_q <= half_q;
+      wr_lane_q <= lane_q;
+      wr_addr_q <= row_base_q + ADDR_W'(chunk_q);
+    end
+  end
+
+  cel_secded_enc #(
+      .DATA_W(BANK_DATA_W)
+  ) u_enc (
+      .data_i (wr_word_q),
+      .check_o(wr_check)
+  );
+
+  // ---------------------------------------------------------------------------
+  // BANK
+  // ---------------------------------------------------------------------------
+  logic [1:0][ADDR_W-1:0] rd_addr;
+  logic [1:0] rd_valid_q;
+  logic [1:0][LANES-1:0][BANK_WORD_W-1:0] rdata, rdata_q;
+  logic [1:0][LANES-1:0] single, double;
+  logic sec_q, ded_q;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    assign rd_addr[h] = row_s_i ? s_base + ADDR_W'(row_addr_i[h]) : ADDR_W'(row_addr_i[h]);
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      logic write;
+      assign write = !sweep_done_q ||
+          (wr_valid_q && (wr_half_q == 1'(h)) && (wr_lane_q == (LANE_W + 1)'(l)));
+
+      cel_ram_1p #(
+          .WIDTH(BANK_WORD_W),
+          .DEPTH(DEPTH)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (write || row_req_i),
+          .we_i   (write),
+          .addr_i (!sweep_done_q ? ADDR_W'(sweep_q) : write ? wr_addr_q : rd_addr[h]),
+          .wdata_i(!sweep_done_q ? '0 : {wr_check, wr_word_q}),
+          .rdata_o(rdata[h][l])
+      );
+
+      cel_secded_dec #(
+          .DATA_W(BANK_DATA_W)
+      ) u_dec (
+          .data_i  (rdata_q[h][l][BANK_DATA_W-1:0]),
+          .check_i (rdata_q[h][l][BANK_WORD_W-1:BANK_DATA_W]),
+          .data_o  (row_o[h][l*COLS_PER_GROUP+:COLS_PER_GROUP]),
+          .single_o(single[h][l]),
+          .double_o(double[h][l])
+      );
+    end
+  end
+
+  // macro output registered ahead of the decoder
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= '0;
+      sec_q <= 1'b0;
+      ded_q <= 1'b0;
+    end else begin
+      rd_valid_q <= {rd_valid_q[0], row_req_i && sweep_done_q};
+      sec_q <= rd_valid_q[1] && (single != '0);
+      ded_q <= rd_valid_q[1] && (double != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q[0]) rdata_q <= rdata;
+  end
+
+  assign row_valid_o = rd_valid_q[1];
+  assign sec_o = sec_q;
+  assign fault_o = ded_q;
+
+  // ---------------------------------------------------------------------------
+  // TAG AND V BUFFERS
+  // ---------------------------------------------------------------------------
+  logic tag_valid_q;
+  logic [DIGEST_W-1:0] tag_seed_q;
+  logic [SET_W-1:0] tag_set_q;
+  logic [GEN_W-1:0] tag_gen_q;
+  logic tag_hit_q;
+  elem_t [1:0][MAX_N-1:0] vbuf_q;
+  logic v_sel_q;
+  logic v_buffer_q;
+  logic [N_W-1:0] v_pos_q;
+  logic v_last;
+  logic v_loaded_q;
+
+  assign v_ready_o = (state_q == MatLoadV) || kill;
+  assign v_last = (state_q == MatLoadV) && v_valid_i &&
+      (v_pos_q + N_W'(v_i.count) >= cfg_i.v_count);
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      MatIdle: begin
+        if (cmd_fire) begin
+          unique case (cmd_i.op)
+            MAT_EXPAND_V, MAT_EXPAND_W, MAT_LOAD_S: state_d = MatWrite;
+            MAT_LOAD_V: state_d = MatLoadV;
+            default: state_d = MatReply;
+          endcase
+        end
+      end
+      MatReply: state_d = MatIdle;
+      MatWrite: if (row_end && (row_q == rows_q - 1'b1)) state_d = MatWriteEnd;
+      MatWriteEnd: state_d = MatIdle;
+      MatLoadV: if (v_last) state_d = MatIdle;
+      default: state_d = MatIdle;
+    endcase
+    if (kill) state_d = MatIdle;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= MatIdle;
+      tag_valid_q <= 1'b0;
+      tag_seed_q <= '0;
+      tag_set_q <= '0;
+      tag_gen_q <= '0;
+      tag_hit_q <= 1'b0;
+      v_sel_q <= 1'b0;
+      v_buffer_q <= 1'b0;
+      v_pos_q <= '0;
+      v_loaded_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      v_loaded_q <= 1'b0;
+      if (cmd_fire) begin
+        v_buffer_q <= cmd_i.buffer;
+        v_pos_q <= '0;
+        unique case (cmd_i.op)
+          MAT_TAG_CHECK: begin
+            tag_hit_q <= tag_valid_q && (tag_seed_q == cmd_i.seed_pk) &&
+                (tag_set_q == cfg_set_i) && (tag_gen_q == cfg_i.gen);
+          end
+          MAT_TAG_SET: begin
+            tag_valid_q <= 1'b1;
+            tag_seed_q  <= cmd_i.seed_pk;
+            tag_set_q   <= cfg_set_i;
+            tag_gen_q   <= cfg_i.gen;
+          end
+          MAT_TAG_CLEAR, MAT_EXPAND_V, MAT_EXPAND_W: tag_valid_q <= 1'b0;
+          default: ;
+        endcase
+      end
+      if ((state_q == MatLoadV) && v_valid_i) v_pos_q <= v_pos_q + N_W'(v_i.count);
+      if (v_last && !kill) begin
+        v_sel_q <= v_buffer_q;
+        v_loaded_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < MAX_N; c++) begin
+      if ((state_q == MatLoadV) && v_valid_i && !kill && (c >= 32'(v_pos_q)) &&
+          (c < 32'(v_pos_q) + 32'(v_i.count))) begin
+        vbuf_q[v_buffer_q][c] <= v_i.elem[c-32'(v_pos_q)];
+      end
+    end
+    if (!sweep_done_q || (cmd_fire && (cmd_i.op == MAT_CLEAR))) vbuf_q <= '0;
+  end
+
+  assign v_o = vbuf_q[v_sel_q];
+  assign v_loaded_o = v_loaded_q;
+  assign tag_hit_o = tag_hit_q;
+  assign done_o = ((state_q == MatReply) || (state_q == MatWriteEnd) || v_loaded_q) && !kill;
+  assign sweep_done_o = sweep_done_q;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `CEL_ASSERT(MatNoReadDuringWrite, !(row_req_i && wr_valid_q))
+  `CEL_ASSERT(MatNoReadBeforeSweep, row_req_i |-> sweep_done_q)
+  `CEL_ASSERT(MatReadInBank, row_req_i |-> (32'(rd_addr[0]) < DEPTH) && (32'(rd_addr[1]) < DEPTH))
+  `CEL_ASSERT(MatWriteInBank, flush |-> (32'(row_base_q) + 32'(chunk_q) < DEPTH))
+  `CEL_ASSERT_DIS(
+      MatExpandPBelowP,
+      ((state_q == MatWrite) && (src_q == SrcP) && (wr_take != '0)) |-> (src_elem[0] < cfg_i.desc.p),
+      kill)
+  `CEL_ASSERT_DIS(
+      MatExpandZBelowZ,
+      ((state_q == MatWrite) && (src_q == SrcZ) && (wr_take != '0)) |-> (src_elem[0] < cfg_i.desc.z),
+      kill)
+  `CEL_ASSERT_DIS(
+      MatVBeatFits,
+      ((state_q == MatLoadV) && v_valid_i) |-> ((v_pos_q + N_W'(v_i.count) <= cfg_i.v_count) && (v_i.last == (v_pos_q + N_W'(v_i.count) == cfg_i.v_count))),
+      kill)
+  `CEL_ASSERT(MatChunks, cmd_fire |-> (32'(chunks_v) <= acc_slots(LANES
+                         )) && (!rsdpg || (32'(chunks_w) <= acc_slots(LANES))))
 endmodule

@@ -18,6 +18,13 @@ ${CEL_ROOT}/rtl/cel_shake.sv
 ${CEL_ROOT}/rtl/cel_sample_reject.sv
 ${CEL_ROOT}/rtl/cel_sample_chall2.sv
 ${CEL_ROOT}/rtl/cel_sample.sv
+${CEL_ROOT}/rtl/cel_arith_pkg.sv
+${CEL_ROOT}/rtl/cel_arith_barrett.sv
+${CEL_ROOT}/rtl/cel_arith_elem_in.sv
+${CEL_ROOT}/rtl/cel_arith_load.sv
+${CEL_ROOT}/rtl/cel_arith_elem.sv
+${CEL_ROOT}/rtl/cel_arith_lane.sv
+${CEL_ROOT}/rtl/cel_arith_mac.sv
 ${CEL_ROOT}/rtl/cel_arith.sv
 ${CEL_ROOT}/rtl/cel_mat.sv
 ${CEL_ROOT}/rtl/cel_tree_stack.sv

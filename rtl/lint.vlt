@@ -64,3 +64,24 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq.sv" -match "*'test_mode_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq.sv" -match "*'rng_req_ready_i'*"
 // Assertions disable on the asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_seq*.sv"
+// Arithmetic and matrix bank: the package serves both units, and each unit lint sees only part of it.
+lint_off -rule UNUSEDPARAM -file "*/rtl/cel_arith_pkg.sv"
+// Arithmetic and matrix bank: assertions are disabled on the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_arith*"
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_mat*"
+// Arithmetic and matrix bank: last flags and reducer tags are left open where unused.
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_arith*"
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_mat*"
+// Arithmetic and matrix bank: the set struct and descriptor are taken whole and used in part.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith*.sv" -match "*'cfg_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_load.sv" -match "*'desc_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_elem.sv" -match "*'const_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_mat.sv" -match "*'cfg_i'*"
+// Barrett: only the low bits of the quotient estimate and the high bits of x mu are needed.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_barrett.sv" -match "*'quot_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_barrett.sv" -match "*'prod_sum'*"
+// Constant routine: the top quotient and remainder bits are zero for every legal modulus.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_load.sv" -match "*'rem_*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_load.sv" -match "*'quot_*"
+// Element pipeline: the multiplier operands leave the pipeline at the product stage.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_elem.sv" -match "*'meta4_q'*"

@@ -1,0 +1,126 @@
+// Testbench of cel_arith with cel_mat attached, checked against a reference written from the specification.
+module tb_arith;
+  import cel_pkg::*;
+
+  parameter int unsigned LANES = 8;
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, RESET, DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  set_cfg_t cfg;
+  logic [SET_W-1:0] job_set;
+  logic abort;
+
+  logic ar_cmd_valid, ar_cmd_ready, ar_done;
+  arith_cmd_t ar_cmd;
+  logic load_valid, load_ready, load_done, load_ok;
+  logic [SET_W-1:0] load_set;
+  set_desc_t load_desc;
+  logic ar_fp_valid, ar_fp_ready, ar_fz_valid, ar_fz_ready, ar_y_valid, ar_y_ready;
+  es_beat_t ar_fp, ar_fz, ar_y;
+  logic row_req, row_s, row_valid;
+  logic [1:0][8:0] row_addr;
+  elem_t [1:0][LANES*COLS_PER_GROUP-1:0] row;
+  elem_t [MAX_N-1:0] mat_v;
+  logic v_loaded;
+  logic s_valid, s_ready, y_valid, y_ready;
+  es_beat_t s_out, y_out;
+  logic ar_busy, ar_sweep_done, ar_fault, ar_sec;
+
+  logic mat_cmd_valid, mat_cmd_ready, mat_done, mat_tag_hit;
+  mat_cmd_t mat_cmd;
+  logic mt_fp_valid, mt_fp_ready, mt_fz_valid, mt_fz_ready, mt_s_valid, mt_s_ready;
+  logic mt_v_valid, mt_v_ready;
+  es_beat_t mt_fp, mt_fz, mt_s, mt_v;
+  logic mat_sweep_done, mat_fault, mat_sec;
+
+  cel_arith #(
+      .LANES(LANES)
+  ) u_arith (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .abort_i     (abort),
+      .cfg_i       (cfg),
+      .cmd_valid_i (ar_cmd_valid),
+      .cmd_ready_o (ar_cmd_ready),
+      .cmd_i       (ar_cmd),
+      .done_o      (ar_done),
+      .load_valid_i(load_valid),
+      .load_ready_o(load_ready),
+      .load_set_i  (load_set),
+      .load_desc_i (load_desc),
+      .load_done_o (load_done),
+      .load_ok_o   (load_ok),
+      .fp_valid_i  (ar_fp_valid),
+      .fp_ready_o  (ar_fp_ready),
+      .fp_i        (ar_fp),
+      .fz_valid_i  (ar_fz_valid),
+      .fz_ready_o  (ar_fz_ready),
+      .fz_i        (ar_fz),
+      .y_valid_i   (ar_y_valid),
+      .y_ready_o   (ar_y_ready),
+      .y_i         (ar_y),
+      .row_req_o   (row_req),
+      .row_addr_o  (row_addr),
+      .row_s_o     (row_s),
+      .row_valid_i (row_valid),
+      .row_i       (row),
+      .v_i         (mat_v),
+      .v_loaded_i  (v_loaded),
+      .s_valid_o   (s_valid),
+      .s_ready_i   (s_ready),
+      .s_o         (s_out),
+      .y_valid_o   (y_valid),
+      .y_ready_i   (y_ready),
+      .y_o         (y_out),
+      .busy_o      (ar_busy),
+      .sweep_done_o(ar_sweep_done),
+      .fault_o     (ar_fault),
+      .sec_o       (ar_sec)
+  );
+
+  cel_mat #(
+      .LANES(LANES)
+  ) u_mat (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .abort_i     (abort),
+      .cfg_i       (cfg),
+      .cfg_set_i   (job_set),
+      .cmd_valid_i (mat_cmd_valid),
+      .cmd_ready_o (mat_cmd_ready),
+      .cmd_i       (mat_cmd),
+      .done_o      (mat_done),
+      .tag_hit_o   (mat_tag_hit),
+      .fp_valid_i  (mt_fp_valid),
+      .fp_ready_o  (mt_fp_ready),
+      .fp_i        (mt_fp),
+      .fz_valid_i  (mt_fz_valid),
+      .fz_ready_o  (mt_fz_ready),
+      .fz_i        (mt_fz),
+      .s_valid_i   (mt_s_valid),
+      .s_ready_o   (mt_s_ready),
+      .s_i         (mt_s),
+      .v_valid_i   (mt_v_valid),
+      .v_ready_o   (mt_v_ready),
+      .v_i         (mt_v),
+      .row_req_i   (row_req),
+      .row_addr_i  (row_addr),
+      .row_s_i     (row_s),
+      .row_valid_o (row_valid),
+      .row_o       (row),
+      .v_o         (mat_v),
+      .v_loaded_o  (v_loaded),
+      .sweep_done_o(mat_sweep_done),
+      .fault_o     (mat_fault),
+      .sec_o       (mat_sec)
+  );
+
+  `include "tb_arith_ref.svh"
+  `include "tb_arith_drive.svh"
+  `include "tb_arith_tests.svh"
+endmodule

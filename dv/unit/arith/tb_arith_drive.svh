@@ -1,0 +1,159 @@
+// ---------------------------------------------------------------------------
+// STREAM DRIVERS AND MONITORS
+// ---------------------------------------------------------------------------
+int gap_pct = 20;  // chance of an idle cycle between beats
+int ready_pct = 70;  // chance of ready on the result streams
+bit full_beats = 1'b0;
+int errors = 0;
+int ar_done_count = 0;
+int mat_done_count = 0;
+int sec_count = 0;
+int fault_count = 0;
+
+// One element vector as beats of 1 to 4 elements with random idle cycles.
+`define TB_ELEM_DRIVER(NAME, VALID, READY, DATA) \
+  task automatic NAME(input vec_t values); \
+    int pos = 0; \
+    while (pos < values.size()) begin \
+      int count; \
+      @(negedge clk); \
+      if (($urandom % 100) < gap_pct) begin \
+        VALID = 1'b0; \
+        continue; \
+      end \
+      count = full_beats ? ELEMS_PER_BEAT : 1 + ($urandom % ELEMS_PER_BEAT); \
+      if (count > values.size() - pos) count = values.size() - pos; \
+      DATA = '0; \
+      for (int i = 0; i < count; i++) DATA.elem[i] = elem_t'(values[pos+i]); \
+      DATA.count = EPB_W'(count); \
+      DATA.last = (pos + count == values.size()); \
+      VALID = 1'b1; \
+      do @(posedge clk); while (!READY); \
+      pos += count; \
+    end \
+    @(negedge clk); \
+    VALID = 1'b0; \
+  endtask
+
+`TB_ELEM_DRIVER(drive_ar_fp, ar_fp_valid, ar_fp_ready, ar_fp)
+`TB_ELEM_DRIVER(drive_ar_fz, ar_fz_valid, ar_fz_ready, ar_fz)
+`TB_ELEM_DRIVER(drive_ar_y, ar_y_valid, ar_y_ready, ar_y)
+`TB_ELEM_DRIVER(drive_mt_fp, mt_fp_valid, mt_fp_ready, mt_fp)
+`TB_ELEM_DRIVER(drive_mt_fz, mt_fz_valid, mt_fz_ready, mt_fz)
+`TB_ELEM_DRIVER(drive_mt_s, mt_s_valid, mt_s_ready, mt_s)
+`TB_ELEM_DRIVER(drive_mt_v, mt_v_valid, mt_v_ready, mt_v)
+
+task automatic ar_command(arith_op_e op, int set, int round);
+  @(negedge clk);
+  ar_cmd = '0;
+  ar_cmd.op = op;
+  ar_cmd.set = SET_W'(set);
+  ar_cmd.round = ROUND_W'(round);
+  ar_cmd_valid = 1'b1;
+  do @(posedge clk); while (!ar_cmd_ready);
+  @(negedge clk);
+  ar_cmd_valid = 1'b0;
+endtask
+
+// issue a cel_mat command, return once it is done
+task automatic mat_command(mat_op_e op, bit buffer = 1'b0, logic [DIGEST_W-1:0] seed = '0);
+  int target;
+  @(negedge clk);
+  mat_cmd = '0;
+  mat_cmd.op = op;
+  mat_cmd.buffer = buffer;
+  mat_cmd.seed_pk = seed;
+  mat_cmd_valid = 1'b1;
+  do @(posedge clk); while (!mat_cmd_ready);
+  target = mat_done_count + 1;
+  @(negedge clk);
+  mat_cmd_valid = 1'b0;
+  while (mat_done_count < target) @(posedge clk);
+endtask
+
+task automatic load_set_desc(int set, tset_t s, output bit ok);
+  @(negedge clk);
+  load_desc = '0;
+  load_desc.p = ELEM_W'(s.p);
+  load_desc.z = ELEM_W'(s.z);
+  load_desc.g = ELEM_W'(s.g);
+  load_desc.n = N_W'(s.n);
+  load_set = SET_W'(set);
+  load_valid = 1'b1;
+  do @(posedge clk); while (!load_ready);
+  @(negedge clk);
+  load_valid = 1'b0;
+  do @(posedge clk); while (!load_done);
+  ok = load_ok;
+endtask
+
+// RESULT MONITORS
+vec_t  exp_s_q  [$];
+vec_t  exp_y_q  [$];
+string exp_s_tag[$];
+string exp_y_tag[$];
+vec_t got_s, got_y;
+bit check_results = 1'b1;
+
+always @(negedge clk) begin
+  s_ready <= ($urandom % 100) < ready_pct;
+  y_ready <= ($urandom % 100) < ready_pct;
+end
+
+function automatic void compare(string what, string tag, vec_t expected, vec_t got);
+  if (expected.size() != got.size()) begin
+    $error("%s %s: %0d elements, expected %0d", what, tag, got.size(), expected.size());
+    errors++;
+    return;
+  end
+  begin
+    int wrong = 0;
+    for (int i = 0; i < expected.size(); i++) begin
+      if (expected[i] != got[i]) begin
+        if (wrong == 0) begin
+          $error("%s %s: element %0d is %0d, expected %0d", what, tag, i, got[i], expected[i]);
+        end
+        wrong++;
+      end
+    end
+    if (wrong != 0) begin
+      $display("%s %s: %0d of %0d elements wrong", what, tag, wrong, expected.size());
+      errors++;
+    end
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && s_valid && s_ready) begin
+    for (int i = 0; i < s_out.count; i++) got_s.push_back(int'(s_out.elem[i]));
+    if (s_out.last) begin
+      if (exp_s_q.size() == 0) begin
+        $error("unexpected s' vector");
+        errors++;
+      end else begin
+        automatic vec_t  expected = exp_s_q.pop_front();
+        automatic string tag = exp_s_tag.pop_front();
+        if (check_results) compare("s'", tag, expected, got_s);
+      end
+      got_s.delete();
+    end
+  end
+  if (rst_n && y_valid && y_ready) begin
+    for (int i = 0; i < y_out.count; i++) got_y.push_back(int'(y_out.elem[i]));
+    if (y_out.last) begin
+      if (exp_y_q.size() == 0) begin
+        $error("unexpected y vector");
+        errors++;
+      end else begin
+        automatic vec_t  expected = exp_y_q.pop_front();
+        automatic string tag = exp_y_tag.pop_front();
+        if (check_results) compare("y", tag, expected, got_y);
+      end
+      got_y.delete();
+    end
+  end
+  if (ar_done) ar_done_count++;
+  if (mat_done) mat_done_count++;
+  if (ar_sec || mat_sec) sec_count++;
+  if (ar_fault || mat_fault) fault_count++;
+end

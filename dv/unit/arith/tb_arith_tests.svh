@@ -1,0 +1,411 @@
+// ---------------------------------------------------------------------------
+// TEST SETS (the interface specification's test parameter sets, and edges)
+// ---------------------------------------------------------------------------
+localparam tset_t TINY_R = '{"tiny-r", 1'b0, 127, 7, 2, 16, 8, 0, 16};
+localparam tset_t TINY_G = '{"tiny-g", 1'b1, 509, 127, 16, 16, 8, 6, 16};
+localparam tset_t SMALL_G = '{"small-g-t192", 1'b1, 509, 127, 16, 24, 12, 10, 21};
+localparam tset_t SMALL_R = '{"small-r-t256", 1'b0, 127, 7, 2, 32, 16, 0, 24};
+localparam tset_t LARGE_R = '{"large-r", 1'b0, 1019, 509, 4, 256, 128, 0, 1024};
+localparam tset_t LARGE_G = '{"large-g", 1'b1, 1019, 509, 4, 256, 128, 128, 1024};
+localparam tset_t EDGE_R = '{"edge-r-k1", 1'b0, 1019, 509, 4, 256, 1, 0, 8};
+localparam tset_t EDGE_G = '{"edge-g-k127", 1'b1, 1019, 509, 4, 256, 127, 127, 8};
+localparam tset_t EDGE_G2 = '{"edge-g-m1", 1'b1, 1019, 509, 4, 255, 200, 1, 8};
+localparam tset_t BAD_G = '{"bad-g", 1'b0, 127, 7, 3, 16, 8, 0, 16};
+localparam tset_t UNIT_G = '{"unit-g", 1'b0, 127, 7, 1, 16, 8, 0, 16};
+
+int cycle = 0;
+int cmd_cycle, v_cycle, done_cycle;
+int set_gen[PARAM_SETS];
+
+always @(posedge clk) begin
+  cycle++;
+  if (ar_cmd_valid && ar_cmd_ready) cmd_cycle = cycle;
+  if (v_loaded) v_cycle = cycle;
+  if (ar_done) done_cycle = cycle;
+end
+
+task automatic load_and_check(int set, tset_t s);
+  bit ok;
+  bit expected;
+  load_set_desc(set, s, ok);
+  expected = order_ok(s.p, s.z, s.g);
+  set_gen[set]++;
+  if (ok !== expected) begin
+    $error("load of %s into set %0d: ok %0b, expected %0b", s.name, set, ok, expected);
+    errors++;
+  end else begin
+    $display("load %s into set %0d: ok %0b as expected", s.name, set, ok);
+  end
+endtask
+
+// fill the bank with random V^T, W and s through the cel_mat ports
+task automatic expand_bank(tset_t s, int set);
+  vec_t flat_v, flat_w, svec;
+  cfg = make_cfg(s, set_gen[set]);
+  job_set = SET_W'(set);
+  for (int r = 0; r < s.k; r++) begin
+    for (int c = 0; c < s.n - s.k; c++) begin
+      ref_vt[r][c] = $urandom % s.p;
+      flat_v.push_back(ref_vt[r][c]);
+    end
+  end
+  if (s.rsdpg) begin
+    for (int r = 0; r < s.m; r++) begin
+      for (int c = 0; c < s.n - s.m; c++) begin
+        ref_w[r][c] = $urandom % s.z;
+        flat_w.push_back(ref_w[r][c]);
+      end
+    end
+  end
+  for (int c = 0; c < s.n - s.k; c++) begin
+    ref_s[c] = $urandom % s.p;
+    svec.push_back(ref_s[c]);
+  end
+  if (s.rsdpg) begin
+    fork
+      mat_command(MAT_EXPAND_W);
+      drive_mt_fz(flat_w);
+    join
+  end
+  fork
+    mat_command(MAT_EXPAND_V);
+    drive_mt_fp(flat_v);
+  join
+  fork
+    mat_command(MAT_LOAD_S);
+    drive_mt_s(svec);
+  join
+endtask
+
+// tag commands: miss after an expansion, hit once set, miss on another seed or generation
+task automatic check_tag(int set);
+  logic [DIGEST_W-1:0] seed;
+  seed = {16{$urandom}};
+  mat_command(MAT_TAG_CHECK, 1'b0, seed);
+  if (mat_tag_hit) begin
+    $error("tag hit after an expansion");
+    errors++;
+  end
+  mat_command(MAT_TAG_SET, 1'b0, seed);
+  mat_command(MAT_TAG_CHECK, 1'b0, seed);
+  if (!mat_tag_hit) begin
+    $error("tag miss after MAT_TAG_SET");
+    errors++;
+  end
+  mat_command(MAT_TAG_CHECK, 1'b0, seed ^ 1);
+  if (mat_tag_hit) begin
+    $error("tag hit on another seed_pk");
+    errors++;
+  end
+  cfg.gen = cfg.gen + 1'b1;
+  mat_command(MAT_TAG_CHECK, 1'b0, seed);
+  if (mat_tag_hit) begin
+    $error("tag hit on another generation");
+    errors++;
+  end
+  cfg.gen = cfg.gen - 1'b1;
+endtask
+
+typedef struct {
+  bit zero;
+  int round;
+  vec_t a;  // y or e'
+  vec_t b;  // v or u'
+} round_t;
+
+int v_buffer = 0;
+
+// chall1 load (optional), then rounds of AR_VERIFY_ZERO and AR_RESPONSE in random order
+task automatic run_rounds(tset_t s, int set, int count, bit load_chall1, int zero_pct = 50);
+  round_t rounds[$];
+  vec_t chall1;
+  int commands;
+  int target;
+  commands = count + (load_chall1 ? 1 : 0);
+  if (load_chall1) begin
+    chall1 = random_vec(s.t, s.p, 1);
+    foreach (chall1[i]) ref_chall1[i] = chall1[i];
+  end
+  for (int i = 0; i < count; i++) begin
+    round_t r;
+    r.zero  = ($urandom % 100) < zero_pct;
+    r.round = $urandom % s.t;
+    if (r.zero) begin
+      r.a = random_vec(s.n, s.p);
+      r.b = random_vec(nv_of(s), s.z);
+      exp_s_q.push_back(ref_verify_zero(s, ref_chall1[r.round], r.a, r.b));
+      exp_s_tag.push_back($sformatf("%s round %0d (zero)", s.name, i));
+      exp_y_q.push_back(r.a);
+    end else begin
+      r.a = random_vec(nv_of(s), s.z);
+      r.b = random_vec(s.n, s.p);
+      exp_y_q.push_back(ref_response(s, ref_chall1[r.round], r.a, r.b));
+    end
+    exp_y_tag.push_back($sformatf("%s round %0d (%s)", s.name, i, r.zero ? "zero" : "response"));
+    rounds.push_back(r);
+  end
+  target = ar_done_count + commands;
+  fork
+    begin
+      if (load_chall1) ar_command(AR_CHALL1_LOAD, set, 0);
+      foreach (rounds[i])
+      ar_command(rounds[i].zero ? AR_VERIFY_ZERO : AR_RESPONSE, set, rounds[i].round);
+    end
+    begin
+      if (load_chall1) drive_ar_fp(chall1);
+      foreach (rounds[i]) if (!rounds[i].zero) drive_ar_fp(rounds[i].b);
+    end
+    begin
+      foreach (rounds[i]) if (!rounds[i].zero) drive_ar_fz(rounds[i].a);
+    end
+    begin
+      foreach (rounds[i]) begin
+        if (rounds[i].zero) begin
+          drive_ar_y(rounds[i].a);
+          fork
+            mat_command(MAT_LOAD_V, v_buffer[0]);
+            drive_mt_v(rounds[i].b);
+          join
+          v_buffer++;
+        end
+      end
+    end
+  join
+  fork
+    begin
+      while ((ar_done_count < target) || (exp_s_q.size() != 0) || (exp_y_q.size() != 0)) begin
+        @(posedge clk);
+      end
+    end
+    begin
+      repeat (200000) @(posedge clk);
+      $error("%s: time-out, %0d of %0d commands done, %0d s' and %0d y outstanding", s.name,
+             ar_done_count - target + commands, commands, exp_s_q.size(), exp_y_q.size());
+      errors++;
+    end
+  join_any
+  disable fork;
+  if (ar_done_count != target) begin
+    $error("%s: %0d done pulses, expected %0d", s.name, ar_done_count - target + commands,
+           commands);
+    errors++;
+  end
+  $display("%s: %0d rounds checked", s.name, count);
+endtask
+
+// one AR_VERIFY_ZERO with full-rate streams and no backpressure
+task automatic measure(tset_t s, int set);
+  int saved_gap = gap_pct;
+  int saved_ready = ready_pct;
+  gap_pct = 0;
+  ready_pct = 100;
+  full_beats = 1'b1;
+  repeat (10) @(posedge clk);
+  run_rounds(s, set, 1, 1'b0, 100);
+  $display(
+      "CYCLES %s LANES=%0d: AR_VERIFY_ZERO %0d cycles from command to done, %0d from v loaded to done",
+      s.name, LANES, done_cycle - cmd_cycle, done_cycle - v_cycle);
+  gap_pct = saved_gap;
+  ready_pct = saved_ready;
+  full_beats = 1'b0;
+endtask
+
+// ---------------------------------------------------------------------------
+// SECDED INJECTION: bit flips in the model memory of half A, lane 0, tile 0
+// ---------------------------------------------------------------------------
+if (LANES == 4) begin : g_inject
+  task automatic flip(int address, int bit_index);
+    u_mat.g_half[0].g_lane[0].u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_512.u_macro.mem[address][bit_index] ^= 1'b1;
+  endtask
+end else begin : g_inject
+  task automatic flip(int address, int bit_index);
+    u_mat.g_half[0].g_lane[0].u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_256.u_macro.mem[address][bit_index] ^= 1'b1;
+  endtask
+end
+
+task automatic test_secded(tset_t s, int set);
+  int sec_before;
+  int fault_before;
+  sec_before   = sec_count;
+  fault_before = fault_count;
+  g_inject.flip(0, 5);
+  run_rounds(s, set, 2, 1'b0, 100);
+  if (sec_count <= sec_before) begin
+    $error("no corrected-error pulse for a single-bit flip");
+    errors++;
+  end
+  if (fault_count != fault_before) begin
+    $error("fault raised for a single-bit flip");
+    errors++;
+  end
+  $display("single-bit flip corrected, %0d pulses", sec_count - sec_before);
+
+  // two flips: the fault is raised, the job is aborted and the bank restored
+  g_inject.flip(0, 9);
+  check_results = 1'b0;
+  fork
+    begin
+      run_rounds(s, set, 1, 1'b0, 100);
+    end
+    begin
+      while (fault_count <= fault_before) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  @(negedge clk);
+  abort = 1'b1;
+  ar_cmd_valid = 1'b0;
+  mat_cmd_valid = 1'b0;
+  ar_y_valid = 1'b0;
+  mt_v_valid = 1'b0;
+  ar_fp_valid = 1'b0;
+  ar_fz_valid = 1'b0;
+  repeat (4) @(negedge clk);
+  abort = 1'b0;
+  exp_s_q.delete();
+  exp_y_q.delete();
+  exp_s_tag.delete();
+  exp_y_tag.delete();
+  got_s.delete();
+  got_y.delete();
+  check_results = 1'b1;
+  if (fault_count == fault_before) begin
+    $error("no fault for a double-bit flip");
+    errors++;
+  end else begin
+    $display("double-bit flip raised the fault");
+  end
+  g_inject.flip(0, 5);
+  g_inject.flip(0, 9);
+  repeat (20) @(posedge clk);
+  run_rounds(s, set, 3, 1'b0);
+endtask
+
+// ---------------------------------------------------------------------------
+// TEST LIST
+// ---------------------------------------------------------------------------
+task automatic test_basic();
+  load_and_check(1, BAD_G);
+  load_and_check(1, UNIT_G);
+  load_and_check(0, TINY_R);
+  load_and_check(1, TINY_G);
+  expand_bank(TINY_R, 0);
+  check_tag(0);
+  run_rounds(TINY_R, 0, 12, 1'b1);
+  expand_bank(TINY_G, 1);
+  run_rounds(TINY_G, 1, 12, 1'b1);
+  expand_bank(SMALL_G, 1);
+  run_rounds(SMALL_G, 1, 8, 1'b1);
+  expand_bank(SMALL_R, 0);
+  run_rounds(SMALL_R, 0, 8, 1'b1);
+endtask
+
+task automatic test_large();
+  load_and_check(2, LARGE_R);
+  expand_bank(LARGE_R, 2);
+  run_rounds(LARGE_R, 2, 4, 1'b1);
+  measure(LARGE_R, 2);
+  expand_bank(LARGE_G, 2);
+  run_rounds(LARGE_G, 2, 4, 1'b1);
+  measure(LARGE_G, 2);
+endtask
+
+task automatic test_edge();
+  load_and_check(3, EDGE_R);
+  expand_bank(EDGE_R, 3);
+  run_rounds(EDGE_R, 3, 4, 1'b1);
+  expand_bank(EDGE_G, 3);
+  run_rounds(EDGE_G, 3, 4, 1'b1);
+  expand_bank(EDGE_G2, 3);
+  run_rounds(EDGE_G2, 3, 4, 1'b1);
+endtask
+
+// Loading one set while another set's rounds run leaves the running set's table intact.
+task automatic test_r1();
+  load_and_check(0, TINY_R);
+  load_and_check(2, LARGE_R);
+  expand_bank(LARGE_R, 2);
+  run_rounds(LARGE_R, 2, 1, 1'b1);
+  fork
+    run_rounds(LARGE_R, 2, 6, 1'b0);
+    begin
+      repeat (50) @(posedge clk);
+      load_and_check(1, TINY_G);
+      load_and_check(3, SMALL_G);
+    end
+  join
+  expand_bank(TINY_R, 0);
+  run_rounds(TINY_R, 0, 6, 1'b1);
+  expand_bank(TINY_G, 1);
+  run_rounds(TINY_G, 1, 6, 1'b1);
+endtask
+
+task automatic test_secded_all();
+  load_and_check(0, TINY_R);
+  expand_bank(TINY_R, 0);
+  run_rounds(TINY_R, 0, 2, 1'b1);
+  test_secded(TINY_R, 0);
+  load_and_check(1, TINY_G);
+  expand_bank(TINY_G, 1);
+  run_rounds(TINY_G, 1, 2, 1'b1);
+  test_secded(TINY_G, 1);
+endtask
+
+initial begin
+  string test;
+  int seed;
+  if (!$value$plusargs("test=%s", test)) test = "basic";
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  void'($urandom(seed));
+  abort = 1'b0;
+  ar_cmd_valid = 1'b0;
+  load_valid = 1'b0;
+  ar_fp_valid = 1'b0;
+  ar_fz_valid = 1'b0;
+  ar_y_valid = 1'b0;
+  mat_cmd_valid = 1'b0;
+  mt_fp_valid = 1'b0;
+  mt_fz_valid = 1'b0;
+  mt_s_valid = 1'b0;
+  mt_v_valid = 1'b0;
+  ar_cmd = '0;
+  mat_cmd = '0;
+  load_set = '0;
+  load_desc = '0;
+  job_set = '0;
+  cfg = make_cfg(TINY_R, 0);
+  foreach (set_gen[i]) set_gen[i] = 0;
+  repeat (3) @(negedge clk);
+  rst_n = 1'b1;
+
+  // a load and a command wait for the sweep
+  @(negedge clk);
+  if (load_ready || ar_cmd_ready || mat_cmd_ready) begin
+    $error("load or command accepted during the sweep");
+    errors++;
+  end
+  while (!(ar_sweep_done && mat_sweep_done)) @(posedge clk);
+
+  case (test)
+    "basic": test_basic();
+    "large": test_large();
+    "edge": test_edge();
+    "r1": test_r1();
+    "secded": test_secded_all();
+    "all": begin
+      test_basic();
+      test_large();
+      test_edge();
+      test_r1();
+      test_secded_all();
+    end
+    default: begin
+      $error("unknown test %s", test);
+      errors++;
+    end
+  endcase
+  repeat (20) @(posedge clk);
+  if (errors == 0) $display("PASS tb_arith %s LANES=%0d", test, LANES);
+  else $error("FAIL tb_arith %s LANES=%0d: %0d errors", test, LANES, errors);
+  $finish;
+end

@@ -1,0 +1,33 @@
+ARITH_DV    := $(CEL_ROOT)/dv/unit/arith
+ARITH_BUILD := $(BUILD)/arith
+ARITH_SEED  ?= 1
+ARITH_SRC   := -f $(CEL_ROOT)/rtl/cel_arith.f -f $(CEL_ROOT)/rtl/cel_mat.f \
+  $(CEL_ROOT)/dv/sram/cel_sram_models.sv +incdir+$(ARITH_DV) $(ARITH_DV)/tb_arith.sv
+ARITH_CASES := basic large edge r1 secded
+ARITH_LANES := 4 8 16
+
+# $(call arith_sim,test,lanes)
+arith_sim = mkdir -p $(ARITH_BUILD)/$(1)_l$(2) && cd $(ARITH_BUILD)/$(1)_l$(2) && \
+  $(SIM_RUN) $(SIM_FLAGS) $(ARITH_SRC) -G LANES=$(2) --top tb_arith --seed $(ARITH_SEED) \
+  +test=$(1) +seed=$(ARITH_SEED)
+
+ARITH_TESTS := $(foreach c,$(ARITH_CASES),$(foreach l,$(ARITH_LANES),arith_$(c)_l$(l)))
+TESTS += $(ARITH_TESTS) arith_verilator
+
+.PHONY: $(addprefix test-,$(ARITH_TESTS)) test-arith_verilator
+
+$(addprefix test-,$(ARITH_TESTS)): test-arith_%:
+	$(call arith_sim,$(word 1,$(subst _l, ,$*)),$(word 2,$(subst _l, ,$*)))
+
+# Verilator build of the same testbench at the shipped lane count, every case in one run
+ARITH_VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_arith -GLANES=8
+
+$(ARITH_BUILD)/vl/Vtb_arith: $(ARITH_DV)/tb_arith.sv $(wildcard $(ARITH_DV)/*.svh) \
+    $(CEL_ROOT)/rtl/cel_arith.f $(CEL_ROOT)/rtl/cel_mat.f $(wildcard $(CEL_ROOT)/rtl/cel_arith*.sv) \
+    $(CEL_ROOT)/rtl/cel_mat.sv
+	@mkdir -p $(ARITH_BUILD)/vl
+	$(VERILATOR) $(ARITH_VL_FLAGS) -Mdir $(ARITH_BUILD)/vl $(ARITH_SRC)
+
+test-arith_verilator: $(ARITH_BUILD)/vl/Vtb_arith
+	cd $(ARITH_BUILD)/vl && ./Vtb_arith +test=all +seed=$(ARITH_SEED)

@@ -1,0 +1,87 @@
+// Four-stage Barrett reduction of a 22-bit value by a runtime modulus below 2^10.
+module cel_arith_barrett
+  import cel_pkg::*;
+  import cel_arith_pkg::*;
+#(
+    parameter int unsigned TAG_W = 1
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                valid_i,
+    input  logic [RED_IN_W-1:0] value_i,
+    input  logic [  ELEM_W-1:0] modulus_i,
+    input  logic [RED_MU_W-1:0] mu_i,
+    input  logic [   TAG_W-1:0] tag_i,
+    output logic                valid_o,
+    output logic [  ELEM_W-1:0] value_o,
+    output logic [   TAG_W-1:0] tag_o
+);
+  `include "cel_assert.svh"
+
+  localparam int unsigned MU_LO_W = 11;
+  localparam int unsigned MU_HI_W = RED_MU_W - MU_LO_W;
+  localparam int unsigned QUOT_W = RED_IN_W - 1;  // x / q for q >= 3
+  localparam int unsigned REM_W = ELEM_W + 2;  // x - qe q < 2q
+
+  logic [3:0] valid_q;
+  logic [3:0][TAG_W-1:0] tag_q;
+  logic [2:0][ELEM_W-1:0] modulus_q;
+  logic [1:0][REM_W-1:0] low_q;
+  logic [RED_IN_W+MU_HI_W-1:0] prod_hi_q;
+  logic [RED_IN_W+MU_LO_W-1:0] prod_lo_q;
+  logic [QUOT_W-1:0] quot_q;
+  logic [REM_W-1:0] rem_q;
+  logic [ELEM_W-1:0] result_q;
+
+  logic [RED_IN_W+RED_MU_W-1:0] prod_sum;
+  logic [REM_W-1:0] quot_times_q;
+  logic [REM_W-1:0] rem_d;
+
+  // VALID AND TAG PIPELINE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[2:0], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_q <= {tag_q[2:0], tag_i};
+    modulus_q <= {modulus_q[1:0], modulus_i};
+    low_q <= {low_q[0], value_i[REM_W-1:0]};
+  end
+
+  // STAGE 1: x mu in two halves
+  always_ff @(posedge clk_i) begin
+    prod_hi_q <= value_i * mu_i[RED_MU_W-1:MU_LO_W];
+    prod_lo_q <= value_i * mu_i[MU_LO_W-1:0];
+  end
+
+  // STAGE 2: quotient estimate, at most one below floor(x / q)
+  assign prod_sum = {prod_hi_q, {MU_LO_W{1'b0}}} + (RED_IN_W + RED_MU_W)'(prod_lo_q);
+
+  always_ff @(posedge clk_i) begin
+    quot_q <= prod_sum[RED_SHIFT+:QUOT_W];
+  end
+
+  // STAGE 3: remainder below 2q, so the low bits suffice
+  assign quot_times_q = REM_W'(quot_q[REM_W-1:0] * modulus_q[1]);
+  assign rem_d = low_q[1] - quot_times_q;
+
+  always_ff @(posedge clk_i) begin
+    rem_q <= rem_d;
+  end
+
+  // STAGE 4: final correction
+  always_ff @(posedge clk_i) begin
+    result_q <= (rem_q >= REM_W'(modulus_q[2])) ? ELEM_W'(rem_q - REM_W'(modulus_q[2])) :
+        ELEM_W'(rem_q);
+  end
+
+  assign valid_o = valid_q[3];
+  assign value_o = result_q;
+  assign tag_o   = tag_q[3];
+
+  `CEL_ASSERT(BarrettRemainderRange, valid_q[2] |-> (rem_q < 2 * REM_W'(modulus_q[2])))
+endmodule

@@ -1,0 +1,67 @@
+// Widths and column mapping shared by the arithmetic lanes and the matrix bank.
+package cel_arith_pkg;
+  import cel_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // REDUCTION
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RED_IN_W = 22;  // reducer input, accumulators included
+  localparam int unsigned RED_SHIFT = 22;  // mu = floor(2^22 / q)
+  localparam int unsigned RED_MU_W = 21;  // q >= 3
+  localparam int unsigned FOLD_SHIFT = 20;  // accumulators fold bits 21:20 back with 2^20 mod q
+  localparam int unsigned PROD_W = 2 * ELEM_W;
+
+  // per-set constants built at load
+  typedef struct packed {
+    logic [ELEM_W-1:0]   p;
+    logic [ELEM_W-1:0]   z;
+    logic [RED_MU_W-1:0] mu_p;
+    logic [RED_MU_W-1:0] mu_z;
+    logic [ELEM_W-1:0]   fold_p;  // 2^20 mod p
+    logic [ELEM_W-1:0]   fold_z;  // 2^20 mod z
+  } red_const_t;
+
+  // one pass of row broadcasts through the lanes, then a drain
+  typedef struct packed {
+    logic [1:0] half;  // halves taking part, bit 0 is half A
+    logic dual;  // row columns split over both halves
+    logic reduce_z;  // half A reduces modulo z
+    logic [N_W-1:0] rows;  // matrix rows
+    logic [2:0] chunks;  // bank words per row and half, 1 to 4
+    logic s_row;  // one more row: s times the s-row element
+    logic id_row;  // one more row: the identity part, times 1
+    logic [N_W-1:0] cols;  // result columns
+  } pass_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // MEMORY WORDS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned GTAB_DEPTH = 1024;  // entries per set, z < 1024
+  localparam int unsigned GTAB_ADDR_W = $clog2(PARAM_SETS * GTAB_DEPTH);
+  localparam int unsigned GTAB_CHECK_W = cel_secded_pkg::hamming_bits(ELEM_W) + 1;
+  localparam int unsigned GTAB_WORD_W = ELEM_W + GTAB_CHECK_W;
+
+  localparam int unsigned CHALL1_DATA_W = 2 * ELEM_W;  // two elements per word
+  localparam int unsigned CHALL1_DEPTH = MAX_T / 2;
+  localparam int unsigned CHALL1_ADDR_W = $clog2(CHALL1_DEPTH);
+  localparam int unsigned CHALL1_CHECK_W = cel_secded_pkg::hamming_bits(CHALL1_DATA_W) + 1;
+  localparam int unsigned CHALL1_WORD_W = CHALL1_DATA_W + CHALL1_CHECK_W;
+
+  localparam int unsigned BANK_DATA_W = COLS_PER_GROUP * ELEM_W;
+  localparam int unsigned BANK_CHECK_W = cel_secded_pkg::hamming_bits(BANK_DATA_W) + 1;
+  localparam int unsigned BANK_WORD_W = BANK_DATA_W + BANK_CHECK_W;
+  localparam int unsigned BANK_ADDR_W = 9;
+  localparam int unsigned COL_W = $clog2(COLS_PER_GROUP);
+
+  // Rows of up to 255 columns need up to four chunks of one half at four
+  // lanes, so the bank is twice as deep there.
+  function automatic int unsigned bank_depth(input int unsigned lanes);
+    return (lanes <= 4) ? 512 : 256;
+  endfunction
+
+  // accumulators per column: chunks of one half that a row of MAX_N columns needs
+  function automatic int unsigned acc_slots(input int unsigned lanes);
+    return MAX_N / (lanes * COLS_PER_GROUP);
+  endfunction
+
+endpackage
