@@ -47,5 +47,11 @@ ${CEL_ROOT}/rtl/cel_csr_derive.sv
 ${CEL_ROOT}/rtl/cel_csr_sets.sv
 ${CEL_ROOT}/rtl/cel_csr_entropy.sv
 ${CEL_ROOT}/rtl/cel_csr.sv
+${CEL_ROOT}/rtl/cel_seq_pkg.sv
+${CEL_ROOT}/rtl/cel_seq_rom.sv
+${CEL_ROOT}/rtl/cel_seq_cmd_reg.sv
+${CEL_ROOT}/rtl/cel_seq_board.sv
+${CEL_ROOT}/rtl/cel_seq_check.sv
+${CEL_ROOT}/rtl/cel_seq_issue.sv
 ${CEL_ROOT}/rtl/cel_seq.sv
 ${CEL_ROOT}/rtl/cel_top.sv
