@@ -280,6 +280,7 @@ module cel_top
   logic                              row_valid;
   elem_t           [           1:0][LANES*COLS_PER_GROUP-1:0] row;
   elem_t           [     MAX_N-1:0]  mat_v;
+  logic                              mat_v_loaded;
   logic            [  DIGEST_W-1:0]  salt_verify;
   logic            [  DIGEST_W-1:0]  salt_sign;
 
@@ -293,7 +294,6 @@ module cel_top
   logic mat_fault;
   logic tree_fault;
   logic keys_fault;
-  logic arith_busy;
   logic arith_sweep_done;
   logic mat_sweep_done;
   logic tree_sweep_done;
@@ -599,7 +599,7 @@ module cel_top
       .sqz_ready_o      (keys_sqz_ready),
       .sqz_i            (keys_sqz),
       .s_valid_i        (1'b0),
-      .s_ready_o        (),
+      .s_ready_o        (),  // KeyGen's s input is not connected yet
       .s_i              ('0),
       .secret_valid_o   (key_secret_valid),
       .secret_ready_i   (key_secret_ready),
@@ -733,13 +733,14 @@ module cel_top
       .row_valid_i (row_valid),
       .row_i       (row),
       .v_i         (mat_v),
+      .v_loaded_i  (mat_v_loaded),
       .s_valid_o   (arith_s_valid),
       .s_ready_i   (arith_s_ready),
       .s_o         (arith_s),
       .y_valid_o   (arith_y_valid),
       .y_ready_i   (arith_y_ready),
       .y_o         (arith_y),
-      .busy_o      (arith_busy),
+      .busy_o      (),
       .sweep_done_o(arith_sweep_done),
       .fault_o     (arith_fault),
       .sec_o       (arith_sec)
@@ -776,6 +777,7 @@ module cel_top
       .row_valid_o (row_valid),
       .row_o       (row),
       .v_o         (mat_v),
+      .v_loaded_o  (mat_v_loaded),
       .sweep_done_o(mat_sweep_done),
       .fault_o     (mat_fault),
       .sec_o       (mat_sec)
