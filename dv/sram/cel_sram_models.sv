@@ -23,7 +23,7 @@ module RM_IHPSG13_1P_256x64_c2_bm_bist (
 );
   logic [63:0] mem[256];
 
-  always_ff @(posedge A_CLK) begin
+  always @(posedge A_CLK) begin
     if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
     if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
   end
@@ -50,7 +50,7 @@ module RM_IHPSG13_1P_512x64_c2_bm_bist (
 );
   logic [63:0] mem[512];
 
-  always_ff @(posedge A_CLK) begin
+  always @(posedge A_CLK) begin
     if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
     if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
   end
@@ -77,7 +77,7 @@ module RM_IHPSG13_1P_1024x64_c2_bm_bist (
 );
   logic [63:0] mem[1024];
 
-  always_ff @(posedge A_CLK) begin
+  always @(posedge A_CLK) begin
     if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
     if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
   end
@@ -104,7 +104,7 @@ module RM_IHPSG13_1P_2048x64_c2_bm_bist (
 );
   logic [63:0] mem[2048];
 
-  always_ff @(posedge A_CLK) begin
+  always @(posedge A_CLK) begin
     if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
     if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
   end
@@ -148,12 +148,12 @@ module RM_IHPSG13_2P_256x16_c2_bm_bist (
 );
   logic [15:0] mem[256];
 
-  always_ff @(posedge A_CLK) begin
+  always @(posedge A_CLK) begin
     if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
     if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
   end
 
-  always_ff @(posedge B_CLK) begin
+  always @(posedge B_CLK) begin
     if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
     if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
   end
@@ -197,12 +197,12 @@ module RM_IHPSG13_2P_512x16_c2_bm_bist (
 );
   logic [15:0] mem[512];
 
-  always_ff @(posedge A_CLK) begin
+  always @(posedge A_CLK) begin
     if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
     if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
   end
 
-  always_ff @(posedge B_CLK) begin
+  always @(posedge B_CLK) begin
     if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
     if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
   end
@@ -246,12 +246,12 @@ module RM_IHPSG13_2P_1024x16_c2_bm_bist (
 );
   logic [15:0] mem[1024];
 
-  always_ff @(posedge A_CLK) begin
+  always @(posedge A_CLK) begin
     if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
     if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
   end
 
-  always_ff @(posedge B_CLK) begin
+  always @(posedge B_CLK) begin
     if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
     if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
   end
@@ -295,12 +295,12 @@ module RM_IHPSG13_2P_256x32_c2_bm_bist (
 );
   logic [31:0] mem[256];
 
-  always_ff @(posedge A_CLK) begin
+  always @(posedge A_CLK) begin
     if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
     if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
   end
 
-  always_ff @(posedge B_CLK) begin
+  always @(posedge B_CLK) begin
     if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
     if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
   end
@@ -344,12 +344,12 @@ module RM_IHPSG13_2P_512x32_c2_bm_bist (
 );
   logic [31:0] mem[512];
 
-  always_ff @(posedge A_CLK) begin
+  always @(posedge A_CLK) begin
     if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
     if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
   end
 
-  always_ff @(posedge B_CLK) begin
+  always @(posedge B_CLK) begin
     if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
     if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
   end
@@ -393,12 +393,12 @@ module RM_IHPSG13_2P_1024x32_c2_bm_bist (
 );
   logic [31:0] mem[1024];
 
-  always_ff @(posedge A_CLK) begin
+  always @(posedge A_CLK) begin
     if (A_MEN && A_WEN) mem[A_ADDR] <= (mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
     if (A_MEN && A_REN) A_DOUT <= mem[A_ADDR];
   end
 
-  always_ff @(posedge B_CLK) begin
+  always @(posedge B_CLK) begin
     if (B_MEN && B_WEN) mem[B_ADDR] <= (mem[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
     if (B_MEN && B_REN) B_DOUT <= mem[B_ADDR];
   end
