@@ -168,6 +168,7 @@ void HostMemory::sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
       ReadBurst rb{dut->m_axi_arid_o, dut->m_axi_araddr_o, dut->m_axi_arlen_o, 0, cycle, cycle + cfg.read_latency};
       reads_.push_back(rb);
       ar_log.push_back(rb);
+      if (on_ar) on_ar(rb);
       if (reads_.size() > 8)
         violations.push_back("more than 8 read bursts outstanding at cycle " + std::to_string(cycle));
       max_reads_outstanding = std::max(max_reads_outstanding, reads_.size());
@@ -358,6 +359,11 @@ Env::Env(const std::string& name, uint64_t s, int argc, char** argv)
   dut_->eval();
   if (ctx_->gotError()) error("design assertion failed at time zero, with rst_ni low");
   mem.on_write_done = [this](const WriteBurst& wb) { on_write(wb); };
+  mem.on_ar = [this](const ReadBurst& rb) {
+    uint64_t end = ring_base_ + 64ull * ring_size_;
+    if (rb.id == 0 && ring_size_ && (rb.addr < ring_base_ || rb.addr + 8ull * (rb.len + 1) > end))
+      error("ID 0 read outside the descriptor ring at " + hex40(rb.addr));
+  };
   mem.on_aw = [this](const WriteBurst& wb) {
     if (wb.id == 0 && mem.writes_unanswered(1))
       error("completion write AW at cycle " + std::to_string(cycle) + " while " +
@@ -730,6 +736,29 @@ unsigned Env::verify_job(unsigned set, unsigned slot, const Bytes& msg, const By
   e.status = {expect};
   e.what = what;
   return post(job, e);
+}
+
+void Env::diagnose() {
+  std::printf("[%" PRIu64 "] state: %u reads and %u/%u writes (ID 0/1) outstanding, %zu AR and %zu write bursts so far\n",
+              cycle, mem.reads_outstanding(), mem.writes_unanswered(0), mem.writes_unanswered(1), mem.ar_log.size(),
+              mem.write_log.size());
+  if (!mem.ar_log.empty()) {
+    const ReadBurst& rb = mem.ar_log.back();
+    std::printf("  last AR: cycle %" PRIu64 " ID %u address %s beats %u\n", rb.ar_cycle, rb.id, hex40(rb.addr).c_str(),
+                rb.len + 1);
+  }
+  if (!busy_rise.empty()) std::printf("  last SHAKE busy rise: cycle %" PRIu64 "\n", busy_rise.back());
+  if (in_reset_) return;
+  cycle_limit = cycle + 2000;
+  wall_limit += 10;
+  try {
+    uint32_t status = read(CEL_REG_STATUS), running = read(CEL_REG_RUNNING), alarm = read(CEL_REG_ALARM_CAUSE);
+    uint32_t cons = read(CEL_REG_RING_CONS), cpl = read(CEL_REG_CPL_PROD), irq = read(CEL_REG_IRQ_STATUS);
+    std::printf("  STATUS %s RUNNING %s ALARM_CAUSE %s RING_CONS %u CPL_PROD %u IRQ_STATUS %s\n", hex32(status).c_str(),
+                hex32(running).c_str(), hex32(alarm).c_str(), cons, cpl, hex32(irq).c_str());
+  } catch (const Fatal& f) {
+    std::printf("  registers unreadable: %s\n", f.what());
+  }
 }
 
 int Env::finish() {

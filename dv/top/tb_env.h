@@ -95,6 +95,7 @@ class HostMemory {
   std::vector<std::string> violations;
   std::function<void(const WriteBurst&)> on_write_done;
   std::function<void(const WriteBurst&)> on_aw;
+  std::function<void(const ReadBurst&)> on_ar;
 
   unsigned reads_outstanding() const { return static_cast<unsigned>(reads_.size()); }
   unsigned reads_outstanding(unsigned id) const;
@@ -246,6 +247,7 @@ class Env {
     if (!ok) error(what);
   }
   int finish();
+  void diagnose();  // bus and register state after a time-out
 
   std::vector<Completion> completions;
   std::vector<uint64_t> busy_rise;  // cycles where the SHAKE busy probe rose

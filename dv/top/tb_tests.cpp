@@ -838,6 +838,7 @@ int main(int argc, char** argv) {
     tests[name](env);
   } catch (const tb::Fatal& f) {
     env.error(f.what());
+    env.diagnose();
   } catch (const std::exception& ex) {
     env.error(std::string("exception: ") + ex.what());
   }
