@@ -80,6 +80,9 @@ module cel_shake
   shake_cmd_t                       cmd_q;
   logic                             from_tree_q;
   logic                             lockstep_q;
+  logic                             load_q;  // state takes zero or a context
+  logic                             resume_hit_q;
+  logic                             wipe_q;  // zero state and buffers
   logic                             done_q;
   logic                             done_tree_q;
   logic                             fault_q;
@@ -90,8 +93,8 @@ module cel_shake
   shake_cmd_t                       cmd_new;
   logic                             new_secret;
   logic                             new_ctx_ok;
-  logic                             resume_hit;
-  logic                             end_cmd;
+  logic                             new_resume_hit;
+  logic                             finish;
 
   logic         [      STATE_W-1:0] ctx_state_q                                   [CONTEXTS];
   logic         [        POS_W-1:0] ctx_pos_q                                     [CONTEXTS];
@@ -104,12 +107,12 @@ module cel_shake
   logic         [      STATE_W-1:0] save_state;
 
   logic                             perm_q;
+  logic                             perm_d;
   logic         [  ROUND_IDX_W-1:0] cycle_q;
   logic                             perm_start;
   logic                             core_load;
   logic         [      STATE_W-1:0] core_load_state;
   logic                             core_step;
-  logic         [  ROUND_IDX_W-1:0] core_cycle;
   logic         [   RATE_MAX_W-1:0] core_absorb;
   logic         [      STATE_W-1:0] main_state;
   logic         [      STATE_W-1:0] shadow_state;
@@ -130,11 +133,14 @@ module cel_shake
   logic         [             63:0] tail_word;
   logic         [        POS_W-1:0] pos;
   logic                             full;
-  logic                             over;
+  logic                             full_next;
+  logic                             over_next;
   logic         [   RATE_MAX_W-1:0] block;
-  logic                             take_block;
-  logic                             take_final;
+  logic                             take_block_q;
+  logic                             take_final_q;
   logic                             take;
+  logic                             take_block_next;
+  logic                             take_final_next;
 
   logic         [SQUEEZE_LEN_W-1:0] squeeze_total;
   logic         [SQUEEZE_LEN_W-1:0] squeeze_left_q;
@@ -145,8 +151,9 @@ module cel_shake
   logic                             squeeze_load;
   logic                             squeeze_can_load;
   logic                             squeeze_take;
+  logic                             squeeze_finish;
   logic                             squeeze_done;
-  logic                             squeeze_clear;
+  logic                             out_empty;
   logic                             no_output;
   logic                             out_valid;
   logic                             out_ready;
@@ -162,10 +169,12 @@ module cel_shake
     else awake_q <= 1'b1;
   end
 
+  // A command waits until the previous output has left the queue, so done
+  // pulses stay in command order.
   assign drop = awake_q && abort_i;
-  assign tree_cmd_ready_o = drop || (awake_q && phase_q == PH_IDLE);
-  assign seq_cmd_ready_o = drop || (awake_q && phase_q == PH_IDLE && !tree_cmd_valid_i);
-  assign accept = awake_q && !abort_i && (phase_q == PH_IDLE)
+  assign tree_cmd_ready_o = drop || (awake_q && phase_q == PH_IDLE && out_empty);
+  assign seq_cmd_ready_o = drop || (awake_q && phase_q == PH_IDLE && out_empty && !tree_cmd_valid_i);
+  assign accept = awake_q && !abort_i && (phase_q == PH_IDLE) && out_empty
       && (tree_cmd_valid_i || seq_cmd_valid_i);
   assign cmd_new = tree_cmd_valid_i ? tree_cmd_i : seq_cmd_i;
 
@@ -182,15 +191,20 @@ module cel_shake
   assign ctx_ok = (32'(cmd_q.ctx) < CONTEXTS);
 
   always_comb begin
-    ctx_state_sel = '0;
     ctx_pos_sel = '0;
-    resume_hit = 1'b0;
+    new_resume_hit = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (new_ctx_ok && cmd_new.ctx == 2'(c)) begin
-        ctx_state_sel = ctx_state_q[c];
         ctx_pos_sel = ctx_pos_q[c];
-        resume_hit = cmd_new.resume && ctx_valid_q[c];
+        new_resume_hit = cmd_new.resume && ctx_valid_q[c];
       end
+    end
+  end
+
+  always_comb begin
+    ctx_state_sel = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (cmd_q.ctx == 2'(c)) ctx_state_sel = ctx_state_q[c];
     end
   end
 
@@ -251,7 +265,7 @@ module cel_shake
   end
 
   assign src_stream = cmd_q.src inside {ABS_DMA, ABS_PACK, ABS_TREE, ABS_KEY_SECRET, ABS_KEY_PUBLIC};
-  assign can_write = !full || take_block;
+  assign can_write = !full || take_block_q;
   assign src_ready = (phase_q == PH_ABSORB) && src_stream && can_write;
   assign beat_fire = src_valid && src_ready;
   assign tail_fire = (phase_q == PH_TAIL) && can_write;
@@ -273,72 +287,82 @@ module cel_shake
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .shake256_i   (cmd_q.shake256),
-      .clear_i      (accept || end_cmd || abort_i),
-      .start_pos_i  (resume_hit ? ctx_pos_sel : '0),
-      .write_i      (write && !abort_i),
+      .clear_i      (wipe_q),
+      .start_i      (accept),
+      .start_pos_i  (new_resume_hit ? ctx_pos_sel : '0),
+      .write_i      (write),
       .write_data_i (write_data),
       .write_bytes_i(write_bytes),
-      .ff_load_i    (ff_fire && !abort_i),
+      .ff_load_i    (ff_fire),
       .ff_i         (tree_ff_i),
       .ds_en_i      (cmd_q.append_ds),
       .ds_i         (cmd_q.ds),
-      .take_i       (take && !abort_i),
-      .final_i      (take_final),
+      .take_i       (take),
+      .final_i      (take_final_q),
       .pos_o        (pos),
       .full_o       (full),
-      .over_o       (over),
+      .full_next_o  (full_next),
+      .over_next_o  (over_next),
       .block_o      (block)
   );
 
   // ---------------------------------------------------------------------------
   // BLOCK SCHEDULE
   // ---------------------------------------------------------------------------
-  // In PH_FINAL a block that ends exactly on the rate is the padded last
-  // block; only bytes past the rate need a plain block first.
-  assign take_block = !perm_q && full && !(phase_q == PH_FINAL && !over)
-      && (phase_q inside {PH_ABSORB, PH_TAIL, PH_FINAL, PH_SAVE});
-  assign take_final = !perm_q && (phase_q == PH_FINAL) && !over;
-  assign take = take_block || take_final;
-  assign save = !perm_q && (phase_q == PH_SAVE) && !full;
+  // A block is taken in the cycle after the buffer and core are seen ready
+  // from their next values. The decision is registered because it gates the
+  // absorb XOR of both cores, far too wide a fan-out to follow a source valid
+  // in the same cycle. In PH_FINAL a block that ends exactly on the rate is
+  // the padded last block; only bytes past the rate need a plain block first.
+  // The cycle after an accept never takes a block, and the next values seen
+  // at the accept still count against the old command's rate.
+  assign take_block_next = !abort_i && !finish && !accept && !perm_d && full_next
+      && (phase_d inside {PH_ABSORB, PH_TAIL, PH_FINAL, PH_SAVE})
+      && !(phase_d == PH_FINAL && !over_next);
+  assign take_final_next = !abort_i && !finish && !accept && !perm_d && (phase_d == PH_FINAL) && !over_next;
+  assign take = take_block_q || take_final_q;
+  assign save = !perm_q && !load_q && (phase_q == PH_SAVE) && !full;
 
   assign rate_bytes = cmd_q.shake256 ? SQUEEZE_LEN_W'(RATE256_BYTES) : SQUEEZE_LEN_W'(RATE128_BYTES);
   assign squeeze_total = SQUEEZE_LEN_W'(cmd_q.len0) + SQUEEZE_LEN_W'(cmd_q.len1);
   assign no_output = (squeeze_total == '0);
-  assign squeeze_start = take_final && !no_output;
+  assign squeeze_start = take_final_q && !no_output;
   assign squeeze_load = (phase_q == PH_SQUEEZE) && !perm_q && squeeze_pending_q && squeeze_can_load;
   assign squeeze_more = (squeeze_left_q > rate_bytes);
 
-  assign perm_start = take_block || squeeze_start || (squeeze_load && squeeze_more);
-  assign end_cmd = save || squeeze_done || (take_final && no_output);
+  assign perm_start = take_block_q || squeeze_start || (squeeze_load && squeeze_more);
+  assign finish = save || (take_final_q && no_output) || squeeze_finish;
+
+  always_comb begin
+    perm_d = perm_q && (cycle_q != ROUND_IDX_W'(PERM_CYCLES - 1));
+    if (perm_start) perm_d = 1'b1;
+    if (abort_i) perm_d = 1'b0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perm_q            <= 1'b0;
       cycle_q           <= '0;
-      squeeze_pending_q <= 1'b0;
-      squeeze_left_q    <= '0;
-    end else if (abort_i) begin
-      perm_q            <= 1'b0;
-      cycle_q           <= '0;
+      take_block_q      <= 1'b0;
+      take_final_q      <= 1'b0;
       squeeze_pending_q <= 1'b0;
       squeeze_left_q    <= '0;
     end else begin
-      if (perm_start) begin
-        perm_q  <= 1'b1;
-        cycle_q <= ROUND_IDX_W'(1);
-      end else if (perm_q) begin
-        perm_q  <= (cycle_q != ROUND_IDX_W'(PERM_CYCLES - 1));
-        cycle_q <= (cycle_q == ROUND_IDX_W'(PERM_CYCLES - 1)) ? '0 : cycle_q + 1'b1;
-      end
+      perm_q       <= perm_d;
+      take_block_q <= take_block_next;
+      take_final_q <= take_final_next;
+      if (abort_i || !perm_d) cycle_q <= '0;
+      else cycle_q <= cycle_q + 1'b1;
 
-      if (squeeze_start) begin
+      if (abort_i) begin
+        squeeze_pending_q <= 1'b0;
+        squeeze_left_q    <= '0;
+      end else if (squeeze_start) begin
         squeeze_pending_q <= 1'b1;
         squeeze_left_q    <= squeeze_total;
       end else if (squeeze_load) begin
         squeeze_pending_q <= squeeze_more;
         squeeze_left_q    <= squeeze_more ? squeeze_left_q - rate_bytes : '0;
-      end else if (end_cmd) begin
-        squeeze_pending_q <= 1'b0;
       end
     end
   end
@@ -346,12 +370,14 @@ module cel_shake
   // ---------------------------------------------------------------------------
   // MAIN AND SHADOW CORES
   // ---------------------------------------------------------------------------
-  assign core_load = accept || end_cmd || abort_i;
-  assign core_load_state = (accept && resume_hit) ? ctx_state_sel : '0;
-  assign core_step = (perm_start || perm_q) && !abort_i;
-  assign core_cycle = perm_q ? cycle_q : '0;
+  // Every select of the two states comes from a flop or a short path from
+  // flops: a command loads its start state in the cycle after it is accepted,
+  // and the state is wiped in the cycle after it finishes or aborts.
+  assign core_load = load_q || wipe_q;
+  assign core_load_state = (load_q && resume_hit_q) ? ctx_state_sel : '0;
+  assign core_step = perm_start || perm_q;
   assign core_absorb = (take || save) ? block : '0;
-  assign shadow_enable = lockstep_q || (accept && new_secret) || end_cmd || abort_i;
+  assign shadow_enable = lockstep_q || wipe_q;
 
   // Synthesis must keep the two cores apart, or the compare below folds to a
   // constant. Both instances carry keep_hierarchy, and the shadow has its own
@@ -366,7 +392,7 @@ module cel_shake
       .load_i      (core_load),
       .load_state_i(core_load_state),
       .step_i      (core_step),
-      .cycle_i     (core_cycle),
+      .cycle_i     (cycle_q),
       .absorb_i    (core_absorb),
       .state_o     (main_state)
   );
@@ -381,7 +407,7 @@ module cel_shake
       .load_i      (core_load),
       .load_state_i(core_load_state),
       .step_i      (core_step),
-      .cycle_i     (core_cycle),
+      .cycle_i     (cycle_q),
       .absorb_i    (core_absorb),
       .state_o     (shadow_state)
   );
@@ -389,7 +415,7 @@ module cel_shake
   // LOCKSTEP COMPARE
   // The registered states are the next states of the previous cycle, so the
   // flag rises one cycle after the cores diverge.
-  assign mismatch = lockstep_q && (main_state != shadow_state);
+  assign mismatch = lockstep_q && !load_q && (main_state != shadow_state);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fault_q <= 1'b0;
@@ -402,27 +428,28 @@ module cel_shake
   // ---------------------------------------------------------------------------
   // SQUEEZE
   // ---------------------------------------------------------------------------
-  assign squeeze_clear = end_cmd || abort_i;
-
   cel_shake_squeeze u_squeeze (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .shake256_i (cmd_q.shake256),
-      .clear_i    (squeeze_clear),
+      .abort_i    (abort_i),
+      .wipe_i     (wipe_q),
       .start_i    (squeeze_start),
       .dst0_i     (cmd_q.dst0),
       .len0_i     (cmd_q.len0),
       .dst1_i     (cmd_q.dst1),
       .len1_i     (cmd_q.len1),
-      .load_i     (squeeze_load && !abort_i),
+      .load_i     (squeeze_load),
       .block_i    (main_state[RATE_MAX_W-1:0]),
       .can_load_o (squeeze_can_load),
       .take_o     (squeeze_take),
+      .finish_o   (squeeze_finish),
       .out_valid_o(out_valid),
       .out_ready_i(out_ready),
       .out_o      (out_beat),
       .out_dst_o  (out_dst),
-      .done_o     (squeeze_done)
+      .done_o     (squeeze_done),
+      .empty_o    (out_empty)
   );
 
   always_comb begin
@@ -466,8 +493,8 @@ module cel_shake
         else if (beat_fire && src_beat.last) phase_d = cmd_q.suspend ? PH_SAVE : PH_TAIL;
       end
       PH_TAIL: if (tail_fire) phase_d = PH_FINAL;
-      PH_FINAL: if (take_final) phase_d = no_output ? PH_IDLE : PH_SQUEEZE;
-      PH_SQUEEZE: if (squeeze_done) phase_d = PH_IDLE;
+      PH_FINAL: if (take_final_q) phase_d = no_output ? PH_IDLE : PH_SQUEEZE;
+      PH_SQUEEZE: if (squeeze_finish) phase_d = PH_IDLE;
       PH_SAVE: if (save) phase_d = PH_IDLE;
       default: phase_d = PH_IDLE;
     endcase
@@ -475,26 +502,33 @@ module cel_shake
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q     <= PH_IDLE;
-      cmd_q       <= '0;
-      from_tree_q <= 1'b0;
-      lockstep_q  <= 1'b0;
-      done_q      <= 1'b0;
-      done_tree_q <= 1'b0;
-    end else if (abort_i) begin
-      phase_q    <= PH_IDLE;
-      lockstep_q <= 1'b0;
-      done_q     <= 1'b0;
+      phase_q      <= PH_IDLE;
+      cmd_q        <= '0;
+      from_tree_q  <= 1'b0;
+      lockstep_q   <= 1'b0;
+      load_q       <= 1'b0;
+      resume_hit_q <= 1'b0;
+      wipe_q       <= 1'b1;
+      done_q       <= 1'b0;
+      done_tree_q  <= 1'b0;
     end else begin
-      phase_q     <= phase_d;
-      done_q      <= end_cmd;
+      wipe_q      <= abort_i || finish;
+      load_q      <= accept;
+      done_q      <= !abort_i && (save || (take_final_q && no_output) || squeeze_done);
       done_tree_q <= from_tree_q;
-      if (accept) begin
-        cmd_q       <= cmd_new;
-        from_tree_q <= tree_cmd_valid_i;
-        lockstep_q  <= new_secret;
-      end else if (end_cmd) begin
+      if (abort_i) begin
+        phase_q    <= PH_IDLE;
         lockstep_q <= 1'b0;
+      end else begin
+        phase_q <= phase_d;
+        if (accept) begin
+          cmd_q        <= cmd_new;
+          from_tree_q  <= tree_cmd_valid_i;
+          lockstep_q   <= new_secret;
+          resume_hit_q <= new_resume_hit;
+        end else if (finish) begin
+          lockstep_q <= 1'b0;
+        end
       end
     end
   end
@@ -503,7 +537,7 @@ module cel_shake
   // BUSY
   // ---------------------------------------------------------------------------
   assign busy_o = core_step || write || ff_fire || take || squeeze_load || squeeze_take || save
-      || (accept && resume_hit);
+      || (load_q && resume_hit_q);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -521,7 +555,6 @@ module cel_shake
   `CEL_ASSERT_DIS(DoneOncePerCommand, done_q |-> done_owed_q, abort_i)
   `CEL_ASSERT_DIS(AcceptAfterDone, accept |-> (!done_owed_q || done_q), abort_i)
   `CEL_ASSERT(DoneExclusive, !(seq_done_o && tree_done_o))
-  `CEL_ASSERT_DIS(DoneFollowsEnd, done_q |-> $past(end_cmd), abort_i)
 
   // handshakes
   `CEL_ASSERT_HANDSHAKE(SeqCmdHold, seq_cmd_valid_i, seq_cmd_ready_o, seq_cmd_i, abort_i)
@@ -574,7 +607,7 @@ module cel_shake
       CmdDstKnown,
       accept |-> (cmd_new.dst0 inside {[SQZ_NONE : SQZ_DISCARD]}) && (cmd_new.dst1 inside {[SQZ_NONE : SQZ_DISCARD]}))
   `CEL_ASSERT(CmdResumeRate,
-              (accept && resume_hit) |-> (ctx_rate256_q[cmd_new.ctx] == cmd_new.shake256))
+              (accept && new_resume_hit) |-> (ctx_rate256_q[cmd_new.ctx] == cmd_new.shake256))
   `CEL_ASSERT_DIS(FastForwardLength,
                   ff_fire |-> (tree_ff_i.nbytes != '0) && (32'(tree_ff_i.nbytes) <= FF_W / 8),
                   abort_i)
@@ -583,9 +616,13 @@ module cel_shake
   `CEL_ASSERT(PhaseLegal,
               phase_q inside {PH_IDLE, PH_ABSORB, PH_TAIL, PH_FINAL, PH_SQUEEZE, PH_SAVE})
   `CEL_ASSERT(PermCycleRange, perm_q |-> (32'(cycle_q) < PERM_CYCLES))
-  `CEL_ASSERT_DIS(TakeNeedsCore, take |-> !perm_q, abort_i)
+  `CEL_ASSERT_DIS(PermStartsAtZero, perm_start |-> !perm_q && (cycle_q == '0), abort_i)
+  `CEL_ASSERT_DIS(TakeOnlyOnce, !(take_block_q && take_final_q), abort_i)
+  `CEL_ASSERT_DIS(TakeSeesFullBlock, take_block_q |-> full && !perm_q, abort_i)
+  `CEL_ASSERT_DIS(TakeSeesLastBlock, take_final_q |-> (phase_q == PH_FINAL) && !perm_q, abort_i)
+  `CEL_ASSERT_DIS(LoadAfterWipe, !(load_q && wipe_q), abort_i)
   `CEL_ASSERT_DIS(SqueezeLeftWhileLoading, squeeze_load |-> (squeeze_left_q != '0), abort_i)
-  `CEL_ASSERT(IdleQuiet, (phase_q == PH_IDLE) |-> !perm_q && !out_valid)
+  `CEL_ASSERT(IdleQuiet, (phase_q == PH_IDLE) |-> !perm_q && !take)
   `CEL_ASSERT(
       AbortQuiet,
       abort_i |-> !fifo_p_valid_o && !fifo_z_valid_o && !fifo_c_valid_o && !tree_sqz_valid_o && !keys_sqz_valid_o)

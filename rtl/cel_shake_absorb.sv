@@ -6,8 +6,10 @@ module cel_shake_absorb
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      shake256_i,
-    // empty the buffer and restart at start_pos_i
+    // zero the buffer bytes
     input  logic                      clear_i,
+    // next command starts at start_pos_i
+    input  logic                      start_i,
     input  logic     [     POS_W-1:0] start_pos_i,
     // one beat of up to eight bytes at the current position
     input  logic                      write_i,
@@ -23,7 +25,8 @@ module cel_shake_absorb
     input  logic                      final_i,        // add the closing pad bit
     output logic     [     POS_W-1:0] pos_o,
     output logic                      full_o,         // at least one rate block
-    output logic                      over_o,         // bytes past the rate block
+    output logic                      full_next_o,
+    output logic                      over_next_o,
     output logic     [RATE_MAX_W-1:0] block_o
 );
   `include "cel_assert.svh"
@@ -36,6 +39,7 @@ module cel_shake_absorb
   logic [           POS_W-1:0] pos_q;
   logic [           POS_W-1:0] pos_d;
   logic [           POS_W-1:0] rate_bytes;
+  logic                        over;
   logic [           POS_W-1:0] base_pos;
   logic [                 2:0] byte_offset;
   logic [      WORD_IDX_W-1:0] word_index;
@@ -47,8 +51,10 @@ module cel_shake_absorb
 
   assign rate_bytes = shake256_i ? POS_W'(RATE256_BYTES) : POS_W'(RATE128_BYTES);
   assign full_o = (pos_q >= rate_bytes);
-  assign over_o = (pos_q > rate_bytes);
+  assign over = (pos_q > rate_bytes);  // bytes past the rate block
   assign pos_o = pos_q;
+  assign full_next_o = (pos_d >= rate_bytes);
+  assign over_next_o = (pos_d > rate_bytes);
 
   // BLOCK OUT
   always_comb begin
@@ -123,8 +129,8 @@ module cel_shake_absorb
 
     if (clear_i) begin
       for (int w = 0; w < ABSORB_WORDS; w++) buffer_d[w] = '0;
-      pos_d = start_pos_i;
     end
+    if (start_i) pos_d = start_pos_i;
   end
 
   // STORAGE
@@ -141,7 +147,7 @@ module cel_shake_absorb
   `CEL_ASSERT(AbsorbPosRange, pos_q < POS_W'(8 * ABSORB_WORDS))
   `CEL_ASSERT(AbsorbNoWriteWhenFull, write_i |-> (!full_o || take_i))
   `CEL_ASSERT(AbsorbWriteBytes, write_i |-> (write_bytes_i inside {[4'd1 : 4'd8]}))
-  `CEL_ASSERT(AbsorbFinalFits, (take_i && final_i) |-> !over_o)
+  `CEL_ASSERT(AbsorbFinalFits, (take_i && final_i) |-> !over)
   `CEL_ASSERT(AbsorbFfFromEmpty, ff_load_i |-> (pos_q == '0))
   `CEL_ASSERT(AbsorbFfFits, ff_load_i |-> (32'(ff_i.nbytes) + (ds_en_i ? 3 : 1) <= 32'(rate_bytes)))
 endmodule
