@@ -1,6 +1,4 @@
-/* SHAKE reference for the cel_shake testbench, on OpenSSL libcrypto. */
 #include <openssl/evp.h>
-#include <stdio.h>
 #include <stdlib.h>
 
 #ifdef __cplusplus
