@@ -356,7 +356,10 @@ package cel_pkg;
     TR_LEAF = 4'd9,  // Merkle leaf of round: cmt_0 squeezed or cover node
     TR_ROOT = 4'd10,  // finish the Merkle root into dig_cmt0
     TR_COMPARE = 4'd11,  // result: recomputed digests equal the signature's
-    TR_CLEAR = 4'd12
+    TR_CLEAR = 4'd12,
+    TR_SEED_LEAVES = 4'd13,  // Sign: seed tree from the root seed and salt
+    TR_TREE_ROOT = 4'd14,  // Sign: Merkle root from the stored leaves into dig_cmt0
+    TR_EMIT_BODY = 4'd15  // Sign: node pair or resp position of round, see the specification
   } tree_op_e;
 
   typedef struct packed {
