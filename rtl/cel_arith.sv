@@ -97,6 +97,8 @@ module cel_arith
   red_const_t const_q[PARAM_SETS];
   logic rsdpg;
   logic cmd_fire;
+  logic op_built;
+  logic bad_op;
 
   function automatic elem_t pick(input elem_t [MAX_N-1:0] vector, input int unsigned index);
     return (index < MAX_N) ? vector[index[7:0]] : '0;
@@ -106,6 +108,8 @@ module cel_arith
   assign rsdpg = (cfg_i.desc.variant == VARIANT_RSDPG);
   assign cmd_ready_o = sweep_done_q && (fe_q == FeIdle) && !kill;
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
+  assign op_built = cmd_i.op inside {AR_CHALL1_LOAD, AR_VERIFY_ZERO, AR_RESPONSE};
+  assign bad_op = cmd_fire && !op_built;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -388,7 +392,7 @@ module cel_arith
     y_ready_o = kill;
     unique case (fe_q)
       FeIdle: begin
-        if (cmd_fire) begin
+        if (cmd_fire && op_built) begin
           fe_d = (cmd_i.op == AR_CHALL1_LOAD) ? FeChall1Wait : FeSlot;
         end
       end
@@ -882,7 +886,7 @@ module cel_arith
     end else begin
       ch1_read_q <= (chal_wait_q == 3'd2) && (fe_q == FeChallenge);
       sec_q <= elem_sec || (ch1_read_q && ch1_single);
-      fault_q <= elem_ded || (ch1_read_q && ch1_double);
+      fault_q <= elem_ded || (ch1_read_q && ch1_double) || bad_op;
     end
   end
 
@@ -897,6 +901,7 @@ module cel_arith
   // ---------------------------------------------------------------------------
   `CEL_ASSERT_HANDSHAKE(ArithSHold, s_valid_o, s_ready_i, s_o, kill)
   `CEL_ASSERT_HANDSHAKE(ArithYHold, y_valid_o, y_ready_i, y_o, kill)
+  `CEL_ASSERT(ArithBuiltOp, cmd_fire |-> op_built)
   `CEL_ASSERT(ArithNoCmdBeforeSweep, cmd_ready_o |-> sweep_done_q)
   `CEL_ASSERT_DIS(ArithVAvailRange, !(v_loaded_i && (v_avail_q == 2'd3)), kill)
   `CEL_ASSERT_DIS(ArithUFifoSpace, ufifo_push |-> ufifo_ready, kill)

@@ -67,6 +67,8 @@ module cel_mat
   mat_state_e state_q, state_d;
   logic kill;
   logic cmd_fire;
+  logic op_built;
+  logic bad_op_q;
   logic rsdpg;
 
   // ---------------------------------------------------------------------------
@@ -89,6 +91,8 @@ module cel_mat
   assign rsdpg = (cfg_i.desc.variant == VARIANT_RSDPG);
   assign cmd_ready_o = sweep_done_q && (state_q == MatIdle) && !kill;
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
+  assign op_built = cmd_i.op inside {MAT_TAG_CHECK, MAT_EXPAND_V, MAT_EXPAND_W, MAT_TAG_SET,
+                                     MAT_TAG_CLEAR, MAT_LOAD_S, MAT_LOAD_V, MAT_CLEAR};
 
   // ---------------------------------------------------------------------------
   // ELEMENT INPUTS
@@ -322,7 +326,9 @@ module cel_mat
       rd_valid_q <= '0;
       sec_q <= 1'b0;
       ded_q <= 1'b0;
+      bad_op_q <= 1'b0;
     end else begin
+      bad_op_q <= cmd_fire && !op_built;
       rd_valid_q <= {rd_valid_q[0], row_req_i && sweep_done_q};
       sec_q <= rd_valid_q[1] && (single != '0);
       ded_q <= rd_valid_q[1] && (double != '0);
@@ -335,7 +341,7 @@ module cel_mat
 
   assign row_valid_o = rd_valid_q[1];
   assign sec_o = sec_q;
-  assign fault_o = ded_q;
+  assign fault_o = ded_q || bad_op_q;
 
   // ---------------------------------------------------------------------------
   // TAG AND V BUFFERS
@@ -360,7 +366,7 @@ module cel_mat
     state_d = state_q;
     unique case (state_q)
       MatIdle: begin
-        if (cmd_fire) begin
+        if (cmd_fire && op_built) begin
           unique case (cmd_i.op)
             MAT_EXPAND_V, MAT_EXPAND_W, MAT_LOAD_S: state_d = MatWrite;
             MAT_LOAD_V: state_d = MatLoadV;
@@ -437,6 +443,7 @@ module cel_mat
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  `CEL_ASSERT(MatBuiltOp, cmd_fire |-> op_built)
   `CEL_ASSERT(MatNoReadDuringWrite, !(row_req_i && wr_valid_q))
   `CEL_ASSERT(MatNoReadBeforeSweep, row_req_i |-> sweep_done_q)
   `CEL_ASSERT(MatReadInBank, row_req_i |-> (32'(rd_addr[0]) < DEPTH) && (32'(rd_addr[1]) < DEPTH))

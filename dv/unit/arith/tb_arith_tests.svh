@@ -281,6 +281,80 @@ task automatic test_secded(tset_t s, int set);
   run_rounds(s, set, 3, 1'b0);
 endtask
 
+// abort as the sequencer does after a fault, and drop what was in flight
+task automatic pulse_abort();
+  @(negedge clk);
+  abort = 1'b1;
+  ar_cmd_valid = 1'b0;
+  mat_cmd_valid = 1'b0;
+  ar_y_valid = 1'b0;
+  mt_v_valid = 1'b0;
+  ar_fp_valid = 1'b0;
+  ar_fz_valid = 1'b0;
+  repeat (4) @(negedge clk);
+  abort = 1'b0;
+  exp_s_q.delete();
+  exp_y_q.delete();
+  exp_s_tag.delete();
+  exp_y_tag.delete();
+  got_s.delete();
+  got_y.delete();
+  repeat (20) @(posedge clk);
+endtask
+
+// ---------------------------------------------------------------------------
+// UNBUILT COMMANDS: fault, no done, and the unit still works after the abort
+// ---------------------------------------------------------------------------
+int unbuilt_arith_ops[$] = '{3, 4, 5, 6, 7};
+
+task automatic expect_fault(string what, ref int done_count);
+  int fault_before = fault_count;
+  int done_before = done_count;
+  repeat (30) @(posedge clk);
+  if (fault_count == fault_before) begin
+    $error("%s: no fault", what);
+    errors++;
+  end
+  if (done_count != done_before) begin
+    $error("%s: done pulse for a command that is not built", what);
+    errors++;
+  end
+  $display("%s: fault raised, no done", what);
+endtask
+
+task automatic test_unbuilt();
+  load_and_check(0, TINY_R);
+  expand_bank(TINY_R, 0);
+  run_rounds(TINY_R, 0, 2, 1'b1);
+  $assertoff(0, u_arith.ArithBuiltOp);
+  $assertoff(0, u_mat.MatBuiltOp);
+  foreach (unbuilt_arith_ops[i]) begin
+    @(negedge clk);
+    ar_cmd = '0;
+    ar_cmd.op = arith_op_e'(unbuilt_arith_ops[i]);
+    ar_cmd_valid = 1'b1;
+    do @(posedge clk); while (!ar_cmd_ready);
+    @(negedge clk);
+    ar_cmd_valid = 1'b0;
+    expect_fault($sformatf("arith op %0d", unbuilt_arith_ops[i]), ar_done_count);
+    pulse_abort();
+  end
+  for (int op = 8; op < 16; op++) begin
+    @(negedge clk);
+    mat_cmd = '0;
+    mat_cmd.op = mat_op_e'(op);
+    mat_cmd_valid = 1'b1;
+    do @(posedge clk); while (!mat_cmd_ready);
+    @(negedge clk);
+    mat_cmd_valid = 1'b0;
+    expect_fault($sformatf("mat op %0d", op), mat_done_count);
+    pulse_abort();
+  end
+  $asserton(0, u_arith.ArithBuiltOp);
+  $asserton(0, u_mat.MatBuiltOp);
+  run_rounds(TINY_R, 0, 4, 1'b1);
+endtask
+
 // ---------------------------------------------------------------------------
 // TEST LIST
 // ---------------------------------------------------------------------------
@@ -392,12 +466,14 @@ initial begin
     "edge": test_edge();
     "r1": test_r1();
     "secded": test_secded_all();
+    "unbuilt": test_unbuilt();
     "all": begin
       test_basic();
       test_large();
       test_edge();
       test_r1();
       test_secded_all();
+      test_unbuilt();
     end
     default: begin
       $error("unknown test %s", test);

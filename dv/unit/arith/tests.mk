@@ -12,12 +12,15 @@ arith_sim = mkdir -p $(ARITH_BUILD)/$(1)_l$(2) && cd $(ARITH_BUILD)/$(1)_l$(2) &
   +test=$(1) +seed=$(ARITH_SEED)
 
 ARITH_TESTS := $(foreach c,$(ARITH_CASES),$(foreach l,$(ARITH_LANES),arith_$(c)_l$(l)))
-TESTS += $(ARITH_TESTS) arith_verilator
+TESTS += $(ARITH_TESTS) arith_unbuilt arith_verilator
 
-.PHONY: $(addprefix test-,$(ARITH_TESTS)) test-arith_verilator
+.PHONY: $(addprefix test-,$(ARITH_TESTS)) test-arith_unbuilt test-arith_verilator
 
 $(addprefix test-,$(ARITH_TESTS)): test-arith_%:
 	$(call arith_sim,$(word 1,$(subst _l, ,$*)),$(word 2,$(subst _l, ,$*)))
+
+test-arith_unbuilt:
+	$(call arith_sim,unbuilt,8)
 
 # Verilator build of the same testbench at the shipped lane count, every case in one run
 ARITH_VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
