@@ -42,7 +42,7 @@ module cel_sample
 
   localparam int unsigned FIFO_DEPTH = 64;
   localparam int unsigned CMD_DEPTH = 2;
-  localparam int unsigned BEAT_W = $bits(bs_beat_t);
+  localparam int unsigned WORD_W = 64;
   localparam int unsigned CMD_W = $bits(sample_cmd_t);
   localparam int unsigned SAMPLERS = 3;
   localparam int unsigned PENDING_W = 4;
@@ -171,63 +171,63 @@ module cel_sample
   logic c_in_ready;
   logic p_word_valid;
   logic p_word_ready;
-  bs_beat_t p_word;
+  logic [WORD_W-1:0] p_word;
+  logic p_word_last;
   logic z_word_valid;
   logic z_word_ready;
-  bs_beat_t z_word;
+  logic [WORD_W-1:0] z_word;
+  logic z_word_last;
   logic c_word_valid;
   logic c_word_ready;
-  bs_beat_t c_word;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] p_level;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] z_level;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] c_level;
+  logic [WORD_W-1:0] c_word;
+  logic c_word_last;
 
-  cel_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(FIFO_DEPTH)
+  cel_sample_fifo #(
+      .DEPTH (FIFO_DEPTH),
+      .WORD_W(WORD_W)
   ) u_fifo_p (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (abort_i),
       .in_valid_i (fifo_p_valid_i && fifo_p_ready_o),
       .in_ready_o (p_in_ready),
-      .in_data_i  (fifo_p_i),
+      .in_i       (fifo_p_i),
       .out_valid_o(p_word_valid),
       .out_ready_i(p_word_ready),
       .out_data_o (p_word),
-      .level_o    (p_level)
+      .out_last_o (p_word_last)
   );
 
-  cel_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(FIFO_DEPTH)
+  cel_sample_fifo #(
+      .DEPTH (FIFO_DEPTH),
+      .WORD_W(WORD_W)
   ) u_fifo_z (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (abort_i),
       .in_valid_i (fifo_z_valid_i && fifo_z_ready_o),
       .in_ready_o (z_in_ready),
-      .in_data_i  (fifo_z_i),
+      .in_i       (fifo_z_i),
       .out_valid_o(z_word_valid),
       .out_ready_i(z_word_ready),
       .out_data_o (z_word),
-      .level_o    (z_level)
+      .out_last_o (z_word_last)
   );
 
-  cel_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(FIFO_DEPTH)
+  cel_sample_fifo #(
+      .DEPTH (FIFO_DEPTH),
+      .WORD_W(WORD_W)
   ) u_fifo_c (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (abort_i),
       .in_valid_i (fifo_c_valid_i && fifo_c_ready_o),
       .in_ready_o (c_in_ready),
-      .in_data_i  (fifo_c_i),
+      .in_i       (fifo_c_i),
       .out_valid_o(c_word_valid),
       .out_ready_i(c_word_ready),
       .out_data_o (c_word),
-      .level_o    (c_level)
+      .out_last_o (c_word_last)
   );
 
   // abort drops whatever the producer still sends
@@ -249,7 +249,9 @@ module cel_sample
   logic [SAMPLERS-1:0] sampler_done;
   logic [SAMPLERS-1:0] sampler_fault;
 
-  cel_sample_reject u_sampler_p (
+  cel_sample_reject #(
+      .WORD_W(WORD_W)
+  ) u_sampler_p (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .abort_i     (abort_i),
@@ -261,6 +263,7 @@ module cel_sample
       .word_valid_i(p_word_valid),
       .word_ready_o(p_word_ready),
       .word_i      (p_word),
+      .word_last_i (p_word_last),
       .out_valid_o (p_out_valid),
       .out_ready_i (p_out_ready),
       .out_o       (p_out),
@@ -269,7 +272,9 @@ module cel_sample
       .fault_o     (sampler_fault[0])
   );
 
-  cel_sample_reject u_sampler_z (
+  cel_sample_reject #(
+      .WORD_W(WORD_W)
+  ) u_sampler_z (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .abort_i     (abort_i),
@@ -281,6 +286,7 @@ module cel_sample
       .word_valid_i(z_word_valid),
       .word_ready_o(z_word_ready),
       .word_i      (z_word),
+      .word_last_i (z_word_last),
       .out_valid_o (z_out_valid),
       .out_ready_i (z_out_ready),
       .out_o       (z_out),
@@ -289,7 +295,9 @@ module cel_sample
       .fault_o     (sampler_fault[1])
   );
 
-  cel_sample_chall2 u_sampler_c (
+  cel_sample_chall2 #(
+      .WORD_W(WORD_W)
+  ) u_sampler_c (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .abort_i     (abort_i),
@@ -301,6 +309,7 @@ module cel_sample
       .word_valid_i(c_word_valid),
       .word_ready_o(c_word_ready),
       .word_i      (c_word),
+      .word_last_i (c_word_last),
       .chall2_o    (chall2_o),
       .done_o      (sampler_done[2]),
       .fault_o     (sampler_fault[2])
@@ -347,15 +356,15 @@ module cel_sample
       done_q <= (pending_total != '0);
       pending_q <= pending_total - PENDING_W'(pending_total != '0);
       if (cmd_fire && cmd_illegal) cmd_fault_q <= 1'b1;
-      fault_o <= fault_o || cmd_fault_q || (sampler_fault != '0);
+      fault_o <= cmd_fault_q || (sampler_fault != '0);
     end
   end
 
   assign done_o = done_q;
 
-  // fill levels and most of the set configuration are not needed here
+  // queue levels and most of the set configuration are not needed here
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, cmd_p_level, cmd_z_level, cmd_c_level, p_level, z_level, c_level};
+  assign unused_inputs = ^{cfg_i, cmd_p_level, cmd_z_level, cmd_c_level};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -1,27 +1,29 @@
 // Fisher-Yates sampler of chall2 with one swap per cycle in a flop vector.
 module cel_sample_chall2
   import cel_pkg::*;
-(
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    abort_i,
+#(
+    parameter int unsigned WORD_W = 64  // squeeze FIFO word
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     abort_i,
     // command from the queue
-    input  logic                    cmd_valid_i,
-    output logic                    cmd_ready_o,
-    input  sample_cmd_t             cmd_i,
-    input  logic        [  T_W-1:0] t_i,
-    input  logic        [  T_W-1:0] w_i,
+    input  logic                     cmd_valid_i,
+    output logic                     cmd_ready_o,
+    input  sample_cmd_t              cmd_i,
+    input  logic        [   T_W-1:0] t_i,
+    input  logic        [   T_W-1:0] w_i,
     // squeezed words of FIFO C
-    input  logic                    word_valid_i,
-    output logic                    word_ready_o,
-    input  bs_beat_t                word_i,
-    output logic        [MAX_T-1:0] chall2_o,
-    output logic                    done_o,
-    output logic                    fault_o
+    input  logic                     word_valid_i,
+    output logic                     word_ready_o,
+    input  logic        [WORD_W-1:0] word_i,
+    input  logic                     word_last_i,
+    output logic        [ MAX_T-1:0] chall2_o,
+    output logic                     done_o,
+    output logic                     fault_o
 );
   `include "cel_assert.svh"
 
-  localparam int unsigned WORD_W = 64;
   localparam int unsigned BUF_W = 128;
   localparam int unsigned LEVEL_W = 8;
   localparam int unsigned WIDTH_W = 4;  // bit length of an index
@@ -101,8 +103,9 @@ module cel_sample_chall2
 
   assign word_bits = final_word ? LEVEL_W'({tail_bytes_q, 3'b000}) : LEVEL_W'(WORD_W);
 
-  assign framing_error = pop && ((word_i.last != final_word) ||
-                                 (word_i.nbytes != (final_word ? tail_bytes_q : 4'd8)));
+  // A last flag off the final word of the budget means the squeeze and the
+  // command disagree on the object's length.
+  assign framing_error = pop && (word_last_i != final_word);
 
   // ---------------------------------------------------------------------------
   // CANDIDATES
@@ -124,7 +127,7 @@ module cel_sample_chall2
   index_t partner;
   logic [LEVEL_W-1:0] consumed;
 
-  assign merged = buf_q | (pop ? (BUF_W'(word_i.data) << level_q) : '0);
+  assign merged = buf_q | (pop ? (BUF_W'(word_i) << level_q) : '0);
   assign merged_level = level_q + (pop ? word_bits : '0);
   assign width_bits = LEVEL_W'(width_q);
   assign double_bits = LEVEL_W'({width_q, 1'b0});

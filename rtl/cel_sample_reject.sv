@@ -1,32 +1,34 @@
 // Rejection sampler over F_p or F_z that tests four candidates per cycle.
 module cel_sample_reject
   import cel_pkg::*;
-(
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              abort_i,
+#(
+    parameter int unsigned WORD_W = 64  // squeeze FIFO word
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     abort_i,
     // command from the queue
-    input  logic              cmd_valid_i,
-    output logic              cmd_ready_o,
-    input  sample_cmd_t       cmd_i,
-    input  logic        [3:0] width_i,
-    input  elem_t             modulus_i,
+    input  logic                     cmd_valid_i,
+    output logic                     cmd_ready_o,
+    input  sample_cmd_t              cmd_i,
+    input  logic        [       3:0] width_i,
+    input  elem_t                    modulus_i,
     // squeezed words of this sampler's FIFO
-    input  logic              word_valid_i,
-    output logic              word_ready_o,
-    input  bs_beat_t          word_i,
+    input  logic                     word_valid_i,
+    output logic                     word_ready_o,
+    input  logic        [WORD_W-1:0] word_i,
+    input  logic                     word_last_i,
     // accepted elements
-    output logic              out_valid_o,
-    input  logic              out_ready_i,
-    output es_beat_t          out_o,
-    output sample_dst_e       out_dst_o,
-    output logic              done_o,
-    output logic              fault_o
+    output logic                     out_valid_o,
+    input  logic                     out_ready_i,
+    output es_beat_t                 out_o,
+    output sample_dst_e              out_dst_o,
+    output logic                     done_o,
+    output logic                     fault_o
 );
   `include "cel_assert.svh"
 
   localparam int unsigned CANDS = ELEMS_PER_BEAT;
-  localparam int unsigned WORD_W = 64;
   localparam int unsigned BUF_W = 160;
   localparam int unsigned LEVEL_W = 8;
   localparam int unsigned STEP_W = 6;  // up to five candidates of ELEM_W bits
@@ -111,8 +113,9 @@ module cel_sample_reject
   // only ever reach candidates that are marked as not fitting.
   assign word_bits = final_word ? LEVEL_W'({tail_bytes_q, 3'b000}) : LEVEL_W'(WORD_W);
 
-  assign framing_error = pop && ((word_i.last != final_word) ||
-                                 (word_i.nbytes != (final_word ? tail_bytes_q : 4'd8)));
+  // A last flag off the final word of the budget means the squeeze and the
+  // command disagree on the object's length.
+  assign framing_error = pop && (word_last_i != final_word);
 
   // ---------------------------------------------------------------------------
   // CANDIDATE CUT
@@ -127,7 +130,7 @@ module cel_sample_reject
   logic cut;
   logic advance;
 
-  assign merged = buf_q | (pop ? (BUF_W'(word_i.data) << level_q) : '0);
+  assign merged = buf_q | (pop ? (BUF_W'(word_i) << level_q) : '0);
   assign merged_level = level_q + (pop ? word_bits : '0);
   assign window = buf_q[WINDOW_W-1:0];
 

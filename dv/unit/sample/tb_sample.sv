@@ -429,6 +429,32 @@ module tb_sample;
     sample_ref_pkg::pack_bits(values, widths, data);
   endfunction
 
+  // Bytes for chall2 whose budget ends one bit into the draw after a rejected
+  // candidate at step 2, padded with rejected draws at step 4.
+  function automatic void chall2_rejected_tail(int t, ref byte_q_t data);
+    int_q_t values;
+    int_q_t widths;
+    int bits = 3;
+    int pad = 0;
+    for (int i = t - 1; i >= 3; i--) bits += sample_ref_pkg::bit_length(i);
+    while ((bits + 3 * pad) % 8 != 0) pad++;
+    for (int i = t - 1; i >= 3; i--) begin
+      if (i == 4) begin
+        for (int k = 0; k < pad; k++) begin
+          values.push_back($urandom_range(7, 5));
+          widths.push_back(3);
+        end
+      end
+      values.push_back($urandom_range(i));
+      widths.push_back(sample_ref_pkg::bit_length(i));
+    end
+    values.push_back(3);
+    widths.push_back(2);
+    values.push_back($urandom_range(1));
+    widths.push_back(1);
+    sample_ref_pkg::pack_bits(values, widths, data);
+  endfunction
+
   // Bytes of the given number of candidates, accepted or rejected at random
   // and ending with an accepted one. Returns the number accepted.
   function automatic int exact_bytes(int width, int modulus, bit nonzero, int candidates,
@@ -766,6 +792,37 @@ module tb_sample;
       run_fault_phase("budget framing", FIFO_P);
     end
 
+    // chall2 short of budget right after a rejected candidate
+    foreach (shapes[i]) begin
+      byte_q_t   data;
+      sample_obj obj;
+      set_tw(shapes[i][0], shapes[i][1]);
+      chall2_rejected_tail(shapes[i][0], data);
+      obj = add_chall2(data);
+      if (!obj.fault) fail("chall2 rejected-tail case built wrongly");
+      run_fault_phase($sformatf("chall2 overrun after a rejection t=%0d", shapes[i][0]), FIFO_C);
+    end
+
+    // commands with an undefined operation or destination
+    begin
+      sample_obj obj = new();
+      obj.id = next_id++;
+      obj.op = sample_op_e'(3'd5);
+      obj.dst = SDST_ARITH;
+      obj.fault = 1'b1;
+      cmd_q.push_back(obj);
+      fault_expected = 1'b1;
+      run_fault_phase("illegal operation", FIFO_C);
+      obj = new();
+      obj.id = next_id++;
+      obj.op = SMP_FZ;
+      obj.dst = sample_dst_e'(2'd3);
+      obj.fault = 1'b1;
+      cmd_q.push_back(obj);
+      fault_expected = 1'b1;
+      run_fault_phase("illegal destination", FIFO_C);
+    end
+
     // chall2 ending exactly on the budget, then one bit short
     for (int residue = 0; residue < 2; residue++) begin
       foreach (shapes[i]) begin
@@ -824,7 +881,7 @@ module tb_sample;
     for (int k = 0; k < 6; k++) begin
       int t = $urandom_range(1024, 2);
       set_tw(t, $urandom_range(t - 1, 1));
-      set_knobs($urandom_range(50), 20, 20);
+      set_knobs((k % 2) ? 90 : $urandom_range(50), 20, 20);
       void'(add_random_chall2());
       void'(add_random_elem(SMP_FP_STAR, SDST_ARITH, t));
       run_phase($sformatf("chall2 t=%0d w=%0d with chall1", t, int'(cfg.desc.w)));
@@ -882,7 +939,7 @@ module tb_sample;
       int p = PRIMES_P[$urandom_range(3)];
       int z = PRIMES_Z[$urandom_range(2)];
       set_moduli(p, z);
-      set_knobs($urandom_range(60), $urandom_range(60), $urandom_range(80));
+      set_knobs((ph % 4 == 3) ? 92 : $urandom_range(60), $urandom_range(60), $urandom_range(80));
       for (int k = 0; k < 10; k++) begin
         int kind = $urandom_range(3);
         sample_dst_e dst = chance(50) ? SDST_ARITH : SDST_MAT;
