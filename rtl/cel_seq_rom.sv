@@ -219,10 +219,9 @@ module cel_seq_rom
       // clear working memory after FAULT or ABORTED
       L_CLEAN + 0: word_o = u_mat(MAT_CLEAR);
       L_CLEAN + 1: word_o = u_tree_sign(TR_CLEAR);
-      L_CLEAN + 2: word_o = u_arith(AR_CLEAR);
-      L_CLEAN + 3: word_o = u_jump(COND_FAULT, 1'b1, L_CLEAN + 5);
-      L_CLEAN + 4: word_o = u_mat(MAT_TAG_CLEAR);
-      L_CLEAN + 5: word_o = u_end(ST_FAULT);
+      L_CLEAN + 2: word_o = u_jump(COND_FAULT, 1'b1, L_CLEAN + 4);
+      L_CLEAN + 3: word_o = u_mat(MAT_TAG_CLEAR);
+      L_CLEAN + 4: word_o = u_end(ST_FAULT);
 
       // VERIFY: key select and matrix cache
       L_VERIFY + 0: word_o = u_key(KEY_SELECT);
