@@ -20,6 +20,7 @@ $(CSR_VL_BIN): $(CSR_DEPS)
 	@mkdir -p $(CSR_VL_DIR)
 	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	  -f $(CEL_ROOT)/rtl/cel_csr.f $(CSR_DIR)/tb_csr.sv --top-module tb -Mdir $(CSR_VL_DIR) -o Vtb \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  > $(CSR_VL_DIR)/build.log 2>&1 || (cat $(CSR_VL_DIR)/build.log; exit 1)
 
 .PHONY: test-csr_regs_verilator
