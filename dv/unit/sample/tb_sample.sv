@@ -29,6 +29,8 @@ module tb_sample;
     int received;
     bit measure;
     bit early_last;  // stream marks last on its first beat
+    sample_obj after;  // its bytes follow this object's in one squeeze output
+    bit sent;
     longint first_cycle;
     longint last_cycle;
     int window_elems;
@@ -109,6 +111,11 @@ module tb_sample;
   int other_cmds_taken = 0;  // chall2 and zero-count commands taken
   bit fault_expected = 0;
 
+  // arithmetic-side pairing of F_p and F_z elements
+  localparam int PAIR_SLACK = 8;
+  bit paired = 0;
+  int port_elems[PORTS] = '{0, 0, 0, 0};
+
   // knobs of the running phase, in percent
   int feed_gap = 0;
   int cmd_gap = 0;
@@ -184,10 +191,14 @@ module tb_sample;
       for (int f = 0; f < FIFOS; f++) begin
         if (fifo_valid[f] && fifo_ready[f]) begin
           feed_offset[f] += fifo_beat[f].nbytes;
-          if (feed_offset[f] == feed_cur[f].budget) feed_cur[f] = null;
+          if (feed_offset[f] == feed_cur[f].budget) begin
+            feed_cur[f].sent = 1'b1;
+            feed_cur[f] = null;
+          end
         end
         if (!fifo_valid[f] || fifo_ready[f]) begin
-          if (feed_cur[f] == null && feed_q[f].size() != 0) begin
+          if (feed_cur[f] == null && feed_q[f].size() != 0 &&
+              (feed_q[f][0].after == null || feed_q[f][0].after.sent)) begin
             feed_cur[f] = feed_q[f].pop_front();
             feed_offset[f] = 0;
           end
@@ -210,8 +221,16 @@ module tb_sample;
 
     // element ports
     for (int p = 0; p < PORTS; p++) begin
-      if (rst_ni && out_valid[p] && out_ready[p] && !abort) check_beat(p, out_beat[p]);
+      if (rst_ni && out_valid[p] && out_ready[p] && !abort) begin
+        check_beat(p, out_beat[p]);
+        port_elems[p] += int'(out_beat[p].count);
+      end
       out_ready[p] <= !chance(stall);
+    end
+    // a consumer that pairs e'[j] with u'[j] and buffers a few elements
+    if (paired) begin
+      out_ready[0] <= (port_elems[0] - port_elems[2] < PAIR_SLACK);
+      out_ready[2] <= (port_elems[2] - port_elems[0] < PAIR_SLACK);
     end
 
     // done and fault
@@ -888,6 +907,44 @@ module tb_sample;
     end
   endtask
 
+  // Rounds of e' and u' squeezed back to back from one output, as the shake
+  // does, into a consumer that takes them in pairs (AR_RESPONSE for RSDP).
+  task automatic paired_rounds(int n, int p, int z, int rounds);
+    sample_obj previous = null;
+    set_moduli(p, z);
+    set_knobs(0, 0, 0);
+    paired = 1'b1;
+    for (int k = 0; k < PORTS; k++) port_elems[k] = 0;
+    for (int r = 0; r < rounds; r++) begin
+      sample_obj e = add_random_elem(SMP_FZ, SDST_ARITH, n);
+      sample_obj u = add_random_elem(SMP_FP, SDST_ARITH, n);
+      e.after  = previous;
+      u.after  = e;
+      previous = u;
+    end
+    run_phase($sformatf(
+              "paired e' and u' n=%0d p=%0d z=%0d, e' budget %0d words",
+              n,
+              p,
+              z,
+              (default_budget(
+                  n, width_of(z)
+              ) + 7) / 8
+              ));
+    paired = 1'b0;
+  endtask
+
+  task automatic test_paired();
+    paired_rounds(16, 127, 7, 4);  // tiny-r
+    paired_rounds(32, 127, 7, 4);  // small-r-t256
+    paired_rounds(128, 1019, 509, 3);
+    paired_rounds(224, 1019, 509, 2);
+  endtask
+
+  task automatic test_paired_large();
+    paired_rounds(256, 1019, 509, 2);  // large-r
+  endtask
+
   task automatic test_abort();
     for (int k = 0; k < 6; k++) begin
       set_moduli(PRIMES_P[k%4], PRIMES_Z[k%3]);
@@ -965,7 +1022,17 @@ module tb_sample;
     string plan [$];
     if (!$value$plusargs("test=%s", test)) test = "ops";
     if (test == "all") begin
-      plan = '{"ops", "matrix", "concurrent", "budget", "chall2", "abort", "reset", "random"};
+      plan = '{
+          "ops",
+          "matrix",
+          "concurrent",
+          "budget",
+          "chall2",
+          "abort",
+          "reset",
+          "random",
+          "paired"
+      };
     end else begin
       plan = '{test};
     end
@@ -982,6 +1049,8 @@ module tb_sample;
         "abort": test_abort();
         "reset": test_reset();
         "random": test_random((test == "all") ? 10 : 30);
+        "paired": test_paired();
+        "paired_large": test_paired_large();
         default: fail($sformatf("unknown test %s", plan[i]));
       endcase
     end
