@@ -29,3 +29,5 @@ tools-check:
 SIM_LIB        = -sv_lib $(1)
 # simulator: override a parameter of the top module, $(call SIM_PARAM,NAME=VALUE)
 SIM_PARAM      = -G $(1)
+# simulator: start every register and memory from random values, $(call SIM_RANDOM_INIT,seed)
+SIM_RANDOM_INIT = -initreg random:$(1)
