@@ -7,7 +7,7 @@ SAMPLE_DEPS  := $(SAMPLE_DIR)/sample_ref_pkg.sv $(SAMPLE_DIR)/tb_sample.sv \
                 $(CEL_ROOT)/rtl/cel_pkg.sv $(CEL_ROOT)/rtl/cel_sample.f $(SAMPLE_FILES)
 SAMPLE_SIM_TESTS := ops matrix concurrent budget chall2 abort reset random paired paired_large
 
-TESTS += $(addprefix sample_,$(SAMPLE_SIM_TESTS)) sample_verilator
+TESTS += $(addprefix sample_,$(SAMPLE_SIM_TESTS)) sample_random_init sample_verilator
 
 # simulator runs, one scenario and fixed seed each
 .PHONY: $(addprefix test-sample_,$(SAMPLE_SIM_TESTS))
@@ -16,6 +16,14 @@ $(addprefix test-sample_,$(SAMPLE_SIM_TESTS)): test-sample_%:
 	cd $(SAMPLE_BUILD)/$* && $(SIM_RUN) $(SIM_FLAGS) -f $(SAMPLE_FILES) --top tb_sample --seed 7 +test=$* \
 	  > run.log 2>&1; status=$$?; cat run.log; \
 	  test $$status -eq 0 && grep -q "^PASS $*" run.log
+
+# random traffic with every register and array starting from a random value
+.PHONY: test-sample_random_init
+test-sample_random_init:
+	@mkdir -p $(SAMPLE_BUILD)/random_init
+	cd $(SAMPLE_BUILD)/random_init && $(SIM_RUN) $(SIM_FLAGS) $(call SIM_RANDOM_INIT,11) -f $(SAMPLE_FILES) \
+	  --top tb_sample --seed 11 +test=random > run.log 2>&1; status=$$?; cat run.log; \
+	  test $$status -eq 0 && grep -q "^PASS random" run.log
 
 # Verilator build of the same testbench, running every scenario once
 SAMPLE_VL_DIR := $(SAMPLE_BUILD)/verilator
