@@ -75,7 +75,7 @@ module cel_sample
     to_p = 1'b0;
     to_z = 1'b0;
     to_c = 1'b0;
-    unique case (cmd_i.op)
+    case (cmd_i.op)
       SMP_FP, SMP_FP_STAR: to_p = 1'b1;
       SMP_FZ: to_z = 1'b1;
       SMP_CHALL2: to_c = 1'b1;
