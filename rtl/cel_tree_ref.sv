@@ -1,11 +1,13 @@
-// One-bit reference tree of the truncated shape with parity and a cover walker.
+// One-bit reference tree with parity and a cover walker.
 module cel_tree_ref
   import cel_pkg::*;
+  import cel_tree_pkg::*;
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    abort_i,
     input  logic                    clear_i,
+    input  logic                    fast_i,         // leaves in the linear layout, no walk
     input  logic [         T_W-1:0] t_i,
     input  logic [TREE_DEPTH_W-1:0] depth_i,
     input  logic [       MAX_T-1:0] chall2_i,
@@ -20,6 +22,9 @@ module cel_tree_ref
     output logic                    starts_o,
     output logic [  NODE_IDX_W-1:0] cover_o,
     output logic [  NODE_IDX_W-1:0] leaf_o,
+    // one node bit, for release checks
+    input  logic [  NODE_IDX_W-1:0] probe_idx_i,
+    output logic                    probe_o,
     output logic                    fault_o
 );
   `include "cel_assert.svh"
@@ -33,7 +38,7 @@ module cel_tree_ref
     B_IDLE,
     B_LEAVES,
     B_INTERNAL,
-    B_PARITY
+    B_DONE
   } build_state_e;
 
   typedef enum logic [1:0] {
@@ -56,15 +61,19 @@ module cel_tree_ref
   function automatic logic [NODE_IDX_W-1:0] leaf_of(input logic [ROUND_W-1:0] round);
     logic [NODE_IDX_W-1:0] r;
     r = NODE_IDX_W'(round);
+    if (fast_i) return r + NODE_IDX_W'(FAST_LEAF_BASE);
     if (r < split_round) return r + q_nodes - 1'b1;
     return r + q_nodes - 1'b1 - t_ext;
   endfunction
 
   // NODE BITS AND PARITY
   logic [NODES-1:0] node_q;
+  logic [NODES-1:0] node_d;
   logic [GROUPS-1:0] parity_q;
   logic parity_valid_q;
   logic [GROUPS-1:0] group_parity;
+  logic [GROUPS-1:0] next_parity;
+  logic node_wipe;
 
   build_state_e build_state_q;
   logic [ROUND_W-1:0] build_round_q;
@@ -78,31 +87,37 @@ module cel_tree_ref
   assign leaf_bit = chall2_i[build_round_q];
   assign leaf_we = (build_state_q == B_LEAVES);
   assign internal_we = (build_state_q == B_INTERNAL);
-
-  always_comb begin
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      group_parity[g] = ^node_q[g*GROUP_W+:GROUP_W];
-    end
-  end
+  assign node_wipe = clear_i || (build_i && build_state_q == B_IDLE);
 
   // Internal nodes are refreshed in parallel, one level of height per pass,
   // so D passes settle the root.
-  always_ff @(posedge clk_i) begin
-    if (clear_i || (build_i && build_state_q == B_IDLE)) begin
-      node_q <= '0;
-    end else begin
-      for (int unsigned j = 0; j < INTERNAL_MAX; j++) begin
-        if (internal_we && (NODE_IDX_W'(j) < first_leaf)) begin
-          node_q[j] <= node_q[2*j+1] & node_q[2*j+2];
-        end
+  always_comb begin
+    node_d = node_q;
+    for (int unsigned j = 0; j < INTERNAL_MAX; j++) begin
+      if (internal_we && (NODE_IDX_W'(j) < first_leaf)) begin
+        node_d[j] = node_q[2*j+1] & node_q[2*j+2];
       end
-      if (leaf_we) node_q[leaf_addr] <= leaf_bit;
+    end
+    if (leaf_we) node_d[leaf_addr] = leaf_bit;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_wipe) node_q <= '0;
+    else node_q <= node_d;
+  end
+
+  // Each group's parity follows every write as it happens, by the change of
+  // the group's bits, so an upset during the build stays visible.
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_parity[g] = ^node_q[g*GROUP_W+:GROUP_W];
+      next_parity[g]  = parity_q[g] ^ group_parity[g] ^ (^node_d[g*GROUP_W+:GROUP_W]);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (clear_i) parity_q <= '0;
-    else if (build_state_q == B_PARITY) parity_q <= group_parity;
+    if (node_wipe) parity_q <= '0;
+    else parity_q <= next_parity;
   end
 
   // BUILD SEQUENCE
@@ -123,30 +138,27 @@ module cel_tree_ref
           if (build_i) begin
             build_state_q  <= B_LEAVES;
             build_round_q  <= '0;
-            parity_valid_q <= 1'b0;
+            parity_valid_q <= 1'b1;
           end
         end
         B_LEAVES: begin
           build_round_q <= build_round_q + 1'b1;
           if (T_W'(build_round_q) == t_i - 1'b1) begin
-            build_state_q <= B_INTERNAL;
+            build_state_q <= fast_i ? B_DONE : B_INTERNAL;
             build_pass_q  <= '0;
           end
         end
         B_INTERNAL: begin
           build_pass_q <= build_pass_q + 1'b1;
-          if (build_pass_q + 1'b1 >= depth_i) build_state_q <= B_PARITY;
+          if (build_pass_q + 1'b1 >= depth_i) build_state_q <= B_DONE;
         end
-        B_PARITY: begin
-          build_state_q  <= B_IDLE;
-          parity_valid_q <= 1'b1;
-        end
+        B_DONE:  build_state_q <= B_IDLE;
         default: build_state_q <= B_IDLE;
       endcase
     end
   end
 
-  assign build_done_o = (build_state_q == B_PARITY);
+  assign build_done_o = (build_state_q == B_DONE);
 
   // PARITY CHECK
   logic fault_q;
@@ -201,7 +213,7 @@ module cel_tree_ref
         Q_LEAF: begin
           revealed_q <= node_q[walk_q];
           starts_q   <= node_q[walk_q];
-          if (node_q[walk_q] && (walk_q != '0)) begin
+          if (node_q[walk_q] && (walk_q != '0) && !fast_i) begin
             query_state_q <= Q_UP;
           end else begin
             query_state_q <= Q_IDLE;
@@ -229,11 +241,17 @@ module cel_tree_ref
   assign starts_o = starts_q;
   assign cover_o = cover_q;
   assign leaf_o = leaf_q;
+  assign probe_o = node_q[probe_idx_i];
 
   // ASSERTIONS
   `CEL_ASSERT_DIS(RefBuildIdle, build_i |-> (build_state_q == B_IDLE), abort_i || clear_i)
   `CEL_ASSERT_DIS(RefQueryIdle, query_i |-> (query_state_q == Q_IDLE), abort_i || clear_i)
-  `CEL_ASSERT_DIS(RefLeafInTree,
-                  leaf_we |-> (leaf_addr >= first_leaf) && (leaf_addr <= (t_ext << 1) - 2),
-                  abort_i || clear_i)
+  `CEL_ASSERT_DIS(
+      RefLeafInTree,
+      leaf_we && !fast_i |-> (leaf_addr >= first_leaf) && (leaf_addr <= (t_ext << 1) - 2),
+      abort_i || clear_i)
+  `CEL_ASSERT_DIS(
+      RefFastLeafInTree,
+      leaf_we && fast_i |-> (leaf_addr >= NODE_IDX_W'(FAST_LEAF_BASE)) && (leaf_addr < t_ext + NODE_IDX_W'(FAST_LEAF_BASE)),
+      abort_i || clear_i)
 endmodule

@@ -1,6 +1,7 @@
 // Verify side of the tree unit: registers, seed rebuild and Merkle root.
 module cel_tree_verify
   import cel_pkg::*;
+  import cel_tree_pkg::*;
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -41,11 +42,6 @@ module cel_tree_verify
 );
   `include "cel_assert.svh"
 
-  localparam int unsigned REGS = 10;  // TREG_SALT .. TREG_CALC_CHALL2
-  localparam int unsigned WORD_W = 64;
-  localparam int unsigned RX_WORDS = 12;  // 3 LB bytes at lambda 256
-  localparam int unsigned RX_W = RX_WORDS * WORD_W;
-  localparam int unsigned WCNT_W = 4;
   localparam int unsigned SEED_DEPTH = 10;
   localparam int unsigned MERKLE_DEPTH = 11;
 
@@ -80,81 +76,20 @@ module cel_tree_verify
     RX_ROOT
   } rx_use_e;
 
-  typedef enum logic [1:0] {
-    EK_REG,
-    EK_CHALL1_IN,
-    EK_LEAF,
-    EK_MIDS
-  } emit_kind_e;
-
-  typedef enum logic [1:0] {
-    FK_CMT_IN,
-    FK_SEED_SALT,
-    FK_MERKLE
-  } ff_kind_e;
-
   // SIZES
   logic [5:0] lb;
   logic [WCNT_W-1:0] seed_words;
   logic [WCNT_W-1:0] dig_words;
-  logic [7:0] lb8;
   logic shake256;
   logic fast;
   logic [NODE_IDX_W-1:0] first_leaf;
 
   assign lb = cfg_i.lambda_bytes;
-  assign lb8 = 8'(lb);
   assign seed_words = WCNT_W'(lb >> 3);
   assign dig_words = WCNT_W'(lb >> 2);
   assign shake256 = (cfg_i.desc.lambda != LAMBDA_128);
   assign fast = (cfg_i.desc.tree == TREE_FAST);
   assign first_leaf = NODE_IDX_W'(cfg_i.desc.t) - 1'b1;
-
-  function automatic logic [DIGEST_W-1:0] dig_mask(input logic [5:0] bytes);
-    unique case (bytes)
-      6'd16:   return {{(DIGEST_W - 256) {1'b0}}, {256{1'b1}}};
-      6'd24:   return {{(DIGEST_W - 384) {1'b0}}, {384{1'b1}}};
-      default: return {DIGEST_W{1'b1}};
-    endcase
-  endfunction
-
-  function automatic logic [SEED_W-1:0] seed_mask(input logic [5:0] bytes);
-    unique case (bytes)
-      6'd16:   return {{(SEED_W - 128) {1'b0}}, {128{1'b1}}};
-      6'd24:   return {{(SEED_W - 192) {1'b0}}, {192{1'b1}}};
-      default: return {SEED_W{1'b1}};
-    endcase
-  endfunction
-
-  // a || b for two digests of 2 LB bytes
-  function automatic logic [FF_W-1:0] join_digests(
-      input logic [DIGEST_W-1:0] a, input logic [DIGEST_W-1:0] b, input logic [5:0] bytes);
-    unique case (bytes)
-      6'd16:   return FF_W'({b[255:0], a[255:0]});
-      6'd24:   return FF_W'({b[383:0], a[383:0]});
-      default: return FF_W'({b, a});
-    endcase
-  endfunction
-
-  // seed || salt
-  function automatic logic [FF_W-1:0] join_seed_salt(
-      input logic [SEED_W-1:0] seed, input logic [DIGEST_W-1:0] salt, input logic [5:0] bytes);
-    unique case (bytes)
-      6'd16:   return FF_W'({salt[255:0], seed[127:0]});
-      6'd24:   return FF_W'({salt[383:0], seed[191:0]});
-      default: return FF_W'({salt, seed});
-    endcase
-  endfunction
-
-  // the 2 LB bytes that follow the first LB bytes of the receive buffer
-  function automatic logic [DIGEST_W-1:0] after_seed(input logic [RX_W-1:128] rx,
-                                                     input logic [5:0] bytes);
-    unique case (bytes)
-      6'd16:   return DIGEST_W'(rx[383:128]);
-      6'd24:   return DIGEST_W'(rx[575:192]);
-      default: return rx[767:256];
-    endcase
-  endfunction
 
   // STATE
   state_e state_q;
@@ -168,7 +103,6 @@ module cel_tree_verify
   emit_kind_e emit_kind_q;
   logic emit_to_pack_q;
   ff_kind_e ff_kind_q;
-  logic [RX_W-1:0] rx_q;
   logic equal_q;
   logic bad_q;  // the rebuilt structure is inconsistent, the compare must fail
   logic sp_done_seen_q;
@@ -176,50 +110,26 @@ module cel_tree_verify
   logic sp_use_ff_q;
   logic leaf_from_pair_q;
   logic commit_q;
-
-  // REGISTERS
-  logic [DIGEST_W-1:0] reg_q[REGS];
-  logic [SEED_W-1:0] cur_seed_q;
   logic [NODE_IDX_W-1:0] cur_idx_q;
-  logic [DIGEST_W-1:0] pair_merkle_q;
-  logic [DIGEST_W-1:0] leaf_value_q;
-  logic [DIGEST_W-1:0] mid_q[4];
   logic [3:0] mid_valid_q;
 
-  assign salt_o = reg_q[TREG_SALT];
-
-  // RECEIVE BUFFER VIEWS
-  logic [DIGEST_W-1:0] rx_digest;
-  logic [  SEED_W-1:0] rx_seed;
-  logic [  SEED_W-1:0] rx_right;
-  logic [DIGEST_W-1:0] rx_after_seed;
-
-  assign rx_digest = rx_q[DIGEST_W-1:0] & dig_mask(lb);
-  assign rx_seed = rx_q[SEED_W-1:0] & seed_mask(lb);
-  assign rx_after_seed = after_seed(rx_q[RX_W-1:128], lb) & dig_mask(lb);
-  assign rx_right = SEED_W'(rx_after_seed) & seed_mask(lb);
-
   // FAST TREE GROUPS
-  logic [T_W-1:0] bound_q[5];  // first round of each group, bound 4 is t
   logic [1:0] group;
   logic group_first;
   logic group_last;
-  logic [T_W-1:0] round_ext;
-  logic [T_W-1:0] quarter;
-  logic [T_W-1:0] rest;
+  logic groups_load;
 
-  assign round_ext = T_W'(cmd_q.round);
-  assign quarter = cfg_i.desc.t >> 2;
-  assign rest = T_W'(cfg_i.desc.t[1:0]);
-
-  always_comb begin
-    group = 2'd0;
-    for (int unsigned g = 1; g < 4; g++) begin
-      if (round_ext >= bound_q[g]) group = 2'(g);
-    end
-    group_first = (round_ext == bound_q[3'(group)]);
-    group_last  = (round_ext + 1'b1 == bound_q[3'(group)+3'd1]);
-  end
+  cel_tree_groups u_groups (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (groups_load),
+      .t_i    (cfg_i.desc.t),
+      .round_i(cmd_q.round),
+      .bound_o(),
+      .group_o(group),
+      .first_o(group_first),
+      .last_o (group_last)
+  );
 
   // REFERENCE TREE AND WALKER
   logic ref_build;
@@ -238,6 +148,7 @@ module cel_tree_verify
       .rst_ni       (rst_ni),
       .abort_i      (abort_i),
       .clear_i      (side_clear),
+      .fast_i       (1'b0),
       .t_i          (cfg_i.desc.t),
       .depth_i      (cfg_i.depth),
       .chall2_i     (chall2_i),
@@ -250,83 +161,85 @@ module cel_tree_verify
       .starts_o     (ref_starts),
       .cover_o      (ref_cover),
       .leaf_o       (ref_leaf),
+      .probe_idx_i  ('0),
+      .probe_o      (),
       .fault_o      (ref_fault)
   );
 
   assign fault_o = ref_fault;
 
-  // STACKS
+  // DATAPATH
   logic stacks_reset;
   logic seed_push;
   logic seed_pop;
   logic [NODE_IDX_W-1:0] seed_top_idx;
-  logic [SEED_W-1:0] seed_top_value;
   logic [$clog2(SEED_DEPTH+1)-1:0] seed_count;
   logic seed_full;
   logic merkle_push;
   logic merkle_merge;
-  logic [NODE_IDX_W-1:0] merkle_push_idx;
-  logic [DIGEST_W-1:0] merkle_push_value;
   logic [NODE_IDX_W-1:0] merkle_top_idx;
-  logic [DIGEST_W-1:0] merkle_top_value;
-  logic [NODE_IDX_W-1:0] merkle_second_idx;
-  logic [DIGEST_W-1:0] merkle_second_value;
   logic [$clog2(MERKLE_DEPTH+1)-1:0] merkle_count;
   logic merkle_full;
-
-  cel_tree_stack #(
-      .WIDTH(SEED_W),
-      .DEPTH(SEED_DEPTH)
-  ) u_seed_stack (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (side_clear),
-      .reset_i       (stacks_reset),
-      .push_i        (seed_push),
-      .pop_i         (seed_pop),
-      .merge_i       (1'b0),
-      .idx_i         ((cur_idx_q << 1) + NODE_IDX_W'(2)),
-      .value_i       (rx_right),
-      .top_idx_o     (seed_top_idx),
-      .top_value_o   (seed_top_value),
-      .second_idx_o  (),
-      .second_value_o(),
-      .count_o       (seed_count),
-      .full_o        (seed_full)
-  );
-
-  cel_tree_stack #(
-      .WIDTH(DIGEST_W),
-      .DEPTH(MERKLE_DEPTH)
-  ) u_merkle_stack (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (side_clear),
-      .reset_i       (stacks_reset),
-      .push_i        (merkle_push),
-      .pop_i         (1'b0),
-      .merge_i       (merkle_merge),
-      .idx_i         (merkle_push_idx),
-      .value_i       (merkle_push_value),
-      .top_idx_o     (merkle_top_idx),
-      .top_value_o   (merkle_top_value),
-      .second_idx_o  (merkle_second_idx),
-      .second_value_o(merkle_second_value),
-      .count_o       (merkle_count),
-      .full_o        (merkle_full)
-  );
-
   logic merkle_siblings;
   logic [NODE_IDX_W-1:0] merkle_parent;
+  logic cmt_equal;
+  logic chall2_equal;
+  logic [WORD_W-1:0] emit_word;
+  logic rx_fire;
+  logic accept;
 
-  assign merkle_siblings = (merkle_count >= 2) && !merkle_top_idx[0] && (merkle_top_idx != '0) &&
-      (merkle_second_idx == merkle_top_idx - 1'b1);
-  assign merkle_parent = merkle_second_idx >> 1;
+  cel_tree_verify_data #(
+      .SEED_DEPTH  (SEED_DEPTH),
+      .MERKLE_DEPTH(MERKLE_DEPTH)
+  ) u_data (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (side_clear),
+      .stacks_reset_i   (stacks_reset),
+      .lb_i             (lb),
+      .fast_i           (fast),
+      .rx_fire_i        (rx_fire),
+      .word_i           (word_q),
+      .rx_data_i        (rx_from_sqz_q ? sqz_i.data : pack_i.data),
+      .commit_i         (commit_q),
+      .commit_reg_i     (commit_q && (rx_use_q == RX_REG)),
+      .commit_root_i    (commit_q && (rx_use_q == RX_ROOT)),
+      .commit_pair_i    (commit_q && (rx_use_q == RX_PAIR)),
+      .commit_mid_i     (commit_q && (rx_use_q == RX_MID) && group_last),
+      .reg_sel_i        (cmd_q.reg_sel),
+      .group_i          (group),
+      .root_from_stack_i(accept && (cmd_i.op == TR_ROOT) && !fast),
+      .cur_idx_i        (cur_idx_q),
+      .leaf_load_i      (state_q == S_PUSH),
+      .leaf_from_pair_i (leaf_from_pair_q),
+      .seed_push_i      (seed_push),
+      .seed_pop_i       (seed_pop),
+      .seed_zero_i      ((state_q == S_SEED_POP) && (seed_count == '0)),
+      .merkle_push_i    (merkle_push),
+      .merkle_merge_i   (merkle_merge),
+      .ref_cover_i      (ref_cover),
+      .ref_leaf_i       (ref_leaf),
+      .emit_kind_i      (emit_kind_q),
+      .part_i           (part_q),
+      .ff_kind_i        (ff_kind_q),
+      .emit_word_o      (emit_word),
+      .ff_o             (ff_o),
+      .seed_top_idx_o   (seed_top_idx),
+      .seed_count_o     (seed_count),
+      .seed_full_o      (seed_full),
+      .merkle_top_idx_o (merkle_top_idx),
+      .merkle_count_o   (merkle_count),
+      .merkle_full_o    (merkle_full),
+      .merkle_siblings_o(merkle_siblings),
+      .merkle_parent_o  (merkle_parent),
+      .cmt_equal_o      (cmt_equal),
+      .chall2_equal_o   (chall2_equal),
+      .salt_o           (salt_o)
+  );
 
   // STREAM HANDSHAKES
   logic receiving;
   logic rx_valid;
-  logic rx_fire;
   logic rx_last_word;
   logic rx_done;
   logic emitting;
@@ -351,27 +264,6 @@ module cel_tree_verify
   assign emit_last = emit_last_word && (part_q == parts_q);
   assign ff_fire = ff_valid_o && ff_ready_i;
 
-  // EMIT WORD
-  logic [DIGEST_W-1:0] emit_part;
-  logic [  WORD_W-1:0] emit_word;
-
-  always_comb begin
-    emit_part = '0;
-    unique case (emit_kind_q)
-      EK_REG:  emit_part = (32'(cmd_q.reg_sel) < REGS) ? reg_q[cmd_q.reg_sel] : '0;
-      EK_CHALL1_IN: begin
-        unique case (part_q)
-          2'd0: emit_part = reg_q[TREG_DIG_MSG];
-          2'd1: emit_part = reg_q[TREG_DIG_CMT];
-          default: emit_part = reg_q[TREG_SALT];
-        endcase
-      end
-      EK_LEAF: emit_part = leaf_value_q;
-      default: emit_part = mid_q[part_q];
-    endcase
-    emit_word = emit_part[word_q[2:0]*WORD_W+:WORD_W];
-  end
-
   always_comb begin
     abs_o = '0;
     abs_o.data = emit_word;
@@ -382,56 +274,15 @@ module cel_tree_verify
     out_valid_o = emitting && emit_to_pack_q && !abort_i;
   end
 
-  // FAST-FORWARD BEAT
-  always_comb begin
-    ff_o = '0;
-    unique case (ff_kind_q)
-      FK_CMT_IN: begin
-        ff_o.data   = join_digests(reg_q[TREG_DIG_CMT0], reg_q[TREG_DIG_CMT1], lb);
-        ff_o.nbytes = lb8 << 2;
-      end
-      FK_SEED_SALT: begin
-        ff_o.data   = join_seed_salt(cur_seed_q, reg_q[TREG_SALT], lb);
-        ff_o.nbytes = (lb8 << 1) + lb8;
-      end
-      default: begin
-        ff_o.data   = join_digests(merkle_second_value, merkle_top_value, lb);
-        ff_o.nbytes = lb8 << 2;
-      end
-    endcase
-    ff_valid_o = ((state_q == S_FF) || (state_q == S_SP_FF)) && !abort_i;
-  end
+  assign ff_valid_o = ((state_q == S_FF) || (state_q == S_SP_FF)) && !abort_i;
 
   // OWN SPONGE COMMANDS
   assign shake_cmd_o = sp_cmd_q;
   assign shake_cmd_valid_o = (state_q == S_SP_CMD) && !abort_i;
 
-  function automatic shake_cmd_t sponge(input logic shake256_sel, input logic hash,
-                                        input logic [DS_W-1:0] index, input absorb_src_e src,
-                                        input logic squeeze, input logic [BUDGET_W-1:0] len);
-    shake_cmd_t c;
-    c = '0;
-    c.shake256 = shake256_sel;
-    c.src = src;
-    c.append_ds = 1'b1;
-    c.ds = hash ? DS_HASH_BASE + index : index;
-    c.dst0 = squeeze ? SQZ_TREE : SQZ_NONE;
-    c.len0 = squeeze ? len : '0;
-    c.dst1 = SQZ_NONE;
-    return c;
-  endfunction
-
   // COMMAND ACCEPT
-  logic accept;
   assign cmd_ready_o = (state_q == S_IDLE) && !abort_i;
   assign accept = cmd_valid_i && cmd_ready_o;
-
-  // DIGEST COMPARE
-  logic cmt_equal;
-  logic chall2_equal;
-
-  assign cmt_equal = ((reg_q[TREG_CALC_CMT] ^ reg_q[TREG_DIG_CMT]) & dig_mask(lb)) == '0;
-  assign chall2_equal = ((reg_q[TREG_CALC_CHALL2] ^ reg_q[TREG_DIG_CHALL2]) & dig_mask(lb)) == '0;
 
   // CONTROL
   logic [BUDGET_W-1:0] dig_len;
@@ -461,7 +312,6 @@ module cel_tree_verify
       leaf_from_pair_q <= 1'b0;
       cur_idx_q <= '0;
       mid_valid_q <= '0;
-      for (int unsigned g = 0; g < 5; g++) bound_q[g] <= '0;
     end else if (abort_i) begin
       state_q <= S_IDLE;
       sp_done_seen_q <= 1'b0;
@@ -509,11 +359,6 @@ module cel_tree_verify
               TR_REF_BUILD: begin
                 bad_q <= 1'b0;
                 mid_valid_q <= '0;
-                bound_q[0] <= '0;
-                bound_q[1] <= quarter + T_W'(rest != '0);
-                bound_q[2] <= (quarter << 1) + (rest[1] ? T_W'(2) : T_W'(rest[0]));
-                bound_q[3] <= quarter + (quarter << 1) + rest;
-                bound_q[4] <= cfg_i.desc.t;
                 state_q <= fast ? S_FINISH : S_REF;
               end
               TR_COVER_QUERY: begin
@@ -781,72 +626,18 @@ module cel_tree_verify
   assign ref_build = accept && !fast && (cmd_i.op == TR_REF_BUILD);
   assign stacks_reset = accept && (cmd_i.op == TR_REF_BUILD);
   assign side_clear = accept && (cmd_i.op == TR_CLEAR);
+  assign groups_load = accept && (cmd_i.op == TR_REF_BUILD);
 
   // STACK UPDATES
   assign merkle_push = (state_q == S_PUSH) && !fast && !abort_i;
   assign merkle_merge = sp_finished && (rx_use_q == RX_PARENT) && !abort_i;
-  assign merkle_push_idx = merkle_merge ? merkle_parent : leaf_from_pair_q ? ref_cover : ref_leaf;
-  assign merkle_push_value = (merkle_push && leaf_from_pair_q) ? pair_merkle_q : rx_digest;
-
   assign seed_pop = (state_q == S_SEED_POP) && (seed_count != '0) && !abort_i;
   assign seed_push = sp_finished && (rx_use_q == RX_CHILDREN) && !abort_i;
-
-  // DATAPATH REGISTERS
-  always_ff @(posedge clk_i) begin
-    if (rx_fire) begin
-      for (int unsigned w = 0; w < RX_WORDS; w++) begin
-        if (word_q == WCNT_W'(w)) begin
-          rx_q[w*WORD_W+:WORD_W] <= rx_from_sqz_q ? sqz_i.data : pack_i.data;
-        end
-      end
-    end
-  end
 
   // the buffer is complete one cycle after the last word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) commit_q <= 1'b0;
     else commit_q <= rx_done;
-  end
-
-  logic reg_we;
-  logic [3:0] reg_waddr;
-  logic [DIGEST_W-1:0] reg_wdata;
-
-  always_comb begin
-    reg_we = 1'b0;
-    reg_waddr = cmd_q.reg_sel;
-    reg_wdata = rx_digest;
-    if (commit_q && (rx_use_q == RX_REG)) reg_we = (32'(cmd_q.reg_sel) < REGS);
-    if (commit_q && (rx_use_q == RX_ROOT)) begin
-      reg_we = 1'b1;
-      reg_waddr = TREG_DIG_CMT0;
-    end
-    if (accept && (cmd_i.op == TR_ROOT) && !fast) begin
-      reg_we = 1'b1;
-      reg_waddr = TREG_DIG_CMT0;
-      reg_wdata = merkle_top_value;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (side_clear) begin
-      for (int unsigned r = 0; r < REGS; r++) reg_q[r] <= '0;
-      for (int unsigned g = 0; g < 4; g++) mid_q[g] <= '0;
-      cur_seed_q <= '0;
-      pair_merkle_q <= '0;
-      leaf_value_q <= '0;
-    end else begin
-      if (reg_we) reg_q[reg_waddr] <= reg_wdata;
-      if (commit_q && (rx_use_q == RX_PAIR)) begin
-        cur_seed_q <= rx_seed;
-        pair_merkle_q <= rx_after_seed;
-      end
-      if (commit_q && (rx_use_q == RX_MID) && group_last) mid_q[group] <= rx_digest;
-      if ((state_q == S_PUSH) && fast) leaf_value_q <= leaf_from_pair_q ? pair_merkle_q : rx_digest;
-      if (seed_push) cur_seed_q <= rx_seed;
-      if (seed_pop) cur_seed_q <= seed_top_value;
-      if ((state_q == S_SEED_POP) && (seed_count == '0)) cur_seed_q <= '0;
-    end
   end
 
   // OUTPUTS

@@ -691,6 +691,47 @@ module tb;
              errors == errors_before ? "ok" : "FAILED");
   endtask
 
+  // REFERENCE-TREE UPSET DURING THE BUILD
+  // One node bit of the Verify side's reference tree is flipped while
+  // TR_REF_BUILD runs, which must raise fault_o; TR_CLEAR then lowers it.
+  task automatic run_parity_case(input int lambda_bytes, input int t, input int w, input int seed);
+    logic eq;
+    int target;
+    int node;
+    int delay;
+    int errors_before = errors;
+    lb = lambda_bytes;
+    void'(tb_ref_build(0, lb, t, w, 0, seed));
+    cfg = '0;
+    cfg.desc.tree = TREE_TRUNCATED;
+    cfg.desc.lambda = (lb == 16) ? LAMBDA_128 : (lb == 24) ? LAMBDA_192 : LAMBDA_256;
+    cfg.desc.t = T_W'(t);
+    cfg.desc.w = T_W'(w);
+    cfg.lambda_bytes = 6'(lb);
+    cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+    chall2 = '0;
+    for (int i = 0; i < t; i++) chall2[i] = (tb_ref_chall2(i) != 0);
+    run(make_cmd(TR_CLEAR), eq);
+    node = $urandom_range(0, 2 * t - 2);
+    delay = $urandom_range(1, t + tb_ref_depth());
+    target = done_count + 1;
+    issue(make_cmd(TR_REF_BUILD));
+    while (dut.u_verify.u_ref.build_state_q == 0) @(posedge clk_i);
+    repeat (delay - 1) @(posedge clk_i);
+    @(negedge clk_i);
+    dut.u_verify.u_ref.node_q[node] = ~dut.u_verify.u_ref.node_q[node];
+    wait_dones(target);
+    repeat (2) @(posedge clk_i);
+    checks++;
+    if (!fault) fail($sformatf("node %0d flipped %0d cycles into the build went unseen", node, delay));
+    run(make_cmd(TR_CLEAR), eq);
+    @(posedge clk_i);
+    checks++;
+    if (fault) fail("fault_o still high after TR_CLEAR");
+    $display("parity case t=%0d node=%0d delay=%0d: %s", t, node, delay,
+             errors == errors_before ? "ok" : "FAILED");
+  endtask
+
   // SUITES
   // Cases are queued first and run from one call site, which keeps the
   // compiled testbench small.
@@ -704,6 +745,7 @@ module tb;
     int seed;
     int corrupt;
     int stall;
+    int parity;
   } case_t;
 
   case_t cases[$];
@@ -723,6 +765,7 @@ module tb;
     c.seed = seed;
     c.corrupt = corrupt;
     c.stall = stall;
+    c.parity = 0;
     cases.push_back(c);
   endfunction
 
@@ -781,6 +824,18 @@ module tb;
     for (int k = 0; k < 6; k++) add(k % 2, lb_list[k%3], 24, 15, 0, seed++, 0, 30, 1);
   endfunction
 
+  // a reference-tree upset at a random point of the build
+  function automatic void suite_parity();
+    int tl[] = '{2, 3, 5, 16, 21, 24, 1024};
+    int seed = 300;
+    foreach (tl[n]) begin
+      for (int k = 0; k < 4; k++) begin
+        add(0, lb_list[k%3], tl[n], (tl[n] + 1) / 2, 0, seed++, 0, 0);
+        cases[$].parity = 1;
+      end
+    end
+  endfunction
+
   // MAIN
   string suite;
   int rand_seed;
@@ -805,12 +860,17 @@ module tb;
       "large": suite_large(0);
       "large_fast": suite_large(1);
       "corrupt": suite_corrupt();
+      "parity": suite_parity();
       default: fail($sformatf("unknown suite %s", suite));
     endcase
     foreach (cases[n]) begin
       stall_pct = cases[n].stall;
       if (cases[n].abort_first != 0) begin
         run_abort_case(cases[n].fast, cases[n].lb, cases[n].t, cases[n].seed + 1000);
+      end
+      if (cases[n].parity != 0) begin
+        run_parity_case(cases[n].lb, cases[n].t, cases[n].w, cases[n].seed);
+        continue;
       end
       run_case(cases[n].fast, cases[n].lb, cases[n].t, cases[n].w, cases[n].mode, cases[n].seed,
                cases[n].corrupt);

@@ -2,7 +2,7 @@ TREE_DIR    := $(CEL_ROOT)/dv/unit/tree
 TREE_BUILD  := $(BUILD)/tree
 TREE_SRCS   := -f $(CEL_ROOT)/rtl/cel_tree.f $(TREE_DIR)/tb_tree.sv $(TREE_DIR)/tree_ref.c
 TREE_CRYPTO := $(basename $(shell $(CC) -print-file-name=libcrypto.so))
-TREE_SUITES := small fast large large_fast corrupt
+TREE_SUITES := small fast large large_fast corrupt parity
 
 TESTS += $(addprefix tree_,$(TREE_SUITES)) tree_verilator
 
@@ -17,6 +17,7 @@ $(eval $(call TREE_SIM_RULE,fast,2))
 $(eval $(call TREE_SIM_RULE,large,3))
 $(eval $(call TREE_SIM_RULE,large_fast,4))
 $(eval $(call TREE_SIM_RULE,corrupt,5))
+$(eval $(call TREE_SIM_RULE,parity,6))
 
 .PHONY: test-tree_verilator
 test-tree_verilator:
@@ -26,3 +27,4 @@ test-tree_verilator:
 	$(TREE_BUILD)/verilator/Vtb +suite=small +seed=1
 	$(TREE_BUILD)/verilator/Vtb +suite=fast +seed=2
 	$(TREE_BUILD)/verilator/Vtb +suite=corrupt +seed=5
+	$(TREE_BUILD)/verilator/Vtb +suite=parity +seed=6
