@@ -28,8 +28,11 @@ ${CEL_ROOT}/rtl/cel_arith_lane.sv
 ${CEL_ROOT}/rtl/cel_arith_mac.sv
 ${CEL_ROOT}/rtl/cel_arith.sv
 ${CEL_ROOT}/rtl/cel_mat.sv
+${CEL_ROOT}/rtl/cel_tree_pkg.sv
 ${CEL_ROOT}/rtl/cel_tree_stack.sv
+${CEL_ROOT}/rtl/cel_tree_groups.sv
 ${CEL_ROOT}/rtl/cel_tree_ref.sv
+${CEL_ROOT}/rtl/cel_tree_verify_data.sv
 ${CEL_ROOT}/rtl/cel_tree_verify.sv
 ${CEL_ROOT}/rtl/cel_tree.sv
 ${CEL_ROOT}/rtl/cel_pack_parse.sv
