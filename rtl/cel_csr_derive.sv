@@ -38,6 +38,7 @@ module cel_csr_derive
   logic mul_done;
 
   logic [ELEM_W-1:0] rem_q, rem_d;
+  logic [ELEM_W-1:0] dividend_q, dividend_d;
   logic [DIV_STEP_W-1:0] div_step_q, div_step_d;
 
   set_cfg_t cfg_q, cfg_d;
@@ -127,6 +128,7 @@ module cel_csr_derive
     mul_b_d = mul_b_q;
     mul_acc_d = mul_acc_q;
     rem_d = rem_q;
+    dividend_d = dividend_q;
     div_step_d = div_step_q;
     cfg_d = cfg_q;
     body_d = body_q;
@@ -158,6 +160,7 @@ module cel_csr_derive
         cfg_d.v_count = v_count;
         cfg_d.depth = bit_length(desc_i.t - T_W'(1));
         rem_d = '0;
+        dividend_d = p_minus_one;
         div_step_d = DIV_STEP_W'(ELEM_W - 1);
         if (static_ok) begin
           state_d = DV_DIVIDE;
@@ -170,7 +173,8 @@ module cel_csr_derive
 
       // restoring division of p - 1 by z, remainder only
       DV_DIVIDE: begin
-        rem_shifted = {rem_q, p_minus_one[div_step_q]};
+        rem_shifted = {rem_q, dividend_q[ELEM_W-1]};
+        dividend_d  = dividend_q << 1;
         if (rem_shifted >= {1'b0, desc_i.z}) rem_shifted = rem_shifted - {1'b0, desc_i.z};
         rem_d = rem_shifted[ELEM_W-1:0];
         div_step_d = div_step_q - DIV_STEP_W'(1);
@@ -266,6 +270,7 @@ module cel_csr_derive
       mul_b_q <= '0;
       mul_acc_q <= '0;
       rem_q <= '0;
+      dividend_q <= '0;
       div_step_q <= '0;
       cfg_q <= '0;
       body_q <= '0;
@@ -277,6 +282,7 @@ module cel_csr_derive
       mul_b_q <= mul_b_d;
       mul_acc_q <= mul_acc_d;
       rem_q <= rem_d;
+      dividend_q <= dividend_d;
       div_step_q <= div_step_d;
       cfg_q <= cfg_d;
       body_q <= body_d;
