@@ -2,7 +2,7 @@
 
 CEL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export CEL_ROOT
-BUILD    := $(CEL_ROOT)/build
+BUILD    ?= $(CEL_ROOT)/build
 JOBS     ?= $(shell nproc)
 
 include $(CEL_ROOT)/tools/tools.mk
