@@ -628,8 +628,9 @@ void Env::wait_completions(unsigned count, uint64_t timeout) {
 void Env::drain(uint64_t timeout) {
   wait_until([&] { return expects_.empty(); }, timeout,
              "completions of every posted job (" + std::to_string(expects_.size()) + " missing)");
-  // the register follows the bus within a few cycles
-  wait_until([&] { return cpl_prod() == (prod_ & CEL_RING_IDX_MASK); }, 200, "CPL_PROD to match the jobs completed");
+  // the register follows the completion write's response
+  wait_until([&] { return cpl_prod() == (prod_ & CEL_RING_IDX_MASK); }, 200 + 4 * mem.cfg.write_latency,
+             "CPL_PROD to match the jobs completed");
   consume(prod_ - cons_);
 }
 

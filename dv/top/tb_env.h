@@ -103,6 +103,7 @@ class HostMemory {
   size_t max_reads_outstanding = 0;
   // a spurious R beat on the next free cycle, to test the unexpected-ID rule
   void inject_stray_beat(unsigned id) { stray_id_ = static_cast<int>(id); }
+  bool r_offered() const { return r_.valid; }  // an R beat waits for RREADY
 
   void drive(Vcel_top_tb* dut, uint64_t cycle, bool in_reset);
   void sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset);

@@ -261,7 +261,8 @@ void top_abort(Env& env) {
   env.run(200);
   env.check(env.mem.reads_outstanding() == 0, "every read burst drained after the abort");
   env.check(env.read(CEL_REG_STATUS) & CEL_STATUS_IDLE, "STATUS.IDLE once the ring is empty");
-  env.check(!(env.read(CEL_REG_ALARM_CAUSE)), "an abort raises no alarm");
+  uint32_t alarm = env.read(CEL_REG_ALARM_CAUSE);
+  env.check(!alarm, "an abort raises no alarm, ALARM_CAUSE reads " + hex32(alarm));
 }
 Register r_abort("top_abort", top_abort);
 
@@ -403,7 +404,7 @@ void top_reset(Env& env) {
   env.wait_until(
       [&] {
         bool ready = env.read(CEL_REG_STATUS) & CEL_STATUS_READY;
-        if (!ready) last_not_ready = env.cycle;
+        if (!ready) last_not_ready = env.cycle - 1;  // cycle in which PRDATA was sampled
         return ready;
       },
       600000, "STATUS.READY");
@@ -414,7 +415,9 @@ void top_reset(Env& env) {
       break;
     }
   env.wait_until([&] { return env.mem.ar_log.size() > fetch; }, 5000, "the descriptor fetch after READY");
-  env.check(env.mem.ar_log[fetch].ar_cycle > last_not_ready, "no descriptor fetched before STATUS.READY");
+  env.check(env.mem.ar_log[fetch].ar_cycle > last_not_ready,
+            "no descriptor fetched before STATUS.READY: fetch in cycle " + std::to_string(env.mem.ar_log[fetch].ar_cycle) +
+                ", STATUS.READY read as 0 in cycle " + std::to_string(last_not_ready));
   env.check(env.mem.ar_log[fetch].addr == ring, "first read after reset is descriptor 0");
   env.wait_until([&] { return env.pending() == 0; }, 200000, "the completion of the early doorbell");
   env.check(env.cpl_prod() == 1, "CPL_PROD after the early doorbell job");
@@ -551,8 +554,14 @@ void top_r12_reset_outstanding(Env& env) {
   env.mem.cfg.read_latency = 200;
   env.verify_job(0, 0, big.msg, big.sig, Status::kOk, "VERIFY cut by reset");
   env.doorbell();
-  env.wait_until([&] { return env.mem.reads_outstanding() >= 8; }, 400000,
-                 "eight read bursts outstanding (most seen " + std::to_string(env.mem.max_reads_outstanding) + ")");
+  for (unsigned j = 0; j < 6000 && env.mem.reads_outstanding() < 8 && env.pending(); ++j) env.tick();
+  if (env.pending() == 0 || env.mem.reads_outstanding() < 8) {
+    size_t most = env.mem.max_reads_outstanding;
+    env.error("never had eight read bursts outstanding on a 16 KiB message at latency 200, most seen " + std::to_string(most));
+    env.wait_until([&] { return env.mem.reads_outstanding() >= std::max<size_t>(1, most) || env.pending() == 0; }, 20000,
+                   "the most read bursts seen outstanding");
+  }
+  std::printf("reset with %u read bursts outstanding\n", env.mem.reads_outstanding());
   env.reset();
   env.mem.cfg.read_latency = 20;
   env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_READY) != 0; }, 600000, "STATUS.READY");
@@ -569,8 +578,10 @@ void top_r12_reset_outstanding(Env& env) {
   // a subordinate that was not reset: an R beat with nothing outstanding
   env.run(100);
   env.mem.inject_stray_beat(0);
-  env.wait_until([&] { return (env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_RING_ERROR) != 0; }, 5000,
-                 "RING_ERROR after an R beat with nothing outstanding");
+  for (unsigned j = 0; j < 5000 && !(env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_RING_ERROR); ++j) env.tick();
+  env.check(env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_RING_ERROR,
+            std::string("RING_ERROR after an R beat with nothing outstanding; the beat was ") +
+                (env.mem.r_offered() ? "never accepted (RREADY low)" : "accepted"));
   env.mem.reset();
   env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_RING_ERROR);
   env.ring_setup(16);
