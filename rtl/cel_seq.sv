@@ -106,16 +106,19 @@ module cel_seq
   job_t                      job_q;
   job_const_t                const_q;
   job_const_t                const_d;
+  logic        [   D3_W-1:0] status_code_q;  // status as a distance-three code
   job_status_e               status_q;
   job_status_e               status_d;
+  logic                      status_illegal;
   logic        [        1:0] start_count_q;
   logic        [        1:0] abort_count_q;
   logic                      cleaned_q;
   logic                      cleaned_d;
   logic        [       15:0] watchdog_q;
-  logic                      tag_hit_q;
-  logic                      equal_q;
-  logic                      invalid_q;
+  logic        [        2:0] result_q;  // tag hit, equal, invalid
+  logic        [        2:0] result_n_q;  // complement copy
+  logic                      job_parity_q;
+  logic                      const_parity_q;
   logic                      arm_mat_q;
   logic                      arm_tree_q;
   logic                      arm_pack_q;
@@ -137,6 +140,18 @@ module cel_seq
   assign in_clean = (state_q == JOB_CLEAN);
   assign in_result = (state_q == JOB_RESULT);
   assign executing = in_run || in_clean;
+
+  // an upset status reads as FAULT
+  always_comb begin
+    status_q = ST_FAULT;
+    status_illegal = 1'b1;
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (status_code_q == D3_CODE[i+1]) begin
+        status_q = job_status_e'(i);
+        status_illegal = 1'b0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // CODED STATE CHECKS
@@ -323,10 +338,10 @@ module cel_seq
 
   always_comb begin
     unique case (word.cond)
-      COND_TAG_HIT:   condition = tag_hit_q;
+      COND_TAG_HIT:   condition = result_q[0];
       COND_REVEALED:  condition = chall2_i[round_q];
-      COND_EQUAL:     condition = equal_q;
-      COND_INVALID:   condition = invalid_q;
+      COND_EQUAL:     condition = result_q[1];
+      COND_INVALID:   condition = result_q[2];
       COND_VARIANT_G: condition = (cfg_i.desc.variant == VARIANT_RSDPG);
       COND_MSG_EMPTY: condition = (job_q.msg_len == '0);
       COND_FAULT:     condition = (status_q == ST_FAULT);
@@ -352,9 +367,13 @@ module cel_seq
   assign exec_illegal = executing &&
       (pc_high_illegal || pc_low_illegal || loop_illegal || (word.kind == UOP_TRAP) ||
        (word.in_loop != (loop_q != LOOP_OFF)));
-  assign own_illegal = state_illegal || exec_illegal || (executing && board_count_error);
+  assign own_illegal = state_illegal || exec_illegal || (executing && board_count_error) ||
+                       (held && status_illegal) || (executing && ((result_q & result_n_q) != '0)) ||
+                       (executing && ((result_q | result_n_q) != '1));
   assign own_parity = board_parity_error || cmd_parity_error ||
-                      (executing && ((^round_q) != round_parity_q));
+                      (executing && ((^round_q) != round_parity_q)) ||
+                      ((in_start || executing) && ((^job_q) != job_parity_q)) ||
+                      (executing && ((^const_q) != const_parity_q));
   assign own_watchdog = executing && (watchdog_q == '1);
   assign own_fault = own_illegal || own_parity || own_watchdog;
   assign any_fault = own_fault || (unit_fault_i != '0);
@@ -521,7 +540,7 @@ module cel_seq
       round_q        <= '0;
       round_parity_q <= 1'b0;
       held_q         <= '0;
-      status_q       <= ST_OK;
+      status_code_q  <= D3_CODE[1];
       cleaned_q      <= 1'b0;
       start_count_q  <= '0;
       abort_count_q  <= '0;
@@ -533,7 +552,7 @@ module cel_seq
       round_q <= round_d;
       round_parity_q <= round_parity_q ^ (^(round_d ^ round_q));
       held_q <= {3{held_d}};
-      status_q <= status_d;
+      status_code_q <= D3_CODE[4'(status_d)+1'b1];
       cleaned_q <= cleaned_d;
       start_count_q <= in_start ? start_count_q + 1'b1 : '0;
       abort_count_q  <= (in_abort && (abort_count_q != 2'd3)) ? abort_count_q + 1'b1 :
@@ -547,11 +566,19 @@ module cel_seq
   // job descriptor and constants
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q   <= '0;
-      const_q <= '0;
+      job_q          <= '0;
+      job_parity_q   <= 1'b0;
+      const_q        <= '0;
+      const_parity_q <= 1'b0;
     end else begin
-      if (state_q == JOB_IDLE && job_valid_i) job_q <= job_i;
-      if (in_start) const_q <= const_d;
+      if (state_q == JOB_IDLE && job_valid_i) begin
+        job_q        <= job_i;
+        job_parity_q <= ^job_i;
+      end
+      if (in_start) begin
+        const_q        <= const_d;
+        const_parity_q <= ^const_d;
+      end
     end
   end
 
@@ -565,28 +592,42 @@ module cel_seq
                     ((word.op == 4'(TR_COVER_QUERY)) || (word.op == 4'(TR_COMPARE)));
   assign arm_pack = issue && (word.unit == UNIT_PACK) && (word.op == 4'(PK_PARSE_END));
 
+  // Arming sets the safe answer (miss, not equal, invalid), so a lost capture
+  // can never accept a signature.
+  logic [2:0] result_d;
+
+  always_comb begin
+    result_d = result_q;
+    if (arm_mat) result_d[0] = 1'b0;
+    if (arm_tree) result_d[1] = 1'b0;
+    if (arm_pack) result_d[2] = 1'b1;
+    if (arm_mat_q && done[UNIT_MAT]) result_d[0] = mat_tag_hit_i;
+    if (arm_tree_q && done[UNIT_TREE]) result_d[1] = tree_equal_i;
+    if (arm_pack_q && done[UNIT_PACK]) result_d[2] = pack_invalid_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_hit_q  <= 1'b0;
-      equal_q    <= 1'b0;
-      invalid_q  <= 1'b0;
+      result_q   <= 3'b100;
+      result_n_q <= 3'b011;
       arm_mat_q  <= 1'b0;
       arm_tree_q <= 1'b0;
       arm_pack_q <= 1'b0;
     end else if (!executing) begin
+      result_q   <= 3'b100;
+      result_n_q <= 3'b011;
       arm_mat_q  <= 1'b0;
       arm_tree_q <= 1'b0;
       arm_pack_q <= 1'b0;
     end else begin
+      result_q   <= result_d;
+      result_n_q <= ~result_d;
       if (arm_mat) arm_mat_q <= 1'b1;
       else if (done[UNIT_MAT]) arm_mat_q <= 1'b0;
       if (arm_tree) arm_tree_q <= 1'b1;
       else if (done[UNIT_TREE]) arm_tree_q <= 1'b0;
       if (arm_pack) arm_pack_q <= 1'b1;
       else if (done[UNIT_PACK]) arm_pack_q <= 1'b0;
-      if (arm_mat_q && done[UNIT_MAT]) tag_hit_q <= mat_tag_hit_i;
-      if (arm_tree_q && done[UNIT_TREE]) equal_q <= tree_equal_i;
-      if (arm_pack_q && done[UNIT_PACK]) invalid_q <= pack_invalid_i;
     end
   end
 
