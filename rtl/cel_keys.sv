@@ -491,25 +491,27 @@ module cel_keys
   // ---------------------------------------------------------------------------
   // DONE, FAULTS AND UNUSED PORTS
   // ---------------------------------------------------------------------------
-  logic read_checked;
-
-  assign read_checked = pending_q;
+  logic quiet_q;  // the running command was dropped by an abort
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q  <= 1'b0;
       fault_q <= 1'b0;
       sec_q   <= 1'b0;
+      quiet_q <= 1'b0;
     end else begin
-      done_q <= !abort_i && !zeroize_all_q &&
+      // an erase runs to its end after an abort, but reports nothing
+      if (take_cmd) quiet_q <= 1'b0;
+      else if (abort_i && (state_q != KS_IDLE)) quiet_q <= 1'b1;
+      done_q <= !abort_i && !zeroize_all_q && !quiet_q &&
                 (((state_q == KS_IMPORT_S) && (state_d == KS_IDLE)) ||
                  ((state_q == KS_READ) && read_done) ||
                  ((state_q == KS_ZERO) && (state_d == KS_IDLE)) ||
                  (state_q == KS_COMMIT));
       // KEY_READ_SK and KEY_STORE_GEN are not built and fault instead of completing
-      fault_q <= (read_checked && (kind_q == READ_S ? s_double : seed_double)) ||
+      fault_q <= (pending_q && (kind_q == READ_S ? s_double : seed_double)) ||
                  (take_cmd && !cmd_built);
-      sec_q <= read_checked && (kind_q == READ_S ? s_single : seed_single);
+      sec_q <= pending_q && (kind_q == READ_S ? s_single : seed_single);
     end
   end
 
