@@ -75,15 +75,45 @@ module cel_tree
 
   assign cmd_ready_o = queue_in_ready || abort_i;
 
-  // VERIFY SIDE
+  // SIDES
+  // One command runs at a time across both sides, so done pulses stay in
+  // command order and the sponge, stream and done ports have one owner.
   logic verify_valid;
   logic verify_ready;
   logic verify_done;
   logic verify_equal;
   logic verify_fault;
+  logic verify_shake_valid;
+  shake_cmd_t verify_shake_cmd;
+  logic verify_sqz_ready;
+  logic verify_abs_valid;
+  bs_beat_t verify_abs;
+  logic verify_ff_valid;
+  ff_beat_t verify_ff;
+  logic verify_out_valid;
+  bs_beat_t verify_out;
+  logic sign_valid;
+  logic sign_ready;
+  logic sign_idle;
+  logic sign_done;
+  logic sign_equal;
+  logic sign_fault;
+  logic sign_shake_valid;
+  shake_cmd_t sign_shake_cmd;
+  logic sign_sqz_ready;
+  logic sign_abs_valid;
+  bs_beat_t sign_abs;
+  logic sign_ff_valid;
+  ff_beat_t sign_ff;
+  logic sign_out_valid;
+  bs_beat_t sign_out;
+  logic to_sign;
 
-  assign verify_valid = queue_valid && (queue_cmd.side == TSIDE_VERIFY);
+  assign to_sign = (queue_cmd.side != TSIDE_VERIFY);
+  assign verify_valid = queue_valid && !to_sign && sign_idle;
+  assign sign_valid = queue_valid && to_sign && verify_ready;
 
+  // VERIFY SIDE
   cel_tree_verify u_verify (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -94,68 +124,93 @@ module cel_tree
       .cmd_i            (queue_cmd),
       .done_o           (verify_done),
       .equal_o          (verify_equal),
-      .shake_cmd_valid_o(shake_cmd_valid_o),
+      .shake_cmd_valid_o(verify_shake_valid),
       .shake_cmd_ready_i(shake_cmd_ready_i),
-      .shake_cmd_o      (shake_cmd_o),
+      .shake_cmd_o      (verify_shake_cmd),
       .shake_done_i     (shake_done_i),
       .pack_valid_i     (pack_valid_i),
       .pack_ready_o     (pack_ready_o),
       .pack_i           (pack_i),
       .sqz_valid_i      (sqz_valid_i),
-      .sqz_ready_o      (sqz_ready_o),
+      .sqz_ready_o      (verify_sqz_ready),
       .sqz_i            (sqz_i),
-      .abs_valid_o      (abs_valid_o),
+      .abs_valid_o      (verify_abs_valid),
       .abs_ready_i      (abs_ready_i),
-      .abs_o            (abs_o),
-      .ff_valid_o       (ff_valid_o),
+      .abs_o            (verify_abs),
+      .ff_valid_o       (verify_ff_valid),
       .ff_ready_i       (ff_ready_i),
-      .ff_o             (ff_o),
-      .out_valid_o      (out_valid_o),
+      .ff_o             (verify_ff),
+      .out_valid_o      (verify_out_valid),
       .out_ready_i      (out_ready_i),
-      .out_o            (out_o),
+      .out_o            (verify_out),
       .chall2_i         (chall2_i),
       .salt_o           (salt_verify_o),
-      .sweep_done_o     (sweep_done_o),
       .fault_o          (verify_fault)
   );
 
   // SIGN SIDE
-  // The Sign side holds no state yet, so TR_CLEAR completes at once. Its
-  // other commands complete with the fault raised, so a Sign job ends with
-  // FAULT instead of a wrong signature.
-  logic sign_take;
-  logic sign_unbuilt;
-  logic sign_done_q;
-  logic sign_fault_q;
+  cel_tree_sign u_sign (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .abort_i          (abort_i),
+      .cfg_i            (cfg_i),
+      .cmd_valid_i      (sign_valid),
+      .cmd_ready_o      (sign_ready),
+      .idle_o           (sign_idle),
+      .cmd_i            (queue_cmd),
+      .done_o           (sign_done),
+      .equal_o          (sign_equal),
+      .shake_cmd_valid_o(sign_shake_valid),
+      .shake_cmd_ready_i(shake_cmd_ready_i),
+      .shake_cmd_o      (sign_shake_cmd),
+      .shake_done_i     (shake_done_i),
+      .rng_valid_i      (rng_valid_i),
+      .rng_ready_o      (rng_ready_o),
+      .rng_i            (rng_i),
+      .sqz_valid_i      (sqz_valid_i),
+      .sqz_ready_o      (sign_sqz_ready),
+      .sqz_i            (sqz_i),
+      .abs_valid_o      (sign_abs_valid),
+      .abs_ready_i      (abs_ready_i),
+      .abs_o            (sign_abs),
+      .ff_valid_o       (sign_ff_valid),
+      .ff_ready_i       (ff_ready_i),
+      .ff_o             (sign_ff),
+      .out_valid_o      (sign_out_valid),
+      .out_ready_i      (out_ready_i),
+      .out_o            (sign_out),
+      .chall2_i         (chall2_i),
+      .salt_o           (salt_sign_o),
+      .sweep_done_o     (sweep_done_o),
+      .fault_o          (sign_fault),
+      .sec_o            (sec_o)
+  );
 
-  assign sign_take = queue_valid && (queue_cmd.side != TSIDE_VERIFY) && !sign_done_q && !abort_i;
-  assign sign_unbuilt = sign_take && (queue_cmd.op != TR_CLEAR);
+  assign queue_ready = (verify_valid && verify_ready) || (sign_valid && sign_ready);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sign_done_q  <= 1'b0;
-      sign_fault_q <= 1'b0;
-    end else if (abort_i) begin
-      sign_done_q  <= 1'b0;
-      sign_fault_q <= 1'b0;
-    end else begin
-      sign_done_q <= sign_take;
-      if (sign_unbuilt) sign_fault_q <= 1'b1;
-    end
-  end
-
-  assign queue_ready = (verify_valid && verify_ready) || sign_take;
-  assign rng_ready_o = abort_i;
-  assign salt_sign_o = '0;
-  assign sec_o = 1'b0;
+  // SHARED PORTS
+  assign shake_cmd_valid_o = verify_shake_valid || sign_shake_valid;
+  assign shake_cmd_o = sign_shake_valid ? sign_shake_cmd : verify_shake_cmd;
+  assign sqz_ready_o = verify_sqz_ready || sign_sqz_ready;
+  assign abs_valid_o = verify_abs_valid || sign_abs_valid;
+  assign abs_o = sign_abs_valid ? sign_abs : verify_abs;
+  assign ff_valid_o = verify_ff_valid || sign_ff_valid;
+  assign ff_o = sign_ff_valid ? sign_ff : verify_ff;
+  assign out_valid_o = verify_out_valid || sign_out_valid;
+  assign out_o = sign_out_valid ? sign_out : verify_out;
 
   // RESULTS
-  assign done_o = verify_done || sign_done_q;
-  assign equal_o = verify_done && verify_equal;
-  assign fault_o = verify_fault || sign_fault_q;
+  assign done_o = verify_done || sign_done;
+  assign equal_o = (verify_done && verify_equal) || (sign_done && sign_equal);
+  assign fault_o = verify_fault || sign_fault;
 
   // ASSERTIONS
-  `CEL_ASSERT(DoneOnce, !(verify_done && sign_done_q))
-  `CEL_ASSERT_DIS(SignSideBuilt, !sign_unbuilt, abort_i)
+  `CEL_ASSERT(DoneOnce, !(verify_done && sign_done))
+  `CEL_ASSERT_DIS(OneSideRuns, !(verify_valid && sign_valid), abort_i)
+  `CEL_ASSERT_DIS(SpongeOneOwner, !(verify_shake_valid && sign_shake_valid), abort_i)
+  `CEL_ASSERT_DIS(
+      StreamOneOwner,
+      !(verify_abs_valid && sign_abs_valid) && !(verify_ff_valid && sign_ff_valid) && !(verify_out_valid && sign_out_valid),
+      abort_i)
   `CEL_ASSERT_HANDSHAKE(ShakeCmdHold, shake_cmd_valid_o, shake_cmd_ready_i, shake_cmd_o, abort_i)
 endmodule

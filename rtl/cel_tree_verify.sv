@@ -37,7 +37,6 @@ module cel_tree_verify
     output bs_beat_t                  out_o,
     input  logic       [   MAX_T-1:0] chall2_i,
     output logic       [DIGEST_W-1:0] salt_o,
-    output logic                      sweep_done_o,
     output logic                      fault_o
 );
   `include "cel_assert.svh"
@@ -643,14 +642,6 @@ module cel_tree_verify
   // OUTPUTS
   assign done_o  = (state_q == S_FINISH);
   assign equal_o = equal_q;
-
-  // Verify state lives in flops that TR_CLEAR zeroes, so nothing is swept.
-  logic sweep_done_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) sweep_done_q <= 1'b0;
-    else sweep_done_q <= 1'b1;
-  end
-  assign sweep_done_o = sweep_done_q;
 
   // ASSERTIONS
   `CEL_ASSERT_HANDSHAKE(AbsHold, abs_valid_o, abs_ready_i, abs_o, abort_i)

@@ -1,4 +1,4 @@
-// Unit testbench of cel_tree: Verify-side rebuild of seeds and Merkle root.
+// Unit testbench of cel_tree: Verify-side rebuild, Sign-side trees and path release.
 module tb;
   import cel_pkg::*;
 
@@ -15,6 +15,12 @@ module tb;
   import "DPI-C" function int tb_ref_chall2(input int i);
   import "DPI-C" function int tb_ref_starts(input int i);
   import "DPI-C" function int tb_ref_cover(input int i);
+  import "DPI-C" function int tb_ref_body(
+    input int resp_bytes,
+    input int w
+  );
+  import "DPI-C" function int tb_ref_body_byte(input int k);
+  import "DPI-C" function int tb_ref_root_seed(input int k);
   import "DPI-C" function int tb_ref_salt(input int k);
   import "DPI-C" function int tb_ref_root(input int k);
   import "DPI-C" function int tb_ref_cmt0(
@@ -76,7 +82,9 @@ module tb;
   logic pack_valid;
   logic pack_ready;
   bs_beat_t pack_beat;
+  logic rng_valid;
   logic rng_ready;
+  bs_beat_t rng_beat;
   logic sqz_valid;
   logic sqz_ready;
   bs_beat_t sqz_beat;
@@ -113,9 +121,9 @@ module tb;
       .pack_valid_i     (pack_valid),
       .pack_ready_o     (pack_ready),
       .pack_i           (pack_beat),
-      .rng_valid_i      (1'b0),
+      .rng_valid_i      (rng_valid),
       .rng_ready_o      (rng_ready),
-      .rng_i            ('0),
+      .rng_i            (rng_beat),
       .sqz_valid_i      (sqz_valid),
       .sqz_ready_o      (sqz_ready),
       .sqz_i            (sqz_beat),
@@ -137,13 +145,16 @@ module tb;
   );
 
   // TEST STATE
-  int   errors = 0;
-  int   checks = 0;
-  int   stall_pct = 0;
-  int   lb;
-  int   done_count = 0;
+  int errors = 0;
+  int checks = 0;
+  int stall_pct = 0;
+  int lb;
+  int done_count = 0;
   logic last_equal;
-  bit   flush;
+  bit flush;
+  bit expect_secret = 1'b0;  // sponge commands of the side under test
+  int sec_count = 0;
+  longint cycle = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -160,6 +171,8 @@ module tb;
   bit pack_last[$];
   byte unsigned sqz_bytes[$];
   bit sqz_last[$];
+  byte unsigned rng_bytes[$];
+  bit rng_last[$];
 
   function automatic bs_beat_t next_beat(ref byte unsigned bytes[$], ref bit last[$]);
     bs_beat_t beat;
@@ -179,7 +192,16 @@ module tb;
     if (!rst_ni || flush) begin
       pack_valid <= 1'b0;
       sqz_valid  <= 1'b0;
+      rng_valid  <= 1'b0;
     end else begin
+      if (!rng_valid || rng_ready) begin
+        if (rng_bytes.size() > 0 && !stall()) begin
+          rng_beat  <= next_beat(rng_bytes, rng_last);
+          rng_valid <= 1'b1;
+        end else begin
+          rng_valid <= 1'b0;
+        end
+      end
       if (!pack_valid || pack_ready) begin
         if (pack_bytes.size() > 0 && !stall()) begin
           pack_beat  <= next_beat(pack_bytes, pack_last);
@@ -203,6 +225,13 @@ module tb;
     for (int k = 0; k < n; k++) begin
       pack_bytes.push_back(data[k]);
       pack_last.push_back(k == n - 1);
+    end
+  endtask
+
+  task automatic push_rng(input byte unsigned data[], input int n);
+    for (int k = 0; k < n; k++) begin
+      rng_bytes.push_back(data[k]);
+      rng_last.push_back(k == n - 1);
     end
   endtask
 
@@ -245,7 +274,9 @@ module tb;
       abs_ready <= !stall();
       out_ready <= !stall();
       ff_ready <= !stall();
-      shake_cmd_ready <= !stall();
+      // like the sponge, take a command only once the last output has left
+      shake_cmd_ready <= !stall() && (rs_state == RS_IDLE) && (sponge_cmds.size() == 0) &&
+          (sqz_bytes.size() == 0) && !sqz_valid && !(shake_cmd_valid && shake_cmd_ready);
     end
   end
 
@@ -275,7 +306,10 @@ module tb;
           if (sponge_cmds.size() > 0) begin
             rs_cmd = sponge_cmds.pop_front();
             sponge_calls++;
-            if (rs_cmd.secret) fail("tree issued a secret sponge command on the Verify side");
+            if (rs_cmd.secret != expect_secret) begin
+              fail($sformatf(
+                   "sponge command with secret %0b, want %0b", rs_cmd.secret, expect_secret));
+            end
             tb_sp_begin(int'(rs_cmd.resume), int'(rs_cmd.ctx));
             rs_state <= RS_ABSORB;
           end
@@ -336,6 +370,8 @@ module tb;
 
   // DONE MONITOR
   always @(posedge clk_i) begin
+    cycle++;
+    if (rst_ni && sec) sec_count++;
     if (rst_ni && done) begin
       done_count++;
       last_equal = equal;
@@ -344,11 +380,12 @@ module tb;
 
   // COMMANDS
   function automatic tree_cmd_t make_cmd(input tree_op_e op, input tree_reg_e sel = TREG_SALT,
-                                         input int round = 0, input bit to_pack = 1'b0);
+                                         input int round = 0, input bit to_pack = 1'b0,
+                                         input tree_side_e side = TSIDE_VERIFY);
     tree_cmd_t c;
     c = '0;
     c.op = op;
-    c.side = TSIDE_VERIFY;
+    c.side = side;
     c.reg_sel = sel;
     c.round = ROUND_W'(round);
     c.to_pack = to_pack;
@@ -429,6 +466,7 @@ module tb;
     ff_beat_t b;
 
     errors_before = errors;
+    expect_secret = 1'b0;
     lb = lambda_bytes;
     pairs = tb_ref_build(fast, lb, t, w, mode, seed);
     if (pairs < 0) fail("reference cover exceeds nodes_max");
@@ -678,6 +716,10 @@ module tb;
     pack_last.delete();
     sqz_bytes.delete();
     sqz_last.delete();
+    rng_bytes.delete();
+    rng_last.delete();
+    out_bytes.delete();
+    out_last.delete();
     abs_bytes.delete();
     abs_last.delete();
     ff_beats.delete();
@@ -691,15 +733,477 @@ module tb;
              errors == errors_before ? "ok" : "FAILED");
   endtask
 
+  // SIGN SIDE
+  localparam int unsigned RESP_STANDIN = 5;  // bytes standing in for a response in the body
+
+  function automatic tree_cmd_t sign_cmd(input tree_op_e op, input tree_reg_e sel = TREG_SALT,
+                                         input int round = 0, input bit to_pack = 1'b0);
+    return make_cmd(op, sel, round, to_pack, TSIDE_SIGN);
+  endfunction
+
+  task automatic set_cfg(input int fast, input int t, input int w);
+    cfg = '0;
+    cfg.desc.tree = fast ? TREE_FAST : TREE_TRUNCATED;
+    cfg.desc.lambda = (lb == 16) ? LAMBDA_128 : (lb == 24) ? LAMBDA_192 : LAMBDA_256;
+    cfg.desc.t = T_W'(t);
+    cfg.desc.w = T_W'(w);
+    cfg.lambda_bytes = 6'(lb);
+    cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+  endtask
+
+  task automatic pop_out(input int n, output byte unsigned data[]);
+    data = new[n];
+    for (int k = 0; k < n; k++) begin
+      if (out_bytes.size() == 0) begin
+        fail($sformatf("packer stream short: %0d of %0d bytes", k, n));
+        return;
+      end
+      data[k] = out_bytes.pop_front();
+      if (out_last.pop_front() != (k == n - 1)) begin
+        fail($sformatf("packer stream last flag wrong at byte %0d of %0d", k, n));
+      end
+    end
+  endtask
+
+  // Expected values of one Sign case, kept in the testbench so that a
+  // Verify case may run in between.
+  typedef struct {
+    int fast;
+    int lb;
+    int t;
+    int w;
+    logic [MAX_T-1:0] chall2;
+    byte unsigned salt[];
+    byte unsigned root_seed[];
+    byte unsigned seeds[];
+    byte unsigned cmt0[];
+    byte unsigned root[];
+    byte unsigned body[];
+  } sign_expect_t;
+
+  function automatic void sign_expect(input int fast, input int t, input int w, input int mode,
+                                      input int seed, output sign_expect_t e);
+    int len;
+    void'(tb_ref_build(fast, lb, t, w, mode, seed));
+    e.fast = fast;
+    e.lb = lb;
+    e.t = t;
+    e.w = w;
+    e.chall2 = '0;
+    for (int i = 0; i < t; i++) e.chall2[i] = (tb_ref_chall2(i) != 0);
+    e.salt = new[2 * lb];
+    e.root = new[2 * lb];
+    for (int k = 0; k < 2 * lb; k++) begin
+      e.salt[k] = byte'(tb_ref_salt(k));
+      e.root[k] = byte'(tb_ref_root(k));
+    end
+    e.root_seed = new[lb];
+    for (int k = 0; k < lb; k++) e.root_seed[k] = byte'(tb_ref_root_seed(k));
+    e.seeds = new[t * lb];
+    e.cmt0  = new[t * 2 * lb];
+    for (int i = 0; i < t; i++) begin
+      for (int k = 0; k < lb; k++) e.seeds[i*lb+k] = byte'(tb_ref_seed(i, k));
+      for (int k = 0; k < 2 * lb; k++) e.cmt0[i*2*lb+k] = byte'(tb_ref_cmt0(i, k));
+    end
+    len = tb_ref_body(RESP_STANDIN, w);
+    e.body = new[len];
+    for (int k = 0; k < len; k++) e.body[k] = byte'(tb_ref_body_byte(k));
+  endfunction
+
+  task automatic sign_restore(input sign_expect_t e);
+    lb = e.lb;
+    set_cfg(e.fast, e.t, e.w);
+    cfg.depth = TREE_DEPTH_W'($clog2(e.t));
+    chall2 = e.chall2;
+    expect_secret = 1'b1;
+  endtask
+
+  // A Verify case on other parameters, run between Sign-side steps
+  task automatic verify_between(input int n);
+    int save_lb = lb;
+    int save_stall = stall_pct;
+    run_case(n % 2, (n % 3 == 0) ? 16 : (n % 3 == 1) ? 24 : 32, 21, 9, 0, 700 + n, 0);
+    stall_pct = save_stall;
+    lb = save_lb;
+  endtask
+
+  task automatic load_seed_salt(input sign_expect_t e);
+    logic eq;
+    push_rng(e.root_seed, lb);
+    push_rng(e.salt, 2 * lb);
+    run(sign_cmd(TR_LOAD, TREG_SEED), eq);
+    run(sign_cmd(TR_LOAD, TREG_SALT), eq);
+    checks++;
+    for (int k = 0; k < 2 * lb; k++) begin
+      if (salt_sign[k*8+:8] != e.salt[k]) begin
+        fail($sformatf("salt_sign_o byte %0d", k));
+        break;
+      end
+    end
+    if (salt_verify == salt_sign && lb > 0 && salt_verify != '0) begin
+      fail("the Sign-side salt load reached the Verify side");
+    end
+  endtask
+
+  task automatic check_round_seed(input sign_expect_t e, input int i, output bit same);
+    logic eq;
+    byte unsigned want[];
+    run(sign_cmd(TR_ROUND_SEED, TREG_SALT, i), eq);
+    run(sign_cmd(TR_EMIT_SEED_SALT, TREG_SALT, i), eq);
+    want = new[3 * lb];
+    for (int k = 0; k < lb; k++) want[k] = e.seeds[i*lb+k];
+    for (int k = 0; k < 2 * lb; k++) want[lb+k] = e.salt[k];
+    same = 1'b0;
+    if (ff_beats.size() != 1) begin
+      fail($sformatf("round %0d: %0d fast-forward beats for seed || salt", i, ff_beats.size()));
+      ff_beats.delete();
+    end else begin
+      same = ff_matches(ff_beats.pop_front(), want, 3 * lb);
+    end
+  endtask
+
+  task automatic load_leaves(input sign_expect_t e, input int skip = -1);
+    logic eq;
+    byte unsigned data[];
+    data = new[2 * lb];
+    for (int i = 0; i < e.t; i++) begin
+      if (i == skip) continue;
+      for (int k = 0; k < 2 * lb; k++) data[k] = e.cmt0[i*2*lb+k];
+      push_sqz(data, 2 * lb);
+      run(sign_cmd(TR_LEAF, TREG_SALT, i), eq);
+    end
+  endtask
+
+  // interleave: 1 runs Verify cases after the leaves, after the root and
+  // after the reference tree, as a VERIFY between PRESIGN and SIGN and a
+  // verify-after-sign would
+  task automatic run_sign_case(input int fast, input int lambda_bytes, input int t, input int w,
+                               input int mode, input int seed, input int interleave);
+    logic eq;
+    sign_expect_t e;
+    byte unsigned data[], body[$];
+    int calls;
+    longint start;
+    int seed_bad = 0;
+    int errors_before = errors;
+    lb = lambda_bytes;
+    sign_expect(fast, t, w, mode, seed, e);
+    sign_restore(e);
+    cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+
+    run(sign_cmd(TR_CLEAR), eq);
+    load_seed_salt(e);
+
+    // SEED TREE
+    calls = sponge_calls;
+    start = cycle;
+    run(sign_cmd(TR_SEED_LEAVES), eq);
+    $display("  SeedLeaves t=%0d lb=%0d: %0d cycles with the testbench sponge", t, lb,
+             cycle - start);
+    checks++;
+    if (sponge_calls - calls != (fast ? 5 : t - 1)) begin
+      fail($sformatf("SeedLeaves made %0d sponge calls", sponge_calls - calls));
+    end
+    for (int i = 0; i < t; i++) begin
+      bit same;
+      check_round_seed(e, i, same);
+      if (!same) seed_bad++;
+    end
+    checks++;
+    if (seed_bad != 0) fail($sformatf("%0d round seeds differ from the reference", seed_bad));
+
+    // MERKLE TREE
+    load_leaves(e);
+    if (interleave != 0) begin
+      verify_between(seed);
+      sign_restore(e);
+    end
+    calls = sponge_calls;
+    start = cycle;
+    run(sign_cmd(TR_TREE_ROOT), eq);
+    $display("  TreeRoot t=%0d lb=%0d: %0d cycles with the testbench sponge", t, lb, cycle - start);
+    checks++;
+    if (sponge_calls - calls != (fast ? 5 : t - 1)) begin
+      fail($sformatf("TreeRoot made %0d sponge calls", sponge_calls - calls));
+    end
+    if (interleave != 0) begin
+      verify_between(seed + 1);
+      sign_restore(e);
+    end
+    run(sign_cmd(TR_EMIT, TREG_DIG_CMT0), eq);
+    pop_abs(2 * lb, data);
+    checks++;
+    foreach (data[k]) begin
+      if (data[k] != e.root[k]) begin
+        fail("dig_cmt0 differs from the reference root");
+        break;
+      end
+    end
+
+    // PATH AND PROOF
+    run(sign_cmd(TR_REF_BUILD), eq);
+    if (interleave != 0) begin
+      verify_between(seed + 2);
+      sign_restore(e);
+    end
+    for (int i = 0; i < t; i++) begin
+      byte unsigned seed_node[], merkle_node[];
+      logic eq_seed, eq_merkle;
+      if (!e.chall2[i]) begin
+        repeat (RESP_STANDIN) body.push_back(8'h00);
+        if ($urandom_range(0, 7) != 0) continue;
+      end
+      run(sign_cmd(TR_EMIT_BODY, TREG_SEED, i, 1'b1), eq_seed);
+      pop_out(eq_seed ? lb : 0, seed_node);
+      run(sign_cmd(TR_EMIT_BODY, TREG_SALT, i, 1'b1), eq_merkle);
+      pop_out(eq_merkle ? 2 * lb : 0, merkle_node);
+      checks++;
+      if (eq_seed !== eq_merkle) fail($sformatf("round %0d: the two emissions disagree", i));
+      if (!e.chall2[i] && eq_seed) fail($sformatf("unrevealed round %0d released a node", i));
+      foreach (seed_node[k]) body.push_back(seed_node[k]);
+      foreach (merkle_node[k]) body.push_back(merkle_node[k]);
+    end
+    while (body.size() < e.body.size()) body.push_back(8'h00);
+    checks++;
+    if (body.size() != e.body.size()) begin
+      fail($sformatf("body of %0d bytes, reference %0d", body.size(), e.body.size()));
+    end else begin
+      foreach (body[k]) begin
+        if (body[k] != e.body[k]) begin
+          fail($sformatf("body byte %0d: got %02x, want %02x", k, body[k], e.body[k]));
+          break;
+        end
+      end
+    end
+    checks++;
+    if (fault) fail("fault_o high on a clean Sign case");
+    if (abs_bytes.size() != 0 || ff_beats.size() != 0 || sqz_bytes.size() != 0 ||
+        rng_bytes.size() != 0 || out_bytes.size() != 0 || sponge_cmds.size() != 0) begin
+      fail("streams left with data at the end of a Sign case");
+    end
+    $display("sign case %s lb=%0d t=%0d w=%0d mode=%0d interleave=%0d: %s",
+             fast ? "fast" : "truncated", lb, t, w, mode, interleave,
+             errors == errors_before ? "ok" : "FAILED");
+  endtask
+
+  // Abort while SeedLeaves or TreeRoot runs its sponge calls
+  task automatic run_sign_abort_case(input int fast, input int lambda_bytes, input int t,
+                                     input int seed);
+    logic eq;
+    sign_expect_t e;
+    int errors_before = errors;
+    lb = lambda_bytes;
+    sign_expect(fast, t, t / 2, 0, seed, e);
+    sign_restore(e);
+    cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+    run(sign_cmd(TR_CLEAR), eq);
+    load_seed_salt(e);
+    if (seed % 2 == 0) begin
+      issue(sign_cmd(TR_SEED_LEAVES));
+    end else begin
+      run(sign_cmd(TR_SEED_LEAVES), eq);
+      load_leaves(e);
+      issue(sign_cmd(TR_TREE_ROOT));
+    end
+    repeat ($urandom_range(5, 200)) @(posedge clk_i);
+    abort <= 1'b1;
+    flush <= 1'b1;
+    repeat (4) @(posedge clk_i);
+    abort <= 1'b0;
+    flush <= 1'b0;
+    pack_bytes.delete();
+    pack_last.delete();
+    sqz_bytes.delete();
+    sqz_last.delete();
+    rng_bytes.delete();
+    rng_last.delete();
+    abs_bytes.delete();
+    abs_last.delete();
+    out_bytes.delete();
+    out_last.delete();
+    ff_beats.delete();
+    sponge_cmds.delete();
+    @(posedge clk_i);
+    done_count = 0;
+    run(sign_cmd(TR_CLEAR), eq);
+    checks++;
+    if (fault) fail("fault_o high after an abort and a clear");
+    $display("sign abort case %s lb=%0d t=%0d: %s", fast ? "fast" : "truncated", lb, t,
+             errors == errors_before ? "ok" : "FAILED");
+  endtask
+
+  // STORED-WORD FAULTS
+  // The SRAM models are written through hierarchical paths: tile 0 holds
+  // stored bits 0 to 63 of a word, tile 1 bits 64 to 127 and so on. The
+  // first 256 stored bits of a word are the data of its first codeword.
+  function automatic void seed_word_flip(input int addr, input int bit_index);
+    if (bit_index < 64) begin
+      dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_2048.u_macro.mem[addr][bit_index] ^= 1'b1;
+    end else begin
+      dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[1].u_tile.g_2048.u_macro.mem[addr][bit_index-64] ^= 1'b1;
+    end
+  endfunction
+
+  function automatic void merkle_word_flip(input int addr, input int bit_index);
+    if (bit_index < 64) begin
+      dut.u_sign.u_merkle_mem.u_ram.g_macro.g_bank[0].g_tile[2].u_tile.g_2048.u_macro.mem[addr][bit_index] ^= 1'b1;
+    end else begin
+      dut.u_sign.u_merkle_mem.u_ram.g_macro.g_bank[0].g_tile[3].u_tile.g_2048.u_macro.mem[addr][bit_index-64] ^= 1'b1;
+    end
+  endfunction
+
+  // a write that went to another address: the whole stored word of src at dst
+  function automatic void seed_word_copy(input int src, input int dst);
+    dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_2048.u_macro.mem[dst] =
+        dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_2048.u_macro.mem[src];
+    dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[1].u_tile.g_2048.u_macro.mem[dst] =
+        dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[1].u_tile.g_2048.u_macro.mem[src];
+    dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[2].u_tile.g_2048.u_macro.mem[dst] =
+        dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[2].u_tile.g_2048.u_macro.mem[src];
+    dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[3].u_tile.g_2048.u_macro.mem[dst] =
+        dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[3].u_tile.g_2048.u_macro.mem[src];
+    dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[4].u_tile.g_2048.u_macro.mem[dst] =
+        dut.u_sign.u_seed_mem.u_ram.g_macro.g_bank[0].g_tile[4].u_tile.g_2048.u_macro.mem[src];
+  endfunction
+
+  // node of round i, from the interface specification's tree layout
+  function automatic int leaf_of(input int fast, input int t, input int i);
+    int q = 1 << $clog2(t);
+    if (fast) return 5 + i;
+    return (i < 2 * t - q) ? q - 1 + i : q - 1 + i - t;
+  endfunction
+
+  task automatic expect_fault(input string what, input bit want);
+    repeat (4) @(posedge clk_i);
+    checks++;
+    if (fault !== want) fail($sformatf("%s: fault_o %0b, want %0b", what, fault, want));
+  endtask
+
+  task automatic run_sign_fault_case(input int fast, input int lambda_bytes, input int t,
+                                     input int seed);
+    logic eq;
+    sign_expect_t e;
+    byte unsigned data[];
+    bit same;
+    int i;
+    int node;
+    int sec_before;
+    int errors_before = errors;
+    lb = lambda_bytes;
+    sign_expect(fast, t, t / 2, 0, seed, e);
+    sign_restore(e);
+    cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+    i = $urandom_range(0, t - 1);
+    node = leaf_of(fast, t, i);
+
+    // unwritten words after a clear
+    run(sign_cmd(TR_CLEAR), eq);
+    expect_fault("after a clear", 1'b0);
+    run(sign_cmd(TR_ROUND_SEED, TREG_SALT, i), eq);
+    expect_fault("round seed read from a cleared tree", 1'b1);
+    run(sign_cmd(TR_CLEAR), eq);
+    expect_fault("clear after a fault", 1'b0);
+    load_seed_salt(e);
+    run(sign_cmd(TR_SEED_LEAVES), eq);
+    load_leaves(e, i);
+    run(sign_cmd(TR_TREE_ROOT), eq);
+    expect_fault("TreeRoot with the leaf of one round never written", 1'b1);
+
+    // one corrected bit in a seed word, then a second bit
+    run(sign_cmd(TR_CLEAR), eq);
+    load_seed_salt(e);
+    run(sign_cmd(TR_SEED_LEAVES), eq);
+    seed_word_flip(node, $urandom_range(0, 63));
+    sec_before = sec_count;
+    check_round_seed(e, i, same);
+    expect_fault("single-bit error in a seed word", 1'b0);
+    checks++;
+    if (!same) fail("seed with a single-bit error not corrected");
+    if (sec_count != sec_before + 1)
+      fail($sformatf("%0d corrected-bit pulses, want 1", sec_count - sec_before));
+    seed_word_flip(node, $urandom_range(64, 127));
+    check_round_seed(e, i, same);
+    expect_fault("double-bit error in a seed word", 1'b1);
+
+    // a seed word written to the wrong address
+    run(sign_cmd(TR_CLEAR), eq);
+    load_seed_salt(e);
+    run(sign_cmd(TR_SEED_LEAVES), eq);
+    begin
+      int other = (i + 1 + $urandom_range(0, t - 2)) % t;
+      seed_word_copy(node, leaf_of(fast, t, other));
+      check_round_seed(e, other, same);
+      expect_fault("seed word at the wrong address", 1'b1);
+    end
+
+    // Merkle words: a corrected bit, then a double error, while TreeRoot reads them
+    run(sign_cmd(TR_CLEAR), eq);
+    load_leaves(e);
+    merkle_word_flip(node, $urandom_range(0, 63));
+    sec_before = sec_count;
+    run(sign_cmd(TR_TREE_ROOT), eq);
+    run(sign_cmd(TR_EMIT, TREG_DIG_CMT0), eq);
+    pop_abs(2 * lb, data);
+    expect_fault("single-bit error in a Merkle word", 1'b0);
+    checks++;
+    foreach (data[k]) begin
+      if (data[k] != e.root[k]) begin
+        fail("root wrong after a corrected Merkle word");
+        break;
+      end
+    end
+    if (sec_count != sec_before + 1)
+      fail($sformatf("%0d corrected-bit pulses in TreeRoot, want 1", sec_count - sec_before));
+    merkle_word_flip(node, $urandom_range(64, 127));
+    run(sign_cmd(TR_TREE_ROOT), eq);
+    expect_fault("double-bit error in a Merkle word", 1'b1);
+    run(sign_cmd(TR_CLEAR), eq);
+    expect_fault("clear after a Merkle fault", 1'b0);
+
+    // a secret register never goes to the packer
+    run(sign_cmd(TR_EMIT, TREG_SEED, 0, 1'b1), eq);
+    expect_fault("root seed towards the packer", 1'b1);
+    checks++;
+    if (out_bytes.size() != 0) fail("root seed bytes reached the packer stream");
+    run(sign_cmd(TR_CLEAR), eq);
+    $display("sign fault case %s lb=%0d t=%0d round=%0d node=%0d: %s", fast ? "fast" : "truncated",
+             lb, t, i, node, errors == errors_before ? "ok" : "FAILED");
+  endtask
+
+  // SIGN-SIDE REFERENCE-TREE UPSET
+  task automatic run_sign_parity_case(input int fast, input int lambda_bytes, input int t,
+                                      input int seed);
+    logic eq;
+    sign_expect_t e;
+    int node;
+    int errors_before = errors;
+    lb = lambda_bytes;
+    sign_expect(fast, t, t / 2, 0, seed, e);
+    sign_restore(e);
+    cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+    run(sign_cmd(TR_CLEAR), eq);
+    node = fast ? $urandom_range(5, 4 + t) : $urandom_range(0, 2 * t - 2);
+    issue(sign_cmd(TR_REF_BUILD));
+    while (dut.u_sign.u_ref.build_state_q == 0) @(posedge clk_i);
+    repeat ($urandom_range(0, t - 1)) @(posedge clk_i);
+    @(negedge clk_i);
+    dut.u_sign.u_ref.node_q[node] = ~dut.u_sign.u_ref.node_q[node];
+    wait_dones(done_count + 1);
+    expect_fault("Sign-side reference tree upset during the build", 1'b1);
+    run(sign_cmd(TR_CLEAR), eq);
+    $display("sign parity case t=%0d node=%0d: %s", t, node,
+             errors == errors_before ? "ok" : "FAILED");
+  endtask
+
   // REFERENCE-TREE UPSET DURING THE BUILD
   // One node bit of the Verify side's reference tree is flipped while
   // TR_REF_BUILD runs, which must raise fault_o; TR_CLEAR then lowers it.
   task automatic run_parity_case(input int lambda_bytes, input int t, input int w, input int seed);
     logic eq;
-    int target;
-    int node;
-    int delay;
-    int errors_before = errors;
+    int   target;
+    int   node;
+    int   delay;
+    int   errors_before = errors;
     lb = lambda_bytes;
     void'(tb_ref_build(0, lb, t, w, 0, seed));
     cfg = '0;
@@ -712,8 +1216,8 @@ module tb;
     chall2 = '0;
     for (int i = 0; i < t; i++) chall2[i] = (tb_ref_chall2(i) != 0);
     run(make_cmd(TR_CLEAR), eq);
-    node = $urandom_range(0, 2 * t - 2);
-    delay = $urandom_range(1, t + tb_ref_depth());
+    node   = $urandom_range(0, 2 * t - 2);
+    delay  = $urandom_range(1, t + tb_ref_depth());
     target = done_count + 1;
     issue(make_cmd(TR_REF_BUILD));
     while (dut.u_verify.u_ref.build_state_q == 0) @(posedge clk_i);
@@ -723,7 +1227,8 @@ module tb;
     wait_dones(target);
     repeat (2) @(posedge clk_i);
     checks++;
-    if (!fault) fail($sformatf("node %0d flipped %0d cycles into the build went unseen", node, delay));
+    if (!fault)
+      fail($sformatf("node %0d flipped %0d cycles into the build went unseen", node, delay));
     run(make_cmd(TR_CLEAR), eq);
     @(posedge clk_i);
     checks++;
@@ -836,6 +1341,79 @@ module tb;
     end
   endfunction
 
+  // Sign cases: kind 0 normal, 1 with Verify cases in between, 2 abort,
+  // 3 stored-word faults, 4 reference-tree upset
+  typedef struct {
+    int kind;
+    int fast;
+    int lb;
+    int t;
+    int w;
+    int mode;
+    int seed;
+    int stall;
+  } sign_case_t;
+
+  sign_case_t sign_cases[$];
+
+  function automatic void add_sign(input int kind, input int fast, input int lb, input int t,
+                                   input int w, input int mode, input int seed, input int stall);
+    sign_case_t c;
+    c.kind = kind;
+    c.fast = fast;
+    c.lb = lb;
+    c.t = t;
+    c.w = w;
+    c.mode = mode;
+    c.seed = seed;
+    c.stall = stall;
+    sign_cases.push_back(c);
+  endfunction
+
+  function automatic void suite_sign_small();
+    int tl[] = '{2, 3, 5, 16, 21};
+    int seed = 500;
+    foreach (lb_list[l]) begin
+      for (int fast = 0; fast < 2; fast++) begin
+        foreach (tl[n]) begin
+          if (fast && tl[n] < 4) continue;
+          add_sign(0, fast, lb_list[l], tl[n], (tl[n] + 1) / 2, 0, seed++, 20 * (seed % 3));
+          add_sign(0, fast, lb_list[l], tl[n], 1, 1, seed++, 30);
+          add_sign(0, fast, lb_list[l], tl[n], tl[n] - 1, 2, seed++, 0);
+        end
+        add_sign(1, fast, lb_list[l], 16, 9, 0, seed++, 25);
+      end
+    end
+  endfunction
+
+  function automatic void suite_sign_large();
+    int seed = 600;
+    foreach (lb_list[l]) begin
+      for (int fast = 0; fast < 2; fast++) begin
+        add_sign(0, fast, lb_list[l], 1024, (l == 2) ? 900 : 300 + 200 * l, l % 3, seed++, 10);
+      end
+    end
+    add_sign(1, 0, 32, 1024, 900, 0, seed++, 10);
+  endfunction
+
+  function automatic void suite_sign_faults();
+    int tl[] = '{5, 16, 21};
+    int seed = 800;
+    foreach (lb_list[l]) begin
+      for (int fast = 0; fast < 2; fast++) begin
+        foreach (tl[n]) begin
+          add_sign(3, fast, lb_list[l], tl[n], tl[n] / 2, 0, seed++, 20);
+          add_sign(2, fast, lb_list[l], tl[n], tl[n] / 2, 0, seed++, 20);
+          add_sign(0, fast, lb_list[l], tl[n], tl[n] / 2, 0, seed++, 20);
+          add_sign(4, fast, lb_list[l], tl[n], tl[n] / 2, 0, seed++, 0);
+        end
+      end
+    end
+    add_sign(3, 0, 32, 1024, 900, 0, seed++, 0);
+    add_sign(2, 1, 32, 1024, 900, 0, seed++, 0);
+    add_sign(0, 1, 32, 1024, 900, 0, seed++, 0);
+  endfunction
+
   // MAIN
   string suite;
   int rand_seed;
@@ -861,6 +1439,9 @@ module tb;
       "large_fast": suite_large(1);
       "corrupt": suite_corrupt();
       "parity": suite_parity();
+      "sign_small": suite_sign_small();
+      "sign_large": suite_sign_large();
+      "sign_faults": suite_sign_faults();
       default: fail($sformatf("unknown suite %s", suite));
     endcase
     foreach (cases[n]) begin
@@ -874,6 +1455,23 @@ module tb;
       end
       run_case(cases[n].fast, cases[n].lb, cases[n].t, cases[n].w, cases[n].mode, cases[n].seed,
                cases[n].corrupt);
+    end
+    foreach (sign_cases[n]) begin
+      stall_pct = sign_cases[n].stall;
+      unique case (sign_cases[n].kind)
+        0, 1:
+        run_sign_case(sign_cases[n].fast, sign_cases[n].lb, sign_cases[n].t, sign_cases[n].w,
+                      sign_cases[n].mode, sign_cases[n].seed, sign_cases[n].kind);
+        2:
+        run_sign_abort_case(sign_cases[n].fast, sign_cases[n].lb, sign_cases[n].t,
+                            sign_cases[n].seed);
+        3:
+        run_sign_fault_case(sign_cases[n].fast, sign_cases[n].lb, sign_cases[n].t,
+                            sign_cases[n].seed);
+        default:
+        run_sign_parity_case(sign_cases[n].fast, sign_cases[n].lb, sign_cases[n].t,
+                             sign_cases[n].seed);
+      endcase
     end
     if (!sweep_done) fail("sweep_done_o low after reset");
     if (errors == 0 && checks > 0) begin

@@ -1,8 +1,8 @@
 TREE_DIR    := $(CEL_ROOT)/dv/unit/tree
 TREE_BUILD  := $(BUILD)/tree
-TREE_SRCS   := -f $(CEL_ROOT)/rtl/cel_tree.f $(TREE_DIR)/tb_tree.sv $(TREE_DIR)/tree_ref.c
+TREE_SRCS   := -f $(CEL_ROOT)/rtl/cel_tree.f $(CEL_ROOT)/dv/sram/cel_sram_models.sv $(TREE_DIR)/tb_tree.sv $(TREE_DIR)/tree_ref.c
 TREE_CRYPTO := $(basename $(shell $(CC) -print-file-name=libcrypto.so))
-TREE_SUITES := small fast large large_fast corrupt parity
+TREE_SUITES := small fast large large_fast corrupt parity sign_small sign_large sign_faults
 
 TESTS += $(addprefix tree_,$(TREE_SUITES)) tree_verilator
 
@@ -18,6 +18,9 @@ $(eval $(call TREE_SIM_RULE,large,3))
 $(eval $(call TREE_SIM_RULE,large_fast,4))
 $(eval $(call TREE_SIM_RULE,corrupt,5))
 $(eval $(call TREE_SIM_RULE,parity,6))
+$(eval $(call TREE_SIM_RULE,sign_small,7))
+$(eval $(call TREE_SIM_RULE,sign_large,8))
+$(eval $(call TREE_SIM_RULE,sign_faults,9))
 
 .PHONY: test-tree_verilator
 test-tree_verilator:

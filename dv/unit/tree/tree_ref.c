@@ -45,7 +45,7 @@ static uint8_t work[SPONGE_BYTES];
 static size_t work_len;
 static uint8_t saved[3][SPONGE_BYTES];
 static size_t saved_len[3];
-static uint8_t sponge_out[256];
+static uint8_t sponge_out[1 << 14];
 
 void tb_sp_begin(int resume, int ctx) {
   if (resume) {
@@ -251,6 +251,7 @@ int tb_ref_depth(void) { return ref.depth; }
 int tb_ref_chall2(int i) { return ref.chall2[i]; }
 int tb_ref_starts(int i) { return ref.starts[i]; }
 int tb_ref_salt(int k) { return ref.salt[k]; }
+int tb_ref_root_seed(int k) { return ref.root_seed[k]; }
 int tb_ref_root(int k) { return ref.root[k]; }
 int tb_ref_cmt0(int i, int k) { return ref.cmt0[i][k]; }
 
@@ -274,6 +275,37 @@ void tb_scratch_hash(int shake256, int inlen, int ds, int outlen) {
   shake_ds(shake256, scratch, (size_t)inlen, (unsigned)ds, scratch_out, (size_t)outlen);
 }
 int tb_scratch_out(int k) { return scratch_out[k]; }
+
+// Tree part of the signature body, laid out as the interface specification's
+// "Signature" section gives it: resp_bytes zero bytes stand in for the
+// response of each unrevealed round, the node pair of each cover node sits at
+// the cover's leftmost round, and zero bytes pad to nodes_max pairs.
+static uint8_t body[1 << 18];
+static int body_len;
+
+int tb_ref_body(int resp_bytes, int w) {
+  int lb = ref.lb, t = ref.t;
+  int nodes_max = ref.fast ? w : (w < (t - w) * ref.depth ? w : (t - w) * ref.depth);
+  int total = (t - w) * resp_bytes + 3 * lb * nodes_max;
+  if (total > (int)sizeof(body)) {
+    fprintf(stderr, "tree_ref: body too long\n");
+    exit(2);
+  }
+  memset(body, 0, sizeof(body));
+  body_len = 0;
+  for (int i = 0; i < t; i++) {
+    if (!ref.chall2[i]) {
+      body_len += resp_bytes;
+    } else if (ref.starts[i]) {
+      for (int k = 0; k < 3 * lb; k++) body[body_len + k] = (uint8_t)tb_ref_pair(i, k);
+      body_len += 3 * lb;
+    }
+  }
+  body_len = total;
+  return body_len;
+}
+
+int tb_ref_body_byte(int k) { return body[k]; }
 
 int tb_ref_cover(int i) { return ref.fast ? i : ref.cover_of[i]; }
 

@@ -1,0 +1,448 @@
+// Sign-side tree builder: SeedLeaves and TreeRoot through pipelined sponge calls.
+module cel_tree_build
+  import cel_pkg::*;
+  import cel_tree_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 abort_i,
+    input  logic                                 start_i,
+    input  logic                                 merkle_i,           // TreeRoot, else SeedLeaves
+    input  logic                                 fast_i,
+    input  logic                                 shake256_i,
+    input  logic       [           5:0]          lb_i,
+    input  logic       [       T_W-1:0]          t_i,
+    input  logic       [           4:0][T_W-1:0] bound_i,            // fast tree groups
+    input  logic       [    SEED_W-1:0]          root_seed_i,
+    input  logic       [  DIGEST_W-1:0]          salt_i,
+    output logic                                 busy_o,
+    output logic                                 done_o,
+    // own sponge commands
+    output logic                                 shake_cmd_valid_o,
+    input  logic                                 shake_cmd_ready_i,
+    output shake_cmd_t                           shake_cmd_o,
+    input  logic                                 shake_done_i,
+    output logic                                 ff_valid_o,
+    input  logic                                 ff_ready_i,
+    output ff_beat_t                             ff_o,
+    output logic                                 abs_valid_o,
+    input  logic                                 abs_ready_i,
+    output bs_beat_t                             abs_o,
+    input  logic                                 sqz_valid_i,
+    output logic                                 sqz_ready_o,
+    input  bs_beat_t                             sqz_i,
+    // node memory of the tree being built
+    output logic                                 mem_req_o,
+    output logic                                 mem_we_o,
+    output logic       [NODE_IDX_W-1:0]          mem_addr_o,
+    output logic       [  DIGEST_W-1:0]          mem_wdata_o,
+    input  logic                                 mem_rvalid_i,
+    input  logic       [  DIGEST_W-1:0]          mem_rdata_i,
+    // the Merkle root as it is written
+    output logic                                 root_we_o
+);
+  `include "cel_assert.svh"
+
+  localparam int unsigned STEP_W = T_W;
+  localparam int unsigned FAST_STEPS = 5;
+
+  typedef enum logic [1:0] {
+    IP_CMD,
+    IP_DATA,
+    IP_END
+  } issue_phase_e;
+
+  // SIZES
+  logic [WCNT_W-1:0] seed_words;
+  logic [WCNT_W-1:0] dig_words;
+  logic [7:0] lb8;
+  logic [NODE_IDX_W-1:0] t_ext;
+  logic [STEP_W-1:0] steps;
+
+  assign lb8 = 8'(lb_i);
+  assign seed_words = WCNT_W'(lb_i >> 3);
+  assign dig_words = WCNT_W'(lb_i >> 2);
+  assign t_ext = NODE_IDX_W'(t_i);
+
+  // rounds of group g times LB, as shift-adds of LB / 8 in {2, 3, 4}
+  function automatic logic [BUDGET_W-1:0] group_bytes(input logic [T_W-1:0] count,
+                                                      input logic [5:0] lb);
+    logic [BUDGET_W-1:0] c;
+    c = BUDGET_W'(count);
+    unique case (lb)
+      6'd16:   return c << 4;
+      6'd24:   return (c << 4) + (c << 3);
+      default: return c << 5;
+    endcase
+  endfunction
+
+  // CONTROL STATE
+  logic active_q;
+  logic merkle_q;
+  logic fast_q;
+  logic [STEP_W-1:0] iss_step_q;
+  issue_phase_e iss_phase_q;
+  logic [NODE_IDX_W-1:0] iss_node_q;  // truncated: node j of the step
+  logic [NODE_IDX_W-1:0] iss_tok_q;  // abs tokens fed in this step
+  logic [WCNT_W-1:0] iss_word_q;
+  logic [STEP_W-1:0] rd_step_q;
+  logic [NODE_IDX_W-1:0] rd_addr_q;
+  logic rd_tok_q;  // truncated Merkle: right child next
+  logic rd_done_q;
+  logic [1:0] inflight_q;
+  logic [1:0] fifo_count_q;
+  logic [DIGEST_W-1:0] fifo_q[2];
+  logic cap_active_q;
+  logic [NODE_IDX_W-1:0] cap_addr_q;
+  logic [NODE_IDX_W-1:0] cap_last_q;
+  logic [WCNT_W-1:0] cap_word_q;
+  logic [WCNT_W-1:0] cap_chunk_q;
+  logic [DIGEST_W-1:0] asm_q;
+  logic wr_valid_q;
+  logic [NODE_IDX_W-1:0] wr_addr_q;
+  logic [DIGEST_W-1:0] wr_data_q;
+  logic [BUDGET_W-1:0] owed_q;  // sponge commands without their done
+
+  assign steps  = fast_q ? STEP_W'(FAST_STEPS) : STEP_W'(t_i) - 1'b1;
+  assign busy_o = active_q;
+
+  // STEP OF THE ISSUER
+  // SeedLeaves, truncated: step j absorbs seed[j] || salt, squeezes the
+  // children 2j+1, 2j+2. Fast: step 0 makes the four middle seeds, step
+  // 1+g the leaves of group g. TreeRoot, truncated: step s hashes the
+  // children of node t-2-s. Fast: steps 0 to 3 hash the leaves of a group,
+  // step 4 the four middle nodes.
+  logic [1:0] iss_group;
+  logic [T_W-1:0] iss_count;
+  logic [NODE_IDX_W-1:0] iss_tokens;  // memory nodes absorbed by the step
+  logic step_ff;
+  shake_cmd_t step_cmd;
+  logic [NODE_IDX_W-1:0] step_first;
+  logic [NODE_IDX_W-1:0] step_last;
+  logic [WCNT_W-1:0] step_chunk;
+
+  always_comb begin
+    iss_group = merkle_q ? 2'(iss_step_q) : 2'(iss_step_q - 1'b1);
+    iss_count = bound_i[3'(iss_group)+3'd1] - bound_i[3'(iss_group)];
+    iss_tokens = '0;
+    step_ff = 1'b1;
+    step_cmd = '0;
+    step_first = '0;
+    step_last = '0;
+    step_chunk = merkle_q ? dig_words : seed_words;
+    if (!merkle_q && !fast_q) begin
+      step_cmd =
+          sponge(shake256_i, 1'b0, DS_W'(iss_node_q), ABS_TREE_FF, 1'b1, BUDGET_W'(lb8) << 1);
+      step_first = (iss_node_q << 1) + 1'b1;
+      step_last = (iss_node_q << 1) + NODE_IDX_W'(2);
+    end else if (!merkle_q) begin
+      if (iss_step_q == '0) begin
+        step_cmd   = sponge(shake256_i, 1'b0, '0, ABS_TREE_FF, 1'b1, BUDGET_W'(lb8) << 2);
+        step_first = NODE_IDX_W'(1);
+        step_last  = NODE_IDX_W'(4);
+      end else begin
+        step_cmd = sponge(shake256_i, 1'b0, DS_W'(iss_step_q), ABS_TREE_FF, 1'b1,
+                          group_bytes(iss_count, lb_i));
+        step_first = NODE_IDX_W'(FAST_LEAF_BASE) + NODE_IDX_W'(bound_i[3'(iss_group)]);
+        step_last = NODE_IDX_W'(FAST_LEAF_BASE - 1) + NODE_IDX_W'(bound_i[3'(iss_group)+3'd1]);
+      end
+    end else if (!fast_q) begin
+      step_cmd = sponge(shake256_i, 1'b1, DS_W'(iss_node_q) + 1'b1, ABS_TREE_FF, 1'b1,
+                        BUDGET_W'(lb8) << 1);
+      step_first = iss_node_q;
+      step_last = iss_node_q;
+    end else begin
+      step_ff = 1'b0;
+      if (iss_step_q == STEP_W'(FAST_STEPS - 1)) begin
+        step_cmd   = sponge(shake256_i, 1'b1, DS_W'(1), ABS_TREE, 1'b1, BUDGET_W'(lb8) << 1);
+        iss_tokens = NODE_IDX_W'(4);
+      end else begin
+        step_cmd = sponge(shake256_i, 1'b1, DS_W'(2) + DS_W'(iss_group), ABS_TREE, 1'b1,
+                          BUDGET_W'(lb8) << 1);
+        step_first = NODE_IDX_W'(1) + NODE_IDX_W'(iss_group);
+        iss_tokens = NODE_IDX_W'(iss_count);
+      end
+      step_last = step_first;
+    end
+  end
+
+  // HANDSHAKES
+  logic cmd_fire;
+  logic ff_fire;
+  logic abs_fire;
+  logic sqz_fire;
+  logic need_two;
+  logic node_end;  // last word of an absorbed node
+  logic step_end;
+  logic pop_one;
+  logic pop_two;
+
+  assign need_two = merkle_q && !fast_q;
+  assign shake_cmd_valid_o = active_q && (iss_phase_q == IP_CMD) && !abort_i;
+  // every Sign-side sponge call runs with the shadow state
+  always_comb begin
+    shake_cmd_o = step_cmd;
+    shake_cmd_o.secret = 1'b1;
+  end
+  assign cmd_fire = shake_cmd_valid_o && shake_cmd_ready_i;
+
+  assign ff_valid_o = active_q && (iss_phase_q == IP_DATA) && step_ff && !abort_i &&
+      (fifo_count_q >= (need_two ? 2'd2 : 2'd1));
+  assign ff_fire = ff_valid_o && ff_ready_i;
+
+  always_comb begin
+    ff_o = '0;
+    if (merkle_q) begin
+      ff_o.data   = join_digests(fifo_q[0], fifo_q[1], lb_i);
+      ff_o.nbytes = lb8 << 2;
+    end else begin
+      ff_o.data   = join_seed_salt(fifo_q[0][SEED_W-1:0], salt_i, lb_i);
+      ff_o.nbytes = (lb8 << 1) + lb8;
+    end
+  end
+
+  assign node_end = (iss_word_q + 1'b1 == dig_words);
+  assign step_end = node_end && (iss_tok_q + 1'b1 == iss_tokens);
+  assign abs_valid_o = active_q && (iss_phase_q == IP_DATA) && !step_ff && !abort_i &&
+      (fifo_count_q != '0);
+  assign abs_fire = abs_valid_o && abs_ready_i;
+
+  always_comb begin
+    abs_o = '0;
+    abs_o.data = fifo_q[0][iss_word_q[2:0]*WORD_W+:WORD_W];
+    abs_o.nbytes = 4'd8;
+    abs_o.last = step_end;
+  end
+
+  assign pop_one = (ff_fire && !need_two) || (abs_fire && node_end);
+  assign pop_two = ff_fire && need_two;
+
+  // ISSUER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      merkle_q <= 1'b0;
+      fast_q <= 1'b0;
+      iss_step_q <= '0;
+      iss_phase_q <= IP_CMD;
+      iss_node_q <= '0;
+      iss_tok_q <= '0;
+      iss_word_q <= '0;
+    end else if (abort_i) begin
+      active_q <= 1'b0;
+      iss_phase_q <= IP_CMD;
+    end else if (start_i) begin
+      active_q <= 1'b1;
+      merkle_q <= merkle_i;
+      fast_q <= fast_i;
+      iss_step_q <= '0;
+      iss_phase_q <= IP_CMD;
+      iss_node_q <= merkle_i ? t_ext - NODE_IDX_W'(2) : '0;
+      iss_tok_q <= '0;
+      iss_word_q <= '0;
+    end else begin
+      if (done_o) active_q <= 1'b0;
+      unique case (iss_phase_q)
+        IP_CMD:  if (cmd_fire) iss_phase_q <= IP_DATA;
+        IP_DATA: begin
+          if (abs_fire) begin
+            iss_word_q <= node_end ? '0 : iss_word_q + 1'b1;
+            if (node_end) iss_tok_q <= iss_tok_q + 1'b1;
+          end
+          if (ff_fire || (abs_fire && step_end)) begin
+            iss_tok_q   <= '0;
+            iss_step_q  <= iss_step_q + 1'b1;
+            iss_node_q  <= merkle_q ? iss_node_q - 1'b1 : iss_node_q + 1'b1;
+            iss_phase_q <= (iss_step_q + 1'b1 == steps) ? IP_END : IP_CMD;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // READER
+  // Operands are read in absorb order into a two-node queue. A read waits
+  // until the commands of every earlier step are accepted and while the
+  // node is still owed by the squeeze in flight, so a child is never read
+  // before its parent's output has reached the memory.
+  logic [STEP_W-1:0] accepted;
+  logic [NODE_IDX_W-1:0] rd_next_addr;
+  logic [STEP_W-1:0] rd_next_step;
+  logic rd_next_done;
+  logic rd_hazard;
+  logic rd_issue;
+  logic mem_write;
+
+  assign accepted = iss_step_q + STEP_W'(iss_phase_q != IP_CMD);
+  assign rd_hazard = (wr_valid_q && (rd_addr_q == wr_addr_q)) ||
+      (cap_active_q && (rd_addr_q >= cap_addr_q) && (rd_addr_q <= cap_last_q));
+  assign mem_write = wr_valid_q;
+  assign rd_issue = active_q && !abort_i && !rd_done_q && !mem_write && !rd_hazard &&
+      (rd_step_q <= accepted) && (({1'b0, fifo_count_q} + {1'b0, inflight_q}) < 3'd2);
+
+  always_comb begin
+    rd_next_addr = rd_addr_q + 1'b1;
+    rd_next_step = rd_step_q + 1'b1;
+    rd_next_done = 1'b0;
+    if (!merkle_q) begin
+      rd_next_done = (rd_next_step == steps);
+    end else if (!fast_q) begin
+      rd_next_step = rd_tok_q ? rd_step_q + 1'b1 : rd_step_q;
+      rd_next_addr = rd_tok_q ? rd_addr_q - NODE_IDX_W'(3) : rd_addr_q + 1'b1;
+      rd_next_done = rd_tok_q && (rd_next_step == steps);
+    end else if (rd_step_q == STEP_W'(FAST_STEPS - 1)) begin
+      rd_next_step = rd_step_q;
+      rd_next_done = (rd_addr_q == NODE_IDX_W'(4));
+    end else begin
+      rd_next_step = rd_step_q;
+      if (rd_next_addr == NODE_IDX_W'(FAST_LEAF_BASE) + NODE_IDX_W'(bound_i[3'(rd_step_q)+3'd1]))
+      begin
+        rd_next_step = rd_step_q + 1'b1;
+      end
+      if (rd_next_addr == t_ext + NODE_IDX_W'(FAST_LEAF_BASE)) rd_next_addr = NODE_IDX_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_step_q  <= '0;
+      rd_addr_q  <= '0;
+      rd_tok_q   <= 1'b0;
+      rd_done_q  <= 1'b1;
+      inflight_q <= '0;
+    end else if (abort_i) begin
+      rd_done_q  <= 1'b1;
+      inflight_q <= '0;
+    end else if (start_i) begin
+      rd_step_q  <= '0;
+      rd_tok_q   <= 1'b0;
+      rd_done_q  <= 1'b0;
+      inflight_q <= '0;
+      if (!merkle_i) rd_addr_q <= '0;
+      else if (!fast_i) rd_addr_q <= (t_ext << 1) - NODE_IDX_W'(3);
+      else rd_addr_q <= NODE_IDX_W'(FAST_LEAF_BASE);
+    end else begin
+      if (active_q) inflight_q <= inflight_q + 2'(rd_issue) - 2'(mem_rvalid_i);
+      if (rd_issue) begin
+        rd_addr_q <= rd_next_addr;
+        rd_step_q <= rd_next_step;
+        rd_tok_q  <= merkle_q && !fast_q && !rd_tok_q;
+        rd_done_q <= rd_next_done;
+      end
+    end
+  end
+
+  // OPERAND QUEUE
+  logic [1:0] fifo_after_pop;
+
+  assign fifo_after_pop = fifo_count_q - (pop_two ? 2'd2 : 2'(pop_one));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fifo_count_q <= '0;
+    else if (abort_i || start_i) fifo_count_q <= '0;
+    else fifo_count_q <= fifo_after_pop + 2'(mem_rvalid_i && active_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop_two) begin
+      fifo_q[0] <= mem_rdata_i;
+    end else if (pop_one) begin
+      fifo_q[0] <= (fifo_count_q == 2'd2) ? fifo_q[1] : mem_rdata_i;
+      fifo_q[1] <= mem_rdata_i;
+    end else if (mem_rvalid_i) begin
+      fifo_q[fifo_count_q[0]] <= mem_rdata_i;
+    end
+  end
+
+  // CAPTURE
+  logic [DIGEST_W-1:0] asm_word_in;
+  logic cap_chunk_end;
+  logic [DIGEST_W-1:0] cap_mask;
+
+  assign sqz_ready_o = abort_i || (active_q && cap_active_q);
+  assign sqz_fire = sqz_valid_i && active_q && cap_active_q && !abort_i;
+  assign cap_chunk_end = (cap_word_q + 1'b1 == cap_chunk_q);
+  assign cap_mask = merkle_q ? dig_mask(lb_i) : DIGEST_W'(seed_mask(lb_i));
+
+  always_comb begin
+    asm_word_in = asm_q;
+    asm_word_in[cap_word_q[2:0]*WORD_W+:WORD_W] = sqz_i.data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_active_q <= 1'b0;
+      cap_addr_q <= '0;
+      cap_last_q <= '0;
+      cap_word_q <= '0;
+      cap_chunk_q <= '0;
+      wr_valid_q <= 1'b0;
+      wr_addr_q <= '0;
+      owed_q <= '0;
+    end else if (abort_i) begin
+      cap_active_q <= 1'b0;
+      wr_valid_q <= 1'b0;
+      owed_q <= '0;
+    end else if (start_i) begin
+      cap_active_q <= 1'b0;
+      cap_word_q <= '0;
+      owed_q <= '0;
+      // SeedLeaves first writes the root seed into node 0
+      wr_valid_q <= !merkle_i;
+      wr_addr_q <= '0;
+    end else begin
+      owed_q <= owed_q + BUDGET_W'(cmd_fire) - BUDGET_W'(shake_done_i && active_q && owed_q != '0);
+      if (mem_write) wr_valid_q <= 1'b0;
+      if (cmd_fire) begin
+        cap_active_q <= 1'b1;
+        cap_addr_q   <= step_first;
+        cap_last_q   <= step_last;
+        cap_word_q   <= '0;
+        cap_chunk_q  <= step_chunk;
+      end
+      if (sqz_fire) begin
+        cap_word_q <= cap_chunk_end ? '0 : cap_word_q + 1'b1;
+        if (cap_chunk_end) begin
+          wr_valid_q <= 1'b1;
+          wr_addr_q  <= cap_addr_q;
+          cap_addr_q <= cap_addr_q + 1'b1;
+          if (cap_addr_q == cap_last_q) cap_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) wr_data_q <= DIGEST_W'(root_seed_i);
+    else if (sqz_fire && cap_chunk_end) wr_data_q <= asm_word_in & cap_mask;
+    if (sqz_fire) asm_q <= asm_word_in;
+  end
+
+  // MEMORY PORT
+  assign mem_req_o = mem_write || rd_issue;
+  assign mem_we_o = mem_write;
+  assign mem_addr_o = mem_write ? wr_addr_q : rd_addr_q;
+  assign mem_wdata_o = wr_data_q;
+  assign root_we_o = mem_write && merkle_q && (wr_addr_q == '0);
+
+  // COMPLETION
+  assign done_o = active_q && !abort_i && !start_i && (iss_phase_q == IP_END) && !cap_active_q &&
+      !wr_valid_q && (owed_q == '0) && !shake_done_i;
+
+  // ASSERTIONS
+  `CEL_ASSERT_HANDSHAKE(BuildCmdHold, shake_cmd_valid_o, shake_cmd_ready_i, shake_cmd_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(BuildFfHold, ff_valid_o, ff_ready_i, ff_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(BuildAbsHold, abs_valid_o, abs_ready_i, abs_o, abort_i)
+  `CEL_ASSERT_DIS(BuildQueueBound, ({1'b0, fifo_count_q} + {1'b0, inflight_q}) <= 3'd2,
+                  abort_i || !active_q)
+  `CEL_ASSERT_DIS(BuildReadOrdered, mem_rvalid_i |-> (inflight_q != '0), abort_i || !active_q)
+  `CEL_ASSERT_DIS(BuildSqzFullBeats, sqz_fire |-> (sqz_i.nbytes == 4'd8), abort_i)
+  `CEL_ASSERT_DIS(BuildSqzLast,
+                  sqz_fire |-> (sqz_i.last == (cap_chunk_end && cap_addr_q == cap_last_q)), abort_i)
+  `CEL_ASSERT_DIS(BuildNoStrayDone, shake_done_i && active_q |-> (owed_q != '0), abort_i)
+  `CEL_ASSERT_DIS(BuildWriteSlotFree, (sqz_fire && cap_chunk_end) |-> !wr_valid_q || mem_write,
+                  abort_i)
+  `CEL_ASSERT_DIS(BuildEmptyAtEnd,
+                  done_o |-> (fifo_count_q == '0) && (inflight_q == '0) && rd_done_q, abort_i)
+endmodule
