@@ -549,8 +549,14 @@ module cel_seq
       state_q <= state_d;
       loop_q <= loop_d;
       pc_q <= pc_d;
-      round_q <= round_d;
-      round_parity_q <= round_parity_q ^ (^(round_d ^ round_q));
+      // restarted for every job, so an upset does not outlive its job
+      if (state_q == JOB_IDLE) begin
+        round_q <= '0;
+        round_parity_q <= 1'b0;
+      end else begin
+        round_q <= round_d;
+        round_parity_q <= round_parity_q ^ (^(round_d ^ round_q));
+      end
       held_q <= {3{held_d}};
       status_code_q <= D3_CODE[4'(status_d)+1'b1];
       cleaned_q <= cleaned_d;
