@@ -302,6 +302,10 @@ module cel_top
   logic mat_sec;
   logic tree_sec;
   logic keys_sec;
+  logic sweep_done;
+
+  // no descriptor is fetched before every memory has been swept
+  assign sweep_done = arith_sweep_done & mat_sweep_done & tree_sweep_done & keys_sweep_done;
 
   always_comb begin
     unit_fault = '0;
@@ -369,7 +373,7 @@ module cel_top
       .error_irq_i     (error_irq),
       .ring_stopped_i  (ring_stopped),
       .engine_idle_i   (seq_idle & dma_idle & jobq_idle),
-      .sweep_done_i    (arith_sweep_done & mat_sweep_done & tree_sweep_done & keys_sweep_done),
+      .sweep_done_i    (sweep_done),
       .fault_i         (seq_fault),
       .fault_valid_i   (seq_fault_valid),
       .shake_busy_i    (shake_busy),
@@ -385,7 +389,7 @@ module cel_top
   ) u_jobq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .enable_i        (ring_enable & ~quiesce),
+      .enable_i        (ring_enable & ~quiesce & sweep_done),
       .ring_reset_i    (ring_reset),
       .ring_base_i     (ring_base),
       .ring_size_i     (ring_size),
