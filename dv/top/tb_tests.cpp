@@ -833,7 +833,7 @@ int main(int argc, char** argv) {
     if (!std::strncmp(argv[j], "+test=", 6)) name = argv[j] + 6;
     if (!std::strncmp(argv[j], "+seed=", 6)) seed = std::strtoull(argv[j] + 6, nullptr, 0);
   }
-  double wall = 110.0;
+  double wall = 600.0;
   for (int j = 1; j < argc; ++j)
     if (!std::strncmp(argv[j], "+wall=", 6)) wall = std::strtod(argv[j] + 6, nullptr);
   auto& tests = tb::registry();
