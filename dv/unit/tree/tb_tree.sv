@@ -242,6 +242,16 @@ module tb;
     end
   endtask
 
+  typedef enum logic [2:0] {
+    RS_IDLE,
+    RS_ABSORB,
+    RS_SQUEEZE,
+    RS_DRAIN,
+    RS_DONE
+  } rs_state_e;
+
+  rs_state_e rs_state;
+
   // SINKS
   byte unsigned abs_bytes[$];
   bit abs_last[$];
@@ -282,15 +292,6 @@ module tb;
 
   // SPONGE RESPONDER
   // Runs the tree's own sponge commands with OpenSSL SHAKE, one at a time.
-  typedef enum logic [2:0] {
-    RS_IDLE,
-    RS_ABSORB,
-    RS_SQUEEZE,
-    RS_DRAIN,
-    RS_DONE
-  } rs_state_e;
-
-  rs_state_e rs_state;
   shake_cmd_t rs_cmd;
   int rs_delay;
   int sponge_calls = 0;
@@ -1394,6 +1395,11 @@ module tb;
       end
     end
     add_sign(1, 0, 32, 1024, 900, 0, seed++, 10);
+    add_sign(3, 0, 32, 1024, 900, 0, seed++, 0);
+    add_sign(3, 1, 24, 1024, 500, 0, seed++, 0);
+    add_sign(2, 1, 32, 1024, 900, 0, seed++, 0);
+    add_sign(2, 0, 16, 1024, 100, 0, seed++, 0);
+    add_sign(0, 1, 32, 1024, 900, 0, seed++, 0);
   endfunction
 
   function automatic void suite_sign_faults();
@@ -1409,9 +1415,6 @@ module tb;
         end
       end
     end
-    add_sign(3, 0, 32, 1024, 900, 0, seed++, 0);
-    add_sign(2, 1, 32, 1024, 900, 0, seed++, 0);
-    add_sign(0, 1, 32, 1024, 900, 0, seed++, 0);
   endfunction
 
   // MAIN

@@ -31,3 +31,18 @@ test-tree_verilator:
 	$(TREE_BUILD)/verilator/Vtb +suite=fast +seed=2
 	$(TREE_BUILD)/verilator/Vtb +suite=corrupt +seed=5
 	$(TREE_BUILD)/verilator/Vtb +suite=parity +seed=6
+	$(TREE_BUILD)/verilator/Vtb +suite=sign_small +seed=7
+	$(TREE_BUILD)/verilator/Vtb +suite=sign_faults +seed=9
+
+# Sign-side builds against the SHAKE core, with cycle counts
+TREE_SHAKE_SRCS := -f $(CEL_ROOT)/rtl/cel_tree.f $(CEL_ROOT)/dv/sram/cel_sram_models.sv \
+  $(addprefix $(CEL_ROOT)/rtl/,cel_shake_pkg.sv cel_shake_round.sv cel_shake_core.sv \
+  cel_shake_absorb.sv cel_shake_squeeze.sv cel_shake.sv) \
+  $(TREE_DIR)/tb_tree_shake.sv $(TREE_DIR)/tree_ref.c
+
+TESTS += tree_shake
+
+.PHONY: test-tree_shake
+test-tree_shake:
+	@mkdir -p $(TREE_BUILD)/shake
+	cd $(TREE_BUILD)/shake && $(SIM_RUN) $(SIM_FLAGS) $(TREE_SHAKE_SRCS) $(call SIM_LIB,$(TREE_CRYPTO)) --top tb_shake --seed 10
