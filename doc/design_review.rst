@@ -47,7 +47,7 @@ so.
      - Verify-after-sign checked a signature already in host memory, so an upset could publish (y, v) of a revealed round.
      - high
      - The path is written last, after the check accepts, from the on-chip seed tree. Round counters and reference-tree bits carry parity.
-     - not built yet (Sign)
+     - ``tree_parity``, ``tree_sign_faults`` (reference-tree upsets during the build, unit); path order not built yet (Sign program)
    * - R7
      - A lifecycle change wiped only the slots; a running SIGN kept e and could switch seed source; a presign survived; slot policy was random after power-up.
      - high
@@ -67,7 +67,7 @@ so.
      - Any VERIFY between PRESIGN and SIGN destroyed the presign, because Verify wrote the tree memories.
      - medium
      - Verify rebuilds leaves and the root depth first with stacks and its own registers, and touches neither tree memory nor the e' store.
-     - ``top_r10_presign_survives`` (listed known issue until PRESIGN exists)
+     - ``tree_sign_small`` (Verify cases between the Sign-side build, the root and the path release, unit); ``top_r10_presign_survives`` (listed known issue until PRESIGN exists)
    * - R11
      - IMPORT_PK reads a buffer that the previous KEYGEN wrote while those writes are still unacknowledged.
      - medium
@@ -87,7 +87,7 @@ so.
      - A lost seed-tree write leaves a zero word with valid check bits, so seed[i] = 0; with chall2[i] = 0 Verify accepts, and cmt_1[i] reveals e'[i] and then e.
      - high
      - Seed-tree, Merkle and e' store words carry a written flag and address-covering check bits; reading an unwritten or misaddressed word is a fault.
-     - not built yet (Sign); rule in the specification
+     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); e' store not built yet
    * - R15
      - Verify with the fast tree and t = 1024 must keep an open middle Merkle node while dig_cmt1 and dig_chall2 occupy both sponge contexts.
      - high

@@ -127,7 +127,7 @@ LB is ``cfg.lambda_bytes``, ``nv`` is ``cfg.v_count``, ``H(i)`` is
    malformed and the digests are equal, otherwise INVALID.
 
 cel_tree issues its own sponge commands while it runs TR_ROUND_SEED, TR_LEAF
-and TR_ROOT. To avoid a deadlock at the sponge, cel_seq issues no sponge
+and TR_ROOT (and on the Sign side TR_SEED_LEAVES and TR_TREE_ROOT). To avoid a deadlock at the sponge, cel_seq issues no sponge
 command while one of these is queued or running in cel_tree.
 
 IMPORT_PK program
@@ -229,6 +229,63 @@ and the four middle digests of the fast tree.
   ``Hash_1(mid_0 || .. || mid_3)`` (fast).
 * TR_COMPARE: ``equal_o`` when CALC_CMT equals DIG_CMT and CALC_CHALL2 equals
   DIG_CHALL2.
+
+The two sides run one command at a time between them, so done pulses stay in
+command order and each shared stream has one owner. The reference trees of
+both sides keep one parity bit per 32 nodes, updated with every write, so an
+upset during TR_REF_BUILD is seen as well as one after it.
+
+The Sign side holds its own registers, its own reference tree (built for the
+fast tree too, with leaf i at node 5 + i), the seed-tree memory and the Merkle
+memory. Both memories have 2t - 1 words (2047 at t = 1024) behind the RAM
+wrapper. The fast tree uses nodes 0 to 4 for the root and the four middle
+nodes and node 5 + i for round i. Every stored 256-bit half of a word is one
+SECDED codeword over the data, a written flag, the word's address and the
+half index. A read returns data two cycles after the request (macro output
+registered, then decoded). ``fault_o`` rises one cycle later for a double
+error, a clear written flag or a stored address other than the one read, and
+stays high until the next Sign-side TR_CLEAR. ``sec_o`` pulses for a
+corrected bit. After reset, and at every Sign-side TR_CLEAR, both memories are
+swept to unwritten zero words (2047 cycles), and ``sweep_done_o`` rises when
+the sweep after reset has finished. Sign-side commands wait for a sweep.
+
+Sign-side commands:
+
+* TR_LOAD: the bytes come from ``rng_i``, LB bytes for TREG_SEED and 2 LB
+  bytes for every other register. TR_CAPTURE takes the same counts from the
+  squeeze stream.
+* TR_EMIT: a register onto ``abs_o`` or ``out_o``. TREG_SEED and TREG_SEED_E
+  never go to ``out_o``; such a command emits nothing and raises ``fault_o``.
+* TR_SEED_LEAVES: the seed tree from TREG_SEED and TREG_SALT. The root seed is
+  written to node 0, then truncated: ``CSPRNG_j(seed[j] || salt)`` for
+  j = 0 to t - 2 into nodes 2j + 1 and 2j + 2. Fast: ``CSPRNG_0`` into the
+  four middle seeds, then ``CSPRNG_{1+g}(mid_g || salt)`` squeezing the seeds
+  of group g in one output. TR_TREE_ROOT: truncated,
+  ``Hash_{j+1}(node[2j+1] || node[2j+2])`` for j = t - 2 down to 0. Fast,
+  ``Hash_{2+g}`` over the leaves of group g absorbed from memory, then
+  ``Hash_1`` of the four middle nodes. The root also goes to TREG_DIG_CMT0.
+  Both issue their own sponge commands with ``secret`` set. Operands are read
+  into a two-node queue ahead of use, and the next command is presented as
+  soon as the previous one's data has been absorbed, so it is taken as soon as
+  the previous output has been captured.
+* TR_ROUND_SEED(i): seed[i] from the seed memory, then TR_EMIT_SEED_SALT
+  gives ``seed[i] || salt`` on ``ff_o``. TR_LEAF(i): cmt_0[i] from the squeeze
+  stream into the Merkle leaf of round i.
+* TR_REF_BUILD and TR_COVER_QUERY as on the Verify side.
+* TR_EMIT_BODY(i): when revealed round i is the leftmost leaf of a cover node,
+  the node's Merkle value (2 LB bytes), or with ``reg_sel`` = TREG_SEED its
+  seed (LB bytes), as one transfer onto ``out_o`` (``to_pack``) or ``abs_o``,
+  and ``equal_o`` high. Otherwise nothing is emitted and ``equal_o`` is low.
+  The sequencer writes the Merkle values with the proof and asks for the seeds
+  only after verify-after-sign has accepted.
+* TR_CLEAR: registers, reference tree, both memories and the fault flag.
+* TR_ROOT and TR_COMPARE are Verify-side commands. On the Sign side they
+  complete at once and raise ``fault_o``.
+
+Measured with the SHAKE core at two rounds per cycle (``tree_shake``): at
+t = 1024 and lambda = 256, SeedLeaves takes 24,561 cycles and TreeRoot 24,565
+for the truncated tree, and 4,201 and 8,364 for the fast tree. SHAKE is busy
+in 22 of the 24 cycles of each truncated-tree call.
 
 cel_pack
 --------
