@@ -557,12 +557,9 @@ module cel_csr
   `CEL_ASSERT_KNOWN(KnownIrq, {irq_o, alarm_o, lc_change_o, zeroize_all_o})
 
 `ifndef SYNTHESIS
-  always_comb begin
-    if (!rst_ni) begin
-      ApbNotReadyInReset :
-      assert (pready_o !== 1'b1)
-      else $error("%m: pready_o high in reset");
-    end
-  end
+  // checked without the reset disable, from the second clock edge in reset
+  ApbNotReadyInReset :
+  assert property (@(posedge clk_i) (!rst_ni && $past(!rst_ni)) |-> !pready_o)
+  else $error("%m: pready_o high in reset");
 `endif
 endmodule

@@ -247,12 +247,9 @@ module cel_csr_entropy
   `CEL_ASSERT(EntropyFullBeats, (out_valid_q && !out_q.last) |-> (out_q.nbytes == 4'd8))
 
 `ifndef SYNTHESIS
-  always_comb begin
-    if (!rst_ni) begin
-      EntropyNotReadyInReset :
-      assert (entropy_ready_o !== 1'b1)
-      else $error("%m: entropy accepted in reset");
-    end
-  end
+  // checked without the reset disable, from the second clock edge in reset
+  EntropyNotReadyInReset :
+  assert property (@(posedge clk_i) (!rst_ni && $past(!rst_ni)) |-> !entropy_ready_o)
+  else $error("%m: entropy accepted in reset");
 `endif
 endmodule
