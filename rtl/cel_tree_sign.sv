@@ -53,6 +53,7 @@ module cel_tree_sign
     S_WALK,
     S_READ_REQ,
     S_READ,
+    S_HOLD,
     S_BUILD,
     S_CLEAR,
     S_FINISH
@@ -380,12 +381,15 @@ module cel_tree_sign
   logic [WCNT_W-1:0] reg_words;
   logic illegal_op;
   logic refused;
+  logic release_bad;
 
   assign reg_words = (cmd_i.reg_sel == TREG_SEED) ? seed_words : dig_words;
   assign illegal_op = accept && ((cmd_i.op inside {TR_ROOT, TR_COMPARE}) ||
                                  (32'(cmd_i.reg_sel) >= SIGN_REGS &&
                                   (cmd_i.op inside {TR_LOAD, TR_CAPTURE, TR_EMIT})));
   assign refused = accept && (cmd_i.op == TR_EMIT) && cmd_i.to_pack && secret_reg;
+  assign release_bad = (state_q == S_HOLD) &&
+      (seed_fault || merkle_fault || fault_q || ref_fault || (!read_merkle_q && !ref_probe));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,16 +520,21 @@ module cel_tree_sign
         S_READ_REQ: state_q <= S_READ;
 
         S_READ: begin
-          if (read_back) begin
-            if (cmd_q.op == TR_ROUND_SEED) begin
-              state_q <= S_FINISH;
-            end else begin
-              state_q <= S_EMIT;
-              emit_kind_q <= EK_LEAF;
-              emit_to_pack_q <= cmd_q.to_pack;
-              emit_secret_q <= !read_merkle_q;
-              words_q <= read_merkle_q ? dig_words : seed_words;
-            end
+          if (read_back) state_q <= (cmd_q.op == TR_ROUND_SEED) ? S_FINISH : S_HOLD;
+        end
+
+        // The node leaves only once the memory check of its read has passed
+        // and, for a seed, only when the reference tree marks the node that
+        // was read as revealed, so an upset read address cannot release it.
+        S_HOLD: begin
+          if (release_bad) begin
+            state_q <= S_FINISH;
+          end else begin
+            state_q <= S_EMIT;
+            emit_kind_q <= EK_LEAF;
+            emit_to_pack_q <= cmd_q.to_pack;
+            emit_secret_q <= !read_merkle_q;
+            words_q <= read_merkle_q ? dig_words : seed_words;
           end
         end
 
@@ -546,7 +555,7 @@ module cel_tree_sign
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fault_q <= 1'b0;
     else if (side_clear) fault_q <= 1'b0;
-    else if (seed_fault || merkle_fault || illegal_op || refused) fault_q <= 1'b1;
+    else if (seed_fault || merkle_fault || illegal_op || refused || release_bad) fault_q <= 1'b1;
   end
 
   // DATAPATH REGISTERS

@@ -1161,7 +1161,34 @@ module tb;
     run(sign_cmd(TR_CLEAR), eq);
     expect_fault("clear after a Merkle fault", 1'b0);
 
+    // an upset read address pointing at an unrevealed leaf releases nothing
+    begin
+      int starter = -1;
+      int hidden = -1;
+      int target;
+      for (int r = 0; r < t; r++) begin
+        if (e.chall2[r] && starter < 0 && tb_ref_starts(r) != 0) starter = r;
+        if (!e.chall2[r]) hidden = r;
+      end
+      run(sign_cmd(TR_CLEAR), eq);
+      load_seed_salt(e);
+      run(sign_cmd(TR_SEED_LEAVES), eq);
+      run(sign_cmd(TR_REF_BUILD), eq);
+      target = done_count + 1;
+      issue(sign_cmd(TR_EMIT_BODY, TREG_SEED, starter, 1'b1));
+      @(negedge clk_i);
+      while (dut.u_sign.state_q != 6) @(negedge clk_i);
+      dut.u_sign.node_addr_q = NODE_IDX_W'(leaf_of(fast, t, hidden));
+      wait_dones(target);
+      expect_fault("seed release from an upset read address", 1'b1);
+      checks++;
+      if (out_bytes.size() != 0) fail("an unrevealed seed reached the packer stream");
+      out_bytes.delete();
+      out_last.delete();
+    end
+
     // a secret register never goes to the packer
+    run(sign_cmd(TR_CLEAR), eq);
     run(sign_cmd(TR_EMIT, TREG_SEED, 0, 1'b1), eq);
     expect_fault("root seed towards the packer", 1'b1);
     checks++;
