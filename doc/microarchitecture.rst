@@ -276,6 +276,9 @@ Sign-side commands:
   the node's Merkle value (2 LB bytes), or with ``reg_sel`` = TREG_SEED its
   seed (LB bytes), as one transfer onto ``out_o`` (``to_pack``) or ``abs_o``,
   and ``equal_o`` high. Otherwise nothing is emitted and ``equal_o`` is low.
+  The node is held for one cycle after its read. If the read failed its
+  memory check, or a seed's node is not marked revealed in the reference
+  tree, nothing is emitted and ``fault_o`` rises.
   The sequencer writes the Merkle values with the proof and asks for the seeds
   only after verify-after-sign has accepted.
 * TR_CLEAR: registers, reference tree, both memories and the fault flag.
