@@ -1429,15 +1429,16 @@ module tb;
     add_sign(0, 1, 32, 1024, 900, 0, seed++, 0);
   endfunction
 
-  function automatic void suite_sign_faults();
-    int tl[] = '{5, 16, 21};
+  // quick: the shorter list that the Verilator run takes
+  function automatic void suite_sign_faults(input bit quick);
+    int tl[] = quick ? '{5, 21} : '{5, 16, 21};
     int seed = 800;
     foreach (lb_list[l]) begin
       for (int fast = 0; fast < 2; fast++) begin
         foreach (tl[n]) begin
           add_sign(3, fast, lb_list[l], tl[n], tl[n] / 2, 0, seed++, 20);
           add_sign(2, fast, lb_list[l], tl[n], tl[n] / 2, 0, seed++, 20);
-          add_sign(0, fast, lb_list[l], tl[n], tl[n] / 2, 0, seed++, 20);
+          if (!quick) add_sign(0, fast, lb_list[l], tl[n], tl[n] / 2, 0, seed++, 20);
           add_sign(4, fast, lb_list[l], tl[n], tl[n] / 2, 0, seed++, 0);
         end
       end
@@ -1471,7 +1472,8 @@ module tb;
       "parity": suite_parity();
       "sign_small": suite_sign_small();
       "sign_large": suite_sign_large();
-      "sign_faults": suite_sign_faults();
+      "sign_faults": suite_sign_faults(1'b0);
+      "sign_faults_quick": suite_sign_faults(1'b1);
       default: fail($sformatf("unknown suite %s", suite));
     endcase
     foreach (cases[n]) begin

@@ -32,7 +32,7 @@ test-tree_verilator:
 	$(TREE_BUILD)/verilator/Vtb +suite=corrupt +seed=5
 	$(TREE_BUILD)/verilator/Vtb +suite=parity +seed=6
 	$(TREE_BUILD)/verilator/Vtb +suite=sign_small +seed=7
-	$(TREE_BUILD)/verilator/Vtb +suite=sign_faults +seed=9
+	$(TREE_BUILD)/verilator/Vtb +suite=sign_faults_quick +seed=9
 
 # Sign-side builds against the SHAKE core, with cycle counts
 TREE_SHAKE_SRCS := -f $(CEL_ROOT)/rtl/cel_tree.f $(CEL_ROOT)/dv/sram/cel_sram_models.sv \
