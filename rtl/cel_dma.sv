@@ -49,6 +49,8 @@ module cel_dma
     output logic                            wr_idle_o,
     // no transfer outstanding on any channel
     output logic                            idle_o,
+    // an R beat or B response that no data command of the job can take
+    output logic                            bus_error_o,
     // AXI4 manager
     output logic           [  AXI_ID_W-1:0] m_axi_awid_o,
     output logic           [AXI_ADDR_W-1:0] m_axi_awaddr_o,
@@ -85,7 +87,7 @@ module cel_dma
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - 3;
   localparam int unsigned BURST_W = $clog2(AXI_MAX_BEATS + 1);
   localparam int unsigned DESC_BUF_BEATS = 16;
-  localparam int unsigned DATA_BUF_BEATS = 48;
+  localparam int unsigned DATA_BUF_BEATS = 128;
   localparam int unsigned CPL_BUF_BEATS = 4;
   localparam int unsigned WR_BUF_BEATS = 32;
   localparam int unsigned DESC_ID = 0;
@@ -324,11 +326,11 @@ module cel_dma
 
   // STRAY RESPONSES
   // A beat or response that nothing expects fails the data transfer in
-  // progress. Between transfers it fails the next completion write, so the
-  // ring stops.
+  // progress. With no data transfer, or during an abort, it is reported to
+  // the job queue, one cycle later.
   logic data_wr_running;
   logic wr_stray_q;
-  logic ring_stray_q;
+  logic bus_error_q;
   logic rd_takes_stray;
   logic wr_takes_stray;
   logic ring_takes_stray;
@@ -336,25 +338,25 @@ module cel_dma
   assign data_wr_running = data_wr_busy || wr_data_pending;
   assign rd_takes_stray = (rd_stray && data_rd_busy) || (wr_stray && !data_wr_running && data_rd_busy);
   assign wr_takes_stray = (wr_stray && data_wr_running) || (rd_stray && !data_rd_busy && data_wr_running);
-  assign ring_takes_stray = (rd_stray || wr_stray) && !data_rd_busy && !data_wr_running;
+  assign ring_takes_stray = (rd_stray || wr_stray) && (abort_i || (!data_rd_busy && !data_wr_running));
   assign rd_force_error = rd_takes_stray && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_stray_q   <= 1'b0;
-      ring_stray_q <= 1'b0;
+      wr_stray_q  <= 1'b0;
+      bus_error_q <= 1'b0;
     end else begin
       if (abort_i || wr_done[DATA_ID]) wr_stray_q <= 1'b0;
       else if (wr_takes_stray) wr_stray_q <= 1'b1;
-      if (wr_done[DESC_ID]) ring_stray_q <= 1'b0;
-      else if (ring_takes_stray || (abort_i && (rd_stray || wr_stray))) ring_stray_q <= 1'b1;
+      bus_error_q <= ring_takes_stray;
     end
   end
 
   assign wr_done_o = wr_done[DATA_ID];
   assign wr_error_o = wr_error[DATA_ID] || (wr_done[DATA_ID] && (wr_stray_q || wr_takes_stray));
   assign cpl_done_o = wr_done[DESC_ID];
-  assign cpl_error_o = wr_error[DESC_ID] || (wr_done[DESC_ID] && ring_stray_q);
+  assign cpl_error_o = wr_error[DESC_ID];
+  assign bus_error_o = bus_error_q;
 
   // IDLE
   assign wr_idle_o = data_wr_idle && wr_data_idle;

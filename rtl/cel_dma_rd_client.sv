@@ -2,7 +2,7 @@
 module cel_dma_rd_client
   import cel_pkg::*;
 #(
-    parameter  int unsigned BUF_BEATS   = 48,
+    parameter  int unsigned BUF_BEATS   = 128,
     parameter  int unsigned CMD_DEPTH   = 4,
     localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - 3,
     localparam int unsigned BURST_W     = $clog2(AXI_MAX_BEATS + 1)
@@ -114,30 +114,57 @@ module cel_dma_rd_client
   end
 
   // BEAT BUFFER
+  // Past the wrapper's flop limit the buffer sits in a RAM, where a word with
+  // a double-bit error is delivered as a failed beat.
+  localparam bit USE_RAM = (BUF_BEATS * BUF_W) > 4096;
+
   logic                  buf_valid;
   logic [     BUF_W-1:0] buf_data;
+  logic                  buf_double;
   logic                  buf_in_ready;
   logic [  CREDIT_W-1:0] buf_level;
   logic [AXI_DATA_W-1:0] beat;
   logic                  beat_error;
 
-  cel_fifo #(
-      .WIDTH(BUF_W),
-      .DEPTH(BUF_BEATS)
-  ) u_buf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (abort_i),
-      .in_valid_i (beat_valid_i && !abort_i),
-      .in_ready_o (buf_in_ready),
-      .in_data_i  ({beat_error_i, beat_data_i}),
-      .out_valid_o(buf_valid),
-      .out_ready_i(buf_pop),
-      .out_data_o (buf_data),
-      .level_o    (buf_level)
-  );
+  if (USE_RAM) begin : g_ram_buf
+    cel_dma_rd_buf #(
+        .WIDTH(BUF_W),
+        .DEPTH(BUF_BEATS)
+    ) u_buf (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (abort_i),
+        .in_valid_i  (beat_valid_i && !abort_i),
+        .in_ready_o  (buf_in_ready),
+        .in_data_i   ({beat_error_i, beat_data_i}),
+        .out_valid_o (buf_valid),
+        .out_ready_i (buf_pop),
+        .out_data_o  (buf_data),
+        .out_double_o(buf_double),
+        .level_o     (buf_level)
+    );
+  end else begin : g_flop_buf
+    cel_fifo #(
+        .WIDTH(BUF_W),
+        .DEPTH(BUF_BEATS)
+    ) u_buf (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (abort_i),
+        .in_valid_i (beat_valid_i && !abort_i),
+        .in_ready_o (buf_in_ready),
+        .in_data_i  ({beat_error_i, beat_data_i}),
+        .out_valid_o(buf_valid),
+        .out_ready_i(buf_pop),
+        .out_data_o (buf_data),
+        .level_o    (buf_level)
+    );
 
-  assign {beat_error, beat} = buf_data;
+    assign buf_double = 1'b0;
+  end
+
+  assign beat = buf_data[AXI_DATA_W-1:0];
+  assign beat_error = buf_data[AXI_DATA_W] || buf_double;
 
   // REALIGNMENT
   logic                            align_cmd_valid;

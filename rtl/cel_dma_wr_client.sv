@@ -214,8 +214,10 @@ module cel_dma_wr_client
   );
 
   assign w_valid_o = buf_valid && (claimed_q != '0);
-  assign w_data_o = (zero_q != '0) ? '0 : buf_out[AXI_DATA_W-1:0];
-  assign w_strb_o = (zero_q != '0) ? '0 : buf_out[BUF_W-1:AXI_DATA_W];
+  // A beat taken in the abort cycle itself is already zeroed, since zero_q
+  // counts from the next cycle.
+  assign w_data_o = (zero_q != '0 || abort_i) ? '0 : buf_out[AXI_DATA_W-1:0];
+  assign w_strb_o = (zero_q != '0 || abort_i) ? '0 : buf_out[BUF_W-1:AXI_DATA_W];
   assign busy_o = plan_active_q || pack_cmd_valid;
   assign idle_o = !busy_o && (buf_level == '0);
 
@@ -224,6 +226,7 @@ module cel_dma_wr_client
   `CEL_ASSERT(WrBeatBytes, take |-> (in_i.nbytes != '0 && in_i.nbytes <= 4'd8))
   `CEL_ASSERT(WrFullBeats, (take && !in_i.last) |-> (in_i.nbytes == 4'd8))
   `CEL_ASSERT(WrPopClaimed, w_pop_i |-> w_valid_o)
+  `CEL_ASSERT(WrAbortZeroStrobes, (abort_i && w_pop_i) |-> (w_strb_o == '0))
   `CEL_ASSERT(WrClaimRange, (claimed_q + discard_q) <= buf_level)
   `CEL_ASSERT(WrBurstRange,
               burst_valid_o |-> (burst_beats != '0 && burst_beats <= BURST_W'(MAX_BURST)))

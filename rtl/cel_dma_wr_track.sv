@@ -63,6 +63,7 @@ module cel_dma_wr_track
   } order_t;
 
   typedef struct packed {
+    logic                  id;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     logic                  last;
@@ -119,17 +120,14 @@ module cel_dma_wr_track
   // WRITE DATA CHANNEL
   // Bursts leave in address order; a burst's beats are all buffered in its
   // client before the burst is granted, so W never waits on a producer.
-  order_t  order_in;
-  order_t  order_head;
-  logic    order_valid;
-  logic    order_pop;
-  logic [3:0] beat_q;
-  logic    w_move;
-  w_beat_t w_in;
-  w_beat_t w_head;
-  logic    w_room;
-  logic    w_head_valid;
-  logic [1:0] w_level;
+  order_t        order_in;
+  order_t        order_head;
+  logic          order_valid;
+  logic          order_pop;
+  logic    [3:0] beat_q;
+  logic          w_move;
+  w_beat_t       w_in;
+  logic          w_room;
 
   assign order_in = '{id: grant, len: 4'(req_beats_i[grant] - 1'b1)};
 
@@ -153,6 +151,7 @@ module cel_dma_wr_track
   assign order_pop = w_move && (beat_q == order_head.len);
   assign w_pop_o = w_move ? (order_head.id ? 2'b10 : 2'b01) : 2'b00;
   assign w_in = '{
+          id: order_head.id,
           data: w_data_i[order_head.id],
           strb: w_strb_i[order_head.id],
           last: (beat_q == order_head.len)
@@ -166,26 +165,55 @@ module cel_dma_wr_track
     end
   end
 
-  cel_fifo #(
-      .WIDTH($bits(w_beat_t)),
-      .DEPTH(2)
-  ) u_w (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (w_move),
-      .in_ready_o (w_room),
-      .in_data_i  (w_in),
-      .out_valid_o(w_head_valid),
-      .out_ready_i(m_axi_wready_i && enable_i),
-      .out_data_o (w_head),
-      .level_o    (w_level)
-  );
+  // W OUTPUT STAGE
+  // The bus register holds the beat presented on W and the spare register
+  // the one behind it. An abort zeroes a data beat in the spare register,
+  // because only a beat already presented must keep its payload.
+  w_beat_t w_bus_q;
+  w_beat_t w_spare_q;
+  w_beat_t w_spare;
+  logic    w_bus_valid_q;
+  logic    w_spare_valid_q;
+  logic    w_bus_free;
 
-  assign m_axi_wvalid_o = w_head_valid && enable_i;
-  assign m_axi_wdata_o  = w_head.data;
-  assign m_axi_wstrb_o  = w_head.strb;
-  assign m_axi_wlast_o  = w_head.last;
+  assign w_room = !w_spare_valid_q;
+  assign w_bus_free = !w_bus_valid_q || (m_axi_wready_i && enable_i);
+
+  always_comb begin
+    w_spare = w_spare_q;
+    if (abort_i && (w_spare_q.id == 1'(DATA_ID))) begin
+      w_spare.data = '0;
+      w_spare.strb = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_bus_q         <= '0;
+      w_spare_q       <= '0;
+      w_bus_valid_q   <= 1'b0;
+      w_spare_valid_q <= 1'b0;
+    end else if (w_bus_free) begin
+      if (w_spare_valid_q) begin
+        w_bus_q         <= w_spare;
+        w_bus_valid_q   <= 1'b1;
+        w_spare_valid_q <= 1'b0;
+      end else begin
+        w_bus_q       <= w_in;
+        w_bus_valid_q <= w_move;
+      end
+    end else if (w_move) begin
+      w_spare_q       <= w_in;
+      w_spare_valid_q <= 1'b1;
+    end else begin
+      w_spare_q <= w_spare;
+    end
+  end
+
+  assign m_axi_wvalid_o = w_bus_valid_q && enable_i;
+  assign m_axi_wdata_o  = w_bus_q.data;
+  assign m_axi_wstrb_o  = w_bus_q.strb;
+  assign m_axi_wlast_o  = w_bus_q.last;
 
   // RESPONSE TRACKERS
   logic [CLIENTS-1:0]              track_push;
@@ -267,8 +295,8 @@ module cel_dma_wr_track
 
   assign data_pending_o = (track_level[DATA_ID] != drop_q);
   assign data_idle_o = (track_level[DATA_ID] == '0);
-  assign idle_o = !aw_valid_q && !order_valid && (w_level == '0) && (track_level[0] == '0) &&
-      (track_level[1] == '0);
+  assign idle_o = !aw_valid_q && !order_valid && !w_bus_valid_q && !w_spare_valid_q &&
+      (track_level[0] == '0) && (track_level[1] == '0);
 
   // ASSERTIONS
   `CEL_ASSERT_HANDSHAKE(AwHold, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
@@ -280,6 +308,11 @@ module cel_dma_wr_track
   `CEL_ASSERT(
       Aw4k,
       m_axi_awvalid_o |-> ({1'b0, m_axi_awaddr_o[11:0]} + 13'({m_axi_awlen_o, 3'b000}) + 13'd8 <= 13'd4096))
+  `CEL_ASSERT(
+      WSpareZeroed,
+      (abort_i && w_spare_valid_q && w_spare_q.id && !w_bus_free) |=> (w_spare_q.strb == '0))
+  `CEL_ASSERT(WBusLoadZeroed,
+              (abort_i && w_bus_free) |=> (!w_bus_valid_q || !w_bus_q.id || w_bus_q.strb == '0))
   `CEL_ASSERT(WrPopValid, (w_pop_o != '0) |-> ((w_pop_o & w_valid_i) == w_pop_o))
   `CEL_ASSERT(WrDropRange, drop_q <= track_level[DATA_ID])
 endmodule

@@ -42,6 +42,7 @@ ${CEL_ROOT}/rtl/cel_pack_parse.sv
 ${CEL_ROOT}/rtl/cel_pack_emit.sv
 ${CEL_ROOT}/rtl/cel_pack.sv
 ${CEL_ROOT}/rtl/cel_keys.sv
+${CEL_ROOT}/rtl/cel_dma_rd_buf.sv
 ${CEL_ROOT}/rtl/cel_dma_rd_client.sv
 ${CEL_ROOT}/rtl/cel_dma_rd_track.sv
 ${CEL_ROOT}/rtl/cel_dma_wr_client.sv

@@ -21,6 +21,7 @@ module tb;
   dma_write_cmd_t cpl_cmd;
   bs_beat_t cpl_beat;
   logic wr_cmd_valid, wr_cmd_ready, wr_valid, wr_ready, wr_done, wr_error, wr_idle, idle;
+  logic bus_error;
   dma_write_cmd_t wr_cmd;
   bs_beat_t wr_beat;
   logic [3:0] awid, arid, bid, rid;
@@ -73,6 +74,7 @@ module tb;
       .wr_error_o      (wr_error),
       .wr_idle_o       (wr_idle),
       .idle_o          (idle),
+      .bus_error_o     (bus_error),
       .m_axi_awid_o    (awid),
       .m_axi_awaddr_o  (awaddr),
       .m_axi_awlen_o   (awlen),
@@ -429,8 +431,8 @@ module tb;
 
   // ZERO STROBES AFTER ABORT
   // W beats are matched with their bursts so that a beat of an aborted write
-  // with live strobes after the abort can be counted. The two beats already
-  // in the W output stage may still leave with their strobes.
+  // with live strobes after the abort can be counted. Only the beat already
+  // presented on W when the abort arrives may still leave with its strobes.
   typedef struct {
     logic [39:0] addr;
     logic [3:0]  id;
@@ -464,6 +466,35 @@ module tb;
         aw_seen[0].beat++;
         if (w[0]) void'(aw_seen.pop_front());
       end
+    end
+  end
+
+  // STRAY REPORTS
+  int unsigned bus_errors;
+  always @(posedge clk) begin
+    if (!rst_n) bus_errors = 0;
+    else if (bus_error) bus_errors++;
+  end
+
+  // FULL DATA BURSTS IN FLIGHT
+  logic [7:0] ar_lens[2][$];
+  int unsigned full_out;
+  int unsigned full_peak;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_lens[0].delete();
+      ar_lens[1].delete();
+      full_out = 0;
+    end else begin
+      if (rvalid && rready && rlast && rid < 2 && ar_lens[rid[0]].size() != 0) begin
+        if (rid == 1 && ar_lens[1][0] == 8'd15) full_out--;
+        void'(ar_lens[rid[0]].pop_front());
+      end
+      if (arvalid && arready) begin
+        ar_lens[arid[0]].push_back(arlen);
+        if (arid == 1 && arlen == 8'd15) full_out++;
+      end
+      if (full_out > full_peak) full_peak = full_out;
     end
   end
 
@@ -581,7 +612,7 @@ module tb;
   endtask
 
   task automatic check_cut_writes();
-    if (late_beats > 2)
+    if (late_beats > 1)
       fail($sformatf("%0d beats of aborted writes kept their strobes", late_beats));
     abort_started = 0;
     foreach (wr_cut[i]) begin
@@ -618,6 +649,26 @@ module tb;
     wait_drain();
     if (u_mem.max_outstanding_seen != 8)
       fail($sformatf("peak of %0d reads outstanding, want 8", u_mem.max_outstanding_seen));
+    // page-aligned data reads at 200 cycles latency with a consumer that keeps up
+    begin
+      localparam int unsigned Latency = 200;
+      localparam int unsigned Reads = 4;
+      localparam int unsigned Bytes = 8192;
+      longint start, cycles, limit;
+      u_mem.rd_latency = Latency;
+      full_peak = 0;
+      for (int i = 0; i < Reads; i++) add_read(1, Bytes, READ_BASE + 40'h4_0000 + 40'(i * Bytes));
+      start = $time / 10;
+      wait_drain();
+      cycles = $time / 10 - start;
+      // eight bursts of 16 beats in flight per latency and transfer time
+      limit  = longint'(Reads * Bytes / 8) * (Latency + 32) / 128 + 500;
+      $display("8 KiB reads at latency %0d: %0d cycles, %0d full bursts outstanding at most",
+               Latency, cycles, full_peak);
+      if (full_peak != 8) fail($sformatf("%0d full data bursts outstanding, want 8", full_peak));
+      if (cycles > limit)
+        fail($sformatf("%0d cycles for the long reads, limit %0d", cycles, limit));
+    end
   endtask
 
   task automatic test_errors();
@@ -706,13 +757,42 @@ module tb;
     repeat (10) @(posedge clk);
     wr_valid_pct = '{100, 100};
     wait_drain();
-    // stray B between transfers fails the next completion write
+    if (bus_errors != 0)
+      fail($sformatf("%0d stray reports for strays of running commands", bus_errors));
+    // stray B between transfers is reported at once and fails no completion write
     u_mem.stray_b_id = 0;
     repeat (20) @(posedge clk);
-    add_write(0, 16, '0, 1);
-    wait_drain();
+    if (bus_errors != 1)
+      fail($sformatf("%0d stray reports after a stray B while idle", bus_errors));
     add_write(0, 16);
     wait_drain();
+    // stray R on ID 0 with nothing outstanding, while idle
+    u_mem.stray_r_id = 0;
+    repeat (20) @(posedge clk);
+    if (bus_errors != 2)
+      fail($sformatf("%0d stray reports after a stray R while idle", bus_errors));
+    if (u_mem.r_busy) fail("stray R beat not accepted");
+    add_read(0, 64);
+    add_read(1, 100);
+    add_write(0, 16);
+    wait_drain();
+    // stray R on an unused ID while an abort drains the data reads
+    u_mem.rd_latency = 100;
+    add_read(1, 3000);
+    repeat (20) @(posedge clk);
+    u_mem.stray_r_id = 5;
+    pulse_abort(8);
+    abort_started = 0;
+    while (rd_todo[1].size() != 0) @(posedge clk);
+    wait_drain();
+    u_mem.rd_latency = 2;
+    if (bus_errors != 3)
+      fail($sformatf("%0d stray reports after a stray R in an abort", bus_errors));
+    add_read(1, 300);
+    add_write(1, 300);
+    add_write(0, 16);
+    wait_drain();
+    if (bus_errors != 3) fail("stray report without a stray");
     // early and missing RLAST
     for (int i = 0; i < 4; i++) begin
       u_mem.early_rlast_id = 1;
@@ -724,6 +804,31 @@ module tb;
       add_read(1, 300);
       add_read(0, 64);
       wait_drain();
+    end
+  endtask
+
+  // upsets in the data read buffer: one flipped bit per word is corrected,
+  // two fail the read from that beat on
+  task automatic flip_buffer_bits(input logic [31:0] mask);
+    for (int i = 0; i < 256; i++) begin
+      dut.u_data_rd.g_ram_buf.u_buf.u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_32x256.u_macro.mem[i]
+          ^= mask;
+    end
+  endtask
+
+  task automatic test_buffer();
+    set_pressure(0);
+    for (int round = 0; round < 4; round++) begin
+      bit two;
+      two = (round % 2 == 1);
+      rd_ready_pct = '{100, 0};
+      add_read(1, rnd_range(400, 1000), '0, two);
+      repeat (200) @(posedge clk);
+      if (dut.u_data_rd.buf_level < 40) fail("read buffer not filled for the upset test");
+      flip_buffer_bits(two ? 32'h0000_0011 : 32'h0000_0100);
+      rd_ready_pct = '{100, 100};
+      wait_drain();
+      flip_buffer_bits(two ? 32'h0000_0011 : 32'h0000_0100);
     end
   endtask
 
@@ -805,6 +910,7 @@ module tb;
       "abort": test_abort();
       "protocol": test_protocol();
       "isolation": test_isolation();
+      "buffer": test_buffer();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

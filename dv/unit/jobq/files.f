@@ -1,4 +1,5 @@
 -f ${CEL_ROOT}/rtl/cel_dma.f
+${CEL_ROOT}/dv/sram/cel_sram_models.sv
 ${CEL_ROOT}/rtl/cel_jobq_fetch.sv
 ${CEL_ROOT}/rtl/cel_jobq.sv
 ${CEL_ROOT}/dv/unit/dma/tb_axi_pkg.sv
