@@ -43,6 +43,8 @@ module cel_jobq
     input  logic                            cpl_done_i,
     input  logic                            cpl_error_i,
     input  logic                            wr_idle_i,
+    // an R beat or B response that no data command took
+    input  logic                            bus_error_i,
     // jobs to cel_seq
     output logic                            job_valid_o,
     input  logic                            job_ready_i,
@@ -152,6 +154,11 @@ module cel_jobq
   logic                         beat_take;
   logic                         issued;
   logic                         cpl_ok;
+  logic                         job_running;
+  logic                         job_bus_error_q;
+  logic                         keep_status;
+  job_status_e                  cpl_status;
+  logic        [     LEN_W-1:0] cpl_out_bytes;
 
   assign entry_free = ((cons_q - cpl_cons_i) <= RING_IDX_W'(ring_mask_q));
   assign can_start = (state_q == JOB_IDLE) && head_valid && enable_i && !stopped_q &&
@@ -248,6 +255,26 @@ module cel_jobq
     end
   end
 
+  // STRAY RESPONSES
+  // A stray response while a job runs ends that job with BUS_ERROR, unless
+  // its result is already a fault or an abort. With no job of this ring
+  // running it stops the ring.
+  assign job_running = !stale_q &&
+      ((state_q == JOB_OFFER) || (state_q == JOB_RUN) || (state_q == JOB_CPL_WAIT));
+  assign keep_status = (status_q == ST_FAULT) || (status_q == ST_ABORTED);
+  assign cpl_status = (job_bus_error_q && !keep_status) ? ST_BUS_ERROR : status_q;
+  assign cpl_out_bytes = (job_bus_error_q && !keep_status) ? '0 : out_bytes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_bus_error_q <= 1'b0;
+    end else if (can_start) begin
+      job_bus_error_q <= 1'b0;
+    end else if (bus_error_i && job_running) begin
+      job_bus_error_q <= 1'b1;
+    end
+  end
+
   // completion record, byte 8 k in beat k
   assign cpl_cmd_o = '{
           addr: cpl_base_q + AXI_ADDR_W'({run_idx_q[5:0] & ring_mask_q, 4'd0}),
@@ -258,9 +285,9 @@ module cel_jobq
     cpl_o = '0;
     cpl_o.nbytes = 4'd8;
     if (beats_sent_q == 2'd0) begin
-      cpl_o.data = {16'd0, run_idx_q[6], run_idx_q, status_q, tag_q};
+      cpl_o.data = {16'd0, run_idx_q[6], run_idx_q, cpl_status, tag_q};
     end else begin
-      cpl_o.data = {32'd0, out_bytes_q};
+      cpl_o.data = {32'd0, cpl_out_bytes};
       cpl_o.last = 1'b1;
     end
   end
@@ -269,11 +296,14 @@ module cel_jobq
   assign abort_o = abort_valid_i && (state_q == JOB_RUN) && !stale_q && (abort_idx_i == run_idx_q);
 
   // COMPLETION RESPONSES
-  // A completion counts once its write response is in. An error stops the
-  // ring until the next ring reset, and the result of a job still running
-  // is then dropped.
+  // A completion counts once its write response is in. An error, or a stray
+  // response with no job running, stops the ring until the next ring reset,
+  // and the result of a job still running is then dropped.
   logic cpl_stale_done;
   logic error_irq_q;
+  logic ring_bus_error;
+
+  assign ring_bus_error = bus_error_i && !job_running;
 
   assign cpl_stale_done = cpl_done_i && (cpl_stale_q != '0);
   assign cpl_ok = cpl_done_i && !cpl_stale_done && !cpl_error_i;
@@ -301,6 +331,11 @@ module cel_jobq
           stopped_q   <= 1'b1;
           error_irq_q <= !stopped_q;
         end
+      end
+      // a stray response that meets a ring reset still stops the new ring
+      if (ring_bus_error) begin
+        stopped_q   <= 1'b1;
+        error_irq_q <= !stopped_q || ring_reset_i;
       end
     end
   end
@@ -363,5 +398,6 @@ module cel_jobq
   `CEL_ASSERT_HANDSHAKE(JobHold, job_valid_o, job_ready_i, job_o, 1'b0)
   `CEL_ASSERT_HANDSHAKE(CplCmdHold, cpl_cmd_valid_o, cpl_cmd_ready_i, cpl_cmd_o, 1'b0)
   `CEL_ASSERT_HANDSHAKE(CplBeatHold, cpl_valid_o, cpl_ready_i, cpl_o, 1'b0)
+  `CEL_ASSERT(StrayStopsIdleRing, ring_bus_error |=> stopped_q)
   `CEL_ASSERT(ResultOnlyWhenRunning, result_valid_i |-> (state_q == JOB_RUN))
 endmodule

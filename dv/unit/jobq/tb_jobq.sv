@@ -41,6 +41,7 @@ module tb #(
 
   // SEQUENCER DATA WRITES
   logic wr_cmd_valid, wr_cmd_ready, wr_valid, wr_ready, wr_done, wr_error, dma_idle;
+  logic dma_bus_error;
   dma_write_cmd_t wr_cmd;
   bs_beat_t wr_beat;
 
@@ -93,6 +94,7 @@ module tb #(
       .cpl_done_i      (cpl_done),
       .cpl_error_i     (cpl_error),
       .wr_idle_i       (wr_idle),
+      .bus_error_i     (dma_bus_error),
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),
       .job_o           (job),
@@ -143,6 +145,7 @@ module tb #(
       .wr_error_o      (wr_error),
       .wr_idle_o       (wr_idle),
       .idle_o          (dma_idle),
+      .bus_error_o     (dma_bus_error),
       .m_axi_awid_o    (awid),
       .m_axi_awaddr_o  (awaddr),
       .m_axi_awlen_o   (awlen),
@@ -219,6 +222,7 @@ module tb #(
     kind_e       kind;
     logic [7:0]  bytes[64];
     bit          answered;
+    bit          stray;      // a stray response arrived while the job ran
     job_status_e status;
     logic [31:0] out_bytes;
   } slot_t;
@@ -265,6 +269,7 @@ module tb #(
     idx = fw_prod;
     ring[idx].kind = kind;
     ring[idx].answered = 0;
+    ring[idx].stray = 0;
     for (int k = 0; k < 64; k++) ring[idx].bytes[k] = 8'(rnd());
     ring[idx].bytes[0] = 8'(rnd_range(1, 6));
     // address bits 63:40 clear, or one byte of them set for a bad address
@@ -462,10 +467,16 @@ module tb #(
           fail($sformatf("record %0d: want BAD_JOB, got tag %h status %0d", idx, tag, rec[4]));
       end
       default: begin
+        job_status_e want_status;
+        logic [31:0] want_bytes;
+        want_status = ring[idx].status;
+        want_bytes  = ring[idx].out_bytes;
+        if (ring[idx].stray && want_status != ST_FAULT && want_status != ST_ABORTED) begin
+          want_status = ST_BUS_ERROR;
+          want_bytes  = 0;
+        end
         if (!ring[idx].answered) fail($sformatf("record %0d written before its result", idx));
-        if (tag != field(
-                idx, 4, 4
-            ) || rec[4] != ring[idx].status || outb != ring[idx].out_bytes) begin
+        if (tag != field(idx, 4, 4) || rec[4] != want_status || outb != want_bytes) begin
           fail($sformatf(
                "record %0d: tag %h status %0d bytes %0d, want %h %0d %0d",
                idx,
@@ -475,8 +486,8 @@ module tb #(
                field(
                    idx, 4, 4
                ),
-               ring[idx].status,
-               ring[idx].out_bytes
+               want_status,
+               want_bytes
                ));
         end
       end
@@ -748,6 +759,64 @@ module tb #(
     end
   endtask
 
+  // stray responses: with the ring idle they stop it, during a job they end the job with BUS_ERROR
+  task automatic test_stray();
+    int unsigned strays;
+    int unsigned tries;
+    logic [RING_IDX_W-1:0] cons_before;
+    set_pressure();
+    ring_setup(16);
+    run_jobs(10, 5);
+    wait_all();
+    error_irqs = 0;
+    u_mem.stray_r_id = 0;
+    repeat (40) @(posedge clk);
+    if (!stopped) fail("ring not stopped by an R beat with nothing outstanding");
+    if (error_irqs != 1) fail($sformatf("%0d error interrupts after a stray R beat", error_irqs));
+    if (u_mem.r_busy) fail("stray R beat not accepted");
+    // a stopped ring fetches nothing
+    cons_before = ring_cons;
+    post(KIND_NORMAL);
+    doorbell();
+    repeat (500) @(posedge clk);
+    if (ring_cons != cons_before) fail("job started on a stopped ring");
+    if (desc_cmd_valid) fail("descriptor read requested on a stopped ring");
+    // firmware resets the ring, which then works normally
+    enable <= 1'b0;
+    repeat (100) @(posedge clk);
+    ring_setup(16);
+    if (stopped) fail("still stopped after ring reset");
+    run_jobs(20, 5);
+    wait_all();
+    if (cpl_prod == 0) fail("no completion after the ring reset");
+    // strays while a job runs without data transfers
+    strays = 0;
+    tries  = 0;
+    while (strays < 6 && tries < 200) begin
+      bit injected;
+      tries++;
+      injected = 0;
+      post(KIND_NORMAL);
+      doorbell();
+      while (!injected && fw_cpl_cons != fw_prod) begin
+        @(posedge clk);
+        if (seq_state == SEQ_RUN && seq_left > 30 && !seq_aborted && dma_idle) begin
+          if (strays % 2 == 0) u_mem.stray_b_id = 0;
+          else u_mem.stray_r_id = 0;
+          ring[seq_idx].stray = 1;
+          strays++;
+          injected = 1;
+        end
+      end
+      wait_all();
+    end
+    if (strays < 6) fail($sformatf("only %0d strays injected during jobs", strays));
+    if (stopped) fail("ring stopped by a stray during a job");
+    if (error_irqs != 1) fail($sformatf("%0d error interrupts", error_irqs));
+    run_jobs(10, 5);
+    wait_all();
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -781,6 +850,7 @@ module tb #(
       "cpl_error": test_cpl_error();
       "quiesce": test_quiesce();
       "reset": test_reset();
+      "stray": test_stray();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += u_mem.errors;
