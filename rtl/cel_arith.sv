@@ -47,6 +47,24 @@ module cel_arith
     output logic                                             y_valid_o,
     input  logic                                             y_ready_i,
     output es_beat_t                                         y_o,
+    // e-bar into the e flops of cel_mat during AR_KEYGEN_SYN
+    output logic                                             e_we_o,
+    output e_write_t                                         e_write_o,
+    // e' vectors to and from the e' store of cel_mat
+    output logic                                             ep_start_o,
+    output ep_start_t                                        ep_start_cfg_o,
+    output logic                                             ep_wr_valid_o,
+    output es_beat_t                                         ep_wr_o,
+    input  logic                                             ep_rd_valid_i = 1'b0,
+    output logic                                             ep_rd_ready_o,
+    input  es_beat_t                                         ep_rd_i = '0,
+    // v buffers of cel_mat, written by AR_COMMIT up to v_written_i elements
+    input  elem_t      [      1:0][               MAX_N-1:0] v_buf_i = '0,
+    input  logic       [  N_W-1:0]                           v_written_i = '0,
+    output logic                                             v_show_o,
+    output logic                                             v_show_buffer_o,
+    // the vector on s_o is the syndrome of AR_KEYGEN_SYN
+    output logic                                             s_keygen_o,
     output logic                                             busy_o,
     output logic                                             sweep_done_o,
     output logic                                             fault_o,
@@ -78,7 +96,9 @@ module cel_arith
     FeWWait,
     FeElemStart,
     FeElem,
-    FeFlush
+    FeFlush,
+    FeClearWait,
+    FeClear
   } fe_state_e;
 
   // ---------------------------------------------------------------------------
@@ -108,7 +128,8 @@ module cel_arith
   assign rsdpg = (cfg_i.desc.variant == VARIANT_RSDPG);
   assign cmd_ready_o = sweep_done_q && (fe_q == FeIdle) && !kill;
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
-  assign op_built = cmd_i.op inside {AR_CHALL1_LOAD, AR_VERIFY_ZERO, AR_RESPONSE};
+  assign op_built = cmd_i.op inside {AR_CHALL1_LOAD, AR_VERIFY_ZERO, AR_RESPONSE,
+                                     AR_KEYGEN_SYN, AR_COMMIT, AR_CLEAR, AR_RESPONSE_STORED};
   assign bad_op = cmd_fire && !op_built;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,6 +238,8 @@ module cel_arith
   elem_t ch1_low_q;
   logic [2:0] chal_wait_q;
   elem_t chal_q;
+  logic ch1_clearing;
+  logic [CHALL1_ADDR_W:0] clear_q;
 
   cel_secded_enc #(
       .DATA_W(CHALL1_DATA_W)
@@ -229,11 +252,12 @@ module cel_arith
       .WIDTH(CHALL1_WORD_W),
       .DEPTH(CHALL1_DEPTH)
   ) u_ch1_ram (
-      .clk_i  (clk_i),
-      .we_i   (!sweep_done_q || ch1_we_q),
-      .waddr_i(sweep_done_q ? ch1_waddr_q : CHALL1_ADDR_W'(sweep_q)),
-      .wdata_i(sweep_done_q ? {ch1_check, ch1_wdata_q} : '0),
-      .re_i   (ch1_re),
+      .clk_i(clk_i),
+      .we_i(!sweep_done_q || ch1_clearing || ch1_we_q),
+      .waddr_i(!sweep_done_q ? CHALL1_ADDR_W'(sweep_q) :
+               ch1_clearing ? CHALL1_ADDR_W'(clear_q) : ch1_waddr_q),
+      .wdata_i((!sweep_done_q || ch1_clearing) ? '0 : {ch1_check, ch1_wdata_q}),
+      .re_i(ch1_re),
       .raddr_i(CHALL1_ADDR_W'(round_q >> 1)),
       .rdata_o(ch1_rword)
   );
@@ -251,9 +275,10 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // ELEMENT INPUTS
   // ---------------------------------------------------------------------------
-  logic [EPB_W-1:0] fp_avail, fz_avail;
-  elem_t [ELEMS_PER_BEAT-1:0] fp_elem, fz_elem;
-  logic [EPB_W-1:0] fp_take, fz_take;
+  logic [EPB_W-1:0] fp_avail, fz_avail, fzin_avail, epin_avail;
+  elem_t [ELEMS_PER_BEAT-1:0] fp_elem, fz_elem, fzin_elem, epin_elem;
+  logic [EPB_W-1:0] fp_take, fz_take, fzin_take, epin_take;
+  logic src_store;
 
   cel_arith_elem_in u_fp_in (
       .clk_i     (clk_i),
@@ -275,11 +300,29 @@ module cel_arith
       .in_valid_i(fz_valid_i),
       .in_ready_o(fz_ready_o),
       .in_i      (fz_i),
-      .avail_o   (fz_avail),
-      .elem_o    (fz_elem),
+      .avail_o   (fzin_avail),
+      .elem_o    (fzin_elem),
       .last_o    (),
-      .take_i    (fz_take)
+      .take_i    (fzin_take)
   );
+
+  // stored e' of AR_RESPONSE_STORED stands in for the F_z stream
+  cel_arith_elem_in u_ep_in (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (kill || ep_start_o),
+      .in_valid_i(ep_rd_valid_i),
+      .in_ready_o(ep_rd_ready_o),
+      .in_i      (ep_rd_i),
+      .avail_o   (epin_avail),
+      .elem_o    (epin_elem),
+      .last_o    (),
+      .take_i    (epin_take)
+  );
+
+  assign src_store = (op_q == AR_RESPONSE_STORED);
+  assign fz_avail  = src_store ? epin_avail : fzin_avail;
+  assign fz_elem   = src_store ? epin_elem : fzin_elem;
 
   // ---------------------------------------------------------------------------
   // RESULT SLOTS
@@ -289,6 +332,7 @@ module cel_arith
   elem_t [MAX_N-1:0] id_row_q;
   elem_t [MAX_N-1:0] zvec_q;
   logic [1:0] slot_busy_q, slot_complete_q, slot_ready_q, slot_has_s_q;
+  logic [1:0] slot_has_y_q, slot_has_v_q, slot_keygen_q;
   logic [1:0] slot_s_sent_q, slot_y_sent_q;
   logic claim_ptr_q, done_ptr_q, s_ptr_q, y_ptr_q;
   logic fe_slot_q, mac_slot_q;
@@ -298,7 +342,7 @@ module cel_arith
   logic mac_complete;
   logic done_fire;
   logic [N_W-1:0] y_pos_q, s_pos_q;
-  logic y_fire, s_fire, y_last, s_last, s_skip;
+  logic y_fire, s_fire, y_last, s_last, s_skip, y_skip;
 
   assign slot_free = !slot_busy_q[claim_ptr_q] && !slot_complete_q[claim_ptr_q] &&
       !slot_ready_q[claim_ptr_q];
@@ -344,24 +388,82 @@ module cel_arith
   logic [UFIFO_W-1:0] upair_q;
   logic upair_valid_q, upair_second_q;
 
-  logic [N_W-1:0] n, k, n_minus_k, n_minus_m;
+  logic [N_W-1:0] n, k, n_minus_k, n_minus_m, nv;
   logic [2:0] chunks_v, chunks_w;
   logic pair_low_ok, pair_high_ok;
   logic [1:0] resp_count;
   logic elem_done;
 
+  // operation classes
+  logic op_mac, op_resp;
+  assign op_mac  = op_q inside {AR_VERIFY_ZERO, AR_KEYGEN_SYN, AR_COMMIT};
+  assign op_resp = op_q inside {AR_RESPONSE, AR_RESPONSE_STORED};
+
+  // INTAKE: e' of AR_COMMIT to cel_mat, u' of AR_COMMIT and e of AR_KEYGEN_SYN to the slot
+  logic intake_on;
+  logic [N_W-1:0] ep_pos_q, zin_pos_q;
+  logic [EPB_W-1:0] ep_take, u_take, zin_take;
+  logic [N_W-1:0] ready_limit;
+  logic [N_W-1:0] need_low, need_high;
+  logic clear_done;
+
+  assign intake_on = (fe_q inside {FeChallenge, FeWPass, FeWWait, FeElemStart, FeElem}) && !kill;
+
+  function automatic logic [EPB_W-1:0] min_take(input logic [EPB_W-1:0] avail,
+                                                input logic [N_W-1:0] left);
+    return (N_W'(avail) < left) ? avail : EPB_W'(left);
+  endfunction
+
+  always_comb begin
+    logic [EPB_W-1:0] room;
+    room = EPB_W'(EST_ELEMS) - EPB_W'(ep_pos_q[1:0]);
+    ep_take = '0;
+    u_take = '0;
+    zin_take = '0;
+    if (intake_on && (op_q == AR_COMMIT)) begin
+      ep_take = min_take((fzin_avail < room) ? fzin_avail : room, nv - ep_pos_q);
+      u_take  = min_take(fp_avail, n - y_in_pos_q);
+    end
+    if (intake_on && (op_q == AR_KEYGEN_SYN) && !rsdpg) begin
+      zin_take = min_take(fzin_avail, n - zin_pos_q);
+    end
+  end
+
+  // elements of the matrix product whose inputs have arrived
+  always_comb begin
+    ready_limit = n;
+    if (op_q == AR_COMMIT) begin
+      ready_limit = y_in_pos_q;
+      if (!rsdpg && (v_written_i < ready_limit)) ready_limit = v_written_i;
+    end else if ((op_q == AR_KEYGEN_SYN) && !rsdpg) begin
+      ready_limit = zin_pos_q;
+    end
+    need_low  = ((low_q + 1'b1) < k) ? low_q + N_W'(2) : low_q + 1'b1;
+    need_high = ((high_q + 1'b1) < n) ? high_q + N_W'(2) : high_q + 1'b1;
+  end
+
+  assign ep_wr_valid_o = (ep_take != '0);
+  always_comb begin
+    ep_wr_o = '0;
+    ep_wr_o.elem = fzin_elem;
+    ep_wr_o.count = ep_take;
+    ep_wr_o.last = (ep_pos_q + N_W'(ep_take) == nv);
+  end
+
   assign n = cfg_i.desc.n;
   assign k = cfg_i.desc.k;
   assign n_minus_k = cfg_i.n_minus_k;
   assign n_minus_m = cfg_i.n_minus_m;
+  assign nv = cfg_i.v_count;
   assign chunks_v = rsdpg ? 3'((32'(n_minus_k) + HALF_COLS - 1) >> HALF_SHIFT) :
       3'((32'(n_minus_k) + 2 * HALF_COLS - 1) >> (HALF_SHIFT + 1));
   assign chunks_w = 3'((32'(cfg_i.n_minus_m) + HALF_COLS - 1) >> HALF_SHIFT);
 
   assign pair_low_ok = (low_q < k) && ((INFLIGHT_W'(ufifo_level) + fifo_credit_q) <
-      INFLIGHT_W'(UFIFO_DEPTH));
-  assign pair_high_ok = (high_q < n);
-  assign elem_done = (op_q == AR_VERIFY_ZERO) ? ((low_q >= k) && (high_q >= n)) : (low_q >= n);
+      INFLIGHT_W'(UFIFO_DEPTH)) && (need_low <= ready_limit);
+  assign pair_high_ok = (high_q < n) && (need_high <= ready_limit);
+  assign elem_done = op_mac ? ((low_q >= k) && (high_q >= n) &&
+                               ((op_q != AR_COMMIT) || (ep_pos_q == nv))) : (low_q >= n);
 
   always_comb begin
     logic [EPB_W-1:0] avail;
@@ -393,9 +495,17 @@ module cel_arith
     unique case (fe_q)
       FeIdle: begin
         if (cmd_fire && op_built) begin
-          fe_d = (cmd_i.op == AR_CHALL1_LOAD) ? FeChall1Wait : FeSlot;
+          unique case (cmd_i.op)
+            AR_CHALL1_LOAD: fe_d = FeChall1Wait;
+            AR_CLEAR: fe_d = FeClearWait;
+            default: fe_d = FeSlot;
+          endcase
         end
       end
+      FeClearWait: begin
+        if (((slot_busy_q | slot_complete_q | slot_ready_q) == '0) && !mac_busy) fe_d = FeClear;
+      end
+      FeClear: if (clear_q == (CHALL1_ADDR_W + 1)'(CHALL1_DEPTH - 1)) fe_d = FeIdle;
       FeChall1Wait: if ((slot_busy_q | slot_complete_q) == '0) fe_d = FeChall1;
       FeChall1: begin
         if (ch1_pending_q) begin
@@ -438,14 +548,14 @@ module cel_arith
       end
       FeWWait: if (mac_done) fe_d = FeElemStart;
       FeElemStart: begin
-        if (op_q == AR_VERIFY_ZERO) begin
+        if (op_mac) begin
           if (!mac_busy) begin
             mac_start = 1'b1;
             mac_cfg.half = rsdpg ? 2'b10 : 2'b11;
             mac_cfg.dual = !rsdpg;
             mac_cfg.rows = k;
             mac_cfg.chunks = chunks_v;
-            mac_cfg.s_row = 1'b1;
+            mac_cfg.s_row = (op_q == AR_VERIFY_ZERO);
             mac_cfg.id_row = 1'b1;
             mac_cfg.cols = n_minus_k;
             fe_d = FeElem;
@@ -455,7 +565,7 @@ module cel_arith
         end
       end
       FeElem: begin
-        if (op_q == AR_VERIFY_ZERO) begin
+        if (op_mac) begin
           if (pair_low_ok || pair_high_ok) begin
             elem_valid = 1'b1;
             if (pair_low_ok) begin
@@ -468,9 +578,11 @@ module cel_arith
               elem_dest  = DEST_ID_ROW;
             end
             for (int unsigned e = 0; e < 2; e++) begin
-              elem_x[e] = rsdpg ? pick(zvec_q, 32'(elem_index) + e) :
-                  pick(v_i, 32'(elem_index) + e);
-              elem_b[e] = pick(ybank_q[fe_slot_q], 32'(elem_index) + e);
+              if (rsdpg || (op_q == AR_KEYGEN_SYN)) elem_x[e] = pick(zvec_q, 32'(elem_index) + e);
+              else if (op_q == AR_COMMIT) elem_x[e] = pick(v_buf_i[fe_slot_q], 32'(elem_index) + e);
+              else elem_x[e] = pick(v_i, 32'(elem_index) + e);
+              elem_b[e] = (op_q == AR_KEYGEN_SYN) ? ELEM_W'(1) :
+                  pick(ybank_q[fe_slot_q], 32'(elem_index) + e);
             end
           end
         end else if (resp_count != '0) begin
@@ -498,14 +610,17 @@ module cel_arith
         if (inflight_q == '0) begin
           fe_d = FeIdle;
           if (op_q == AR_VERIFY_ZERO) v_consume = 1'b1;
-          else fe_complete = 1'b1;
+          if (op_resp) fe_complete = 1'b1;
         end
       end
       default: fe_d = FeIdle;
     endcase
 
-    // the W pass of a response takes e'_G from the F_z stream
-    if ((fe_q == FeWWait) && (op_q == AR_RESPONSE) && mac_elem_take) fz_take = EPB_W'(1);
+    // the W pass of a response or of KeyGen takes e'_G or e_G from the F_z stream
+    if ((fe_q == FeWWait) && (op_resp || (op_q == AR_KEYGEN_SYN)) && mac_elem_take) begin
+      fz_take = EPB_W'(1);
+    end
+    if (op_q == AR_COMMIT) fp_take = u_take;
 
     if (kill) begin
       fe_d = FeIdle;
@@ -519,6 +634,15 @@ module cel_arith
       fz_take = '0;
     end
   end
+
+  assign fzin_take = (src_store ? '0 : fz_take) | ep_take | zin_take;
+  assign epin_take = src_store ? fz_take : '0;
+
+  assign clear_done = (fe_q == FeClear) && (fe_d == FeIdle) && !kill;
+  assign ep_start_o = claim && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
+  assign ep_start_cfg_o = '{read: src_store, round: round_q, buffer: claim_ptr_q};
+  assign e_we_o = elem_valid && (fe_q == FeElem) && (op_q == AR_KEYGEN_SYN);
+  assign e_write_o = '{index: elem_index, valid: elem_pair, elem: elem_x};
 
   // chall1 writes
   always_comb begin
@@ -558,6 +682,9 @@ module cel_arith
       fifo_credit_q <= '0;
       id_ready_q <= 1'b0;
       fe_slot_q <= 1'b0;
+      ep_pos_q <= '0;
+      zin_pos_q <= '0;
+      clear_q <= '0;
     end else begin
       fe_q <= fe_d;
       ch1_we_q <= ch1_we;
@@ -571,7 +698,14 @@ module cel_arith
         y_in_pos_q <= '0;
         low_q <= '0;
         high_q <= k;
+        ep_pos_q <= '0;
+        zin_pos_q <= '0;
+      end else begin
+        ep_pos_q  <= ep_pos_q + N_W'(ep_take);
+        zin_pos_q <= zin_pos_q + N_W'(zin_take);
+        if (op_q == AR_COMMIT) y_in_pos_q <= y_in_pos_q + N_W'(u_take);
       end
+      clear_q <= (fe_q == FeClear) ? clear_q + 1'b1 : '0;
       if (fe_q == FeChall1) begin
         ch1_count_q <= ch1_count_q + T_W'(fp_take);
         if (fp_take != '0) ch1_pending_q <= !ch1_we;
@@ -585,13 +719,13 @@ module cel_arith
 
       if (elem_valid) begin
         if (elem_dest == DEST_ID_ROW) high_q <= high_q + N_W'(2);
-        else low_q <= low_q + ((op_q == AR_VERIFY_ZERO) ? N_W'(2) : N_W'(resp_count));
+        else low_q <= low_q + (op_mac ? N_W'(2) : N_W'(resp_count));
       end
       inflight_q <= inflight_q + INFLIGHT_W'(elem_valid) - INFLIGHT_W'(out_valid);
       fifo_credit_q <= fifo_credit_q + INFLIGHT_W'(elem_valid && (elem_dest == DEST_FIFO)) -
           INFLIGHT_W'(ufifo_push);
       if (mac_start && !mac_cfg.reduce_z) id_ready_q <= 1'b0;
-      if ((fe_q == FeFlush) && (fe_d == FeIdle) && (op_q == AR_VERIFY_ZERO)) id_ready_q <= 1'b1;
+      if ((fe_q == FeFlush) && (fe_d == FeIdle) && op_mac) id_ready_q <= 1'b1;
 
       if (kill) begin
         v_avail_q <= '0;
@@ -673,6 +807,9 @@ module cel_arith
       if (op_q == AR_VERIFY_ZERO) begin
         mac_elem_valid = 1'b1;
         mac_elem = pick(v_i, 32'(mac_row_index));
+      end else if (op_q == AR_COMMIT) begin
+        mac_elem_valid = (mac_row_index < v_written_i);
+        mac_elem = pick(v_buf_i[fe_slot_q], 32'(mac_row_index));
       end else begin
         mac_elem_valid = (fz_avail != '0);
         mac_elem = fz_elem[0];
@@ -749,9 +886,11 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // VECTOR REGISTERS
   // ---------------------------------------------------------------------------
+  assign ch1_clearing = (fe_q == FeClear);
+
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < MAX_N; c++) begin
-      // y from the parser, or the response sums
+      // y from the parser, u' of a commit, or the response sums
       if ((fe_q == FeYIn) && y_valid_i && (c >= 32'(y_in_pos_q)) &&
           (c < 32'(y_in_pos_q) + 32'(y_i.count))) begin
         ybank_q[fe_slot_q][c] <= y_i.elem[c-32'(y_in_pos_q)];
@@ -775,12 +914,26 @@ module cel_arith
         else sbank_q[mac_slot_q][c] <= mac_wb_data[c];
       end
     end
+    // u' of a commit and e of KeyGen, at most one beat a cycle and below n
+    for (int unsigned i = 0; i < ELEMS_PER_BEAT; i++) begin
+      if (i < 32'(u_take)) ybank_q[fe_slot_q][8'(32'(y_in_pos_q)+i)] <= fp_elem[i];
+      if (i < 32'(zin_take)) zvec_q[8'(32'(zin_pos_q)+i)] <= fzin_elem[i];
+    end
+    if ((fe_q == FeClear) && (clear_q == '0)) begin
+      ybank_q  <= '0;
+      sbank_q  <= '0;
+      id_row_q <= '0;
+      zvec_q   <= '0;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // SLOT STATE AND OUTPUT STREAMS
   // ---------------------------------------------------------------------------
-  assign y_valid_o = slot_ready_q[y_ptr_q] && !slot_y_sent_q[y_ptr_q] && !kill;
+  assign y_valid_o = slot_ready_q[y_ptr_q] && slot_has_y_q[y_ptr_q] && !slot_y_sent_q[y_ptr_q] &&
+      !kill;
+  assign y_skip = slot_ready_q[y_ptr_q] && !slot_has_y_q[y_ptr_q] && !slot_y_sent_q[y_ptr_q] &&
+      !kill;
   assign s_valid_o = slot_ready_q[s_ptr_q] && slot_has_s_q[s_ptr_q] && !slot_s_sent_q[s_ptr_q] &&
       !kill;
   assign s_skip = slot_ready_q[s_ptr_q] && !slot_has_s_q[s_ptr_q] && !slot_s_sent_q[s_ptr_q] &&
@@ -809,6 +962,9 @@ module cel_arith
       slot_complete_q <= '0;
       slot_ready_q <= '0;
       slot_has_s_q <= '0;
+      slot_has_y_q <= '0;
+      slot_has_v_q <= '0;
+      slot_keygen_q <= '0;
       slot_s_sent_q <= '0;
       slot_y_sent_q <= '0;
       claim_ptr_q <= 1'b0;
@@ -832,7 +988,10 @@ module cel_arith
     end else begin
       if (claim) begin
         slot_busy_q[claim_ptr_q] <= 1'b1;
-        slot_has_s_q[claim_ptr_q] <= (op_q == AR_VERIFY_ZERO);
+        slot_has_s_q[claim_ptr_q] <= op_mac;
+        slot_has_y_q[claim_ptr_q] <= op_resp || (op_q == AR_VERIFY_ZERO);
+        slot_has_v_q[claim_ptr_q] <= (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
+        slot_keygen_q[claim_ptr_q] <= (op_q == AR_KEYGEN_SYN);
         claim_ptr_q <= !claim_ptr_q;
       end
       if (fe_complete) begin
@@ -848,9 +1007,9 @@ module cel_arith
         slot_ready_q[done_ptr_q] <= 1'b1;
         done_ptr_q <= !done_ptr_q;
       end
-      if (y_fire) begin
-        y_pos_q <= y_last ? '0 : y_pos_q + N_W'(ELEMS_PER_BEAT);
-        if (y_last) begin
+      if (y_fire || y_skip) begin
+        y_pos_q <= (y_skip || y_last) ? '0 : y_pos_q + N_W'(ELEMS_PER_BEAT);
+        if (y_skip || y_last) begin
           slot_y_sent_q[y_ptr_q] <= 1'b1;
           y_ptr_q <= !y_ptr_q;
         end
@@ -890,7 +1049,11 @@ module cel_arith
     end
   end
 
-  assign done_o = done_fire || ((fe_q == FeChall1) && (fe_d == FeIdle) && !kill);
+  assign done_o = done_fire || ((fe_q == FeChall1) && (fe_d == FeIdle) && !kill) || clear_done;
+  assign s_keygen_o = slot_keygen_q[s_ptr_q];
+  assign v_show_o = (s_fire && (s_pos_q == '0) && slot_has_v_q[s_ptr_q]) ||
+      (y_fire && (y_pos_q == '0) && slot_has_v_q[y_ptr_q]);
+  assign v_show_buffer_o = (s_fire && (s_pos_q == '0) && slot_has_v_q[s_ptr_q]) ? s_ptr_q : y_ptr_q;
   assign busy_o = (fe_q != FeIdle) || mac_busy || (slot_busy_q != '0) || (slot_complete_q != '0);
   assign sweep_done_o = sweep_done_q;
   assign sec_o = sec_q;
@@ -902,6 +1065,12 @@ module cel_arith
   `CEL_ASSERT_HANDSHAKE(ArithSHold, s_valid_o, s_ready_i, s_o, kill)
   `CEL_ASSERT_HANDSHAKE(ArithYHold, y_valid_o, y_ready_i, y_o, kill)
   `CEL_ASSERT(ArithBuiltOp, cmd_fire |-> op_built)
+  `CEL_ASSERT(
+      ArithOneVShow,
+      !(s_fire && (s_pos_q == '0) && slot_has_v_q[s_ptr_q] && y_fire && (y_pos_q == '0) && slot_has_v_q[y_ptr_q]))
+  `CEL_ASSERT_DIS(ArithOneFzUser, $onehot0({fz_take != '0 && !src_store, ep_take != '0,
+                                            zin_take != '0}), kill)
+  `CEL_ASSERT_DIS(ArithTakeAvail, (fzin_take <= fzin_avail) && (epin_take <= epin_avail), kill)
   `CEL_ASSERT(ArithNoCmdBeforeSweep, cmd_ready_o |-> sweep_done_q)
   `CEL_ASSERT_DIS(ArithVAvailRange, !(v_loaded_i && (v_avail_q == 2'd3)), kill)
   `CEL_ASSERT_DIS(ArithUFifoSpace, ufifo_push |-> ufifo_ready, kill)

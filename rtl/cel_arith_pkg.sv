@@ -64,4 +64,37 @@ package cel_arith_pkg;
     return MAX_N / (lanes * COLS_PER_GROUP);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // E' STORE
+  // ---------------------------------------------------------------------------
+  // Word address {round, word}; the address is folded into the check bits and
+  // the top address bits pick one of the macros.
+  localparam int unsigned EST_ELEMS = 4;  // elements per word
+  localparam int unsigned EST_DATA_W = EST_ELEMS * ELEM_W;
+  localparam int unsigned EST_WORD_IDX_W = $clog2(MAX_N / EST_ELEMS);
+  localparam int unsigned EST_ADDR_W = ROUND_W + EST_WORD_IDX_W;
+  localparam int unsigned EST_CODE_W = EST_ADDR_W + 1 + EST_DATA_W;  // address, flag, data
+  localparam int unsigned EST_CHECK_W = cel_secded_pkg::hamming_bits(EST_CODE_W) + 1;
+  localparam int unsigned EST_WORD_W = EST_CHECK_W + 1 + EST_DATA_W;
+  localparam int unsigned EST_MACRO_DEPTH = 2048;
+  localparam int unsigned EST_LOCAL_W = $clog2(EST_MACRO_DEPTH);
+  localparam int unsigned EST_MACROS = 1 << (EST_ADDR_W - EST_LOCAL_W);
+
+  // start of one e' vector transfer between cel_arith and cel_mat
+  typedef struct packed {
+    logic read;  // from the store to cel_arith, else from cel_arith into the store
+    logic [ROUND_W-1:0] round;
+    logic buffer;  // v buffer that receives e - e'
+  } ep_start_t;
+
+  // two elements of e-bar written into the e flops
+  typedef struct packed {
+    logic [N_W-1:0] index;
+    logic [1:0] valid;
+    elem_t [1:0] elem;
+  } e_write_t;
+
+  // Sign-side operation until the shared package names it: y from the stored e'
+  localparam arith_op_e AR_RESPONSE_STORED = arith_op_e'(3'd6);
+
 endpackage

@@ -5,42 +5,58 @@ module cel_mat
 #(
     parameter int unsigned LANES = LANES_DEFAULT
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           abort_i,
-    input  set_cfg_t                                       cfg_i,
-    input  logic     [SET_W-1:0]                           cfg_set_i,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            abort_i,
+    input  set_cfg_t                                        cfg_i,
+    input  logic      [SET_W-1:0]                           cfg_set_i,
     // commands from cel_seq
-    input  logic                                           cmd_valid_i,
-    output logic                                           cmd_ready_o,
-    input  mat_cmd_t                                       cmd_i,
-    output logic                                           done_o,
-    output logic                                           tag_hit_o,
+    input  logic                                            cmd_valid_i,
+    output logic                                            cmd_ready_o,
+    input  mat_cmd_t                                        cmd_i,
+    output logic                                            done_o,
+    output logic                                            tag_hit_o,
     // element inputs
-    input  logic                                           fp_valid_i,
-    output logic                                           fp_ready_o,
-    input  es_beat_t                                       fp_i,
-    input  logic                                           fz_valid_i,
-    output logic                                           fz_ready_o,
-    input  es_beat_t                                       fz_i,
-    input  logic                                           s_valid_i,
-    output logic                                           s_ready_o,
-    input  es_beat_t                                       s_i,
-    input  logic                                           v_valid_i,
-    output logic                                           v_ready_o,
-    input  es_beat_t                                       v_i,
+    input  logic                                            fp_valid_i,
+    output logic                                            fp_ready_o,
+    input  es_beat_t                                        fp_i,
+    input  logic                                            fz_valid_i,
+    output logic                                            fz_ready_o,
+    input  es_beat_t                                        fz_i,
+    input  logic                                            s_valid_i,
+    output logic                                            s_ready_o,
+    input  es_beat_t                                        s_i,
+    input  logic                                            v_valid_i,
+    output logic                                            v_ready_o,
+    input  es_beat_t                                        v_i,
     // row reads for cel_arith, two cycles from request to data
-    input  logic                                           row_req_i,
-    input  logic     [      1:0][                     8:0] row_addr_i,
-    input  logic                                           row_s_i,
-    output logic                                           row_valid_o,
-    output elem_t    [      1:0][LANES*COLS_PER_GROUP-1:0] row_o,
+    input  logic                                            row_req_i,
+    input  logic      [      1:0][                     8:0] row_addr_i,
+    input  logic                                            row_s_i,
+    output logic                                            row_valid_o,
+    output elem_t     [      1:0][LANES*COLS_PER_GROUP-1:0] row_o,
     // v buffer selected by the last MAT_LOAD_V
-    output elem_t    [MAX_N-1:0]                           v_o,
-    output logic                                           v_loaded_o,
-    output logic                                           sweep_done_o,
-    output logic                                           fault_o,
-    output logic                                           sec_o
+    output elem_t     [MAX_N-1:0]                           v_o,
+    output logic                                            v_loaded_o,
+    // e-bar from cel_arith during AR_KEYGEN_SYN
+    input  logic                                            e_we_i = 1'b0,
+    input  e_write_t                                        e_write_i = '0,
+    // e' vectors of cel_arith: stored with v = e - e' into a v buffer
+    input  logic                                            ep_start_i = 1'b0,
+    input  ep_start_t                                       ep_start_cfg_i = '0,
+    input  logic                                            ep_wr_valid_i = 1'b0,
+    input  es_beat_t                                        ep_wr_i = '0,
+    output logic                                            ep_rd_valid_o,
+    input  logic                                            ep_rd_ready_i = 1'b0,
+    output es_beat_t                                        ep_rd_o,
+    output logic      [  N_W-1:0]                           v_written_o,
+    // v_o follows the result vector that cel_arith last started to send
+    input  logic                                            v_show_i = 1'b0,
+    input  logic                                            v_show_buffer_i = 1'b0,
+    output elem_t     [      1:0][               MAX_N-1:0] v_buf_o,
+    output logic                                            sweep_done_o,
+    output logic                                            fault_o,
+    output logic                                            sec_o
 );
   `include "cel_assert.svh"
 
@@ -55,7 +71,8 @@ module cel_mat
     MatReply,
     MatWrite,
     MatWriteEnd,
-    MatLoadV
+    MatLoadV,
+    MatClear
   } mat_state_e;
 
   typedef enum logic [1:0] {
@@ -67,6 +84,8 @@ module cel_mat
   mat_state_e state_q, state_d;
   logic kill;
   logic cmd_fire;
+  logic est_sweep_busy;
+  logic est_sec, est_fault;
   logic op_built;
   logic bad_op_q;
   logic rsdpg;
@@ -89,7 +108,7 @@ module cel_mat
 
   assign kill = abort_i;
   assign rsdpg = (cfg_i.desc.variant == VARIANT_RSDPG);
-  assign cmd_ready_o = sweep_done_q && (state_q == MatIdle) && !kill;
+  assign cmd_ready_o = sweep_done_q && (state_q == MatIdle) && !est_sweep_busy && !kill;
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
   assign op_built = cmd_i.op inside {MAT_TAG_CHECK, MAT_EXPAND_V, MAT_EXPAND_W, MAT_TAG_SET,
                                      MAT_TAG_CLEAR, MAT_LOAD_S, MAT_LOAD_V, MAT_CLEAR};
@@ -330,8 +349,8 @@ module cel_mat
     end else begin
       bad_op_q <= cmd_fire && !op_built;
       rd_valid_q <= {rd_valid_q[0], row_req_i && sweep_done_q};
-      sec_q <= rd_valid_q[1] && (single != '0);
-      ded_q <= rd_valid_q[1] && (double != '0);
+      sec_q <= (rd_valid_q[1] && (single != '0)) || est_sec;
+      ded_q <= (rd_valid_q[1] && (double != '0)) || est_fault;
     end
   end
 
@@ -342,6 +361,113 @@ module cel_mat
   assign row_valid_o = rd_valid_q[1];
   assign sec_o = sec_q;
   assign fault_o = ded_q || bad_op_q;
+
+  // ---------------------------------------------------------------------------
+  // E FLOPS
+  // ---------------------------------------------------------------------------
+  elem_t [MAX_N-1:0] e_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (e_we_i && e_write_i.valid[i]) e_q[8'(32'(e_write_i.index)+i)] <= e_write_i.elem[i];
+    end
+    if (!sweep_done_q || (cmd_fire && (cmd_i.op == MAT_CLEAR))) e_q <= '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // E' STORE AND V = E - E'
+  // ---------------------------------------------------------------------------
+  logic ep_clear;
+  logic ep_buffer_q;
+  logic [N_W-1:0] ep_pos_q;
+  logic [N_W-1:0] v_written_q;
+  logic ep_beat;
+  logic [EPB_W-1:0] ep_beat_count;
+  elem_t [EST_ELEMS-1:0] ep_beat_elem;
+  logic ep_v_valid_q;
+  logic [EPB_W-1:0] ep_v_count_q;
+  logic [N_W-1:0] ep_v_pos_q;
+  elem_t [EST_ELEMS-1:0] ep_v_minuend_q, ep_v_subtrahend_q;
+  elem_t [EST_ELEMS-1:0] ep_v_elem;
+  logic [N_W-1:0] e_offset;
+
+  assign ep_clear = cmd_fire && (cmd_i.op == MAT_CLEAR);
+  assign e_offset = rsdpg ? cfg_i.n_minus_m : '0;
+
+  cel_mat_estore u_estore (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .kill_i      (kill),
+      .count_i     (cfg_i.v_count),
+      .clear_i     (ep_clear),
+      .sweep_busy_o(est_sweep_busy),
+      .start_i     (ep_start_i),
+      .start_read_i(ep_start_cfg_i.read),
+      .round_i     (ep_start_cfg_i.round),
+      .wr_valid_i  (ep_wr_valid_i),
+      .wr_count_i  (ep_wr_i.count),
+      .wr_elem_i   (ep_wr_i.elem),
+      .rd_valid_o  (ep_rd_valid_o),
+      .rd_ready_i  (ep_rd_ready_i),
+      .rd_o        (ep_rd_o),
+      .busy_o      (),
+      .sec_o       (est_sec),
+      .fault_o     (est_fault)
+  );
+
+  // e' elements entering or leaving the store, in vector order
+  assign ep_beat = ep_wr_valid_i || (ep_rd_valid_o && ep_rd_ready_i);
+  assign ep_beat_count = ep_wr_valid_i ? ep_wr_i.count : ep_rd_o.count;
+  assign ep_beat_elem = ep_wr_valid_i ? ep_wr_i.elem : ep_rd_o.elem;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ep_buffer_q  <= 1'b0;
+      ep_pos_q     <= '0;
+      v_written_q  <= '0;
+      ep_v_valid_q <= 1'b0;
+    end else begin
+      ep_v_valid_q <= ep_beat && !kill;
+      if (ep_start_i) begin
+        ep_buffer_q <= ep_start_cfg_i.buffer;
+        ep_pos_q    <= '0;
+        v_written_q <= '0;
+      end else begin
+        if (ep_beat) ep_pos_q <= ep_pos_q + N_W'(ep_beat_count);
+        if (ep_v_valid_q) v_written_q <= v_written_q + N_W'(ep_v_count_q);
+      end
+      if (kill) begin
+        ep_pos_q <= '0;
+        v_written_q <= '0;
+      end
+    end
+  end
+
+  // operands registered, then v = e - e' mod z into the buffer
+  always_ff @(posedge clk_i) begin
+    if (ep_beat) begin
+      ep_v_count_q <= ep_beat_count;
+      ep_v_pos_q   <= ep_pos_q;
+      for (int unsigned i = 0; i < EST_ELEMS; i++) begin
+        ep_v_minuend_q[i] <= pick_e(32'(e_offset) + 32'(ep_pos_q) + i);
+        ep_v_subtrahend_q[i] <= ep_beat_elem[i];
+      end
+    end
+  end
+
+  function automatic elem_t pick_e(input int unsigned index);
+    return (index < MAX_N) ? e_q[index[7:0]] : '0;
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < EST_ELEMS; i++) begin
+      logic [ELEM_W:0] diff;
+      diff = {1'b0, ep_v_minuend_q[i]} - {1'b0, ep_v_subtrahend_q[i]};
+      ep_v_elem[i] = diff[ELEM_W] ? ELEM_W'(diff) + cfg_i.desc.z : ELEM_W'(diff);
+    end
+  end
+
+  assign v_written_o = v_written_q;
 
   // ---------------------------------------------------------------------------
   // TAG AND V BUFFERS
@@ -370,6 +496,7 @@ module cel_mat
           unique case (cmd_i.op)
             MAT_EXPAND_V, MAT_EXPAND_W, MAT_LOAD_S: state_d = MatWrite;
             MAT_LOAD_V: state_d = MatLoadV;
+            MAT_CLEAR: state_d = MatClear;
             default: state_d = MatReply;
           endcase
         end
@@ -378,6 +505,7 @@ module cel_mat
       MatWrite: if (row_end && (row_q == rows_q - 1'b1)) state_d = MatWriteEnd;
       MatWriteEnd: state_d = MatIdle;
       MatLoadV: if (v_last) state_d = MatIdle;
+      MatClear: if (!est_sweep_busy) state_d = MatReply;
       default: state_d = MatIdle;
     endcase
     if (kill) state_d = MatIdle;
@@ -420,6 +548,8 @@ module cel_mat
       if (v_last && !kill) begin
         v_sel_q <= v_buffer_q;
         v_loaded_q <= 1'b1;
+      end else if (v_show_i) begin
+        v_sel_q <= v_show_buffer_i;
       end
     end
   end
@@ -431,10 +561,16 @@ module cel_mat
         vbuf_q[v_buffer_q][c] <= v_i.elem[c-32'(v_pos_q)];
       end
     end
+    for (int unsigned i = 0; i < EST_ELEMS; i++) begin
+      if (ep_v_valid_q && (i < 32'(ep_v_count_q))) begin
+        vbuf_q[ep_buffer_q][8'(32'(ep_v_pos_q)+i)] <= ep_v_elem[i];
+      end
+    end
     if (!sweep_done_q || (cmd_fire && (cmd_i.op == MAT_CLEAR))) vbuf_q <= '0;
   end
 
   assign v_o = vbuf_q[v_sel_q];
+  assign v_buf_o = vbuf_q;
   assign v_loaded_o = v_loaded_q;
   assign tag_hit_o = tag_hit_q;
   assign done_o = ((state_q == MatReply) || (state_q == MatWriteEnd) || v_loaded_q) && !kill;
@@ -444,6 +580,13 @@ module cel_mat
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `CEL_ASSERT(MatBuiltOp, cmd_fire |-> op_built)
+  `CEL_ASSERT(MatOneEpSource, !(ep_wr_valid_i && ep_rd_valid_o && ep_rd_ready_i))
+  `CEL_ASSERT(MatNoEpDuringClear, (ep_start_i || ep_wr_valid_i) |-> (state_q != MatClear))
+  `CEL_ASSERT(MatEBelowZ, (e_we_i && e_write_i.valid[0]) |-> (e_write_i.elem[0] < cfg_i.desc.z))
+  `CEL_ASSERT_DIS(
+      MatEpLast,
+      ep_wr_valid_i |-> (ep_wr_i.last == (ep_pos_q + N_W'(ep_wr_i.count) == cfg_i.v_count)), kill)
+  `CEL_ASSERT_DIS(MatEpBelowZ, ep_wr_valid_i |-> (ep_wr_i.elem[0] < cfg_i.desc.z), kill)
   `CEL_ASSERT(MatNoReadDuringWrite, !(row_req_i && wr_valid_q))
   `CEL_ASSERT(MatNoReadBeforeSweep, row_req_i |-> sweep_done_q)
   `CEL_ASSERT(MatReadInBank, row_req_i |-> (32'(rd_addr[0]) < DEPTH) && (32'(rd_addr[1]) < DEPTH))

@@ -4,6 +4,7 @@
 int gap_pct = 20;  // chance of an idle cycle between beats
 int ready_pct = 70;  // chance of ready on the result streams
 bit full_beats = 1'b0;
+int full_count = ELEMS_PER_BEAT;  // elements per beat when full_beats is set
 int errors = 0;
 int ar_done_count = 0;
 int mat_done_count = 0;
@@ -21,7 +22,7 @@ int fault_count = 0;
         VALID = 1'b0; \
         continue; \
       end \
-      count = full_beats ? ELEMS_PER_BEAT : 1 + ($urandom % ELEMS_PER_BEAT); \
+      count = full_beats ? full_count : 1 + ($urandom % ELEMS_PER_BEAT); \
       if (count > values.size() - pos) count = values.size() - pos; \
       DATA = '0; \
       for (int i = 0; i < count; i++) DATA.elem[i] = elem_t'(values[pos+i]); \
@@ -94,6 +95,41 @@ string exp_s_tag[$];
 string exp_y_tag[$];
 vec_t got_s, got_y;
 bit check_results = 1'b1;
+// v buffer that cel_pack would read with the vector, and the KeyGen flag of s (empty: no check)
+vec_t exp_s_v_q[$];
+vec_t exp_y_v_q[$];
+bit exp_s_keygen_q[$];
+vec_t v_check_pending;
+string v_check_tag;
+bit v_check_due = 1'b0;
+
+vec_t no_vector;
+
+function automatic void push_s(vec_t expected, string tag, vec_t v = no_vector, bit keygen = 1'b0);
+  exp_s_q.push_back(expected);
+  exp_s_tag.push_back(tag);
+  exp_s_v_q.push_back(v);
+  exp_s_keygen_q.push_back(keygen);
+endfunction
+
+function automatic void push_y(vec_t expected, string tag, vec_t v = no_vector);
+  exp_y_q.push_back(expected);
+  exp_y_tag.push_back(tag);
+  exp_y_v_q.push_back(v);
+endfunction
+
+function automatic void drop_expected();
+  exp_s_q.delete();
+  exp_y_q.delete();
+  exp_s_tag.delete();
+  exp_y_tag.delete();
+  exp_s_v_q.delete();
+  exp_y_v_q.delete();
+  exp_s_keygen_q.delete();
+  got_s.delete();
+  got_y.delete();
+  v_check_due = 1'b0;
+endfunction
 
 always @(negedge clk) begin
   s_ready <= ($urandom % 100) < ready_pct;
@@ -124,8 +160,19 @@ function automatic void compare(string what, string tag, vec_t expected, vec_t g
 endfunction
 
 always @(posedge clk) begin
+  // the v buffer shown to cel_pack, one cycle after the vector that carries it
+  if (v_check_due) begin
+    automatic vec_t shown;
+    for (int i = 0; i < v_check_pending.size(); i++) shown.push_back(int'(u_mat.v_o[i]));
+    if (check_results) compare("v", v_check_tag, v_check_pending, shown);
+    v_check_due = 1'b0;
+  end
   if (rst_n && s_valid && s_ready) begin
     for (int i = 0; i < s_out.count; i++) got_s.push_back(int'(s_out.elem[i]));
+    if (check_results && (exp_s_keygen_q.size() != 0) && (s_keygen !== exp_s_keygen_q[0])) begin
+      $error("s' beat with KeyGen flag %b, expected %b", s_keygen, exp_s_keygen_q[0]);
+      errors++;
+    end
     if (s_out.last) begin
       if (exp_s_q.size() == 0) begin
         $error("unexpected s' vector");
@@ -133,7 +180,14 @@ always @(posedge clk) begin
       end else begin
         automatic vec_t  expected = exp_s_q.pop_front();
         automatic string tag = exp_s_tag.pop_front();
+        automatic vec_t  v = exp_s_v_q.pop_front();
+        void'(exp_s_keygen_q.pop_front());
         if (check_results) compare("s'", tag, expected, got_s);
+        if (v.size() != 0) begin
+          v_check_pending = v;
+          v_check_tag = tag;
+          v_check_due = 1'b1;
+        end
       end
       got_s.delete();
     end
@@ -147,7 +201,13 @@ always @(posedge clk) begin
       end else begin
         automatic vec_t  expected = exp_y_q.pop_front();
         automatic string tag = exp_y_tag.pop_front();
+        automatic vec_t  v = exp_y_v_q.pop_front();
         if (check_results) compare("y", tag, expected, got_y);
+        if (v.size() != 0) begin
+          v_check_pending = v;
+          v_check_tag = tag;
+          v_check_due = 1'b1;
+        end
       end
       got_y.delete();
     end

@@ -133,15 +133,15 @@ task automatic run_rounds(tset_t s, int set, int count, bit load_chall1, int zer
     if (r.zero) begin
       r.a = random_vec(s.n, s.p);
       r.b = random_vec(nv_of(s), s.z);
-      exp_s_q.push_back(ref_verify_zero(s, ref_chall1[r.round], r.a, r.b));
-      exp_s_tag.push_back($sformatf("%s round %0d (zero)", s.name, i));
-      exp_y_q.push_back(r.a);
+      push_s(ref_verify_zero(s, ref_chall1[r.round], r.a, r.b), $sformatf(
+             "%s round %0d (zero)", s.name, i));
+      push_y(r.a, $sformatf("%s round %0d (zero)", s.name, i));
     end else begin
       r.a = random_vec(nv_of(s), s.z);
       r.b = random_vec(s.n, s.p);
-      exp_y_q.push_back(ref_response(s, ref_chall1[r.round], r.a, r.b));
+      push_y(ref_response(s, ref_chall1[r.round], r.a, r.b), $sformatf(
+             "%s round %0d (response)", s.name, i));
     end
-    exp_y_tag.push_back($sformatf("%s round %0d (%s)", s.name, i, r.zero ? "zero" : "response"));
     rounds.push_back(r);
   end
   target = ar_done_count + commands;
@@ -262,12 +262,7 @@ task automatic test_secded(tset_t s, int set);
   ar_fz_valid = 1'b0;
   repeat (4) @(negedge clk);
   abort = 1'b0;
-  exp_s_q.delete();
-  exp_y_q.delete();
-  exp_s_tag.delete();
-  exp_y_tag.delete();
-  got_s.delete();
-  got_y.delete();
+  drop_expected();
   check_results = 1'b1;
   if (fault_count == fault_before) begin
     $error("no fault for a double-bit flip");
@@ -293,19 +288,14 @@ task automatic pulse_abort();
   ar_fz_valid = 1'b0;
   repeat (4) @(negedge clk);
   abort = 1'b0;
-  exp_s_q.delete();
-  exp_y_q.delete();
-  exp_s_tag.delete();
-  exp_y_tag.delete();
-  got_s.delete();
-  got_y.delete();
+  drop_expected();
   repeat (20) @(posedge clk);
 endtask
 
 // ---------------------------------------------------------------------------
 // UNBUILT COMMANDS: fault, no done, and the unit still works after the abort
 // ---------------------------------------------------------------------------
-int unbuilt_arith_ops[$] = '{3, 4, 5, 6, 7};
+int unbuilt_arith_ops[$] = '{7};
 
 task automatic expect_fault(string what, ref int done_count);
   int fault_before = fault_count;
@@ -359,39 +349,37 @@ endtask
 // TEST LIST
 // ---------------------------------------------------------------------------
 task automatic test_basic();
+  tset_t sets[4] = '{TINY_R, TINY_G, SMALL_G, SMALL_R};
+  int slots[4] = '{0, 1, 1, 0};
+  int counts[4] = '{12, 12, 8, 8};
   load_and_check(1, BAD_G);
   load_and_check(1, UNIT_G);
   load_and_check(0, TINY_R);
   load_and_check(1, TINY_G);
-  expand_bank(TINY_R, 0);
-  check_tag(0);
-  run_rounds(TINY_R, 0, 12, 1'b1);
-  expand_bank(TINY_G, 1);
-  run_rounds(TINY_G, 1, 12, 1'b1);
-  expand_bank(SMALL_G, 1);
-  run_rounds(SMALL_G, 1, 8, 1'b1);
-  expand_bank(SMALL_R, 0);
-  run_rounds(SMALL_R, 0, 8, 1'b1);
+  foreach (sets[i]) begin
+    expand_bank(sets[i], slots[i]);
+    if (i == 0) check_tag(0);
+    run_rounds(sets[i], slots[i], counts[i], 1'b1);
+  end
 endtask
 
 task automatic test_large();
+  tset_t sets[2] = '{LARGE_R, LARGE_G};
   load_and_check(2, LARGE_R);
-  expand_bank(LARGE_R, 2);
-  run_rounds(LARGE_R, 2, 4, 1'b1);
-  measure(LARGE_R, 2);
-  expand_bank(LARGE_G, 2);
-  run_rounds(LARGE_G, 2, 4, 1'b1);
-  measure(LARGE_G, 2);
+  foreach (sets[i]) begin
+    expand_bank(sets[i], 2);
+    run_rounds(sets[i], 2, 4, 1'b1);
+    measure(sets[i], 2);
+  end
 endtask
 
 task automatic test_edge();
+  tset_t sets[3] = '{EDGE_R, EDGE_G, EDGE_G2};
   load_and_check(3, EDGE_R);
-  expand_bank(EDGE_R, 3);
-  run_rounds(EDGE_R, 3, 4, 1'b1);
-  expand_bank(EDGE_G, 3);
-  run_rounds(EDGE_G, 3, 4, 1'b1);
-  expand_bank(EDGE_G2, 3);
-  run_rounds(EDGE_G2, 3, 4, 1'b1);
+  foreach (sets[i]) begin
+    expand_bank(sets[i], 3);
+    run_rounds(sets[i], 3, 4, 1'b1);
+  end
 endtask
 
 // Loading one set while another set's rounds run leaves the running set's table intact.
@@ -415,18 +403,18 @@ task automatic test_r1();
 endtask
 
 task automatic test_secded_all();
-  load_and_check(0, TINY_R);
-  expand_bank(TINY_R, 0);
-  run_rounds(TINY_R, 0, 2, 1'b1);
-  test_secded(TINY_R, 0);
-  load_and_check(1, TINY_G);
-  expand_bank(TINY_G, 1);
-  run_rounds(TINY_G, 1, 2, 1'b1);
-  test_secded(TINY_G, 1);
+  tset_t sets[2] = '{TINY_R, TINY_G};
+  foreach (sets[i]) begin
+    load_and_check(i, sets[i]);
+    expand_bank(sets[i], i);
+    run_rounds(sets[i], i, 2, 1'b1);
+    test_secded(sets[i], i);
+  end
 endtask
 
 initial begin
   string test;
+  string parts[$];
   int seed;
   if (!$value$plusargs("test=%s", test)) test = "basic";
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -460,26 +448,29 @@ initial begin
   end
   while (!(ar_sweep_done && mat_sweep_done)) @(posedge clk);
 
+  // each test task has one call site, which keeps the Verilator build small
   case (test)
-    "basic": test_basic();
-    "large": test_large();
-    "edge": test_edge();
-    "r1": test_r1();
-    "secded": test_secded_all();
-    "unbuilt": test_unbuilt();
-    "all": begin
-      test_basic();
-      test_large();
-      test_edge();
-      test_r1();
-      test_secded_all();
-      test_unbuilt();
-    end
-    default: begin
-      $error("unknown test %s", test);
-      errors++;
-    end
+    "all":   parts = '{"basic", "large", "edge", "r1", "secded", "unbuilt", "sign", "large_sign"};
+    // the Verilator build runs the small sets only
+    "short": parts = '{"basic", "secded", "unbuilt", "sign"};
+    default: parts = '{test};
   endcase
+  foreach (parts[i]) begin
+    case (parts[i])
+      "basic": test_basic();
+      "large": test_large();
+      "edge": test_edge();
+      "r1": test_r1();
+      "secded": test_secded_all();
+      "unbuilt": test_unbuilt();
+      "sign": test_sign();
+      "large_sign": test_sign_large();
+      default: begin
+        $error("unknown test %s", parts[i]);
+        errors++;
+      end
+    endcase
+  end
   repeat (20) @(posedge clk);
   if (errors == 0) $display("PASS tb_arith %s LANES=%0d", test, LANES);
   else $error("FAIL tb_arith %s LANES=%0d: %0d errors", test, LANES, errors);

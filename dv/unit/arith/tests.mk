@@ -3,7 +3,7 @@ ARITH_BUILD := $(BUILD)/arith
 ARITH_SEED  ?= 1
 ARITH_SRC   := -f $(CEL_ROOT)/rtl/cel_arith.f -f $(CEL_ROOT)/rtl/cel_mat.f \
   $(CEL_ROOT)/dv/sram/cel_sram_models.sv +incdir+$(ARITH_DV) $(ARITH_DV)/tb_arith.sv
-ARITH_CASES := basic large edge r1 secded
+ARITH_CASES := basic large edge r1 secded sign large_sign
 ARITH_LANES := 4 8 16
 
 # $(call arith_sim,test,lanes)
@@ -22,8 +22,9 @@ $(addprefix test-,$(ARITH_TESTS)): test-arith_%:
 test-arith_unbuilt:
 	$(call arith_sim,unbuilt,8)
 
-# Verilator build of the same testbench at the shipped lane count, every case in one run
-ARITH_VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+# Verilator build of the same testbench at the shipped lane count, running the cases on the small
+# sets in one run (basic, secded, unbuilt, sign); the large and edge sets run in the simulator only
+ARITH_VL_FLAGS := --binary --build-jobs 2 --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_arith -GLANES=8
 
 $(ARITH_BUILD)/vl/Vtb_arith: $(ARITH_DV)/tb_arith.sv $(wildcard $(ARITH_DV)/*.svh) \
@@ -33,4 +34,4 @@ $(ARITH_BUILD)/vl/Vtb_arith: $(ARITH_DV)/tb_arith.sv $(wildcard $(ARITH_DV)/*.sv
 	$(VERILATOR) $(ARITH_VL_FLAGS) -Mdir $(ARITH_BUILD)/vl $(ARITH_SRC)
 
 test-arith_verilator: $(ARITH_BUILD)/vl/Vtb_arith
-	cd $(ARITH_BUILD)/vl && ./Vtb_arith +test=all +seed=$(ARITH_SEED)
+	cd $(ARITH_BUILD)/vl && ./Vtb_arith +test=short +seed=$(ARITH_SEED)

@@ -1,0 +1,368 @@
+// ---------------------------------------------------------------------------
+// SIGN SIDE REFERENCE
+// ---------------------------------------------------------------------------
+vec_t ref_ebar;  // e-bar of the last AR_KEYGEN_SYN
+vec_t ref_estore[int];  // e' (nv elements) of every committed round
+
+// s = g^(e-bar) H^T, the KeyGen syndrome
+function automatic vec_t ref_syndrome(tset_t s, vec_t ebar);
+  vec_t e, out;
+  for (int j = 0; j < s.n; j++) e.push_back(mod_pow(s.g, ebar[j], s.p));
+  for (int col = 0; col < s.n - s.k; col++) begin
+    int acc = e[s.k+col];
+    for (int r = 0; r < s.k; r++) acc = (acc + e[r] * ref_vt[r][col]) % s.p;
+    out.push_back(acc);
+  end
+  return out;
+endfunction
+
+// v-bar = e-bar - e'-bar over F_z
+function automatic vec_t ref_vbar(tset_t s, vec_t eprime);
+  vec_t epbar, out;
+  epbar = expand_z(s, eprime);
+  for (int j = 0; j < s.n; j++) out.push_back((ref_ebar[j] - epbar[j] + s.z) % s.z);
+  return out;
+endfunction
+
+// v as it enters cmt_0: v-bar, or v_G = e_G - e'_G for RSDP(G)
+function automatic vec_t ref_v(tset_t s, vec_t eprime);
+  vec_t out;
+  if (!s.rsdpg) return ref_vbar(s, eprime);
+  for (int j = 0; j < s.m; j++) out.push_back((ref_ebar[s.n-s.m+j] - eprime[j] + s.z) % s.z);
+  return out;
+endfunction
+
+// s' = (g^(v-bar) * u') H^T
+function automatic vec_t ref_commit(tset_t s, vec_t eprime, vec_t uprime);
+  vec_t vbar, u, out;
+  vbar = ref_vbar(s, eprime);
+  for (int j = 0; j < s.n; j++) u.push_back((mod_pow(s.g, vbar[j], s.p) * uprime[j]) % s.p);
+  for (int col = 0; col < s.n - s.k; col++) begin
+    int acc = u[s.k+col];
+    for (int r = 0; r < s.k; r++) acc = (acc + u[r] * ref_vt[r][col]) % s.p;
+    out.push_back(acc);
+  end
+  return out;
+endfunction
+
+// ---------------------------------------------------------------------------
+// SIGN SIDE DRIVERS
+// ---------------------------------------------------------------------------
+int sign_done_cycles[$];
+int commit_start;
+
+always @(posedge clk) if (ar_done) sign_done_cycles.push_back(cycle);
+
+// wait for done pulses and every expected vector
+task automatic wait_outputs(string name, int target);
+  fork
+    begin
+      while ((ar_done_count < target) || (exp_s_q.size() != 0) || (exp_y_q.size() != 0)) begin
+        @(posedge clk);
+      end
+    end
+    begin
+      repeat (200000) @(posedge clk);
+      $error("%s: time-out, %0d done pulses missing, %0d s' and %0d y outstanding", name,
+             target - ar_done_count, exp_s_q.size(), exp_y_q.size());
+      errors++;
+    end
+  join_any
+  disable fork;
+  repeat (3) @(posedge clk);
+endtask
+
+task automatic keygen_syn(tset_t s, int set);
+  vec_t e;
+  vec_t no_v;
+  int   target;
+  e = random_vec(nv_of(s), s.z);
+  ref_ebar = expand_z(s, e);
+  push_s(ref_syndrome(s, ref_ebar), $sformatf("%s keygen", s.name), no_v, 1'b1);
+  target = ar_done_count + 1;
+  fork
+    ar_command(AR_KEYGEN_SYN, set, 0);
+    drive_ar_fz(e);
+  join
+  wait_outputs($sformatf("%s keygen", s.name), target);
+  for (int j = 0; j < s.n; j++) begin
+    if (int'(u_mat.e_q[j]) != ref_ebar[j]) begin
+      $error("%s keygen: e flop %0d is %0d, expected %0d", s.name, j, u_mat.e_q[j], ref_ebar[j]);
+      errors++;
+      break;
+    end
+  end
+  $display("%s: AR_KEYGEN_SYN checked", s.name);
+endtask
+
+// AR_COMMIT for each round in the list, back to back
+task automatic commit_rounds(tset_t s, int set, int rounds[$]);
+  vec_t eprime [$];
+  vec_t uprime [$];
+  int   target;
+  foreach (rounds[i]) begin
+    eprime.push_back(random_vec(nv_of(s), s.z));
+    uprime.push_back(random_vec(s.n, s.p));
+    ref_estore[rounds[i]] = eprime[i];
+    push_s(ref_commit(s, eprime[i], uprime[i]), $sformatf("%s commit %0d", s.name, rounds[i]),
+           ref_v(s, eprime[i]));
+  end
+  target = ar_done_count + rounds.size();
+  sign_done_cycles.delete();
+  commit_start = cycle;
+  fork
+    foreach (rounds[i]) ar_command(AR_COMMIT, set, rounds[i]);
+    foreach (eprime[i]) drive_ar_fz(eprime[i]);
+    foreach (uprime[i]) drive_ar_fp(uprime[i]);
+  join
+  wait_outputs($sformatf("%s commit", s.name), target);
+  $display("%s: %0d AR_COMMIT rounds checked", s.name, rounds.size());
+endtask
+
+// second-loop y from the stored e', with new u'
+task automatic respond_stored(tset_t s, int set, int rounds[$]);
+  vec_t uprime [$];
+  int   target;
+  foreach (rounds[i]) begin
+    uprime.push_back(random_vec(s.n, s.p));
+    push_y(ref_response(s, ref_chall1[rounds[i]], ref_estore[rounds[i]], uprime[i]), $sformatf(
+           "%s stored response %0d", s.name, rounds[i]), ref_v(s, ref_estore[rounds[i]]));
+  end
+  target = ar_done_count + rounds.size();
+  fork
+    foreach (rounds[i]) ar_command(AR_RESPONSE_STORED, set, rounds[i]);
+    foreach (uprime[i]) drive_ar_fp(uprime[i]);
+  join
+  wait_outputs($sformatf("%s stored response", s.name), target);
+  $display("%s: %0d stored responses checked", s.name, rounds.size());
+endtask
+
+task automatic load_chall1(tset_t s, int set);
+  vec_t chall1;
+  int   target;
+  chall1 = random_vec(s.t, s.p, 1);
+  foreach (chall1[i]) ref_chall1[i] = chall1[i];
+  target = ar_done_count + 1;
+  fork
+    ar_command(AR_CHALL1_LOAD, set, 0);
+    drive_ar_fp(chall1);
+  join
+  wait_outputs("chall1", target);
+endtask
+
+// distinct rounds below t, within one macro of the store when asked
+function automatic void pick_rounds(tset_t s, int count, output int rounds[$], input bit low = 0);
+  int used  [int];
+  int limit;
+  limit = (low && (s.t > 32)) ? 32 : s.t;
+  rounds.delete();
+  while (rounds.size() < count) begin
+    int r = $urandom % limit;
+    if (!used.exists(r)) begin
+      used[r] = 1;
+      rounds.push_back(r);
+    end
+  end
+endfunction
+
+// KeyGen, commits and stored responses of one set
+task automatic sign_flow(tset_t s, int set, int count);
+  int rounds[$];
+  mat_command(MAT_CLEAR);
+  ref_estore.delete();
+  keygen_syn(s, set);
+  pick_rounds(s, count, rounds);
+  commit_rounds(s, set, rounds);
+  load_chall1(s, set);
+  rounds.shuffle();
+  respond_stored(s, set, rounds);
+endtask
+
+// ---------------------------------------------------------------------------
+// E' STORE FAULTS: macro 0 holds rounds 0 to 31
+// ---------------------------------------------------------------------------
+function automatic int est_local(int round, int word);
+  return (round * (MAX_N / EST_ELEMS) + word) % EST_MACRO_DEPTH;
+endfunction
+
+task automatic est_flip(int round, int word, int bit_index);
+  u_mat.u_estore.g_macro[0].u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_2048.u_macro.mem[est_local(
+      round, word
+  )][bit_index] ^= 1'b1;
+endtask
+
+task automatic est_copy(int from_round, int to_round);
+  u_mat.u_estore.g_macro[0].u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_2048.u_macro.mem[est_local(
+      to_round, 0
+  )] = u_mat.u_estore.g_macro[0].u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_2048.u_macro.mem[
+      est_local(
+      from_round, 0
+  )];
+endtask
+
+// a stored response of round that must raise the fault
+task automatic expect_store_fault(tset_t s, int set, int round, string what);
+  int fault_before = fault_count;
+  int done_before = ar_done_count;
+  check_results = 1'b0;
+  fork
+    begin
+      fork
+        ar_command(AR_RESPONSE_STORED, set, round);
+        drive_ar_fp(random_vec(s.n, s.p));
+      join
+    end
+    begin
+      while (fault_count == fault_before) @(posedge clk);
+    end
+    begin
+      repeat (2000) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  if (fault_count == fault_before) begin
+    $error("%s: no fault", what);
+    errors++;
+  end else begin
+    $display("%s: fault raised", what);
+  end
+  pulse_abort();
+  check_results = 1'b1;
+endtask
+
+task automatic test_store_faults(tset_t s, int set);
+  int rounds[$];
+  int sec_before, fault_before;
+  mat_command(MAT_CLEAR);
+  ref_estore.delete();
+  keygen_syn(s, set);
+  pick_rounds(s, 4, rounds, 1'b1);
+  commit_rounds(s, set, rounds);
+  load_chall1(s, set);
+
+  // a round never written since the clear
+  begin
+    int unwritten = 0;
+    while (ref_estore.exists(unwritten)) unwritten++;
+    expect_store_fault(s, set, unwritten, "unwritten round");
+  end
+
+  // one flipped bit is corrected, in data and in the flag
+  sec_before   = sec_count;
+  fault_before = fault_count;
+  est_flip(rounds[0], 0, 3);
+  est_flip(rounds[1], 0, EST_DATA_W);
+  respond_stored(s, set, rounds[0:1]);
+  if ((sec_count < sec_before + 2) || (fault_count != fault_before)) begin
+    $error("single-bit flips in the e' store: %0d corrections, %0d faults", sec_count - sec_before,
+           fault_count - fault_before);
+    errors++;
+  end else begin
+    $display("single-bit flips in the e' store corrected");
+  end
+  est_flip(rounds[0], 0, 3);
+  est_flip(rounds[1], 0, EST_DATA_W);
+
+  // two flipped bits
+  est_flip(rounds[2], 0, 1);
+  est_flip(rounds[2], 0, EST_WORD_W - 1);
+  expect_store_fault(s, set, rounds[2], "double-bit flip in the e' store");
+
+  // a word written at another address reads as a fault, not as data
+  est_copy(rounds[0], rounds[3]);
+  expect_store_fault(s, set, rounds[3], "misaddressed e' word");
+
+  // the clear resets every written flag
+  mat_command(MAT_CLEAR);
+  expect_store_fault(s, set, rounds[0], "read after MAT_CLEAR");
+endtask
+
+// AR_CLEAR and MAT_CLEAR leave no secret behind
+task automatic test_clears(tset_t s, int set);
+  int   target;
+  int   nonzero;
+  vec_t u;
+  sign_flow(s, set, 3);
+  target = ar_done_count + 1;
+  ar_command(AR_CLEAR, set, 0);
+  wait_outputs("AR_CLEAR", target);
+  nonzero = 0;
+  for (int c = 0; c < MAX_N; c++) begin
+    if (u_arith.zvec_q[c] != 0 || u_arith.id_row_q[c] != 0) nonzero++;
+    for (int b = 0; b < 2; b++) begin
+      if (u_arith.ybank_q[b][c] != 0 || u_arith.sbank_q[b][c] != 0) nonzero++;
+    end
+  end
+  // chall1 reads as zero, so y = u'
+  u = random_vec(s.n, s.p);
+  push_y(u, "response after AR_CLEAR");
+  target = ar_done_count + 1;
+  fork
+    ar_command(AR_RESPONSE, set, $urandom % s.t);
+    drive_ar_fp(u);
+    drive_ar_fz(random_vec(nv_of(s), s.z));
+  join
+  wait_outputs("response after AR_CLEAR", target);
+  mat_command(MAT_CLEAR);
+  for (int c = 0; c < MAX_N; c++) begin
+    if (u_mat.e_q[c] != 0 || u_mat.vbuf_q[0][c] != 0 || u_mat.vbuf_q[1][c] != 0) nonzero++;
+  end
+  if (nonzero != 0) begin
+    $error("%0d vector elements left after AR_CLEAR and MAT_CLEAR", nonzero);
+    errors++;
+  end else begin
+    $display("AR_CLEAR and MAT_CLEAR zeroed every vector");
+  end
+endtask
+
+// AR_COMMIT back to back with e' and u' at a fixed rate and no backpressure
+task automatic measure_commit(tset_t s, int set, int per_cycle);
+  int rounds[$];
+  int saved_gap = gap_pct;
+  int saved_ready = ready_pct;
+  gap_pct = 0;
+  ready_pct = 100;
+  full_beats = 1'b1;
+  full_count = per_cycle;
+  mat_command(MAT_CLEAR);
+  keygen_syn(s, set);
+  pick_rounds(s, 6, rounds);
+  repeat (10) @(posedge clk);
+  commit_rounds(s, set, rounds);
+  $display(
+      "CYCLES %s LANES=%0d: AR_COMMIT with %0d e' and %0d u' per cycle, %0d cycles from command to the first done, %0d per round back to back",
+      s.name, LANES, per_cycle, per_cycle, sign_done_cycles[0] - commit_start,
+      (sign_done_cycles[5] - sign_done_cycles[0]) / 5);
+  gap_pct = saved_gap;
+  ready_pct = saved_ready;
+  full_beats = 1'b0;
+  full_count = ELEMS_PER_BEAT;
+endtask
+
+task automatic test_sign();
+  tset_t sets[5] = '{TINY_R, TINY_G, SMALL_G, SMALL_R, EDGE_G2};
+  int slots[5] = '{0, 1, 1, 0, 3};
+  int counts[5] = '{6, 6, 4, 4, 3};
+  load_and_check(0, TINY_R);
+  load_and_check(1, TINY_G);
+  load_and_check(3, EDGE_R);
+  foreach (sets[i]) begin
+    expand_bank(sets[i], slots[i]);
+    sign_flow(sets[i], slots[i], counts[i]);
+  end
+  expand_bank(TINY_R, 0);
+  test_store_faults(TINY_R, 0);
+  expand_bank(TINY_G, 1);
+  test_clears(TINY_G, 1);
+endtask
+
+task automatic test_sign_large();
+  tset_t sets[2] = '{LARGE_R, LARGE_G};
+  load_and_check(2, LARGE_R);
+  foreach (sets[i]) begin
+    expand_bank(sets[i], 2);
+    sign_flow(sets[i], 2, 3);
+    for (int rate = 4; rate >= 2; rate -= 2) measure_commit(sets[i], 2, rate);
+  end
+  test_store_faults(LARGE_G, 2);
+endtask

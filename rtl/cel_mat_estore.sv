@@ -1,0 +1,325 @@
+// e' store: every round's e' as F_z exponents, four to a word with a written flag.
+module cel_mat_estore
+  import cel_pkg::*;
+  import cel_arith_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     kill_i,
+    input  logic     [      N_W-1:0] count_i,
+    // sweep after reset and on clear
+    input  logic                     clear_i,
+    output logic                     sweep_busy_o,
+    // one vector: its round and direction
+    input  logic                     start_i,
+    input  logic                     start_read_i,
+    input  logic     [  ROUND_W-1:0] round_i,
+    // elements to store, in order and never across a word boundary
+    input  logic                     wr_valid_i,
+    input  logic     [    EPB_W-1:0] wr_count_i,
+    input  elem_t    [EST_ELEMS-1:0] wr_elem_i,
+    // stored elements, one word per beat
+    output logic                     rd_valid_o,
+    input  logic                     rd_ready_i,
+    output es_beat_t                 rd_o,
+    output logic                     busy_o,
+    output logic                     sec_o,
+    output logic                     fault_o
+);
+  `include "cel_assert.svh"
+
+  localparam int unsigned SEL_W = EST_ADDR_W - EST_LOCAL_W;
+  localparam int unsigned HAMMING_W = EST_CHECK_W - 1;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_W = EST_DATA_W + EPB_W + 1;
+  localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    logic [EST_CHECK_W-1:0] check;  // overall parity, then Hamming bits
+    logic flag;
+    logic [EST_DATA_W-1:0] data;
+  } word_t;
+
+  // ---------------------------------------------------------------------------
+  // SWEEP
+  // ---------------------------------------------------------------------------
+  logic [EST_LOCAL_W:0] sweep_q;
+  logic sweep_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= '0;
+      sweep_busy_q <= 1'b1;
+    end else if (sweep_busy_q) begin
+      sweep_q <= sweep_q + 1'b1;
+      if (sweep_q == (EST_LOCAL_W + 1)'(EST_MACRO_DEPTH - 1)) sweep_busy_q <= 1'b0;
+    end else if (clear_i) begin
+      sweep_q <= '0;
+      sweep_busy_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WRITE COLLECTOR
+  // ---------------------------------------------------------------------------
+  logic [N_W-1:0] pos_q;
+  logic [ROUND_W-1:0] round_q;
+  logic reading_q;
+  elem_t [EST_ELEMS-1:0] collect_q, collect_d;
+  logic word_full;
+  logic wr_go_q;
+  logic [EST_ADDR_W-1:0] wr_addr_q;
+  logic [EST_DATA_W-1:0] wr_data_q;
+  logic [N_W-1:0] words;
+
+  assign words = (count_i + N_W'(EST_ELEMS - 1)) >> $clog2(EST_ELEMS);
+
+  always_comb begin
+    logic [1:0] lane;
+    lane = pos_q[1:0];
+    collect_d = collect_q;
+    for (int unsigned i = 0; i < EST_ELEMS; i++) begin
+      for (int unsigned j = 0; j < EST_ELEMS; j++) begin
+        if ((j < 32'(wr_count_i)) && (i == 32'(lane) + j)) collect_d[i] = wr_elem_i[j];
+      end
+    end
+    word_full = wr_valid_i && ((32'(lane) + 32'(wr_count_i) == EST_ELEMS) ||
+                               (pos_q + N_W'(wr_count_i) == count_i));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q <= '0;
+      round_q <= '0;
+      reading_q <= 1'b0;
+      wr_go_q <= 1'b0;
+    end else begin
+      wr_go_q <= word_full && !kill_i;
+      if (start_i) begin
+        pos_q <= '0;
+        round_q <= round_i;
+        reading_q <= start_read_i;
+      end else if (wr_valid_i) begin
+        pos_q <= pos_q + N_W'(wr_count_i);
+      end
+      if (kill_i) begin
+        pos_q <= '0;
+        reading_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i || word_full) collect_q <= '0;
+    else if (wr_valid_i) collect_q <= collect_d;
+    if (word_full) begin
+      wr_addr_q <= {round_q, pos_q[EST_WORD_IDX_W+1:2]};
+      wr_data_q <= collect_d;
+    end
+  end
+
+  // Overall parity leaves the address out, so a word read at another address
+  // shows a syndrome with even parity and is flagged, never corrected.
+  function automatic word_t encode(input logic [EST_CHECK_W-1:0] check,
+                                   input logic [EST_ADDR_W-1:0] addr, input logic flag,
+                                   input logic [EST_DATA_W-1:0] data);
+    word_t word;
+    word.check = {check[HAMMING_W] ^ (^addr), check[HAMMING_W-1:0]};
+    word.flag  = flag;
+    word.data  = data;
+    return word;
+  endfunction
+
+  logic [EST_CHECK_W-1:0] wr_check;
+  word_t wr_word;
+
+  cel_secded_enc #(
+      .DATA_W(EST_CODE_W)
+  ) u_enc (
+      .data_i ({wr_addr_q, 1'b1, wr_data_q}),
+      .check_o(wr_check)
+  );
+
+  assign wr_word = encode(wr_check, wr_addr_q, 1'b1, wr_data_q);
+
+  // ---------------------------------------------------------------------------
+  // READ ISSUE
+  // ---------------------------------------------------------------------------
+  logic [N_W-1:0] rd_word_q;
+  logic rd_active_q;
+  logic rd_issue;
+  logic [1:0] rd_stage_q;
+  logic [1:0][EST_ADDR_W-1:0] rd_addr_q;
+  logic [1:0][N_W-1:0] rd_index_q;
+  logic [LEVEL_W-1:0] fifo_level;
+  logic fifo_push, fifo_ready;
+  logic [FIFO_W-1:0] fifo_wdata, fifo_rdata;
+  logic [EST_ADDR_W-1:0] rd_addr;
+
+  assign rd_addr = {round_q, EST_WORD_IDX_W'(rd_word_q)};
+  assign rd_issue = rd_active_q && !sweep_busy_q && !kill_i && (rd_word_q < words) &&
+      (32'(fifo_level) + 32'(rd_stage_q[0]) + 32'(rd_stage_q[1]) < FIFO_DEPTH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_word_q   <= '0;
+      rd_active_q <= 1'b0;
+      rd_stage_q  <= '0;
+    end else begin
+      rd_stage_q <= {rd_stage_q[0], rd_issue};
+      if (start_i) begin
+        rd_word_q   <= '0;
+        rd_active_q <= start_read_i;
+      end else if (rd_issue) begin
+        rd_word_q <= rd_word_q + 1'b1;
+        if (rd_word_q + 1'b1 == words) rd_active_q <= 1'b0;
+      end
+      if (kill_i) begin
+        rd_active_q <= 1'b0;
+        rd_stage_q  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_addr_q  <= {rd_addr_q[0], rd_addr};
+    rd_index_q <= {rd_index_q[0], rd_word_q};
+  end
+
+  // ---------------------------------------------------------------------------
+  // MACROS
+  // ---------------------------------------------------------------------------
+  logic [EST_MACROS-1:0][EST_WORD_W-1:0] rdata;
+  logic [EST_WORD_W-1:0] rdata_q;
+  logic [SEL_W-1:0] wr_sel, rd_sel;
+
+  assign wr_sel = wr_addr_q[EST_ADDR_W-1-:SEL_W];
+  assign rd_sel = rd_addr[EST_ADDR_W-1-:SEL_W];
+
+  for (genvar b = 0; b < EST_MACROS; b++) begin : g_macro
+    logic [EST_CHECK_W-1:0] zero_check;
+    logic write, read;
+    logic [EST_LOCAL_W-1:0] addr;
+    word_t wdata;
+
+    // the sweep word of this macro: flag clear, data zero, valid check bits
+    cel_secded_enc #(
+        .DATA_W(EST_CODE_W)
+    ) u_zero_enc (
+        .data_i ({SEL_W'(b), sweep_q[EST_LOCAL_W-1:0], 1'b0, EST_DATA_W'(0)}),
+        .check_o(zero_check)
+    );
+
+    assign write = sweep_busy_q || (wr_go_q && (wr_sel == SEL_W'(b)));
+    assign read = rd_issue && (rd_sel == SEL_W'(b));
+    assign addr = sweep_busy_q ? sweep_q[EST_LOCAL_W-1:0] :
+        write ? wr_addr_q[EST_LOCAL_W-1:0] : rd_addr[EST_LOCAL_W-1:0];
+    assign wdata = sweep_busy_q ? encode(
+        zero_check, {SEL_W'(b), sweep_q[EST_LOCAL_W-1:0]}, 1'b0, '0
+    ) : wr_word;
+
+    cel_ram_1p #(
+        .WIDTH(EST_WORD_W),
+        .DEPTH(EST_MACRO_DEPTH)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (write || read),
+        .we_i   (write),
+        .addr_i (addr),
+        .wdata_i(wdata),
+        .rdata_o(rdata[b])
+    );
+  end
+
+  // macro output registered ahead of the decoder
+  always_ff @(posedge clk_i) begin
+    if (rd_stage_q[0]) rdata_q <= rdata[rd_addr_q[0][EST_ADDR_W-1-:SEL_W]];
+  end
+
+  // ---------------------------------------------------------------------------
+  // DECODE AND CHECK
+  // ---------------------------------------------------------------------------
+  word_t stored;
+  logic [EST_CODE_W-1:0] decoded;
+  logic single, double;
+  logic addr_bad, unwritten, word_fault;
+  logic [N_W-1:0] remain;
+  logic sec_q, fault_q;
+
+  assign stored = rdata_q;
+
+  cel_secded_dec #(
+      .DATA_W(EST_CODE_W)
+  ) u_dec (
+      .data_i  ({rd_addr_q[1], stored.flag, stored.data}),
+      .check_i ({stored.check[HAMMING_W] ^ (^rd_addr_q[1]), stored.check[HAMMING_W-1:0]}),
+      .data_o  (decoded),
+      .single_o(single),
+      .double_o(double)
+  );
+
+  assign addr_bad = (decoded[EST_CODE_W-1-:EST_ADDR_W] != rd_addr_q[1]);
+  assign unwritten = !decoded[EST_DATA_W];
+  assign word_fault = double || addr_bad || unwritten;
+  assign remain = count_i - (rd_index_q[1] << $clog2(EST_ELEMS));
+
+  always_comb begin
+    logic [EPB_W-1:0] count;
+    count = (remain > N_W'(EST_ELEMS)) ? EPB_W'(EST_ELEMS) : EPB_W'(remain);
+    fifo_wdata = {decoded[EST_DATA_W-1:0], count, rd_index_q[1] == words - 1'b1};
+  end
+
+  assign fifo_push = rd_stage_q[1] && !kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_q   <= 1'b0;
+      fault_q <= 1'b0;
+    end else begin
+      sec_q   <= rd_stage_q[1] && single && !word_fault;
+      fault_q <= rd_stage_q[1] && word_fault;
+    end
+  end
+
+  cel_fifo #(
+      .WIDTH(FIFO_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (kill_i || start_i),
+      .in_valid_i (fifo_push),
+      .in_ready_o (fifo_ready),
+      .in_data_i  (fifo_wdata),
+      .out_valid_o(rd_valid_o),
+      .out_ready_i(rd_ready_i),
+      .out_data_o (fifo_rdata),
+      .level_o    (fifo_level)
+  );
+
+  always_comb begin
+    rd_o = '0;
+    for (int unsigned i = 0; i < EST_ELEMS; i++) begin
+      rd_o.elem[i] = fifo_rdata[EPB_W+1+i*ELEM_W+:ELEM_W];
+    end
+    rd_o.count = fifo_rdata[EPB_W:1];
+    rd_o.last  = fifo_rdata[0];
+  end
+
+  assign sweep_busy_o = sweep_busy_q;
+  assign busy_o = rd_active_q || (rd_stage_q != '0) || rd_valid_o;
+  assign sec_o = sec_q;
+  assign fault_o = fault_q;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `CEL_ASSERT_HANDSHAKE(EstoreReadHold, rd_valid_o, rd_ready_i, rd_o, kill_i)
+  `CEL_ASSERT_DIS(EstoreFifoSpace, fifo_push |-> fifo_ready, kill_i)
+  `CEL_ASSERT(EstoreNoWriteWhileReading, wr_valid_i |-> !reading_q)
+  `CEL_ASSERT(EstoreNoAccessInSweep, (wr_valid_i || start_i) |-> !sweep_busy_q)
+  `CEL_ASSERT(
+      EstoreWriteInWord,
+      wr_valid_i |-> (32'(pos_q[1:0]) + 32'(wr_count_i) <= EST_ELEMS) && (pos_q + N_W'(wr_count_i) <= count_i) && (wr_count_i != '0))
+  `CEL_ASSERT(EstoreNoClearInUse, clear_i |-> !busy_o)
+endmodule
