@@ -27,6 +27,7 @@ ${CEL_ROOT}/rtl/cel_arith_elem.sv
 ${CEL_ROOT}/rtl/cel_arith_lane.sv
 ${CEL_ROOT}/rtl/cel_arith_mac.sv
 ${CEL_ROOT}/rtl/cel_arith.sv
+${CEL_ROOT}/rtl/cel_mat_estore.sv
 ${CEL_ROOT}/rtl/cel_mat.sv
 ${CEL_ROOT}/rtl/cel_tree_pkg.sv
 ${CEL_ROOT}/rtl/cel_tree_stack.sv
