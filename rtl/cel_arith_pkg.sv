@@ -94,7 +94,5 @@ package cel_arith_pkg;
     elem_t [1:0] elem;
   } e_write_t;
 
-  // Sign-side operation until the shared package names it: y from the stored e'
-  localparam arith_op_e AR_RESPONSE_STORED = arith_op_e'(3'd6);
 
 endpackage

@@ -290,7 +290,8 @@ package cel_pkg;
     AR_RESPONSE = 3'd2,  // e' and u' from cel_sample: y = u' + c g^e'
     AR_KEYGEN_SYN = 3'd3,  // e from cel_sample: e into cel_mat, s = g^e H^T
     AR_COMMIT = 3'd4,  // Sign round: u = g^v u', s' = u H^T
-    AR_CLEAR = 3'd5  // zero chall1, y and s' buffers
+    AR_CLEAR = 3'd5,  // zero chall1, y and s' buffers
+    AR_RESPONSE_STORED = 3'd6  // e' from the e' store: y = u' + c g^e', v = e - e'
   } arith_op_e;
 
   typedef struct packed {
