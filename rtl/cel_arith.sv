@@ -55,12 +55,12 @@ module cel_arith
     output ep_start_t                                        ep_start_cfg_o,
     output logic                                             ep_wr_valid_o,
     output es_beat_t                                         ep_wr_o,
-    input  logic                                             ep_rd_valid_i = 1'b0,
+    input  logic                                             ep_rd_valid_i,
     output logic                                             ep_rd_ready_o,
-    input  es_beat_t                                         ep_rd_i = '0,
+    input  es_beat_t                                         ep_rd_i,
     // v buffers of cel_mat, written by AR_COMMIT up to v_written_i elements
-    input  elem_t      [      1:0][               MAX_N-1:0] v_buf_i = '0,
-    input  logic       [  N_W-1:0]                           v_written_i = '0,
+    input  elem_t      [      1:0][               MAX_N-1:0] v_buf_i,
+    input  logic       [  N_W-1:0]                           v_written_i,
     output logic                                             v_show_o,
     output logic                                             v_show_buffer_o,
     // the vector on s_o is the syndrome of AR_KEYGEN_SYN
