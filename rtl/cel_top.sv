@@ -15,17 +15,17 @@ module cel_top
     input  logic                  pwrite_i,
     input  logic [APB_ADDR_W-1:0] paddr_i,
     input  logic [APB_DATA_W-1:0] pwdata_i,
-    input  logic [3:0]            pstrb_i,
-    input  logic [2:0]            pprot_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
     output logic                  pready_o,
     output logic [APB_DATA_W-1:0] prdata_o,
     output logic                  pslverr_o,
     // AXI4 manager
-    output logic [AXI_ID_W-1:0]   m_axi_awid_o,
+    output logic [  AXI_ID_W-1:0] m_axi_awid_o,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
-    output logic [AXI_LEN_W-1:0]  m_axi_awlen_o,
-    output logic [2:0]            m_axi_awsize_o,
-    output logic [1:0]            m_axi_awburst_o,
+    output logic [ AXI_LEN_W-1:0] m_axi_awlen_o,
+    output logic [           2:0] m_axi_awsize_o,
+    output logic [           1:0] m_axi_awburst_o,
     output logic                  m_axi_awvalid_o,
     input  logic                  m_axi_awready_i,
     output logic [AXI_DATA_W-1:0] m_axi_wdata_o,
@@ -33,29 +33,29 @@ module cel_top
     output logic                  m_axi_wlast_o,
     output logic                  m_axi_wvalid_o,
     input  logic                  m_axi_wready_i,
-    input  logic [AXI_ID_W-1:0]   m_axi_bid_i,
-    input  logic [1:0]            m_axi_bresp_i,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid_i,
+    input  logic [           1:0] m_axi_bresp_i,
     input  logic                  m_axi_bvalid_i,
     output logic                  m_axi_bready_o,
-    output logic [AXI_ID_W-1:0]   m_axi_arid_o,
+    output logic [  AXI_ID_W-1:0] m_axi_arid_o,
     output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
-    output logic [AXI_LEN_W-1:0]  m_axi_arlen_o,
-    output logic [2:0]            m_axi_arsize_o,
-    output logic [1:0]            m_axi_arburst_o,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
+    output logic [           2:0] m_axi_arsize_o,
+    output logic [           1:0] m_axi_arburst_o,
     output logic                  m_axi_arvalid_o,
     input  logic                  m_axi_arready_i,
-    input  logic [AXI_ID_W-1:0]   m_axi_rid_i,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid_i,
     input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
-    input  logic [1:0]            m_axi_rresp_i,
+    input  logic [           1:0] m_axi_rresp_i,
     input  logic                  m_axi_rlast_i,
     input  logic                  m_axi_rvalid_i,
     output logic                  m_axi_rready_o,
     // TRNG
     input  logic                  entropy_valid_i,
     output logic                  entropy_ready_o,
-    input  logic [31:0]           entropy_data_i,
+    input  logic [          31:0] entropy_data_i,
     // lifecycle, interrupt and alarm
-    input  logic [LC_W-1:0]       lc_state_i,
+    input  logic [      LC_W-1:0] lc_state_i,
     output logic                  irq_o,
     output logic                  alarm_o
 );
@@ -63,246 +63,264 @@ module cel_top
   // ---------------------------------------------------------------------------
   // SHARED STATE
   // ---------------------------------------------------------------------------
-  set_cfg_t                          cfg;
-  logic            [     SET_W-1:0]  job_set;
-  logic                              job_active;
-  logic            [PARAM_SETS-1:0]  set_loaded;
-  logic                              unit_abort;
-  logic                              lc_change;
-  logic                              zeroize_all;
-  logic                              quiesce;
-  logic                              test_mode;
-  logic            [     MAX_T-1:0]  chall2;
-  logic                              seq_idle;
-  logic                              dma_idle;
-  logic                              jobq_idle;
-  fault_t                            unit_fault;
-  fault_t                            seq_fault;
-  logic                              seq_fault_valid;
+  set_cfg_t                                                            cfg;
+  logic                     [     SET_W-1:0]                           job_set;
+  logic                                                                job_active;
+  logic                     [PARAM_SETS-1:0]                           set_loaded;
+  logic                                                                unit_abort;
+  logic                                                                lc_change;
+  logic                                                                zeroize_all;
+  logic                                                                quiesce;
+  logic                                                                test_mode;
+  logic                     [     MAX_T-1:0]                           chall2;
+  logic                                                                seq_idle;
+  logic                                                                dma_idle;
+  logic                                                                jobq_idle;
+  fault_t                                                              unit_fault;
+  fault_t                                                              seq_fault;
+  logic                                                                seq_fault_valid;
 
   // ---------------------------------------------------------------------------
   // JOB QUEUE AND DMA SIGNALS
   // ---------------------------------------------------------------------------
-  logic                              ring_enable;
-  logic                              ring_reset;
-  logic            [AXI_ADDR_W-1:0]  ring_base;
-  logic            [           6:0]  ring_size;
-  logic            [RING_IDX_W-1:0]  ring_prod;
-  logic            [AXI_ADDR_W-1:0]  cpl_base;
-  logic            [RING_IDX_W-1:0]  cpl_cons;
-  logic                              abort_valid;
-  logic            [RING_IDX_W-1:0]  abort_idx;
-  logic            [           7:0]  coal_count;
-  logic            [          15:0]  coal_timer;
-  logic            [RING_IDX_W-1:0]  ring_cons;
-  logic            [RING_IDX_W-1:0]  cpl_prod;
-  logic                              cpl_irq;
-  logic                              error_irq;
-  logic                              ring_stopped;
+  logic                                                                ring_enable;
+  logic                                                                ring_reset;
+  logic                     [AXI_ADDR_W-1:0]                           ring_base;
+  logic                     [           6:0]                           ring_size;
+  logic                     [RING_IDX_W-1:0]                           ring_prod;
+  logic                     [AXI_ADDR_W-1:0]                           cpl_base;
+  logic                     [RING_IDX_W-1:0]                           cpl_cons;
+  logic                                                                abort_valid;
+  logic                     [RING_IDX_W-1:0]                           abort_idx;
+  logic                     [           7:0]                           coal_count;
+  logic                     [          15:0]                           coal_timer;
+  logic                     [RING_IDX_W-1:0]                           ring_cons;
+  logic                     [RING_IDX_W-1:0]                           cpl_prod;
+  logic                                                                cpl_irq;
+  logic                                                                error_irq;
+  logic                                                                ring_stopped;
 
-  logic                              desc_cmd_valid;
-  logic                              desc_cmd_ready;
-  dma_read_cmd_t                     desc_cmd;
-  logic                              desc_valid;
-  logic                              desc_ready;
-  bs_beat_t                          desc_beat;
-  logic                              desc_done;
-  logic                              desc_error;
-  logic                              cpl_cmd_valid;
-  logic                              cpl_cmd_ready;
-  dma_write_cmd_t                    cpl_cmd;
-  logic                              cpl_valid;
-  logic                              cpl_ready;
-  bs_beat_t                          cpl_beat;
-  logic                              cpl_done;
-  logic                              cpl_error;
-  logic                              wr_idle;
+  logic                                                                desc_cmd_valid;
+  logic                                                                desc_cmd_ready;
+  dma_read_cmd_t                                                       desc_cmd;
+  logic                                                                desc_valid;
+  logic                                                                desc_ready;
+  bs_beat_t                                                            desc_beat;
+  logic                                                                desc_done;
+  logic                                                                desc_error;
+  logic                                                                cpl_cmd_valid;
+  logic                                                                cpl_cmd_ready;
+  dma_write_cmd_t                                                      cpl_cmd;
+  logic                                                                cpl_valid;
+  logic                                                                cpl_ready;
+  bs_beat_t                                                            cpl_beat;
+  logic                                                                cpl_done;
+  logic                                                                cpl_error;
+  logic                                                                wr_idle;
+  logic                                                                dma_bus_error;
 
-  logic                              job_valid;
-  logic                              job_ready;
-  job_t                              job;
-  logic                              job_abort;
-  logic                              result_valid;
-  logic                              result_ready;
-  job_result_t                       result;
+  logic                                                                job_valid;
+  logic                                                                job_ready;
+  job_t                                                                job;
+  logic                                                                job_abort;
+  logic                                                                result_valid;
+  logic                                                                result_ready;
+  job_result_t                                                         result;
 
-  logic                              rd_cmd_valid;
-  logic                              rd_cmd_ready;
-  dma_read_cmd_t                     rd_cmd;
-  logic                              rd_done;
-  logic                              rd_error;
-  logic                              wr_cmd_valid;
-  logic                              wr_cmd_ready;
-  dma_write_cmd_t                    wr_cmd;
-  logic                              wr_done;
-  logic                              wr_error;
+  logic                                                                rd_cmd_valid;
+  logic                                                                rd_cmd_ready;
+  dma_read_cmd_t                                                       rd_cmd;
+  logic                                                                rd_done;
+  logic                                                                rd_error;
+  logic                                                                wr_cmd_valid;
+  logic                                                                wr_cmd_ready;
+  dma_write_cmd_t                                                      wr_cmd;
+  logic                                                                wr_done;
+  logic                                                                wr_error;
 
   // ---------------------------------------------------------------------------
   // UNIT COMMANDS
   // ---------------------------------------------------------------------------
-  logic                              key_cmd_valid;
-  logic                              key_cmd_ready;
-  key_cmd_t                          key_cmd;
-  logic                              key_done;
-  slot_info_t      [ KEY_SLOTS-1:0]  slot_info;
-  logic            [  DIGEST_W-1:0]  seed_pk;
-  logic                              shake_cmd_valid;
-  logic                              shake_cmd_ready;
-  shake_cmd_t                        shake_cmd;
-  logic                              shake_done;
-  logic                              tree_shake_cmd_valid;
-  logic                              tree_shake_cmd_ready;
-  shake_cmd_t                        tree_shake_cmd;
-  logic                              tree_shake_done;
-  logic                              sample_cmd_valid;
-  logic                              sample_cmd_ready;
-  sample_cmd_t                       sample_cmd;
-  logic                              sample_done;
-  logic                              arith_cmd_valid;
-  logic                              arith_cmd_ready;
-  arith_cmd_t                        arith_cmd;
-  logic                              arith_done;
-  logic                              mat_cmd_valid;
-  logic                              mat_cmd_ready;
-  mat_cmd_t                          mat_cmd;
-  logic                              mat_done;
-  logic                              mat_tag_hit;
-  logic                              tree_cmd_valid;
-  logic                              tree_cmd_ready;
-  tree_cmd_t                         tree_cmd;
-  logic                              tree_done;
-  logic                              tree_equal;
-  logic                              pack_cmd_valid;
-  logic                              pack_cmd_ready;
-  pack_cmd_t                         pack_cmd;
-  logic                              pack_done;
-  logic                              pack_invalid;
-  logic                              rng_req_valid;
-  logic                              rng_req_ready;
-  rng_req_t                          rng_req;
-  logic                              load_valid;
-  logic                              load_ready;
-  logic            [     SET_W-1:0]  load_set;
-  set_desc_t                         load_desc;
-  logic                              load_done;
-  logic                              load_ok;
+  logic                                                                key_cmd_valid;
+  logic                                                                key_cmd_ready;
+  key_cmd_t                                                            key_cmd;
+  logic                                                                key_done;
+  slot_info_t               [ KEY_SLOTS-1:0]                           slot_info;
+  logic                     [  DIGEST_W-1:0]                           seed_pk;
+  logic                                                                shake_cmd_valid;
+  logic                                                                shake_cmd_ready;
+  shake_cmd_t                                                          shake_cmd;
+  logic                                                                shake_done;
+  logic                                                                tree_shake_cmd_valid;
+  logic                                                                tree_shake_cmd_ready;
+  shake_cmd_t                                                          tree_shake_cmd;
+  logic                                                                tree_shake_done;
+  logic                                                                sample_cmd_valid;
+  logic                                                                sample_cmd_ready;
+  sample_cmd_t                                                         sample_cmd;
+  logic                                                                sample_done;
+  logic                                                                arith_cmd_valid;
+  logic                                                                arith_cmd_ready;
+  arith_cmd_t                                                          arith_cmd;
+  logic                                                                arith_done;
+  logic                                                                mat_cmd_valid;
+  logic                                                                mat_cmd_ready;
+  mat_cmd_t                                                            mat_cmd;
+  logic                                                                mat_done;
+  logic                                                                mat_tag_hit;
+  logic                                                                tree_cmd_valid;
+  logic                                                                tree_cmd_ready;
+  tree_cmd_t                                                           tree_cmd;
+  logic                                                                tree_done;
+  logic                                                                tree_equal;
+  logic                                                                pack_cmd_valid;
+  logic                                                                pack_cmd_ready;
+  pack_cmd_t                                                           pack_cmd;
+  logic                                                                pack_done;
+  logic                                                                pack_invalid;
+  logic                                                                rng_req_valid;
+  logic                                                                rng_req_ready;
+  rng_req_t                                                            rng_req;
+  logic                                                                load_valid;
+  logic                                                                load_ready;
+  logic                     [     SET_W-1:0]                           load_set;
+  set_desc_t                                                           load_desc;
+  logic                                                                load_done;
+  logic                                                                load_ok;
 
   // ---------------------------------------------------------------------------
   // DATA STREAMS
   // ---------------------------------------------------------------------------
-  logic                              rd_shake_valid;
-  logic                              rd_shake_ready;
-  bs_beat_t                          rd_shake;
-  logic                              rd_pack_valid;
-  logic                              rd_pack_ready;
-  bs_beat_t                          rd_pack;
-  logic                              pack_shake_valid;
-  logic                              pack_shake_ready;
-  bs_beat_t                          pack_shake;
-  logic                              pack_dma_valid;
-  logic                              pack_dma_ready;
-  bs_beat_t                          pack_dma;
-  logic                              tree_abs_valid;
-  logic                              tree_abs_ready;
-  bs_beat_t                          tree_abs;
-  logic                              tree_ff_valid;
-  logic                              tree_ff_ready;
-  ff_beat_t                          tree_ff;
-  logic                              tree_out_valid;
-  logic                              tree_out_ready;
-  bs_beat_t                          tree_out;
-  logic                              key_secret_valid;
-  logic                              key_secret_ready;
-  bs_beat_t                          key_secret;
-  logic                              key_public_valid;
-  logic                              key_public_ready;
-  bs_beat_t                          key_public;
-  logic                              fifo_p_valid;
-  logic                              fifo_p_ready;
-  bs_beat_t                          fifo_p;
-  logic                              fifo_z_valid;
-  logic                              fifo_z_ready;
-  bs_beat_t                          fifo_z;
-  logic                              fifo_c_valid;
-  logic                              fifo_c_ready;
-  bs_beat_t                          fifo_c;
-  logic                              tree_sqz_valid;
-  logic                              tree_sqz_ready;
-  bs_beat_t                          tree_sqz;
-  logic                              keys_sqz_valid;
-  logic                              keys_sqz_ready;
-  bs_beat_t                          keys_sqz;
-  logic                              fp_arith_valid;
-  logic                              fp_arith_ready;
-  es_beat_t                          fp_arith;
-  logic                              fp_mat_valid;
-  logic                              fp_mat_ready;
-  es_beat_t                          fp_mat;
-  logic                              fz_arith_valid;
-  logic                              fz_arith_ready;
-  es_beat_t                          fz_arith;
-  logic                              fz_mat_valid;
-  logic                              fz_mat_ready;
-  es_beat_t                          fz_mat;
-  logic                              parse_tree_valid;
-  logic                              parse_tree_ready;
-  bs_beat_t                          parse_tree;
-  logic                              parse_keys_valid;
-  logic                              parse_keys_ready;
-  bs_beat_t                          parse_keys;
-  logic                              parse_keys_elem_valid;
-  logic                              parse_keys_elem_ready;
-  es_beat_t                          parse_keys_elem;
-  logic                              parse_arith_valid;
-  logic                              parse_arith_ready;
-  es_beat_t                          parse_arith;
-  logic                              parse_mat_valid;
-  logic                              parse_mat_ready;
-  es_beat_t                          parse_mat;
-  logic                              arith_s_valid;
-  logic                              arith_s_ready;
-  es_beat_t                          arith_s;
-  logic                              arith_y_valid;
-  logic                              arith_y_ready;
-  es_beat_t                          arith_y;
-  logic                              keys_s_valid;
-  logic                              keys_s_ready;
-  es_beat_t                          keys_s;
-  logic                              rng_keys_valid;
-  logic                              rng_keys_ready;
-  bs_beat_t                          rng_keys;
-  logic                              rng_tree_valid;
-  logic                              rng_tree_ready;
-  bs_beat_t                          rng_tree;
-  logic                              row_req;
-  logic            [           1:0][8:0] row_addr;
-  logic                              row_s;
-  logic                              row_valid;
-  elem_t           [           1:0][LANES*COLS_PER_GROUP-1:0] row;
-  elem_t           [     MAX_N-1:0]  mat_v;
-  logic                              mat_v_loaded;
-  logic            [  DIGEST_W-1:0]  salt_verify;
-  logic            [  DIGEST_W-1:0]  salt_sign;
+  logic                                                                rd_shake_valid;
+  logic                                                                rd_shake_ready;
+  bs_beat_t                                                            rd_shake;
+  logic                                                                rd_pack_valid;
+  logic                                                                rd_pack_ready;
+  bs_beat_t                                                            rd_pack;
+  logic                                                                pack_shake_valid;
+  logic                                                                pack_shake_ready;
+  bs_beat_t                                                            pack_shake;
+  logic                                                                pack_dma_valid;
+  logic                                                                pack_dma_ready;
+  bs_beat_t                                                            pack_dma;
+  logic                                                                tree_abs_valid;
+  logic                                                                tree_abs_ready;
+  bs_beat_t                                                            tree_abs;
+  logic                                                                tree_ff_valid;
+  logic                                                                tree_ff_ready;
+  ff_beat_t                                                            tree_ff;
+  logic                                                                tree_out_valid;
+  logic                                                                tree_out_ready;
+  bs_beat_t                                                            tree_out;
+  logic                                                                key_secret_valid;
+  logic                                                                key_secret_ready;
+  bs_beat_t                                                            key_secret;
+  logic                                                                key_public_valid;
+  logic                                                                key_public_ready;
+  bs_beat_t                                                            key_public;
+  logic                                                                fifo_p_valid;
+  logic                                                                fifo_p_ready;
+  bs_beat_t                                                            fifo_p;
+  logic                                                                fifo_z_valid;
+  logic                                                                fifo_z_ready;
+  bs_beat_t                                                            fifo_z;
+  logic                                                                fifo_c_valid;
+  logic                                                                fifo_c_ready;
+  bs_beat_t                                                            fifo_c;
+  logic                                                                tree_sqz_valid;
+  logic                                                                tree_sqz_ready;
+  bs_beat_t                                                            tree_sqz;
+  logic                                                                keys_sqz_valid;
+  logic                                                                keys_sqz_ready;
+  bs_beat_t                                                            keys_sqz;
+  logic                                                                fp_arith_valid;
+  logic                                                                fp_arith_ready;
+  es_beat_t                                                            fp_arith;
+  logic                                                                fp_mat_valid;
+  logic                                                                fp_mat_ready;
+  es_beat_t                                                            fp_mat;
+  logic                                                                fz_arith_valid;
+  logic                                                                fz_arith_ready;
+  es_beat_t                                                            fz_arith;
+  logic                                                                fz_mat_valid;
+  logic                                                                fz_mat_ready;
+  es_beat_t                                                            fz_mat;
+  logic                                                                parse_tree_valid;
+  logic                                                                parse_tree_ready;
+  bs_beat_t                                                            parse_tree;
+  logic                                                                parse_keys_valid;
+  logic                                                                parse_keys_ready;
+  bs_beat_t                                                            parse_keys;
+  logic                                                                parse_keys_elem_valid;
+  logic                                                                parse_keys_elem_ready;
+  es_beat_t                                                            parse_keys_elem;
+  logic                                                                parse_arith_valid;
+  logic                                                                parse_arith_ready;
+  es_beat_t                                                            parse_arith;
+  logic                                                                parse_mat_valid;
+  logic                                                                parse_mat_ready;
+  es_beat_t                                                            parse_mat;
+  logic                                                                arith_s_valid;
+  logic                                                                arith_s_ready;
+  es_beat_t                                                            arith_s;
+  logic                                                                arith_y_valid;
+  logic                                                                arith_y_ready;
+  es_beat_t                                                            arith_y;
+  logic                                                                keys_s_valid;
+  logic                                                                keys_s_ready;
+  es_beat_t                                                            keys_s;
+  logic                                                                rng_keys_valid;
+  logic                                                                rng_keys_ready;
+  bs_beat_t                                                            rng_keys;
+  logic                                                                rng_tree_valid;
+  logic                                                                rng_tree_ready;
+  bs_beat_t                                                            rng_tree;
+  logic                                                                row_req;
+  logic                     [           1:0][                     8:0] row_addr;
+  logic                                                                row_s;
+  logic                                                                row_valid;
+  elem_t                    [           1:0][LANES*COLS_PER_GROUP-1:0] row;
+  elem_t                    [     MAX_N-1:0]                           mat_v;
+  logic                                                                mat_v_loaded;
+  logic                                                                e_we;
+  cel_arith_pkg::e_write_t                                             e_write;
+  logic                                                                ep_start;
+  cel_arith_pkg::ep_start_t                                            ep_start_cfg;
+  logic                                                                ep_wr_valid;
+  es_beat_t                                                            ep_wr;
+  logic                                                                ep_rd_valid;
+  logic                                                                ep_rd_ready;
+  es_beat_t                                                            ep_rd;
+  elem_t                    [           1:0][               MAX_N-1:0] v_buf;
+  logic                     [       N_W-1:0]                           v_written;
+  logic                                                                v_show;
+  logic                                                                v_show_buffer;
+  logic                                                                s_keygen;
+  logic                                                                arith_s_any_valid;
+  logic                                                                arith_s_any_ready;
+  logic                                                                keys_s_in_ready;
+  logic                     [  DIGEST_W-1:0]                           salt_verify;
+  logic                     [  DIGEST_W-1:0]                           salt_sign;
 
   // ---------------------------------------------------------------------------
   // STATUS
   // ---------------------------------------------------------------------------
-  logic shake_busy;
-  logic shake_fault;
-  logic sample_fault;
-  logic arith_fault;
-  logic mat_fault;
-  logic tree_fault;
-  logic keys_fault;
-  logic arith_sweep_done;
-  logic mat_sweep_done;
-  logic tree_sweep_done;
-  logic keys_sweep_done;
-  logic arith_sec;
-  logic mat_sec;
-  logic tree_sec;
-  logic keys_sec;
-  logic sweep_done;
+  logic                                                                shake_busy;
+  logic                                                                shake_fault;
+  logic                                                                sample_fault;
+  logic                                                                arith_fault;
+  logic                                                                mat_fault;
+  logic                                                                tree_fault;
+  logic                                                                keys_fault;
+  logic                                                                arith_sweep_done;
+  logic                                                                mat_sweep_done;
+  logic                                                                tree_sweep_done;
+  logic                                                                keys_sweep_done;
+  logic                                                                arith_sec;
+  logic                                                                mat_sec;
+  logic                                                                tree_sec;
+  logic                                                                keys_sec;
+  logic                                                                sweep_done;
 
   // no descriptor is fetched before every memory has been swept
   assign sweep_done = arith_sweep_done & mat_sweep_done & tree_sweep_done & keys_sweep_done;
@@ -314,6 +332,10 @@ module cel_top
     unit_fault.sram_ded = arith_fault | mat_fault | keys_fault;
     unit_fault.parity = tree_fault;  // reference-tree parity
   end
+
+  // KeyGen's syndrome goes to the key slot, every other s output to the packer
+  assign arith_s_valid = arith_s_any_valid & ~s_keygen;
+  assign arith_s_any_ready = s_keygen ? keys_s_in_ready : arith_s_ready;
 
   // ---------------------------------------------------------------------------
   // UNITS
@@ -423,6 +445,7 @@ module cel_top
       .cpl_done_i      (cpl_done),
       .cpl_error_i     (cpl_error),
       .wr_idle_i       (wr_idle),
+      .bus_error_i     (dma_bus_error),
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),
       .job_o           (job),
@@ -472,6 +495,7 @@ module cel_top
       .wr_done_o       (wr_done),
       .wr_error_o      (wr_error),
       .wr_idle_o       (wr_idle),
+      .bus_error_o     (dma_bus_error),
       .idle_o          (dma_idle),
       .m_axi_awid_o    (m_axi_awid_o),
       .m_axi_awaddr_o  (m_axi_awaddr_o),
@@ -602,9 +626,9 @@ module cel_top
       .sqz_valid_i      (keys_sqz_valid),
       .sqz_ready_o      (keys_sqz_ready),
       .sqz_i            (keys_sqz),
-      .s_valid_i        (1'b0),
-      .s_ready_o        (),  // KeyGen's s input is not connected yet
-      .s_i              ('0),
+      .s_valid_i        (arith_s_any_valid & s_keygen),
+      .s_ready_o        (keys_s_in_ready),
+      .s_i              (arith_s),
       .secret_valid_o   (key_secret_valid),
       .secret_ready_i   (key_secret_ready),
       .secret_o         (key_secret),
@@ -708,83 +732,110 @@ module cel_top
   cel_arith #(
       .LANES(LANES)
   ) u_arith (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .abort_i     (unit_abort),
-      .cfg_i       (cfg),
-      .cmd_valid_i (arith_cmd_valid),
-      .cmd_ready_o (arith_cmd_ready),
-      .cmd_i       (arith_cmd),
-      .done_o      (arith_done),
-      .load_valid_i(load_valid),
-      .load_ready_o(load_ready),
-      .load_set_i  (load_set),
-      .load_desc_i (load_desc),
-      .load_done_o (load_done),
-      .load_ok_o   (load_ok),
-      .fp_valid_i  (fp_arith_valid),
-      .fp_ready_o  (fp_arith_ready),
-      .fp_i        (fp_arith),
-      .fz_valid_i  (fz_arith_valid),
-      .fz_ready_o  (fz_arith_ready),
-      .fz_i        (fz_arith),
-      .y_valid_i   (parse_arith_valid),
-      .y_ready_o   (parse_arith_ready),
-      .y_i         (parse_arith),
-      .row_req_o   (row_req),
-      .row_addr_o  (row_addr),
-      .row_s_o     (row_s),
-      .row_valid_i (row_valid),
-      .row_i       (row),
-      .v_i         (mat_v),
-      .v_loaded_i  (mat_v_loaded),
-      .s_valid_o   (arith_s_valid),
-      .s_ready_i   (arith_s_ready),
-      .s_o         (arith_s),
-      .y_valid_o   (arith_y_valid),
-      .y_ready_i   (arith_y_ready),
-      .y_o         (arith_y),
-      .busy_o      (),
-      .sweep_done_o(arith_sweep_done),
-      .fault_o     (arith_fault),
-      .sec_o       (arith_sec)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .abort_i        (unit_abort),
+      .cfg_i          (cfg),
+      .cmd_valid_i    (arith_cmd_valid),
+      .cmd_ready_o    (arith_cmd_ready),
+      .cmd_i          (arith_cmd),
+      .done_o         (arith_done),
+      .load_valid_i   (load_valid),
+      .load_ready_o   (load_ready),
+      .load_set_i     (load_set),
+      .load_desc_i    (load_desc),
+      .load_done_o    (load_done),
+      .load_ok_o      (load_ok),
+      .fp_valid_i     (fp_arith_valid),
+      .fp_ready_o     (fp_arith_ready),
+      .fp_i           (fp_arith),
+      .fz_valid_i     (fz_arith_valid),
+      .fz_ready_o     (fz_arith_ready),
+      .fz_i           (fz_arith),
+      .y_valid_i      (parse_arith_valid),
+      .y_ready_o      (parse_arith_ready),
+      .y_i            (parse_arith),
+      .row_req_o      (row_req),
+      .row_addr_o     (row_addr),
+      .row_s_o        (row_s),
+      .row_valid_i    (row_valid),
+      .row_i          (row),
+      .v_i            (mat_v),
+      .v_loaded_i     (mat_v_loaded),
+      .s_valid_o      (arith_s_any_valid),
+      .s_ready_i      (arith_s_any_ready),
+      .s_o            (arith_s),
+      .y_valid_o      (arith_y_valid),
+      .y_ready_i      (arith_y_ready),
+      .y_o            (arith_y),
+      .e_we_o         (e_we),
+      .e_write_o      (e_write),
+      .ep_start_o     (ep_start),
+      .ep_start_cfg_o (ep_start_cfg),
+      .ep_wr_valid_o  (ep_wr_valid),
+      .ep_wr_o        (ep_wr),
+      .ep_rd_valid_i  (ep_rd_valid),
+      .ep_rd_ready_o  (ep_rd_ready),
+      .ep_rd_i        (ep_rd),
+      .v_buf_i        (v_buf),
+      .v_written_i    (v_written),
+      .v_show_o       (v_show),
+      .v_show_buffer_o(v_show_buffer),
+      .s_keygen_o     (s_keygen),
+      .busy_o         (),
+      .sweep_done_o   (arith_sweep_done),
+      .fault_o        (arith_fault),
+      .sec_o          (arith_sec)
   );
 
   cel_mat #(
       .LANES(LANES)
   ) u_mat (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .abort_i     (unit_abort),
-      .cfg_i       (cfg),
-      .cfg_set_i   (job_set),
-      .cmd_valid_i (mat_cmd_valid),
-      .cmd_ready_o (mat_cmd_ready),
-      .cmd_i       (mat_cmd),
-      .done_o      (mat_done),
-      .tag_hit_o   (mat_tag_hit),
-      .fp_valid_i  (fp_mat_valid),
-      .fp_ready_o  (fp_mat_ready),
-      .fp_i        (fp_mat),
-      .fz_valid_i  (fz_mat_valid),
-      .fz_ready_o  (fz_mat_ready),
-      .fz_i        (fz_mat),
-      .s_valid_i   (keys_s_valid),
-      .s_ready_o   (keys_s_ready),
-      .s_i         (keys_s),
-      .v_valid_i   (parse_mat_valid),
-      .v_ready_o   (parse_mat_ready),
-      .v_i         (parse_mat),
-      .row_req_i   (row_req),
-      .row_addr_i  (row_addr),
-      .row_s_i     (row_s),
-      .row_valid_o (row_valid),
-      .row_o       (row),
-      .v_o         (mat_v),
-      .v_loaded_o  (mat_v_loaded),
-      .sweep_done_o(mat_sweep_done),
-      .fault_o     (mat_fault),
-      .sec_o       (mat_sec)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .abort_i        (unit_abort),
+      .cfg_i          (cfg),
+      .cfg_set_i      (job_set),
+      .cmd_valid_i    (mat_cmd_valid),
+      .cmd_ready_o    (mat_cmd_ready),
+      .cmd_i          (mat_cmd),
+      .done_o         (mat_done),
+      .tag_hit_o      (mat_tag_hit),
+      .fp_valid_i     (fp_mat_valid),
+      .fp_ready_o     (fp_mat_ready),
+      .fp_i           (fp_mat),
+      .fz_valid_i     (fz_mat_valid),
+      .fz_ready_o     (fz_mat_ready),
+      .fz_i           (fz_mat),
+      .s_valid_i      (keys_s_valid),
+      .s_ready_o      (keys_s_ready),
+      .s_i            (keys_s),
+      .v_valid_i      (parse_mat_valid),
+      .v_ready_o      (parse_mat_ready),
+      .v_i            (parse_mat),
+      .row_req_i      (row_req),
+      .row_addr_i     (row_addr),
+      .row_s_i        (row_s),
+      .row_valid_o    (row_valid),
+      .row_o          (row),
+      .v_o            (mat_v),
+      .v_loaded_o     (mat_v_loaded),
+      .e_we_i         (e_we),
+      .e_write_i      (e_write),
+      .ep_start_i     (ep_start),
+      .ep_start_cfg_i (ep_start_cfg),
+      .ep_wr_valid_i  (ep_wr_valid),
+      .ep_wr_i        (ep_wr),
+      .ep_rd_valid_o  (ep_rd_valid),
+      .ep_rd_ready_i  (ep_rd_ready),
+      .ep_rd_o        (ep_rd),
+      .v_written_o    (v_written),
+      .v_show_i       (v_show),
+      .v_show_buffer_i(v_show_buffer),
+      .v_buf_o        (v_buf),
+      .sweep_done_o   (mat_sweep_done),
+      .fault_o        (mat_fault),
+      .sec_o          (mat_sec)
   );
 
   cel_tree u_tree (
