@@ -15,11 +15,12 @@ $(foreach c,$(DMA_CASES),$(eval $(call DMA_RULE,$(c),$(c),1)))
 $(eval $(call DMA_RULE,random_seed2,random,2))
 $(eval $(call DMA_RULE,abort_seed2,abort,2))
 
-# the same testbench built and run by Verilator with assertions on
+# the same testbench built and run by Verilator with assertions on, unoptimised
+# because the runs are short and the C++ build dominates
 .PHONY: test-dma_verilator
 test-dma_verilator:
 	@mkdir -p $(DMA_BUILD)/verilator
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 \
 	  --top-module tb -f $(DMA_DIR)/files.f --Mdir $(DMA_BUILD)/verilator -o tb_dma
 	$(DMA_BUILD)/verilator/tb_dma +test=random +seed=1
 	$(DMA_BUILD)/verilator/tb_dma +test=abort +seed=1

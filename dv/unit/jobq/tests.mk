@@ -14,11 +14,12 @@ endef
 
 $(foreach p,2 4 8,$(foreach c,$(JOBQ_CASES),$(eval $(call JOBQ_RULE,$(p),$(c)))))
 
-# the same testbench built and run by Verilator with assertions on
+# the same testbench built and run by Verilator with assertions on, unoptimised
+# because the runs are short and the C++ build dominates
 .PHONY: test-jobq_verilator
 test-jobq_verilator:
 	@mkdir -p $(JOBQ_BUILD)/verilator
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 \
 	  -GPREFETCH=4 --top-module tb -f $(JOBQ_DIR)/files.f --Mdir $(JOBQ_BUILD)/verilator -o tb_jobq
 	$(JOBQ_BUILD)/verilator/tb_jobq +test=ring +seed=1
 	$(JOBQ_BUILD)/verilator/tb_jobq +test=cpl_error +seed=1
