@@ -58,12 +58,15 @@ module cel_tree_ref
   assign split_round = (t_ext << 1) - q_nodes;
   assign first_leaf = t_ext - 1'b1;
 
-  function automatic logic [NODE_IDX_W-1:0] leaf_of(input logic [ROUND_W-1:0] round);
+  // tree shape passed in so that continuous assignments see every input
+  function automatic logic [NODE_IDX_W-1:0] leaf_of(
+      input logic [ROUND_W-1:0] round, input logic fast, input logic [NODE_IDX_W-1:0] split,
+      input logic [NODE_IDX_W-1:0] q, input logic [NODE_IDX_W-1:0] t);
     logic [NODE_IDX_W-1:0] r;
     r = NODE_IDX_W'(round);
-    if (fast_i) return r + NODE_IDX_W'(FAST_LEAF_BASE);
-    if (r < split_round) return r + q_nodes - 1'b1;
-    return r + q_nodes - 1'b1 - t_ext;
+    if (fast) return r + NODE_IDX_W'(FAST_LEAF_BASE);
+    if (r < split) return r + q - 1'b1;
+    return r + q - 1'b1 - t;
   endfunction
 
   // NODE BITS AND PARITY
@@ -83,7 +86,7 @@ module cel_tree_ref
   logic leaf_bit;
   logic internal_we;
 
-  assign leaf_addr = leaf_of(build_round_q);
+  assign leaf_addr = leaf_of(build_round_q, fast_i, split_round, q_nodes, t_ext);
   assign leaf_bit = chall2_i[build_round_q];
   assign leaf_we = (build_state_q == B_LEAVES);
   assign internal_we = (build_state_q == B_INTERNAL);
@@ -205,9 +208,9 @@ module cel_tree_ref
         Q_IDLE: begin
           if (query_i) begin
             query_state_q <= Q_LEAF;
-            leaf_q <= leaf_of(query_round_i);
-            walk_q <= leaf_of(query_round_i);
-            cover_q <= leaf_of(query_round_i);
+            leaf_q <= leaf_of(query_round_i, fast_i, split_round, q_nodes, t_ext);
+            walk_q <= leaf_of(query_round_i, fast_i, split_round, q_nodes, t_ext);
+            cover_q <= leaf_of(query_round_i, fast_i, split_round, q_nodes, t_ext);
           end
         end
         Q_LEAF: begin
