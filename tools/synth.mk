@@ -49,7 +49,9 @@ define synth_run
 	$(SYNTH) --run-record $(SYNTH_DIR)/$(1)/run.json $(SYNTH_SCRIPT) > $(SYNTH_DIR)/$(1)/synth.log 2>&1; \
 	status=$$?; \
 	grep -E 'ERROR|FLOW-04[0-9]' $(SYNTH_DIR)/$(1)/synth.log; \
-	exit $$status
+	test $$status -eq 0 || exit $$status; \
+	grep -q 'FLOW-040.* is met with' $(SYNTH_DIR)/$(1)/synth.log || \
+	  { echo "$(1): setup timing not met at the slow corner"; exit 1; }
 endef
 
 .PHONY: synth synth-unit elab-unit
