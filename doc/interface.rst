@@ -710,6 +710,8 @@ job at index x goes to entry x mod RING_SIZE.
 * The completion write waits until every data write of the job has its
   response, so firmware and the next job see the output. The next job may
   start once the completion write has been issued.
+* CPL_PROD counts a completion once the OKAY response of its write has
+  arrived.
 * A bus error on a completion write stops the ring with RING_ERROR; the
   engine fetches nothing more until RING_RESET.
 * ABORT names a ring index. It takes effect only if that job is running and

@@ -420,7 +420,8 @@ void top_reset(Env& env) {
                 ", STATUS.READY read as 0 in cycle " + std::to_string(last_not_ready));
   env.check(env.mem.ar_log[fetch].addr == ring, "first read after reset is descriptor 0");
   env.wait_until([&] { return env.pending() == 0; }, 200000, "the completion of the early doorbell");
-  env.check(env.cpl_prod() == 1, "CPL_PROD after the early doorbell job");
+  // CPL_PROD counts a completion once its write response has arrived
+  env.wait_until([&] { return env.cpl_prod() == 1; }, 2000, "CPL_PROD after the early doorbell job");
   env.consume(1);
 
   // a lifecycle change during a job
