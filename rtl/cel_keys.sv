@@ -305,7 +305,7 @@ module cel_keys
 
   assign cmd_ready_o = (state_q == KS_IDLE) && !zeroize_all_q && !abort_i;
   assign take_cmd = cmd_valid_i && cmd_ready_o;
-  assign cmd_built = (cmd_i.op != KEY_READ_SK) && (cmd_i.op != KEY_STORE_GEN);
+  assign cmd_built = (cmd_i.op != KEY_READ_SK) && (cmd_i.op != KEY_STORE_SK);
   assign seed_take = pack_valid_i && pack_ready_o;
   assign pack_ready_o = (state_q == KS_IMPORT_SEED) || abort_i;
   assign pack_elem_ready_o = ((state_q == KS_IMPORT_S) && (left_q != '0)) || abort_i;
@@ -508,7 +508,7 @@ module cel_keys
                  ((state_q == KS_READ) && read_done) ||
                  ((state_q == KS_ZERO) && (state_d == KS_IDLE)) ||
                  (state_q == KS_COMMIT));
-      // KEY_READ_SK and KEY_STORE_GEN are not built and fault instead of completing
+      // KEY_READ_SK and KEY_STORE_SK are not built and fault instead of completing
       fault_q <= (pending_q && (kind_q == READ_S ? s_double : seed_double)) ||
                  (take_cmd && !cmd_built);
       sec_q <= pending_q && (kind_q == READ_S ? s_single : seed_single);

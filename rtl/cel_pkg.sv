@@ -396,7 +396,9 @@ package cel_pkg;
     SEC_ARITH_Y = 3'd2,  // y from cel_arith, F_p
     SEC_MAT_V = 3'd3,  // v buffer from cel_mat, F_z
     SEC_SALT = 3'd4,  // salt bytes of the tree side
-    SEC_TREE = 3'd5  // byte stream from cel_tree
+    SEC_TREE = 3'd5,  // byte stream from cel_tree
+    SEC_KEY_SEEDPK = 3'd6,  // seed_pk bytes from cel_keys
+    SEC_KEY_S = 3'd7  // s elements from cel_keys, F_p
   } section_e;
 
   typedef struct packed {
@@ -417,15 +419,19 @@ package cel_pkg;
   // ---------------------------------------------------------------------------
   // CEL_KEYS COMMANDS
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    KEY_IMPORT = 3'd0,  // seed_pk bytes then s elements from cel_pack
-    KEY_READ_SEEDPK = 3'd1,  // seed_pk on the public absorb port
-    KEY_READ_S = 3'd2,  // s elements to cel_mat
-    KEY_READ_SK = 3'd3,  // seed_sk on the secret absorb port
-    KEY_STORE_GEN = 3'd4,  // KEYGEN: seed_sk, seed_pk and s
-    KEY_ZEROIZE = 3'd5,
-    KEY_SELECT = 3'd6,  // seed_pk_o := seed_pk of the slot
-    KEY_COMMIT = 3'd7  // imported slot becomes valid with verify policy
+  typedef enum logic [3:0] {
+    KEY_IMPORT = 4'd0,  // seed_pk bytes then s elements from cel_pack
+    KEY_READ_SEEDPK = 4'd1,  // seed_pk on the public absorb port
+    KEY_READ_S = 4'd2,  // s elements to cel_mat
+    KEY_READ_SK = 4'd3,  // seed_sk on the secret absorb port
+    KEY_STORE_SK = 4'd4,  // KEYGEN: seed_sk from the random bytes
+    KEY_ZEROIZE = 4'd5,
+    KEY_SELECT = 4'd6,  // seed_pk_o := seed_pk of the slot
+    KEY_COMMIT = 4'd7,  // imported slot becomes valid with verify policy
+    KEY_STORE_SEEDPK = 4'd8,  // KEYGEN: seed_pk from the squeeze stream
+    KEY_STORE_S = 4'd9,  // KEYGEN: s elements from cel_arith
+    KEY_EMIT_PK = 4'd10,  // seed_pk bytes and s elements towards cel_pack
+    KEY_COMMIT_SIGN = 4'd11  // generated slot becomes valid with sign and verify policy
   } key_op_e;
 
   typedef enum logic [1:0] {

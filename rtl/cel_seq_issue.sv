@@ -127,7 +127,7 @@ module cel_seq_issue
 
   always_comb begin
     key_next = '{
-        op: key_op_e'(word_i.op[2:0]),
+        op: key_op_e'(word_i.op[3:0]),
         slot: job_i.slot[SLOT_W-1:0],
         set: job_i.set[SET_W-1:0],
         gen: cfg_i.gen
