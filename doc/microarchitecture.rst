@@ -189,16 +189,36 @@ own g^x table pair and reduction constants, built through the load port
   to ``s_o`` (n - k elements) and y unchanged to ``y_o`` (n elements).
 * AR_RESPONSE(i): e' (nv elements) from ``fz_i`` and u' (n elements) from
   ``fp_i``; ``y = u' + chall1[i] g^e'`` to ``y_o``.
+* AR_KEYGEN_SYN: e-bar (or e_G-bar) from ``fz_i`` into cel_mat's e flops;
+  ``s = g^e H^T`` on ``s_o`` with ``s_keygen_o`` high, which steers it to
+  cel_keys.
+* AR_COMMIT(i): e' and u' of Sign round i; e' into the e' store,
+  ``v = e - e'`` into the free v buffer, ``s' = (g^v * u') H^T`` to ``s_o``.
+* AR_RESPONSE_STORED(i): as AR_RESPONSE with e' read back from the e' store.
+* AR_CLEAR: zero the chall1 memory and the result buffers.
 
 Results are double-buffered, so ``done_o`` pulses when a result is complete
 in its buffer and the next command may start while cel_pack drains it.
+cel_arith learns that a v buffer is complete from cel_mat's ``v_loaded_o``
+pulse, because cel_pack delivers y before v. A v buffer must have been packed
+by cel_pack before the second command after the one that wrote it starts to
+write again, which the sequencer's order of commands ensures.
+
+The row interface addresses one word per half and chunk: ``row_addr_o[h]``
+is the word address in half h and advances once per chunk of a row. With
+``row_s_o`` high the address is the chunk index within the s row, which
+cel_mat places after the k rows of V^T. The bank is 512 words deep at
+LANES = 4 and 256 words deep otherwise.
 
 cel_mat holds the matrix bank (V^T, W and the s row) behind RAM wrappers with
 SECDED on every word, the e' store, e, and two v buffers in flops. A row read
 returns data two cycles after the request (macro output registered, then
 SECDED decoded). MAT_EXPAND_V and MAT_EXPAND_W clear the cache tag when they
 start. MAT_TAG_SET sets it to (seed_pk, set, generation). MAT_LOAD_V fills
-the named v buffer, and ``v_o`` shows the buffer last loaded.
+the named v buffer, and ``v_o`` shows the buffer last loaded. The e' store
+holds four exponents per word with a written flag, and its check bits cover
+the word's address, so a read of an unwritten or misaddressed word is a
+fault. MAT_CLEAR zeroes it, e and both v buffers.
 
 cel_tree
 --------
@@ -319,7 +339,12 @@ The data read client delivers ``len`` bytes from ``addr`` as a contiguous
 byte stream to the destination in the command. The write client writes the
 bytes of ``wr_i`` to ``[addr, addr + len)``, with strobes for unaligned ends.
 ``rd_done_o`` and ``wr_done_o`` pulse when a command has finished, a write
-only once every B response has arrived. On a bus error the read client still
+only once every B response has arrived. The data read buffer holds 128 beats
+in a two-port RAM with SECDED, so eight 16-beat bursts can be outstanding
+while the consumer keeps up, and credits keep a stalled consumer from
+blocking descriptor reads. A stray response that no data command takes, or
+one during an abort, is reported on ``bus_error_o``; cel_jobq then stops the
+ring, or ends the running job with BUS_ERROR. On a bus error the read client still
 delivers the rest of the command's bytes as zeros and pulses ``rd_error_o``
 with ``rd_done_o``. ``abort_i`` drops the data client's commands and drains
 its outstanding bursts; descriptor and completion traffic continue.
