@@ -197,6 +197,14 @@ own g^x table pair and reduction constants, built through the load port
 * AR_RESPONSE_STORED(i): as AR_RESPONSE with e' read back from the e' store.
 * AR_CLEAR: zero the chall1 memory and the result buffers.
 
+Every command that takes e' (or e'_G, e or e_G) takes the whole vector at up
+to one beat per cycle, whatever the state of ``fp_i``, because the shake
+squeezes all e' bytes of a round before the first u' byte and FIFO Z cannot
+hold all of them at n = 256. The response commands buffer e' and its W
+expansion and then pair u'[j] with it, so u' element j is taken only once
+e'[j] has arrived. The e' of the next command is taken once the front end of
+the current one has finished, which is after its last u' element.
+
 Results are double-buffered, so ``done_o`` pulses when a result is complete
 in its buffer and the next command may start while cel_pack drains it.
 cel_arith learns that a v buffer is complete from cel_mat's ``v_loaded_o``

@@ -277,7 +277,7 @@ module cel_arith
   // ---------------------------------------------------------------------------
   logic [EPB_W-1:0] fp_avail, fz_avail, fzin_avail, epin_avail;
   elem_t [ELEMS_PER_BEAT-1:0] fp_elem, fz_elem, fzin_elem, epin_elem;
-  logic [EPB_W-1:0] fp_take, fz_take, fzin_take, epin_take;
+  logic [EPB_W-1:0] fp_take, fzin_take, epin_take;
   logic src_store;
 
   cel_arith_elem_in u_fp_in (
@@ -399,15 +399,22 @@ module cel_arith
   assign op_mac  = op_q inside {AR_VERIFY_ZERO, AR_KEYGEN_SYN, AR_COMMIT};
   assign op_resp = op_q inside {AR_RESPONSE, AR_RESPONSE_STORED};
 
-  // INTAKE: e' of AR_COMMIT to cel_mat, u' of AR_COMMIT and e of AR_KEYGEN_SYN to the slot
-  logic intake_on;
+  // INTAKE: e' of AR_COMMIT to cel_mat, u' of AR_COMMIT to the slot, and e, e' or e_G, e'_G
+  // of the other Sign and response commands into zvec
+  logic intake_on, zin_on;
   logic [N_W-1:0] ep_pos_q, zin_pos_q;
   logic [EPB_W-1:0] ep_take, u_take, zin_take;
   logic [N_W-1:0] ready_limit;
   logic [N_W-1:0] need_low, need_high;
+  logic [N_W-1:0] zin_base;
   logic clear_done;
 
+  // The whole e' vector is taken as fast as it arrives, whatever u' does, because the shake
+  // squeezes every e' byte of a round before the first u' byte and FIFO Z cannot hold them all.
   assign intake_on = (fe_q inside {FeChallenge, FeWPass, FeWWait, FeElemStart, FeElem}) && !kill;
+  assign zin_on = (intake_on || (fe_q == FeSlot)) &&
+      (op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED});
+  assign zin_base = rsdpg ? n_minus_m : '0;
 
   function automatic logic [EPB_W-1:0] min_take(input logic [EPB_W-1:0] avail,
                                                 input logic [N_W-1:0] left);
@@ -424,9 +431,7 @@ module cel_arith
       ep_take = min_take((fzin_avail < room) ? fzin_avail : room, nv - ep_pos_q);
       u_take  = min_take(fp_avail, n - y_in_pos_q);
     end
-    if (intake_on && (op_q == AR_KEYGEN_SYN) && !rsdpg) begin
-      zin_take = min_take(fzin_avail, n - zin_pos_q);
-    end
+    if (zin_on && !kill) zin_take = min_take(fz_avail, nv - zin_pos_q);
   end
 
   // elements of the matrix product whose inputs have arrived
@@ -435,7 +440,7 @@ module cel_arith
     if (op_q == AR_COMMIT) begin
       ready_limit = y_in_pos_q;
       if (!rsdpg && (v_written_i < ready_limit)) ready_limit = v_written_i;
-    end else if ((op_q == AR_KEYGEN_SYN) && !rsdpg) begin
+    end else if (!rsdpg && (op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED})) begin
       ready_limit = zin_pos_q;
     end
     need_low  = ((low_q + 1'b1) < k) ? low_q + N_W'(2) : low_q + 1'b1;
@@ -467,9 +472,9 @@ module cel_arith
 
   always_comb begin
     logic [EPB_W-1:0] avail;
-    avail = rsdpg ? fp_avail : ((fp_avail < fz_avail) ? fp_avail : fz_avail);
+    avail = fp_avail;
     if (avail > EPB_W'(2)) avail = EPB_W'(2);
-    if (32'(avail) > 32'(n - low_q)) avail = EPB_W'(n - low_q);
+    if (32'(avail) > 32'(ready_limit - low_q)) avail = EPB_W'(ready_limit - low_q);
     resp_count = 2'(avail);
   end
 
@@ -490,7 +495,6 @@ module cel_arith
     elem_b = '0;
     elem_add = '0;
     fp_take = '0;
-    fz_take = '0;
     y_ready_o = kill;
     unique case (fe_q)
       FeIdle: begin
@@ -590,9 +594,8 @@ module cel_arith
           elem_index = low_q;
           elem_pair = {resp_count == 2'd2, 1'b1};
           fp_take = EPB_W'(resp_count);
-          fz_take = rsdpg ? '0 : EPB_W'(resp_count);
           for (int unsigned e = 0; e < 2; e++) begin
-            elem_x[e]   = rsdpg ? pick(zvec_q, 32'(elem_index) + e) : fz_elem[e];
+            elem_x[e]   = pick(zvec_q, 32'(elem_index) + e);
             elem_b[e]   = chal_q;
             elem_add[e] = fp_elem[e];
           end
@@ -616,10 +619,6 @@ module cel_arith
       default: fe_d = FeIdle;
     endcase
 
-    // the W pass of a response or of KeyGen takes e'_G or e_G from the F_z stream
-    if ((fe_q == FeWWait) && (op_resp || (op_q == AR_KEYGEN_SYN)) && mac_elem_take) begin
-      fz_take = EPB_W'(1);
-    end
     if (op_q == AR_COMMIT) fp_take = u_take;
 
     if (kill) begin
@@ -631,12 +630,11 @@ module cel_arith
       mac_start = 1'b0;
       elem_valid = 1'b0;
       fp_take = '0;
-      fz_take = '0;
     end
   end
 
-  assign fzin_take = (src_store ? '0 : fz_take) | ep_take | zin_take;
-  assign epin_take = src_store ? fz_take : '0;
+  assign fzin_take = src_store ? '0 : (ep_take | zin_take);
+  assign epin_take = src_store ? zin_take : '0;
 
   assign clear_done = (fe_q == FeClear) && (fe_d == FeIdle) && !kill;
   assign ep_start_o = claim && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
@@ -811,8 +809,8 @@ module cel_arith
         mac_elem_valid = (mac_row_index < v_written_i);
         mac_elem = pick(v_buf_i[fe_slot_q], 32'(mac_row_index));
       end else begin
-        mac_elem_valid = (fz_avail != '0);
-        mac_elem = fz_elem[0];
+        mac_elem_valid = (mac_row_index < zin_pos_q);
+        mac_elem = pick(zvec_q, 32'(n_minus_m) + 32'(mac_row_index));
       end
     end else begin
       mac_elem_valid = upair_valid_q;
@@ -914,10 +912,10 @@ module cel_arith
         else sbank_q[mac_slot_q][c] <= mac_wb_data[c];
       end
     end
-    // u' of a commit and e of KeyGen, at most one beat a cycle and below n
+    // u' of a commit, and e or e' as it arrives, at most one beat a cycle
     for (int unsigned i = 0; i < ELEMS_PER_BEAT; i++) begin
       if (i < 32'(u_take)) ybank_q[fe_slot_q][8'(32'(y_in_pos_q)+i)] <= fp_elem[i];
-      if (i < 32'(zin_take)) zvec_q[8'(32'(zin_pos_q)+i)] <= fzin_elem[i];
+      if (i < 32'(zin_take)) zvec_q[8'(32'(zin_base)+32'(zin_pos_q)+i)] <= fz_elem[i];
     end
     if ((fe_q == FeClear) && (clear_q == '0)) begin
       ybank_q  <= '0;
@@ -1068,8 +1066,8 @@ module cel_arith
   `CEL_ASSERT(
       ArithOneVShow,
       !(s_fire && (s_pos_q == '0) && slot_has_v_q[s_ptr_q] && y_fire && (y_pos_q == '0) && slot_has_v_q[y_ptr_q]))
-  `CEL_ASSERT_DIS(ArithOneFzUser, $onehot0({fz_take != '0 && !src_store, ep_take != '0,
-                                            zin_take != '0}), kill)
+  `CEL_ASSERT_DIS(ArithOneFzUser, !((ep_take != '0) && (zin_take != '0)), kill)
+  `CEL_ASSERT_DIS(ArithZvecInRange, (zin_take != '0) |-> (zin_pos_q + N_W'(zin_take) <= nv), kill)
   `CEL_ASSERT_DIS(ArithTakeAvail, (fzin_take <= fzin_avail) && (epin_take <= epin_avail), kill)
   `CEL_ASSERT(ArithNoCmdBeforeSweep, cmd_ready_o |-> sweep_done_q)
   `CEL_ASSERT_DIS(ArithVAvailRange, !(v_loaded_i && (v_avail_q == 2'd3)), kill)

@@ -160,4 +160,5 @@ module tb_arith;
   `include "tb_arith_drive.svh"
   `include "tb_arith_tests.svh"
   `include "tb_arith_sign.svh"
+  `include "tb_arith_order.svh"
 endmodule

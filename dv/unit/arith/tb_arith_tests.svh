@@ -450,7 +450,18 @@ initial begin
 
   // each test task has one call site, which keeps the Verilator build small
   case (test)
-    "all":   parts = '{"basic", "large", "edge", "r1", "secded", "unbuilt", "sign", "large_sign"};
+    "all":
+    parts = '{
+        "basic",
+        "large",
+        "edge",
+        "r1",
+        "secded",
+        "unbuilt",
+        "sign",
+        "large_sign",
+        "ep_first"
+    };
     // the Verilator build runs the small sets only
     "short": parts = '{"basic", "secded", "unbuilt", "sign"};
     default: parts = '{test};
@@ -465,6 +476,7 @@ initial begin
       "unbuilt": test_unbuilt();
       "sign": test_sign();
       "large_sign": test_sign_large();
+      "ep_first": test_ep_first();
       default: begin
         $error("unknown test %s", parts[i]);
         errors++;
