@@ -112,8 +112,8 @@ module tb_sample;
   bit fault_expected = 0;
 
   // arithmetic-side pairing of F_p and F_z elements
-  localparam int PAIR_SLACK = 8;
   bit paired = 0;
+  int pair_n = 0;  // elements of e' and of u' in one round
   int port_elems[PORTS] = '{0, 0, 0, 0};
 
   // knobs of the running phase, in percent
@@ -227,10 +227,11 @@ module tb_sample;
       end
       out_ready[p] <= !chance(stall);
     end
-    // a consumer that pairs e'[j] with u'[j] and buffers a few elements
+    // The arithmetic unit takes e' of a round whole once u' of the previous round is complete,
+    // and takes u'[j] only after e'[j].
     if (paired) begin
-      out_ready[0] <= (port_elems[0] - port_elems[2] < PAIR_SLACK);
-      out_ready[2] <= (port_elems[2] - port_elems[0] < PAIR_SLACK);
+      out_ready[0] <= (port_elems[0] < port_elems[2]);
+      out_ready[2] <= (port_elems[2] < pair_n * (port_elems[0] / pair_n + 1));
     end
 
     // done and fault
@@ -908,12 +909,13 @@ module tb_sample;
   endtask
 
   // Rounds of e' and u' squeezed back to back from one output, as the shake
-  // does, into a consumer that takes them in pairs (AR_RESPONSE for RSDP).
+  // does, into a consumer that takes them as AR_RESPONSE does for RSDP.
   task automatic paired_rounds(int n, int p, int z, int rounds);
     sample_obj previous = null;
     set_moduli(p, z);
     set_knobs(0, 0, 0);
     paired = 1'b1;
+    pair_n = n;
     for (int k = 0; k < PORTS; k++) port_elems[k] = 0;
     for (int r = 0; r < rounds; r++) begin
       sample_obj e = add_random_elem(SMP_FZ, SDST_ARITH, n);
