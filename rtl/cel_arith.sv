@@ -72,213 +72,77 @@ module cel_arith
 );
   `include "cel_assert.svh"
 
-  localparam int unsigned HALF_COLS = LANES * COLS_PER_GROUP;
-  localparam int unsigned HALF_SHIFT = $clog2(HALF_COLS);
-  localparam int unsigned SWEEP_W = GTAB_ADDR_W + 1;
   localparam int unsigned KILL_CYCLES = 15;
   localparam int unsigned UFIFO_DEPTH = 8;
   localparam int unsigned UFIFO_W = 2 * (ELEM_W + 1);
-  localparam int unsigned INFLIGHT_W = 5;
-
-  localparam logic [1:0] DEST_FIFO = 2'd0;
-  localparam logic [1:0] DEST_ID_ROW = 2'd1;
-  localparam logic [1:0] DEST_Y = 2'd2;
-
-  typedef enum logic [3:0] {
-    FeIdle,
-    FeChall1Wait,
-    FeChall1,
-    FeSlot,
-    FeChallenge,
-    FeYIn,
-    FeVWait,
-    FeWPass,
-    FeWWait,
-    FeElemStart,
-    FeElem,
-    FeFlush,
-    FeClearWait,
-    FeClear
-  } fe_state_e;
-
-  // ---------------------------------------------------------------------------
-  // SWEEP, KILL AND COMMAND
-  // ---------------------------------------------------------------------------
-  logic [SWEEP_W-1:0] sweep_q;
-  logic sweep_done_q;
-  logic [3:0] kill_q;
-  logic kill;
-
-  fe_state_e fe_q, fe_d;
-  arith_op_e op_q;
-  logic [SET_W-1:0] set_q;
-  logic [ROUND_W-1:0] round_q;
-  red_const_t cst_q;
-  red_const_t const_q[PARAM_SETS];
-  logic rsdpg;
-  logic cmd_fire;
-  logic op_built;
-  logic bad_op;
 
   function automatic elem_t pick(input elem_t [MAX_N-1:0] vector, input int unsigned index);
     return (index < MAX_N) ? vector[index[7:0]] : '0;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // KILL
+  // ---------------------------------------------------------------------------
+  logic [3:0] kill_q;
+  logic kill;
+
   assign kill = abort_i || (kill_q != '0);
-  assign rsdpg = (cfg_i.desc.variant == VARIANT_RSDPG);
-  assign cmd_ready_o = sweep_done_q && (fe_q == FeIdle) && !kill;
-  assign cmd_fire = cmd_valid_i && cmd_ready_o;
-  assign op_built = cmd_i.op inside {AR_CHALL1_LOAD, AR_VERIFY_ZERO, AR_RESPONSE,
-                                     AR_KEYGEN_SYN, AR_COMMIT, AR_CLEAR, AR_RESPONSE_STORED};
-  assign bad_op = cmd_fire && !op_built;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q <= '0;
-      sweep_done_q <= 1'b0;
       kill_q <= '0;
-    end else begin
-      if (!sweep_done_q) begin
-        sweep_q <= sweep_q + 1'b1;
-        if (sweep_q == SWEEP_W'(PARAM_SETS * GTAB_DEPTH - 1)) sweep_done_q <= 1'b1;
-      end
-      if (abort_i) kill_q <= 4'(KILL_CYCLES);
-      else if (kill_q != '0) kill_q <= kill_q - 1'b1;
+    end else if (abort_i) begin
+      kill_q <= 4'(KILL_CYCLES);
+    end else if (kill_q != '0) begin
+      kill_q <= kill_q - 1'b1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // DESCRIPTOR LOAD
+  // SET SHAPE
   // ---------------------------------------------------------------------------
-  logic load_busy;
-  logic load_const_we;
-  logic [SET_W-1:0] load_const_set;
-  red_const_t load_const;
-  logic load_tab_we;
-  logic [GTAB_ADDR_W-1:0] load_tab_addr;
-  elem_t load_tab_data;
+  logic [N_W-1:0] n, k, n_minus_k, n_minus_m;
 
-  assign load_ready_o = sweep_done_q && !load_busy;
-
-  cel_arith_load u_load (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (load_valid_i && load_ready_o),
-      .set_i      (load_set_i),
-      .desc_i     (load_desc_i),
-      .busy_o     (load_busy),
-      .const_we_o (load_const_we),
-      .const_set_o(load_const_set),
-      .const_o    (load_const),
-      .tab_we_o   (load_tab_we),
-      .tab_addr_o (load_tab_addr),
-      .tab_data_o (load_tab_data),
-      .done_o     (load_done_o),
-      .ok_o       (load_ok_o)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < PARAM_SETS; s++) const_q[s] <= '0;
-    end else if (load_const_we) begin
-      const_q[load_const_set] <= load_const;
-    end
-  end
+  assign n = cfg_i.desc.n;
+  assign k = cfg_i.desc.k;
+  assign n_minus_k = cfg_i.n_minus_k;
+  assign n_minus_m = cfg_i.n_minus_m;
 
   // ---------------------------------------------------------------------------
-  // G^X TABLES: two copies, written together
+  // CONSTANTS AND G^X TABLES
   // ---------------------------------------------------------------------------
-  logic tab_we;
-  logic [GTAB_ADDR_W-1:0] tab_waddr;
-  logic [GTAB_WORD_W-1:0] tab_wword;
-  logic [GTAB_CHECK_W-1:0] tab_check;
+  logic sweep_done;
+  logic [CHALL1_ADDR_W-1:0] sweep_addr;
+  red_const_t cmd_const;
   logic [1:0] tab_re;
   logic [1:0][GTAB_ADDR_W-1:0] tab_raddr;
   logic [1:0][GTAB_WORD_W-1:0] tab_rword;
 
-  cel_secded_enc #(
-      .DATA_W(ELEM_W)
-  ) u_tab_enc (
-      .data_i (load_tab_data),
-      .check_o(tab_check)
-  );
-
-  assign tab_we = !sweep_done_q || load_tab_we;
-  assign tab_waddr = sweep_done_q ? load_tab_addr : GTAB_ADDR_W'(sweep_q);
-  assign tab_wword = sweep_done_q ? {tab_check, load_tab_data} : '0;
-
-  for (genvar copy = 0; copy < 2; copy++) begin : g_tab
-    cel_ram_2p #(
-        .WIDTH(GTAB_WORD_W),
-        .DEPTH(PARAM_SETS * GTAB_DEPTH)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .we_i   (tab_we),
-        .waddr_i(tab_waddr),
-        .wdata_i(tab_wword),
-        .re_i   (tab_re[copy]),
-        .raddr_i(tab_raddr[copy]),
-        .rdata_o(tab_rword[copy])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // CHALL1 MEMORY: two elements per word
-  // ---------------------------------------------------------------------------
-  logic ch1_we, ch1_we_q;
-  logic [CHALL1_ADDR_W-1:0] ch1_waddr, ch1_waddr_q;
-  logic [CHALL1_DATA_W-1:0] ch1_wdata, ch1_wdata_q;
-  logic [CHALL1_CHECK_W-1:0] ch1_check;
-  logic ch1_re;
-  logic [CHALL1_WORD_W-1:0] ch1_rword, ch1_rword_q;
-  logic [CHALL1_DATA_W-1:0] ch1_rdata;
-  logic ch1_single, ch1_double;
-  logic [T_W-1:0] ch1_count_q;
-  logic ch1_pending_q;
-  elem_t ch1_low_q;
-  logic [2:0] chal_wait_q;
-  elem_t chal_q;
-  logic ch1_clearing;
-  logic [CHALL1_ADDR_W:0] clear_q;
-
-  cel_secded_enc #(
-      .DATA_W(CHALL1_DATA_W)
-  ) u_ch1_enc (
-      .data_i (ch1_wdata_q),
-      .check_o(ch1_check)
-  );
-
-  cel_ram_2p #(
-      .WIDTH(CHALL1_WORD_W),
-      .DEPTH(CHALL1_DEPTH)
-  ) u_ch1_ram (
-      .clk_i(clk_i),
-      .we_i(!sweep_done_q || ch1_clearing || ch1_we_q),
-      .waddr_i(!sweep_done_q ? CHALL1_ADDR_W'(sweep_q) :
-               ch1_clearing ? CHALL1_ADDR_W'(clear_q) : ch1_waddr_q),
-      .wdata_i((!sweep_done_q || ch1_clearing) ? '0 : {ch1_check, ch1_wdata_q}),
-      .re_i(ch1_re),
-      .raddr_i(CHALL1_ADDR_W'(round_q >> 1)),
-      .rdata_o(ch1_rword)
-  );
-
-  cel_secded_dec #(
-      .DATA_W(CHALL1_DATA_W)
-  ) u_ch1_dec (
-      .data_i  (ch1_rword_q[CHALL1_DATA_W-1:0]),
-      .check_i (ch1_rword_q[CHALL1_WORD_W-1:CHALL1_DATA_W]),
-      .data_o  (ch1_rdata),
-      .single_o(ch1_single),
-      .double_o(ch1_double)
+  cel_arith_tables u_tables (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_valid_i(load_valid_i),
+      .load_ready_o(load_ready_o),
+      .load_set_i  (load_set_i),
+      .load_desc_i (load_desc_i),
+      .load_done_o (load_done_o),
+      .load_ok_o   (load_ok_o),
+      .sweep_done_o(sweep_done),
+      .sweep_addr_o(sweep_addr),
+      .const_set_i (cmd_i.set),
+      .const_o     (cmd_const),
+      .tab_re_i    (tab_re),
+      .tab_addr_i  (tab_raddr),
+      .tab_word_o  (tab_rword)
   );
 
   // ---------------------------------------------------------------------------
   // ELEMENT INPUTS
   // ---------------------------------------------------------------------------
-  logic [EPB_W-1:0] fp_avail, fz_avail, fzin_avail, epin_avail;
-  elem_t [ELEMS_PER_BEAT-1:0] fp_elem, fz_elem, fzin_elem, epin_elem;
+  logic [EPB_W-1:0] fp_avail, fzin_avail, epin_avail;
+  elem_t [ELEMS_PER_BEAT-1:0] fp_elem, fzin_elem, epin_elem;
   logic [EPB_W-1:0] fp_take, fzin_take, epin_take;
-  logic src_store;
+  logic ep_start;
 
   cel_arith_elem_in u_fp_in (
       .clk_i     (clk_i),
@@ -310,7 +174,7 @@ module cel_arith
   cel_arith_elem_in u_ep_in (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .clear_i   (kill || ep_start_o),
+      .clear_i   (kill || ep_start),
       .in_valid_i(ep_rd_valid_i),
       .in_ready_o(ep_rd_ready_o),
       .in_i      (ep_rd_i),
@@ -320,43 +184,32 @@ module cel_arith
       .take_i    (epin_take)
   );
 
-  assign src_store = (op_q == AR_RESPONSE_STORED);
-  assign fz_avail  = src_store ? epin_avail : fzin_avail;
-  assign fz_elem   = src_store ? epin_elem : fzin_elem;
-
   // ---------------------------------------------------------------------------
-  // RESULT SLOTS
+  // FRONT END
   // ---------------------------------------------------------------------------
   elem_t [1:0][MAX_N-1:0] ybank_q;
   elem_t [1:0][MAX_N-1:0] sbank_q;
   elem_t [MAX_N-1:0] id_row_q;
   elem_t [MAX_N-1:0] zvec_q;
-  logic [1:0] slot_busy_q, slot_complete_q, slot_ready_q, slot_has_s_q;
-  logic [1:0] slot_has_y_q, slot_has_v_q, slot_keygen_q;
-  logic [1:0] slot_s_sent_q, slot_y_sent_q;
-  logic claim_ptr_q, done_ptr_q, s_ptr_q, y_ptr_q;
-  logic fe_slot_q, mac_slot_q;
-  logic slot_free;
-  logic claim;
-  logic fe_complete;
-  logic mac_complete;
-  logic done_fire;
-  logic [N_W-1:0] y_pos_q, s_pos_q;
-  logic y_fire, s_fire, y_last, s_last, s_skip, y_skip;
 
-  assign slot_free = !slot_busy_q[claim_ptr_q] && !slot_complete_q[claim_ptr_q] &&
-      !slot_ready_q[claim_ptr_q];
-  assign done_fire = slot_complete_q[done_ptr_q] && !kill;
-
-  // ---------------------------------------------------------------------------
-  // FRONT END
-  // ---------------------------------------------------------------------------
-  logic [N_W-1:0] y_in_pos_q;
-  logic [1:0] v_avail_q;
-  logic v_consume;
-  logic [N_W-1:0] low_q, high_q;
-  logic [INFLIGHT_W-1:0] inflight_q, fifo_credit_q;
-  logic id_ready_q;
+  arith_op_e op;
+  logic [SET_W-1:0] set;
+  red_const_t cst;
+  logic op_built;
+  logic fe_done, fe_idle;
+  logic slot_free, slot_claim_ptr, slots_idle, slots_settled, slots_done;
+  logic claim, fe_slot, fe_complete;
+  logic ch1_start, ch1_load, ch1_load_end, ch1_read, ch1_capture, ch1_check;
+  logic [EPB_W-1:0] ch1_take;
+  logic [ROUND_W-1:0] ch1_round;
+  elem_t chal;
+  logic clear, clear_vectors;
+  logic [CHALL1_ADDR_W-1:0] clear_addr;
+  logic y_in;
+  logic [N_W-1:0] y_in_pos;
+  logic [EPB_W-1:0] u_take, zin_take;
+  logic [N_W-1:0] zin_index, zin_pos;
+  elem_t [ELEMS_PER_BEAT-1:0] zin_elem;
 
   logic elem_valid;
   logic [N_W-1:0] elem_index;
@@ -370,381 +223,129 @@ module cel_arith
   elem_t [1:0] out_result;
   logic elem_sec, elem_ded;
 
-  logic mac_start, mac_busy, mac_done;
-  pass_cfg_t mac_cfg;
-  logic mac_w_pass_q;
-  red_const_t mac_const_q;
-  elem_t mac_s_elem_q;
-  logic mac_elem_valid, mac_elem_take;
-  elem_t mac_elem;
-  logic [N_W-1:0] mac_row_index;
-  logic mac_wb_valid;
-  logic [MAX_N-1:0] mac_wb_en;
-  elem_t [MAX_N-1:0] mac_wb_data;
-
   logic ufifo_push, ufifo_pop, ufifo_valid, ufifo_ready;
   logic [UFIFO_W-1:0] ufifo_wdata, ufifo_rdata;
   logic [$clog2(UFIFO_DEPTH+1)-1:0] ufifo_level;
-  logic [UFIFO_W-1:0] upair_q;
-  logic upair_valid_q, upair_second_q;
 
-  logic [N_W-1:0] n, k, n_minus_k, n_minus_m, nv;
-  logic [2:0] chunks_v, chunks_w;
-  logic pair_low_ok, pair_high_ok;
-  logic [1:0] resp_count;
-  logic elem_done;
+  logic mac_start, mac_busy, mac_done;
+  pass_cfg_t mac_cfg;
+  logic id_ready;
 
-  // operation classes
-  logic op_mac, op_resp;
-  assign op_mac  = op_q inside {AR_VERIFY_ZERO, AR_KEYGEN_SYN, AR_COMMIT};
-  assign op_resp = op_q inside {AR_RESPONSE, AR_RESPONSE_STORED};
+  cel_arith_front #(
+      .LANES      (LANES),
+      .UFIFO_DEPTH(UFIFO_DEPTH)
+  ) u_front (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .kill_i          (kill),
+      .sweep_done_i    (sweep_done),
+      .cfg_i           (cfg_i),
+      .cmd_valid_i     (cmd_valid_i),
+      .cmd_ready_o     (cmd_ready_o),
+      .cmd_i           (cmd_i),
+      .op_built_o      (op_built),
+      .cmd_const_i     (cmd_const),
+      .op_o            (op),
+      .set_o           (set),
+      .const_o         (cst),
+      .done_o          (fe_done),
+      .idle_o          (fe_idle),
+      .slot_free_i     (slot_free),
+      .slot_claim_ptr_i(slot_claim_ptr),
+      .slots_idle_i    (slots_idle),
+      .slots_settled_i (slots_settled),
+      .claim_o         (claim),
+      .fe_slot_o       (fe_slot),
+      .fe_complete_o   (fe_complete),
+      .ch1_start_o     (ch1_start),
+      .ch1_load_o      (ch1_load),
+      .ch1_take_i      (ch1_take),
+      .ch1_load_end_i  (ch1_load_end),
+      .ch1_read_o      (ch1_read),
+      .ch1_round_o     (ch1_round),
+      .ch1_capture_o   (ch1_capture),
+      .ch1_check_o     (ch1_check),
+      .chal_i          (chal),
+      .clear_o         (clear),
+      .clear_addr_o    (clear_addr),
+      .clear_vectors_o (clear_vectors),
+      .fp_avail_i      (fp_avail),
+      .fp_elem_i       (fp_elem),
+      .fp_take_o       (fp_take),
+      .fzin_avail_i    (fzin_avail),
+      .fzin_elem_i     (fzin_elem),
+      .fzin_take_o     (fzin_take),
+      .epin_avail_i    (epin_avail),
+      .epin_elem_i     (epin_elem),
+      .epin_take_o     (epin_take),
+      .y_valid_i       (y_valid_i),
+      .y_ready_o       (y_ready_o),
+      .y_count_i       (y_i.count),
+      .v_i             (v_i),
+      .v_loaded_i      (v_loaded_i),
+      .v_buf_i         (v_buf_i),
+      .v_written_i     (v_written_i),
+      .ybank_i         (ybank_q),
+      .zvec_i          (zvec_q),
+      .y_in_o          (y_in),
+      .y_in_pos_o      (y_in_pos),
+      .u_take_o        (u_take),
+      .zin_take_o      (zin_take),
+      .zin_index_o     (zin_index),
+      .zin_pos_o       (zin_pos),
+      .zin_elem_o      (zin_elem),
+      .elem_valid_o    (elem_valid),
+      .elem_index_o    (elem_index),
+      .elem_pair_o     (elem_pair),
+      .elem_dest_o     (elem_dest),
+      .elem_x_o        (elem_x),
+      .elem_b_o        (elem_b),
+      .elem_add_o      (elem_add),
+      .out_valid_i     (out_valid),
+      .ufifo_level_i   (ufifo_level),
+      .ufifo_push_i    (ufifo_push),
+      .mac_busy_i      (mac_busy),
+      .mac_done_i      (mac_done),
+      .mac_start_o     (mac_start),
+      .mac_cfg_o       (mac_cfg),
+      .id_ready_o      (id_ready),
+      .e_we_o          (e_we_o),
+      .e_write_o       (e_write_o),
+      .ep_start_o      (ep_start),
+      .ep_start_cfg_o  (ep_start_cfg_o),
+      .ep_wr_valid_o   (ep_wr_valid_o),
+      .ep_wr_o         (ep_wr_o)
+  );
 
-  // INTAKE: e' of AR_COMMIT to cel_mat, u' of AR_COMMIT to the slot, and e, e' or e_G, e'_G
-  // of the other Sign and response commands into zvec
-  logic intake_on, zin_on;
-  logic [N_W-1:0] ep_pos_q, zin_pos_q;
-  logic [EPB_W-1:0] ep_take, u_take, zin_take;
-  logic [N_W-1:0] ready_limit;
-  logic [N_W-1:0] need_low, need_high;
-  logic [N_W-1:0] zin_base;
-  logic clear_done;
+  assign ep_start_o = ep_start;
 
-  // The whole e' vector is taken as fast as it arrives, whatever u' does, because the shake
-  // squeezes every e' byte of a round before the first u' byte and FIFO Z cannot hold them all.
-  assign intake_on = (fe_q inside {FeChallenge, FeWPass, FeWWait, FeElemStart, FeElem}) && !kill;
-  assign zin_on = (intake_on || (fe_q == FeSlot)) &&
-      (op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED});
-  assign zin_base = rsdpg ? n_minus_m : '0;
+  // ---------------------------------------------------------------------------
+  // CHALL1 MEMORY
+  // ---------------------------------------------------------------------------
+  logic ch1_single, ch1_double;
 
-  function automatic logic [EPB_W-1:0] min_take(input logic [EPB_W-1:0] avail,
-                                                input logic [N_W-1:0] left);
-    return (N_W'(avail) < left) ? avail : EPB_W'(left);
-  endfunction
-
-  always_comb begin
-    logic [EPB_W-1:0] room;
-    room = EPB_W'(EST_ELEMS) - EPB_W'(ep_pos_q[1:0]);
-    ep_take = '0;
-    u_take = '0;
-    zin_take = '0;
-    if (intake_on && (op_q == AR_COMMIT)) begin
-      ep_take = min_take((fzin_avail < room) ? fzin_avail : room, nv - ep_pos_q);
-      u_take  = min_take(fp_avail, n - y_in_pos_q);
-    end
-    if (zin_on && !kill) zin_take = min_take(fz_avail, nv - zin_pos_q);
-  end
-
-  // elements of the matrix product whose inputs have arrived
-  always_comb begin
-    ready_limit = n;
-    if (op_q == AR_COMMIT) begin
-      ready_limit = y_in_pos_q;
-      if (!rsdpg && (v_written_i < ready_limit)) ready_limit = v_written_i;
-    end else if (!rsdpg && (op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED})) begin
-      ready_limit = zin_pos_q;
-    end
-    need_low  = ((low_q + 1'b1) < k) ? low_q + N_W'(2) : low_q + 1'b1;
-    need_high = ((high_q + 1'b1) < n) ? high_q + N_W'(2) : high_q + 1'b1;
-  end
-
-  assign ep_wr_valid_o = (ep_take != '0);
-  always_comb begin
-    ep_wr_o = '0;
-    ep_wr_o.elem = fzin_elem;
-    ep_wr_o.count = ep_take;
-    ep_wr_o.last = (ep_pos_q + N_W'(ep_take) == nv);
-  end
-
-  assign n = cfg_i.desc.n;
-  assign k = cfg_i.desc.k;
-  assign n_minus_k = cfg_i.n_minus_k;
-  assign n_minus_m = cfg_i.n_minus_m;
-  assign nv = cfg_i.v_count;
-  assign chunks_v = rsdpg ? 3'((32'(n_minus_k) + HALF_COLS - 1) >> HALF_SHIFT) :
-      3'((32'(n_minus_k) + 2 * HALF_COLS - 1) >> (HALF_SHIFT + 1));
-  assign chunks_w = 3'((32'(cfg_i.n_minus_m) + HALF_COLS - 1) >> HALF_SHIFT);
-
-  assign pair_low_ok = (low_q < k) && ((INFLIGHT_W'(ufifo_level) + fifo_credit_q) <
-      INFLIGHT_W'(UFIFO_DEPTH)) && (need_low <= ready_limit);
-  assign pair_high_ok = (high_q < n) && (need_high <= ready_limit);
-  assign elem_done = op_mac ? ((low_q >= k) && (high_q >= n) &&
-                               ((op_q != AR_COMMIT) || (ep_pos_q == nv))) : (low_q >= n);
-
-  always_comb begin
-    logic [EPB_W-1:0] avail;
-    avail = fp_avail;
-    if (avail > EPB_W'(2)) avail = EPB_W'(2);
-    if (32'(avail) > 32'(ready_limit - low_q)) avail = EPB_W'(ready_limit - low_q);
-    resp_count = 2'(avail);
-  end
-
-  // front-end sequence
-  always_comb begin
-    fe_d = fe_q;
-    claim = 1'b0;
-    ch1_re = 1'b0;
-    fe_complete = 1'b0;
-    v_consume = 1'b0;
-    mac_start = 1'b0;
-    mac_cfg = '0;
-    elem_valid = 1'b0;
-    elem_index = '0;
-    elem_pair = '0;
-    elem_dest = DEST_Y;
-    elem_x = '0;
-    elem_b = '0;
-    elem_add = '0;
-    fp_take = '0;
-    y_ready_o = kill;
-    unique case (fe_q)
-      FeIdle: begin
-        if (cmd_fire && op_built) begin
-          unique case (cmd_i.op)
-            AR_CHALL1_LOAD: fe_d = FeChall1Wait;
-            AR_CLEAR: fe_d = FeClearWait;
-            default: fe_d = FeSlot;
-          endcase
-        end
-      end
-      FeClearWait: begin
-        if (((slot_busy_q | slot_complete_q | slot_ready_q) == '0) && !mac_busy) fe_d = FeClear;
-      end
-      FeClear: if (clear_q == (CHALL1_ADDR_W + 1)'(CHALL1_DEPTH - 1)) fe_d = FeIdle;
-      FeChall1Wait: if ((slot_busy_q | slot_complete_q) == '0) fe_d = FeChall1;
-      FeChall1: begin
-        if (ch1_pending_q) begin
-          fp_take = (fp_avail != '0) ? EPB_W'(1) : '0;
-        end else if ((fp_avail >= EPB_W'(2)) && (ch1_count_q + T_W'(2) <= cfg_i.desc.t)) begin
-          fp_take = EPB_W'(2);
-        end else if (fp_avail != '0) begin
-          fp_take = EPB_W'(1);
-        end
-        if (ch1_we && (ch1_count_q + T_W'(fp_take) == cfg_i.desc.t)) fe_d = FeIdle;
-      end
-      FeSlot: begin
-        if (slot_free) begin
-          claim  = 1'b1;
-          ch1_re = 1'b1;
-          fe_d   = FeChallenge;
-        end
-      end
-      FeChallenge: begin
-        if (chal_wait_q == 3'd3) begin
-          if (op_q == AR_VERIFY_ZERO) fe_d = FeYIn;
-          else fe_d = rsdpg ? FeWPass : FeElemStart;
-        end
-      end
-      FeYIn: begin
-        y_ready_o = 1'b1;
-        if (y_valid_i && (y_in_pos_q + N_W'(y_i.count) >= n)) fe_d = FeVWait;
-      end
-      FeVWait: if (v_avail_q != '0) fe_d = rsdpg ? FeWPass : FeElemStart;
-      FeWPass: begin
-        if (!mac_busy) begin
-          mac_start = 1'b1;
-          mac_cfg.half = 2'b01;
-          mac_cfg.reduce_z = 1'b1;
-          mac_cfg.rows = cfg_i.desc.m;
-          mac_cfg.chunks = chunks_w;
-          mac_cfg.cols = n_minus_m;
-          fe_d = FeWWait;
-        end
-      end
-      FeWWait: if (mac_done) fe_d = FeElemStart;
-      FeElemStart: begin
-        if (op_mac) begin
-          if (!mac_busy) begin
-            mac_start = 1'b1;
-            mac_cfg.half = rsdpg ? 2'b10 : 2'b11;
-            mac_cfg.dual = !rsdpg;
-            mac_cfg.rows = k;
-            mac_cfg.chunks = chunks_v;
-            mac_cfg.s_row = (op_q == AR_VERIFY_ZERO);
-            mac_cfg.id_row = 1'b1;
-            mac_cfg.cols = n_minus_k;
-            fe_d = FeElem;
-          end
-        end else begin
-          fe_d = FeElem;
-        end
-      end
-      FeElem: begin
-        if (op_mac) begin
-          if (pair_low_ok || pair_high_ok) begin
-            elem_valid = 1'b1;
-            if (pair_low_ok) begin
-              elem_index = low_q;
-              elem_pair  = {(low_q + 1'b1) < k, 1'b1};
-              elem_dest  = DEST_FIFO;
-            end else begin
-              elem_index = high_q;
-              elem_pair  = {(high_q + 1'b1) < n, 1'b1};
-              elem_dest  = DEST_ID_ROW;
-            end
-            for (int unsigned e = 0; e < 2; e++) begin
-              if (rsdpg || (op_q == AR_KEYGEN_SYN)) elem_x[e] = pick(zvec_q, 32'(elem_index) + e);
-              else if (op_q == AR_COMMIT) elem_x[e] = pick(v_buf_i[fe_slot_q], 32'(elem_index) + e);
-              else elem_x[e] = pick(v_i, 32'(elem_index) + e);
-              elem_b[e] = (op_q == AR_KEYGEN_SYN) ? ELEM_W'(1) :
-                  pick(ybank_q[fe_slot_q], 32'(elem_index) + e);
-            end
-          end
-        end else if (resp_count != '0) begin
-          elem_valid = 1'b1;
-          elem_index = low_q;
-          elem_pair = {resp_count == 2'd2, 1'b1};
-          fp_take = EPB_W'(resp_count);
-          for (int unsigned e = 0; e < 2; e++) begin
-            elem_x[e]   = pick(zvec_q, 32'(elem_index) + e);
-            elem_b[e]   = chal_q;
-            elem_add[e] = fp_elem[e];
-          end
-        end
-        for (int unsigned e = 0; e < 2; e++) begin
-          if (!elem_pair[e]) begin
-            elem_x[e]   = '0;
-            elem_b[e]   = '0;
-            elem_add[e] = '0;
-          end
-        end
-        if (elem_done) fe_d = FeFlush;
-      end
-      FeFlush: begin
-        if (inflight_q == '0) begin
-          fe_d = FeIdle;
-          if (op_q == AR_VERIFY_ZERO) v_consume = 1'b1;
-          if (op_resp) fe_complete = 1'b1;
-        end
-      end
-      default: fe_d = FeIdle;
-    endcase
-
-    if (op_q == AR_COMMIT) fp_take = u_take;
-
-    if (kill) begin
-      fe_d = FeIdle;
-      claim = 1'b0;
-      ch1_re = 1'b0;
-      fe_complete = 1'b0;
-      v_consume = 1'b0;
-      mac_start = 1'b0;
-      elem_valid = 1'b0;
-      fp_take = '0;
-    end
-  end
-
-  assign fzin_take = src_store ? '0 : (ep_take | zin_take);
-  assign epin_take = src_store ? zin_take : '0;
-
-  assign clear_done = (fe_q == FeClear) && (fe_d == FeIdle) && !kill;
-  assign ep_start_o = claim && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
-  assign ep_start_cfg_o = '{read: src_store, round: round_q, buffer: claim_ptr_q};
-  assign e_we_o = elem_valid && (fe_q == FeElem) && (op_q == AR_KEYGEN_SYN);
-  assign e_write_o = '{index: elem_index, valid: elem_pair, elem: elem_x};
-
-  // chall1 writes
-  always_comb begin
-    ch1_we = 1'b0;
-    ch1_waddr = CHALL1_ADDR_W'(ch1_count_q >> 1);
-    ch1_wdata = '0;
-    if ((fe_q == FeChall1) && (fp_take != '0)) begin
-      if (ch1_pending_q) begin
-        ch1_we = 1'b1;
-        ch1_wdata = {fp_elem[0], ch1_low_q};
-      end else if (fp_take == EPB_W'(2)) begin
-        ch1_we = 1'b1;
-        ch1_wdata = {fp_elem[1], fp_elem[0]};
-      end else if (ch1_count_q + 1'b1 == cfg_i.desc.t) begin
-        ch1_we = 1'b1;
-        ch1_wdata = {ELEM_W'(0), fp_elem[0]};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fe_q <= FeIdle;
-      op_q <= AR_CHALL1_LOAD;
-      set_q <= '0;
-      round_q <= '0;
-      cst_q <= '0;
-      ch1_we_q <= 1'b0;
-      ch1_count_q <= '0;
-      ch1_pending_q <= 1'b0;
-      chal_wait_q <= '0;
-      y_in_pos_q <= '0;
-      v_avail_q <= '0;
-      low_q <= '0;
-      high_q <= '0;
-      inflight_q <= '0;
-      fifo_credit_q <= '0;
-      id_ready_q <= 1'b0;
-      fe_slot_q <= 1'b0;
-      ep_pos_q <= '0;
-      zin_pos_q <= '0;
-      clear_q <= '0;
-    end else begin
-      fe_q <= fe_d;
-      ch1_we_q <= ch1_we;
-      if (cmd_fire) begin
-        op_q <= cmd_i.op;
-        set_q <= cmd_i.set;
-        round_q <= cmd_i.round;
-        cst_q <= const_q[cmd_i.set];
-        ch1_count_q <= '0;
-        ch1_pending_q <= 1'b0;
-        y_in_pos_q <= '0;
-        low_q <= '0;
-        high_q <= k;
-        ep_pos_q <= '0;
-        zin_pos_q <= '0;
-      end else begin
-        ep_pos_q  <= ep_pos_q + N_W'(ep_take);
-        zin_pos_q <= zin_pos_q + N_W'(zin_take);
-        if (op_q == AR_COMMIT) y_in_pos_q <= y_in_pos_q + N_W'(u_take);
-      end
-      clear_q <= (fe_q == FeClear) ? clear_q + 1'b1 : '0;
-      if (fe_q == FeChall1) begin
-        ch1_count_q <= ch1_count_q + T_W'(fp_take);
-        if (fp_take != '0) ch1_pending_q <= !ch1_we;
-      end
-      chal_wait_q <= (fe_q == FeChallenge) ? chal_wait_q + 3'd1 : '0;
-      if (claim) fe_slot_q <= claim_ptr_q;
-      if ((fe_q == FeYIn) && y_valid_i) y_in_pos_q <= y_in_pos_q + N_W'(y_i.count);
-
-      // v buffers loaded by cel_mat and not yet used
-      v_avail_q <= v_avail_q + 2'(v_loaded_i) - 2'(v_consume);
-
-      if (elem_valid) begin
-        if (elem_dest == DEST_ID_ROW) high_q <= high_q + N_W'(2);
-        else low_q <= low_q + (op_mac ? N_W'(2) : N_W'(resp_count));
-      end
-      inflight_q <= inflight_q + INFLIGHT_W'(elem_valid) - INFLIGHT_W'(out_valid);
-      fifo_credit_q <= fifo_credit_q + INFLIGHT_W'(elem_valid && (elem_dest == DEST_FIFO)) -
-          INFLIGHT_W'(ufifo_push);
-      if (mac_start && !mac_cfg.reduce_z) id_ready_q <= 1'b0;
-      if ((fe_q == FeFlush) && (fe_d == FeIdle) && op_mac) id_ready_q <= 1'b1;
-
-      if (kill) begin
-        v_avail_q <= '0;
-        inflight_q <= '0;
-        fifo_credit_q <= '0;
-        id_ready_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!ch1_pending_q) ch1_low_q <= fp_elem[0];
-    if (ch1_we) begin
-      ch1_waddr_q <= ch1_waddr;
-      ch1_wdata_q <= ch1_wdata;
-    end
-    ch1_rword_q <= ch1_rword;
-    if (chal_wait_q == 3'd2) begin
-      chal_q <= round_q[0] ? ch1_rdata[CHALL1_DATA_W-1:ELEM_W] : ch1_rdata[ELEM_W-1:0];
-    end
-  end
+  cel_arith_chall1 u_chall1 (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .t_i         (cfg_i.desc.t),
+      .sweep_i     (!sweep_done),
+      .sweep_addr_i(sweep_addr),
+      .clear_i     (clear),
+      .clear_addr_i(clear_addr),
+      .start_i     (ch1_start),
+      .load_i      (ch1_load),
+      .avail_i     (fp_avail),
+      .elem_i      (fp_elem[1:0]),
+      .take_o      (ch1_take),
+      .load_end_o  (ch1_load_end),
+      .read_i      (ch1_read),
+      .round_i     (ch1_round),
+      .capture_i   (ch1_capture),
+      .check_i     (ch1_check),
+      .chal_o      (chal),
+      .single_o    (ch1_single),
+      .double_o    (ch1_double)
+  );
 
   // ---------------------------------------------------------------------------
   // ELEMENT PIPELINE
@@ -753,8 +354,8 @@ module cel_arith
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .kill_i      (kill),
-      .set_i       (set_q),
-      .const_i     (cst_q),
+      .set_i       (set),
+      .const_i     (cst),
       .valid_i     (elem_valid),
       .index_i     (elem_index),
       .elem_valid_i(elem_pair),
@@ -797,19 +398,33 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // MATRIX PASSES
   // ---------------------------------------------------------------------------
+  logic mac_w_pass_q;
+  logic mac_slot_q;
+  red_const_t mac_const_q;
+  elem_t mac_s_elem_q;
+  logic mac_elem_valid, mac_elem_take;
+  elem_t mac_elem;
+  logic [N_W-1:0] mac_row_index;
+  logic mac_wb_valid;
+  logic [MAX_N-1:0] mac_wb_en;
+  elem_t [MAX_N-1:0] mac_wb_data;
+  logic mac_complete;
+  logic [UFIFO_W-1:0] upair_q;
+  logic upair_valid_q, upair_second_q;
+
   always_comb begin
     mac_elem_valid = 1'b0;
     mac_elem = '0;
     ufifo_pop = 1'b0;
     if (mac_w_pass_q) begin
-      if (op_q == AR_VERIFY_ZERO) begin
+      if (op == AR_VERIFY_ZERO) begin
         mac_elem_valid = 1'b1;
         mac_elem = pick(v_i, 32'(mac_row_index));
-      end else if (op_q == AR_COMMIT) begin
+      end else if (op == AR_COMMIT) begin
         mac_elem_valid = (mac_row_index < v_written_i);
-        mac_elem = pick(v_buf_i[fe_slot_q], 32'(mac_row_index));
+        mac_elem = pick(v_buf_i[fe_slot], 32'(mac_row_index));
       end else begin
-        mac_elem_valid = (mac_row_index < zin_pos_q);
+        mac_elem_valid = (mac_row_index < zin_pos);
         mac_elem = pick(zvec_q, 32'(n_minus_m) + 32'(mac_row_index));
       end
     end else begin
@@ -840,9 +455,9 @@ module cel_arith
       end
       if (mac_start) begin
         mac_w_pass_q <= mac_cfg.reduce_z;
-        mac_slot_q   <= fe_slot_q;
-        mac_const_q  <= cst_q;
-        mac_s_elem_q <= cst_q.p - chal_q;
+        mac_slot_q   <= fe_slot;
+        mac_const_q  <= cst;
+        mac_s_elem_q <= cst.p - chal;
       end
     end
   end
@@ -867,7 +482,7 @@ module cel_arith
       .elem_take_o (mac_elem_take),
       .row_index_o (mac_row_index),
       .s_elem_i    (mac_s_elem_q),
-      .id_ready_i  (id_ready_q),
+      .id_ready_i  (id_ready),
       .id_row_i    (id_row_q),
       .row_req_o   (row_req_o),
       .row_addr_o  (row_addr_o),
@@ -884,18 +499,15 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // VECTOR REGISTERS
   // ---------------------------------------------------------------------------
-  assign ch1_clearing = (fe_q == FeClear);
-
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < MAX_N; c++) begin
       // y from the parser, u' of a commit, or the response sums
-      if ((fe_q == FeYIn) && y_valid_i && (c >= 32'(y_in_pos_q)) &&
-          (c < 32'(y_in_pos_q) + 32'(y_i.count))) begin
-        ybank_q[fe_slot_q][c] <= y_i.elem[c-32'(y_in_pos_q)];
+      if (y_in && (c >= 32'(y_in_pos)) && (c < 32'(y_in_pos) + 32'(y_i.count))) begin
+        ybank_q[fe_slot][c] <= y_i.elem[c-32'(y_in_pos)];
       end
       for (int unsigned e = 0; e < 2; e++) begin
         if (out_valid && out_pair[e] && (c == 32'(out_index) + e)) begin
-          if (out_dest == DEST_Y) ybank_q[fe_slot_q][c] <= out_result[e];
+          if (out_dest == DEST_Y) ybank_q[fe_slot][c] <= out_result[e];
         end
         if (out_valid && out_pair[e] && (out_dest == DEST_ID_ROW) &&
             (c + 32'(k) == 32'(out_index) + e)) begin
@@ -914,10 +526,10 @@ module cel_arith
     end
     // u' of a commit, and e or e' as it arrives, at most one beat a cycle
     for (int unsigned i = 0; i < ELEMS_PER_BEAT; i++) begin
-      if (i < 32'(u_take)) ybank_q[fe_slot_q][8'(32'(y_in_pos_q)+i)] <= fp_elem[i];
-      if (i < 32'(zin_take)) zvec_q[8'(32'(zin_base)+32'(zin_pos_q)+i)] <= fz_elem[i];
+      if (i < 32'(u_take)) ybank_q[fe_slot][8'(32'(y_in_pos)+i)] <= fp_elem[i];
+      if (i < 32'(zin_take)) zvec_q[8'(32'(zin_index)+i)] <= zin_elem[i];
     end
-    if ((fe_q == FeClear) && (clear_q == '0)) begin
+    if (clear_vectors) begin
       ybank_q  <= '0;
       sbank_q  <= '0;
       id_row_q <= '0;
@@ -926,158 +538,75 @@ module cel_arith
   end
 
   // ---------------------------------------------------------------------------
-  // SLOT STATE AND OUTPUT STREAMS
+  // RESULT SLOTS
   // ---------------------------------------------------------------------------
-  assign y_valid_o = slot_ready_q[y_ptr_q] && slot_has_y_q[y_ptr_q] && !slot_y_sent_q[y_ptr_q] &&
-      !kill;
-  assign y_skip = slot_ready_q[y_ptr_q] && !slot_has_y_q[y_ptr_q] && !slot_y_sent_q[y_ptr_q] &&
-      !kill;
-  assign s_valid_o = slot_ready_q[s_ptr_q] && slot_has_s_q[s_ptr_q] && !slot_s_sent_q[s_ptr_q] &&
-      !kill;
-  assign s_skip = slot_ready_q[s_ptr_q] && !slot_has_s_q[s_ptr_q] && !slot_s_sent_q[s_ptr_q] &&
-      !kill;
-  assign y_fire = y_valid_o && y_ready_i;
-  assign s_fire = s_valid_o && s_ready_i;
-
-  always_comb begin
-    y_o = '0;
-    s_o = '0;
-    for (int unsigned i = 0; i < ELEMS_PER_BEAT; i++) begin
-      y_o.elem[i] = pick(ybank_q[y_ptr_q], 32'(y_pos_q) + i);
-      s_o.elem[i] = pick(sbank_q[s_ptr_q], 32'(s_pos_q) + i);
-    end
-    y_last = (32'(y_pos_q) + ELEMS_PER_BEAT >= 32'(n));
-    s_last = (32'(s_pos_q) + ELEMS_PER_BEAT >= 32'(n_minus_k));
-    y_o.count = y_last ? EPB_W'(n - y_pos_q) : EPB_W'(ELEMS_PER_BEAT);
-    s_o.count = s_last ? EPB_W'(n_minus_k - s_pos_q) : EPB_W'(ELEMS_PER_BEAT);
-    y_o.last = y_last;
-    s_o.last = s_last;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_busy_q <= '0;
-      slot_complete_q <= '0;
-      slot_ready_q <= '0;
-      slot_has_s_q <= '0;
-      slot_has_y_q <= '0;
-      slot_has_v_q <= '0;
-      slot_keygen_q <= '0;
-      slot_s_sent_q <= '0;
-      slot_y_sent_q <= '0;
-      claim_ptr_q <= 1'b0;
-      done_ptr_q <= 1'b0;
-      s_ptr_q <= 1'b0;
-      y_ptr_q <= 1'b0;
-      y_pos_q <= '0;
-      s_pos_q <= '0;
-    end else if (kill) begin
-      slot_busy_q <= '0;
-      slot_complete_q <= '0;
-      slot_ready_q <= '0;
-      slot_s_sent_q <= '0;
-      slot_y_sent_q <= '0;
-      claim_ptr_q <= 1'b0;
-      done_ptr_q <= 1'b0;
-      s_ptr_q <= 1'b0;
-      y_ptr_q <= 1'b0;
-      y_pos_q <= '0;
-      s_pos_q <= '0;
-    end else begin
-      if (claim) begin
-        slot_busy_q[claim_ptr_q] <= 1'b1;
-        slot_has_s_q[claim_ptr_q] <= op_mac;
-        slot_has_y_q[claim_ptr_q] <= op_resp || (op_q == AR_VERIFY_ZERO);
-        slot_has_v_q[claim_ptr_q] <= (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
-        slot_keygen_q[claim_ptr_q] <= (op_q == AR_KEYGEN_SYN);
-        claim_ptr_q <= !claim_ptr_q;
-      end
-      if (fe_complete) begin
-        slot_busy_q[fe_slot_q] <= 1'b0;
-        slot_complete_q[fe_slot_q] <= 1'b1;
-      end
-      if (mac_complete) begin
-        slot_busy_q[mac_slot_q] <= 1'b0;
-        slot_complete_q[mac_slot_q] <= 1'b1;
-      end
-      if (done_fire) begin
-        slot_complete_q[done_ptr_q] <= 1'b0;
-        slot_ready_q[done_ptr_q] <= 1'b1;
-        done_ptr_q <= !done_ptr_q;
-      end
-      if (y_fire || y_skip) begin
-        y_pos_q <= (y_skip || y_last) ? '0 : y_pos_q + N_W'(ELEMS_PER_BEAT);
-        if (y_skip || y_last) begin
-          slot_y_sent_q[y_ptr_q] <= 1'b1;
-          y_ptr_q <= !y_ptr_q;
-        end
-      end
-      if (s_fire || s_skip) begin
-        s_pos_q <= (s_skip || s_last) ? '0 : s_pos_q + N_W'(ELEMS_PER_BEAT);
-        if (s_skip || s_last) begin
-          slot_s_sent_q[s_ptr_q] <= 1'b1;
-          s_ptr_q <= !s_ptr_q;
-        end
-      end
-      for (int unsigned b = 0; b < 2; b++) begin
-        if (slot_ready_q[b] && slot_y_sent_q[b] && slot_s_sent_q[b]) begin
-          slot_ready_q[b]  <= 1'b0;
-          slot_y_sent_q[b] <= 1'b0;
-          slot_s_sent_q[b] <= 1'b0;
-        end
-      end
-    end
-  end
+  cel_arith_slots u_slots (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .kill_i         (kill),
+      .n_i            (n),
+      .n_minus_k_i    (n_minus_k),
+      .claim_i        (claim),
+      .op_i           (op),
+      .free_o         (slot_free),
+      .claim_ptr_o    (slot_claim_ptr),
+      .fe_complete_i  (fe_complete),
+      .fe_slot_i      (fe_slot),
+      .mac_complete_i (mac_complete),
+      .mac_slot_i     (mac_slot_q),
+      .done_o         (slots_done),
+      .idle_o         (slots_idle),
+      .settled_o      (slots_settled),
+      .ybank_i        (ybank_q),
+      .sbank_i        (sbank_q),
+      .s_valid_o      (s_valid_o),
+      .s_ready_i      (s_ready_i),
+      .s_o            (s_o),
+      .y_valid_o      (y_valid_o),
+      .y_ready_i      (y_ready_i),
+      .y_o            (y_o),
+      .s_keygen_o     (s_keygen_o),
+      .v_show_o       (v_show_o),
+      .v_show_buffer_o(v_show_buffer_o)
+  );
 
   // ---------------------------------------------------------------------------
   // STATUS
   // ---------------------------------------------------------------------------
-  logic ch1_read_q;
   logic sec_q, fault_q;
+  logic bad_op;
+
+  assign bad_op = cmd_valid_i && cmd_ready_o && !op_built;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ch1_read_q <= 1'b0;
-      sec_q <= 1'b0;
+      sec_q   <= 1'b0;
       fault_q <= 1'b0;
     end else begin
-      ch1_read_q <= (chal_wait_q == 3'd2) && (fe_q == FeChallenge);
-      sec_q <= elem_sec || (ch1_read_q && ch1_single);
-      fault_q <= elem_ded || (ch1_read_q && ch1_double) || bad_op;
+      sec_q   <= elem_sec || ch1_single;
+      fault_q <= elem_ded || ch1_double || bad_op;
     end
   end
 
-  assign done_o = done_fire || ((fe_q == FeChall1) && (fe_d == FeIdle) && !kill) || clear_done;
-  assign s_keygen_o = slot_keygen_q[s_ptr_q];
-  assign v_show_o = (s_fire && (s_pos_q == '0) && slot_has_v_q[s_ptr_q]) ||
-      (y_fire && (y_pos_q == '0) && slot_has_v_q[y_ptr_q]);
-  assign v_show_buffer_o = (s_fire && (s_pos_q == '0) && slot_has_v_q[s_ptr_q]) ? s_ptr_q : y_ptr_q;
-  assign busy_o = (fe_q != FeIdle) || mac_busy || (slot_busy_q != '0) || (slot_complete_q != '0);
-  assign sweep_done_o = sweep_done_q;
+  assign done_o = slots_done || fe_done;
+  assign busy_o = !fe_idle || mac_busy || !slots_settled;
+  assign sweep_done_o = sweep_done;
   assign sec_o = sec_q;
   assign fault_o = fault_q;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `CEL_ASSERT_HANDSHAKE(ArithSHold, s_valid_o, s_ready_i, s_o, kill)
-  `CEL_ASSERT_HANDSHAKE(ArithYHold, y_valid_o, y_ready_i, y_o, kill)
-  `CEL_ASSERT(ArithBuiltOp, cmd_fire |-> op_built)
-  `CEL_ASSERT(
-      ArithOneVShow,
-      !(s_fire && (s_pos_q == '0) && slot_has_v_q[s_ptr_q] && y_fire && (y_pos_q == '0) && slot_has_v_q[y_ptr_q]))
-  `CEL_ASSERT_DIS(ArithOneFzUser, !((ep_take != '0) && (zin_take != '0)), kill)
-  `CEL_ASSERT_DIS(ArithZvecInRange, (zin_take != '0) |-> (zin_pos_q + N_W'(zin_take) <= nv), kill)
-  `CEL_ASSERT_DIS(ArithTakeAvail, (fzin_take <= fzin_avail) && (epin_take <= epin_avail), kill)
-  `CEL_ASSERT(ArithNoCmdBeforeSweep, cmd_ready_o |-> sweep_done_q)
-  `CEL_ASSERT_DIS(ArithVAvailRange, !(v_loaded_i && (v_avail_q == 2'd3)), kill)
+  `CEL_ASSERT(ArithBuiltOp, (cmd_valid_i && cmd_ready_o) |-> op_built)
+  `CEL_ASSERT(ArithNoCmdBeforeSweep, cmd_ready_o |-> sweep_done)
   `CEL_ASSERT_DIS(ArithUFifoSpace, ufifo_push |-> ufifo_ready, kill)
-  `CEL_ASSERT_DIS(
-      ArithYBeatFits,
-      ((fe_q == FeYIn) && y_valid_i) |-> ((y_in_pos_q + N_W'(y_i.count) <= n) && (y_i.last == (y_in_pos_q + N_W'(y_i.count) == n))),
-      kill)
-  `CEL_ASSERT_DIS(ArithOneDone, !(done_fire && (fe_q == FeChall1) && (fe_d == FeIdle)), kill)
-  `CEL_ASSERT(ArithLoadOrder, load_valid_i && load_ready_o |-> !load_busy)
+  `CEL_ASSERT_DIS(ArithOneDone, !(slots_done && fe_done), kill)
   `CEL_ASSERT(ArithWriteBackValid, (mac_wb_en != '0) |-> mac_wb_valid)
   `CEL_ASSERT_DIS(ArithUPairFirst, upair_valid_q |-> upair_q[ELEM_W], kill)
+  `CEL_ASSERT_DIS(
+      ArithYBeatFits,
+      y_in |-> ((y_in_pos + N_W'(y_i.count) <= n) && (y_i.last == (y_in_pos + N_W'(y_i.count) == n))),
+      kill)
+  `CEL_ASSERT_DIS(ArithZvecWrite, (zin_take != '0) |-> (32'(zin_index) + 32'(zin_take) <= 32'(n)),
+                  kill)
 endmodule

@@ -33,6 +33,11 @@ package cel_arith_pkg;
     logic [N_W-1:0] cols;  // result columns
   } pass_cfg_t;
 
+  // where the element pipeline sends a result pair
+  localparam logic [1:0] DEST_FIFO = 2'd0;  // u of a matrix row, to the row broadcast
+  localparam logic [1:0] DEST_ID_ROW = 2'd1;  // u of the identity part
+  localparam logic [1:0] DEST_Y = 2'd2;  // y or u' times g^x, into the y bank
+
   // ---------------------------------------------------------------------------
   // MEMORY WORDS
   // ---------------------------------------------------------------------------
