@@ -26,6 +26,10 @@ ${CEL_ROOT}/rtl/cel_arith_load.sv
 ${CEL_ROOT}/rtl/cel_arith_elem.sv
 ${CEL_ROOT}/rtl/cel_arith_lane.sv
 ${CEL_ROOT}/rtl/cel_arith_mac.sv
+${CEL_ROOT}/rtl/cel_arith_tables.sv
+${CEL_ROOT}/rtl/cel_arith_chall1.sv
+${CEL_ROOT}/rtl/cel_arith_front.sv
+${CEL_ROOT}/rtl/cel_arith_slots.sv
 ${CEL_ROOT}/rtl/cel_arith.sv
 ${CEL_ROOT}/rtl/cel_mat_estore.sv
 ${CEL_ROOT}/rtl/cel_mat.sv
