@@ -1,8 +1,9 @@
 TOP_DIR   := $(CEL_ROOT)/dv/top
 TOP_BUILD := $(BUILD)/top
 TOP_SV    := $(TOP_DIR)/cel_top_tb.sv
-TOP_CPP   := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp $(CEL_ROOT)/dv/model/cel_model.cpp
-TOP_DEPS  := $(TOP_SV) $(TOP_CPP) $(TOP_DIR)/tb_env.h $(CEL_ROOT)/dv/model/cel_model.h \
+TOP_CPP   := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp $(TOP_DIR)/tb_tests_verify.cpp \
+             $(TOP_DIR)/tb_tests_ctrl.cpp $(CEL_ROOT)/dv/model/cel_model.cpp
+TOP_DEPS  := $(TOP_SV) $(TOP_CPP) $(TOP_DIR)/tb_env.h $(TOP_DIR)/tb_util.h $(CEL_ROOT)/dv/model/cel_model.h \
              $(CEL_ROOT)/sw/cel_regs.h $(TOP_F) $(SRAM_MODELS) \
              $(wildcard $(CEL_ROOT)/rtl/*.sv $(CEL_ROOT)/rtl/*.svh $(CEL_ROOT)/rtl/prim/*.sv)
 TOP_VFLAGS = --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique \
@@ -35,8 +36,9 @@ TOP_TESTS := top_verify_tiny_r_t128 top_verify_tiny_g_f128 top_verify_small_r_f1
              top_verify_small_g_t192 top_verify_small_r_t256 top_verify_small_g_f256 \
              top_ring top_handover top_abort top_slverr top_reset \
              top_r1_set_isolation top_r2_reload top_r10_presign_parked top_r11_cpl_order \
-             top_r12_reset_outstanding top_r13_shared_seed_pk top_keygen top_sign
-TESTS += $(TOP_TESTS)
+             top_r12_reset_outstanding top_r13_shared_seed_pk top_keygen top_sign \
+             top_verify_random top_malformed top_lifecycle top_desc_load top_irq top_reset_each
+TESTS += $(TOP_TESTS) top_verify_random_seed2 top_verify_random_seed3
 TOP_SEED ?= 1
 TOP_RUN_ARGS = +seed=$(TOP_SEED) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
@@ -46,3 +48,11 @@ test-$(1): top-build
 	$(TOP_SIM) +test=$(1) $(TOP_RUN_ARGS)
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_test_rule,$(t))))
+
+# the random VERIFY test on two more seeds
+define top_seed_rule
+.PHONY: test-top_verify_random_seed$(1)
+test-top_verify_random_seed$(1): top-build
+	$(TOP_SIM) +test=top_verify_random +seed=$(1) +verilator+rand+reset+2 +verilator+seed+$(1)
+endef
+$(foreach s,2 3,$(eval $(call top_seed_rule,$(s))))
