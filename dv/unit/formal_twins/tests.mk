@@ -1,0 +1,35 @@
+TWINS_DIR   := $(CEL_ROOT)/dv/unit/formal_twins
+TWINS_BUILD := $(BUILD)/formal/twins
+
+TESTS += formal_twin_jobq formal_twin_jobq_progress formal_twin_keys formal_twin_verilator
+
+.PHONY: test-formal_twin_jobq test-formal_twin_jobq_progress test-formal_twin_keys
+.PHONY: test-formal_twin_verilator
+
+test-formal_twin_jobq:
+	@mkdir -p $(TWINS_BUILD)/jobq
+	cd $(TWINS_BUILD)/jobq && $(SIM_RUN) $(SIM_FLAGS) -f $(TWINS_DIR)/files_jobq.f \
+	  --top tb --seed 1 +seed=1
+
+test-formal_twin_jobq_progress:
+	@mkdir -p $(TWINS_BUILD)/jobq_progress
+	cd $(TWINS_BUILD)/jobq_progress && $(SIM_RUN) $(SIM_FLAGS) $(call SIM_PARAM,FAIR=1) \
+	  -f $(TWINS_DIR)/files_jobq.f --top tb --seed 1 +seed=1
+
+test-formal_twin_keys:
+	@mkdir -p $(TWINS_BUILD)/keys
+	cd $(TWINS_BUILD)/keys && $(SIM_RUN) $(SIM_FLAGS) -f $(TWINS_DIR)/files_keys.f \
+	  --top tb --seed 1 +seed=1
+
+# the same testbenches built and run by Verilator with assertions on
+TWINS_VL := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+  -Wno-style --top-module tb
+
+test-formal_twin_verilator:
+	@mkdir -p $(TWINS_BUILD)/vl_jobq $(TWINS_BUILD)/vl_jobq_progress $(TWINS_BUILD)/vl_keys
+	$(TWINS_VL) -f $(TWINS_DIR)/files_jobq.f --Mdir $(TWINS_BUILD)/vl_jobq -o tb
+	$(TWINS_BUILD)/vl_jobq/tb +seed=1
+	$(TWINS_VL) -GFAIR=1 -f $(TWINS_DIR)/files_jobq.f --Mdir $(TWINS_BUILD)/vl_jobq_progress -o tb
+	$(TWINS_BUILD)/vl_jobq_progress/tb +seed=1
+	$(TWINS_VL) -f $(TWINS_DIR)/files_keys.f --Mdir $(TWINS_BUILD)/vl_keys -o tb
+	$(TWINS_BUILD)/vl_keys/tb +seed=1

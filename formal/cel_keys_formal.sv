@@ -1,0 +1,247 @@
+// Non-interference miter of two cel_keys copies that differ only in their seed_sk bytes.
+module cel_keys_formal
+  import cel_pkg::*;
+#(
+    parameter int unsigned KEY_SLOTS = 4
+) (
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            abort_i,
+    input  set_cfg_t        cfg_i,
+    input  logic            cmd_valid_i,
+    input  key_cmd_t        cmd_i,
+    input  logic            zeroize_all_i,
+    input  logic            pack_valid_i,
+    input  bs_beat_t        pack_i,
+    input  logic            pack_elem_valid_i,
+    input  es_beat_t        pack_elem_i,
+    // KEYGEN seed: valid and framing shared, bytes of each copy free
+    input  logic            seed_valid_i,
+    input  bs_beat_t        seed_i,
+    input  logic     [63:0] seed_a_data_i,
+    input  logic     [63:0] seed_b_data_i,
+    input  logic            sqz_valid_i,
+    input  bs_beat_t        sqz_i,
+    input  logic            s_valid_i,
+    input  es_beat_t        s_i,
+    input  logic            secret_ready_i,
+    input  logic            public_ready_i,
+    input  logic            s_ready_i,
+    // public RAM contents, shared by both copies in the proof
+    input  logic     [71:0] seed_oracle_i,
+    input  logic     [63:0] s_oracle_i,
+    output logic            differ_o
+);
+
+  // ---------------------------------------------------------------------------
+  // TWO COPIES
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                       cmd_ready;
+    logic                       done;
+    slot_info_t [KEY_SLOTS-1:0] slot_info;
+    logic                       pack_ready;
+    logic                       pack_elem_ready;
+    logic                       seed_ready;
+    logic                       sqz_ready;
+    logic                       s_ready;
+    logic                       secret_valid;
+    logic                       public_valid;
+    bs_beat_t                   public_beat;
+    logic                       s_valid;
+    es_beat_t                   s_beat;
+    logic [DIGEST_W-1:0]        seed_pk;
+    logic                       sweep_done;
+    logic                       fault;
+    logic                       sec;
+  } observed_t;
+
+  observed_t obs_a;
+  observed_t obs_b;
+  bs_beat_t  seed_a;
+  bs_beat_t  seed_b;
+  bs_beat_t  secret_a;
+  bs_beat_t  secret_b;
+
+  always_comb begin
+    seed_a      = seed_i;
+    seed_a.data = seed_a_data_i;
+    seed_b      = seed_i;
+    seed_b.data = seed_b_data_i;
+  end
+
+  cel_keys #(
+      .KEY_SLOTS(KEY_SLOTS)
+  ) u_keys_a (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .abort_i          (abort_i),
+      .cfg_i            (cfg_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (obs_a.cmd_ready),
+      .cmd_i            (cmd_i),
+      .done_o           (obs_a.done),
+      .zeroize_all_i    (zeroize_all_i),
+      .slot_info_o      (obs_a.slot_info),
+      .pack_valid_i     (pack_valid_i),
+      .pack_ready_o     (obs_a.pack_ready),
+      .pack_i           (pack_i),
+      .pack_elem_valid_i(pack_elem_valid_i),
+      .pack_elem_ready_o(obs_a.pack_elem_ready),
+      .pack_elem_i      (pack_elem_i),
+      .seed_valid_i     (seed_valid_i),
+      .seed_ready_o     (obs_a.seed_ready),
+      .seed_i           (seed_a),
+      .sqz_valid_i      (sqz_valid_i),
+      .sqz_ready_o      (obs_a.sqz_ready),
+      .sqz_i            (sqz_i),
+      .s_valid_i        (s_valid_i),
+      .s_ready_o        (obs_a.s_ready),
+      .s_i              (s_i),
+      .secret_valid_o   (obs_a.secret_valid),
+      .secret_ready_i   (secret_ready_i),
+      .secret_o         (secret_a),
+      .public_valid_o   (obs_a.public_valid),
+      .public_ready_i   (public_ready_i),
+      .public_o         (obs_a.public_beat),
+      .s_valid_o        (obs_a.s_valid),
+      .s_ready_i        (s_ready_i),
+      .s_o              (obs_a.s_beat),
+      .seed_pk_o        (obs_a.seed_pk),
+      .sweep_done_o     (obs_a.sweep_done),
+      .fault_o          (obs_a.fault),
+      .sec_o            (obs_a.sec)
+  );
+
+  cel_keys #(
+      .KEY_SLOTS(KEY_SLOTS)
+  ) u_keys_b (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .abort_i          (abort_i),
+      .cfg_i            (cfg_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (obs_b.cmd_ready),
+      .cmd_i            (cmd_i),
+      .done_o           (obs_b.done),
+      .zeroize_all_i    (zeroize_all_i),
+      .slot_info_o      (obs_b.slot_info),
+      .pack_valid_i     (pack_valid_i),
+      .pack_ready_o     (obs_b.pack_ready),
+      .pack_i           (pack_i),
+      .pack_elem_valid_i(pack_elem_valid_i),
+      .pack_elem_ready_o(obs_b.pack_elem_ready),
+      .pack_elem_i      (pack_elem_i),
+      .seed_valid_i     (seed_valid_i),
+      .seed_ready_o     (obs_b.seed_ready),
+      .seed_i           (seed_b),
+      .sqz_valid_i      (sqz_valid_i),
+      .sqz_ready_o      (obs_b.sqz_ready),
+      .sqz_i            (sqz_i),
+      .s_valid_i        (s_valid_i),
+      .s_ready_o        (obs_b.s_ready),
+      .s_i              (s_i),
+      .secret_valid_o   (obs_b.secret_valid),
+      .secret_ready_i   (secret_ready_i),
+      .secret_o         (secret_b),
+      .public_valid_o   (obs_b.public_valid),
+      .public_ready_i   (public_ready_i),
+      .public_o         (obs_b.public_beat),
+      .s_valid_o        (obs_b.s_valid),
+      .s_ready_i        (s_ready_i),
+      .s_o              (obs_b.s_beat),
+      .seed_pk_o        (obs_b.seed_pk),
+      .sweep_done_o     (obs_b.sweep_done),
+      .fault_o          (obs_b.fault),
+      .sec_o            (obs_b.sec)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RAM TRAFFIC
+  // ---------------------------------------------------------------------------
+  // Both copies must address their RAMs alike and write the same data to
+  // every word outside the seed_sk half.
+  localparam int unsigned SEED_HALF_BIT = 3;  // seed words {slot, half, word[2:0]}
+
+  logic seed_req_same;
+  logic seed_write_same;
+  logic s_req_same;
+  logic s_write_same;
+
+  assign seed_req_same =
+      (u_keys_a.u_seed_ram.req_i == u_keys_b.u_seed_ram.req_i) &&
+      (!u_keys_a.u_seed_ram.req_i ||
+       ((u_keys_a.u_seed_ram.we_i == u_keys_b.u_seed_ram.we_i) &&
+        (u_keys_a.u_seed_ram.addr_i == u_keys_b.u_seed_ram.addr_i)));
+  assign seed_write_same =
+      !(u_keys_a.u_seed_ram.req_i && u_keys_a.u_seed_ram.we_i &&
+        u_keys_a.u_seed_ram.addr_i[SEED_HALF_BIT]) ||
+      (u_keys_a.u_seed_ram.wdata_i == u_keys_b.u_seed_ram.wdata_i);
+  assign s_req_same =
+      (u_keys_a.u_s_ram.req_i == u_keys_b.u_s_ram.req_i) &&
+      (!u_keys_a.u_s_ram.req_i ||
+       ((u_keys_a.u_s_ram.we_i == u_keys_b.u_s_ram.we_i) &&
+        (u_keys_a.u_s_ram.addr_i == u_keys_b.u_s_ram.addr_i)));
+  assign s_write_same = !(u_keys_a.u_s_ram.req_i && u_keys_a.u_s_ram.we_i) ||
+      (u_keys_a.u_s_ram.wdata_i == u_keys_b.u_s_ram.wdata_i);
+
+  assign differ_o = (obs_a != obs_b);
+
+  // ---------------------------------------------------------------------------
+  // PROPERTIES
+  // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  // Both copies start in the same state, power-up contents of the output
+  // queue and the RAM read registers included, and must keep the same
+  // control and public state. The comparison of every flop pair is written
+  // by keys_state.py from the netlist. It also makes the checks inductive.
+  logic first_q = 1'b1;
+  logic state_same;
+
+`ifdef KEYS_STATE_SKIP
+  assign state_same = 1'b1;
+`else
+  `include "cel_keys_state.svh"
+`endif
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+      assume (state_same);
+    end
+  end
+
+  always_comb begin
+    if (!first_q) LemStateSame : assert (state_same);
+    if (rst_ni) begin
+      OutputsSame : assert (obs_a == obs_b);
+      SeedReqSame : assert (seed_req_same);
+      SeedWriteSame : assert (seed_write_same);
+      SReqSame : assert (s_req_same);
+      SWriteSame : assert (s_write_same);
+    end
+  end
+`else
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // four-state compare, because both copies start with unknown RAM and queue contents
+  OutputsSameSva :
+  assert property (obs_a === obs_b);
+  SeedReqSameSva :
+  assert property (seed_req_same);
+  SeedWriteSameSva :
+  assert property (u_keys_a.u_seed_ram.req_i && u_keys_a.u_seed_ram.we_i &&
+                   u_keys_a.u_seed_ram.addr_i[SEED_HALF_BIT] |->
+                   u_keys_a.u_seed_ram.wdata_i == u_keys_b.u_seed_ram.wdata_i);
+  SReqSameSva :
+  assert property (s_req_same);
+  SWriteSameSva :
+  assert property (u_keys_a.u_s_ram.req_i && u_keys_a.u_s_ram.we_i |->
+                   u_keys_a.u_s_ram.wdata_i == u_keys_b.u_s_ram.wdata_i);
+`endif
+
+endmodule

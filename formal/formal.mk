@@ -1,0 +1,38 @@
+FORMAL_DIR   := $(CEL_ROOT)/formal
+FORMAL_BUILD := $(BUILD)/formal
+SBY          ?= sby
+YOSYS        ?= yosys
+FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys
+
+# the keys miter reads the same sources as its proof
+KEYS_FORMAL_SRC := $(CEL_ROOT)/rtl/cel_pkg.sv $(CEL_ROOT)/rtl/prim/cel_secded_pkg.sv \
+  $(CEL_ROOT)/rtl/prim/cel_fifo.sv $(CEL_ROOT)/rtl/prim/cel_secded_enc.sv \
+  $(CEL_ROOT)/rtl/prim/cel_secded_dec.sv $(FORMAL_DIR)/cel_ram_1p_formal.sv \
+  $(CEL_ROOT)/rtl/cel_keys.sv $(FORMAL_DIR)/cel_keys_formal.sv
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
+
+# Every run goes ahead even when another fails, and the summary fails the
+# target unless each run reports PASS.
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(JOBS) \
+	  $(addprefix formal-,$(FORMAL_RUNS))
+	@fail=0; for r in $(FORMAL_RUNS); do \
+	  s=$$(cat $(FORMAL_BUILD)/$$r/status 2>/dev/null | head -n 1 | cut -d' ' -f1); \
+	  t=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$$r/logfile.txt 2>/dev/null); \
+	  echo "formal $$r: $${s:-NOT RUN} ($${t:-?} s)"; \
+	  [ "$$s" = PASS ] || fail=1; \
+	done; exit $$fail
+
+$(addprefix formal-jobq_,safety progress cover): formal-jobq_%:
+	@mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/jobq_$* cel_jobq.sby $* > $(FORMAL_BUILD)/jobq_$*.log
+
+formal-keys:
+	@mkdir -p $(FORMAL_BUILD)
+	$(YOSYS) -q -p "read_slang -DSYNTHESIS -DFORMAL -DKEYS_STATE_SKIP +incdir+$(CEL_ROOT)/rtl \
+	  $(KEYS_FORMAL_SRC) --top cel_keys_formal -G KEY_SLOTS=4; prep -top cel_keys_formal; \
+	  write_json $(FORMAL_BUILD)/keys_netlist.json"
+	python3 $(FORMAL_DIR)/keys_state.py $(FORMAL_BUILD)/keys_netlist.json $(FORMAL_BUILD)/cel_keys_state.svh
+	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/keys cel_keys.sby > $(FORMAL_BUILD)/keys.log
