@@ -91,6 +91,7 @@ endtask
 
 // KeyGen, then commits, responses and stored responses, each with e' ahead of u'
 task automatic ordered_flow(tset_t s, int set, int count, bit full_rate);
+  arith_op_e ops[3] = '{AR_COMMIT, AR_RESPONSE, AR_RESPONSE_STORED};
   int rounds[$];
   int saved_gap = gap_pct;
   int saved_ready = ready_pct;
@@ -104,27 +105,26 @@ task automatic ordered_flow(tset_t s, int set, int count, bit full_rate);
   keygen_syn(s, set);
   load_chall1(s, set);
   pick_rounds(s, count, rounds);
-  ordered_rounds(s, set, AR_COMMIT, rounds, full_rate);
-  ordered_rounds(s, set, AR_RESPONSE, rounds, full_rate);
-  rounds.shuffle();
-  ordered_rounds(s, set, AR_RESPONSE_STORED, rounds, full_rate);
+  foreach (ops[i]) begin
+    if (ops[i] == AR_RESPONSE_STORED) rounds.shuffle();
+    ordered_rounds(s, set, ops[i], rounds, full_rate);
+  end
   gap_pct = saved_gap;
   ready_pct = saved_ready;
   full_beats = 1'b0;
 endtask
 
+// tiny sets with random gaps as the shake orders them, then n = 256 sets at full rate
 task automatic test_ep_first();
+  tset_t sets[5] = '{TINY_R, TINY_G, LARGE_R, LARGE_G, EDGE_G};
+  int slots[5] = '{0, 1, 2, 2, 2};
+  int counts[5] = '{4, 4, 3, 3, 2};
   load_and_check(0, TINY_R);
   load_and_check(1, TINY_G);
   load_and_check(2, LARGE_R);
-  expand_bank(TINY_R, 0);
-  ordered_flow(TINY_R, 0, 4, 1'b0);
-  expand_bank(TINY_G, 1);
-  ordered_flow(TINY_G, 1, 4, 1'b0);
-  expand_bank(LARGE_R, 2);
-  ordered_flow(LARGE_R, 2, 3, 1'b1);
-  expand_bank(LARGE_G, 2);
-  ordered_flow(LARGE_G, 2, 3, 1'b1);
-  expand_bank(EDGE_G, 2);
-  ordered_flow(EDGE_G, 2, 2, 1'b1);
+  foreach (sets[i]) begin
+    if (short_run && (sets[i].n > 32)) break;
+    expand_bank(sets[i], slots[i]);
+    ordered_flow(sets[i], slots[i], counts[i], sets[i].n > 32);
+  end
 endtask

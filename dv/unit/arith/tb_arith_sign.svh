@@ -347,6 +347,8 @@ task automatic test_sign();
   load_and_check(1, TINY_G);
   load_and_check(3, EDGE_R);
   foreach (sets[i]) begin
+    // the n = 255 set runs in the simulator only, to keep the Verilator run short
+    if (short_run && (sets[i].n > 32)) continue;
     expand_bank(sets[i], slots[i]);
     sign_flow(sets[i], slots[i], counts[i]);
   end

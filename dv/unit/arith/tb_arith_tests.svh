@@ -14,6 +14,7 @@ localparam tset_t BAD_G = '{"bad-g", 1'b0, 127, 7, 3, 16, 8, 0, 16};
 localparam tset_t UNIT_G = '{"unit-g", 1'b0, 127, 7, 1, 16, 8, 0, 16};
 
 int cycle = 0;
+bit short_run = 1'b0;  // the Verilator run: small sets only
 int cmd_cycle, v_cycle, done_cycle;
 int set_gen[PARAM_SETS];
 
@@ -463,7 +464,10 @@ initial begin
         "ep_first"
     };
     // the Verilator build runs the small sets only
-    "short": parts = '{"basic", "secded", "unbuilt", "sign"};
+    "short": begin
+      parts = '{"basic", "secded", "unbuilt", "sign", "ep_first"};
+      short_run = 1'b1;
+    end
     default: parts = '{test};
   endcase
   foreach (parts[i]) begin

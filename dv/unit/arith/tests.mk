@@ -23,7 +23,8 @@ test-arith_unbuilt:
 	$(call arith_sim,unbuilt,8)
 
 # Verilator build of the same testbench at the shipped lane count, running the cases on the small
-# sets in one run (basic, secded, unbuilt, sign); the large and edge sets run in the simulator only
+# sets in one run (basic, secded, unbuilt, sign without its n = 255 set, ep_first on the tiny sets);
+# the large and edge sets run in the simulator only
 ARITH_VL_FLAGS := --binary --build-jobs 2 --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_arith -GLANES=8
 
