@@ -43,6 +43,13 @@ module cel_keys
     output logic                       s_valid_o,
     input  logic                       s_ready_i,
     output es_beat_t                   s_o,
+    // public key towards the packer: seed_pk bytes, then s elements
+    output logic                       pk_valid_o,
+    input  logic                       pk_ready_i,
+    output bs_beat_t                   pk_o,
+    output logic                       pk_s_valid_o,
+    input  logic                       pk_s_ready_i,
+    output es_beat_t                   pk_s_o,
     output logic       [ DIGEST_W-1:0] seed_pk_o,
     output logic                       sweep_done_o,
     output logic                       fault_o,
@@ -73,18 +80,30 @@ module cel_keys
   typedef enum logic [3:0] {
     KS_SWEEP,
     KS_IDLE,
-    KS_IMPORT_SEED,
-    KS_IMPORT_S,
+    KS_STORE_SEED,
+    KS_STORE_S,
     KS_READ,
     KS_ZERO,
     KS_COMMIT
   } key_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     READ_SELECT,  // seed_pk into seed_pk_o
     READ_PUBLIC,  // seed_pk on public_o
-    READ_S  // s on s_o
+    READ_S,  // s on s_o
+    READ_SECRET,  // seed_sk on secret_o
+    READ_PK_SEED,  // seed_pk on pk_o, then READ_PK_S
+    READ_PK_S  // s on pk_s_o
   } read_kind_e;
+
+  typedef enum logic [1:0] {
+    BYTES_PARSER,
+    BYTES_RNG,
+    BYTES_SQUEEZE
+  } byte_src_e;
+
+  localparam logic HALF_SK = 1'b0;  // seed words of a slot: seed_sk, then seed_pk
+  localparam logic HALF_PK = 1'b1;
 
   // ---------------------------------------------------------------------------
   // CONTROL STATE
@@ -97,7 +116,11 @@ module cel_keys
   logic       [  SWEEP_W-1:0] count_d;
   logic       [   S_WORD_W:0] recv_q;  // words returned by a read
   logic       [   S_WORD_W:0] total_q;  // words of the running command
-  logic       [      N_W-1:0] left_q;  // elements still to import
+  logic       [      N_W-1:0] left_q;  // elements still to store
+  byte_src_e                  byte_src_q;
+  logic                       half_q;  // seed half written by KS_STORE_SEED
+  logic                       then_s_q;  // KEY_IMPORT goes on to s
+  logic                       elem_arith_q;  // s comes from cel_arith
   logic                       pending_q;  // read data arrives next cycle
   logic                       zeroize_all_q;
   slot_info_t [KEY_SLOTS-1:0] info_q;
@@ -197,25 +220,31 @@ module cel_keys
   );
 
   // ---------------------------------------------------------------------------
-  // ELEMENT GATHERING FOR IMPORT
+  // ELEMENT GATHERING FOR STORE
   // ---------------------------------------------------------------------------
   localparam int unsigned GATHER = 2 * S_PER_WORD - 1;
 
-  elem_t [GATHER-1:0] gather_q;
-  elem_t [GATHER-1:0] gather_d;
-  logic  [       2:0] gathered_q;
-  logic  [       2:0] gathered_d;
-  logic               gather_write;
-  logic               elem_take;
+  elem_t    [GATHER-1:0] gather_q;
+  elem_t    [GATHER-1:0] gather_d;
+  logic     [       2:0] gathered_q;
+  logic     [       2:0] gathered_d;
+  logic                  gather_write;
+  logic                  elem_take;
+  logic                  elem_open;
+  es_beat_t              elem_in;
 
-  assign elem_take = pack_elem_valid_i && pack_elem_ready_o;
+  assign elem_open = (state_q == KS_STORE_S) && (left_q != '0);
+  assign elem_in = elem_arith_q ? s_i : pack_elem_i;
+  assign pack_elem_ready_o = (elem_open && !elem_arith_q) || abort_i;
+  assign s_ready_o = (elem_open && elem_arith_q) || abort_i;
+  assign elem_take = elem_open && !abort_i && (elem_arith_q ? s_valid_i : pack_elem_valid_i);
 
   always_comb begin
     elem_t [GATHER-1:0] shifted;
     logic  [       2:0] kept;
 
     // a word leaves once four elements are held, or the rest at the end
-    gather_write = (state_q == KS_IMPORT_S) &&
+    gather_write = (state_q == KS_STORE_S) &&
                    ((gathered_q >= 3'(S_PER_WORD)) || ((left_q == '0) && (gathered_q != '0)));
     shifted = gather_q;
     kept = gathered_q;
@@ -231,13 +260,12 @@ module cel_keys
     if (elem_take) begin
       for (int unsigned j = 0; j < GATHER; j++) begin
         for (int unsigned e = 0; e < ELEMS_PER_BEAT; e++) begin
-          if ((3'(j) == kept + 3'(e)) && (3'(e) < pack_elem_i.count))
-            gather_d[j] = pack_elem_i.elem[e];
+          if ((3'(j) == kept + 3'(e)) && (3'(e) < elem_in.count)) gather_d[j] = elem_in.elem[e];
         end
       end
-      gathered_d = kept + pack_elem_i.count;
+      gathered_d = kept + elem_in.count;
     end
-    if (state_q != KS_IMPORT_S) begin
+    if (state_q != KS_STORE_S) begin
       gather_d   = '0;
       gathered_d = '0;
     end
@@ -256,8 +284,13 @@ module cel_keys
   logic                           read_last;
   logic                           read_room;
   logic [                   63:0] read_word;
+  logic                           read_s_ram;
+  logic                           read_half;
+  logic                           pk_seed_end;
 
-  assign read_word = (kind_q == READ_S) ? 64'(s_rdata) : seed_rdata;
+  assign read_s_ram = (kind_q == READ_S) || (kind_q == READ_PK_S);
+  assign read_half = (kind_q == READ_SECRET) ? HALF_SK : HALF_PK;
+  assign read_word = read_s_ram ? 64'(s_rdata) : seed_rdata;
   assign read_last = (recv_q == total_q - 1'b1);
   assign out_push = pending_q && (kind_q != READ_SELECT);
   assign out_data = {read_last, read_word};
@@ -281,36 +314,77 @@ module cel_keys
       .level_o    (out_level)
   );
 
-  assign public_valid_o = out_valid && (kind_q == READ_PUBLIC) && !abort_i;
-  assign public_o = '{data: out_head[63:0], nbytes: 4'd8, last: out_head[64]};
-  assign s_valid_o = out_valid && (kind_q == READ_S) && !abort_i;
+  bs_beat_t seed_beat;
+  es_beat_t s_beat;
+
+  assign seed_beat = '{data: out_head[63:0], nbytes: 4'd8, last: out_head[64]};
   always_comb begin
-    s_o = '0;
+    s_beat = '0;
     for (int unsigned e = 0; e < S_PER_WORD; e++) begin
-      s_o.elem[e] = out_head[e*ELEM_W+:ELEM_W];
+      s_beat.elem[e] = out_head[e*ELEM_W+:ELEM_W];
     end
-    s_o.last  = out_head[64];
-    s_o.count = (out_head[64] && (s_last_count != '0)) ? EPB_W'(s_last_count) : EPB_W'(S_PER_WORD);
+    s_beat.last = out_head[64];
+    s_beat.count = (out_head[64] && (s_last_count != '0)) ? EPB_W'(s_last_count) :
+                                                            EPB_W'(S_PER_WORD);
   end
-  assign out_pop = (public_valid_o && public_ready_i) || (s_valid_o && s_ready_i);
+
+  // Every output shows data only while it is the one being read, so the words
+  // of seed_sk in the queue never reach another port.
+  assign secret_valid_o = out_valid && (kind_q == READ_SECRET) && !abort_i;
+  assign public_valid_o = out_valid && (kind_q == READ_PUBLIC) && !abort_i;
+  assign s_valid_o = out_valid && (kind_q == READ_S) && !abort_i;
+  assign pk_valid_o = out_valid && (kind_q == READ_PK_SEED) && !abort_i;
+  assign pk_s_valid_o = out_valid && (kind_q == READ_PK_S) && !abort_i;
+  assign secret_o = secret_valid_o ? seed_beat : '0;
+  assign public_o = public_valid_o ? seed_beat : '0;
+  assign s_o = s_valid_o ? s_beat : '0;
+  assign pk_o = pk_valid_o ? seed_beat : '0;
+  assign pk_s_o = pk_s_valid_o ? s_beat : '0;
+
+  assign out_pop = (secret_valid_o && secret_ready_i) || (public_valid_o && public_ready_i) ||
+                   (s_valid_o && s_ready_i) || (pk_valid_o && pk_ready_i) ||
+                   (pk_s_valid_o && pk_s_ready_i);
 
   // ---------------------------------------------------------------------------
   // SEQUENCING
   // ---------------------------------------------------------------------------
-  logic take_cmd;
-  logic seed_take;
-  logic cmd_built;
-  logic read_req;
-  logic read_done;
+  logic     take_cmd;
+  logic     seed_take;
+  logic     seed_open;
+  bs_beat_t seed_in;
+  logic     cmd_built;
+  logic     read_req;
+  logic     read_done;
 
   assign cmd_ready_o = (state_q == KS_IDLE) && !zeroize_all_q && !abort_i;
   assign take_cmd = cmd_valid_i && cmd_ready_o;
-  assign cmd_built = (cmd_i.op != KEY_READ_SK) && (cmd_i.op != KEY_STORE_SK);
-  assign seed_take = pack_valid_i && pack_ready_o;
-  assign pack_ready_o = (state_q == KS_IMPORT_SEED) || abort_i;
-  assign pack_elem_ready_o = ((state_q == KS_IMPORT_S) && (left_q != '0)) || abort_i;
+  assign cmd_built = (cmd_i.op <= KEY_COMMIT_SIGN);
+
+  // seed bytes from the parser, the random bytes or the squeeze stream
+  assign seed_open = (state_q == KS_STORE_SEED) && !abort_i;
+  assign pack_ready_o = (seed_open && (byte_src_q == BYTES_PARSER)) || abort_i;
+  assign seed_ready_o = (seed_open && (byte_src_q == BYTES_RNG)) || abort_i;
+  assign sqz_ready_o = (seed_open && (byte_src_q == BYTES_SQUEEZE)) || abort_i;
+  always_comb begin
+    unique case (byte_src_q)
+      BYTES_RNG: begin
+        seed_take = seed_open && seed_valid_i;
+        seed_in   = seed_i;
+      end
+      BYTES_SQUEEZE: begin
+        seed_take = seed_open && sqz_valid_i;
+        seed_in   = sqz_i;
+      end
+      default: begin
+        seed_take = seed_open && pack_valid_i;
+        seed_in   = pack_i;
+      end
+    endcase
+  end
+
   assign read_req = (state_q == KS_READ) && (count_q < SWEEP_W'(total_q)) && read_room;
   assign read_done = (kind_q == READ_SELECT) ? (pending_q && read_last) : (out_pop && out_head[64]);
+  assign pk_seed_end = read_done && (kind_q == READ_PK_SEED);
 
   always_comb begin
     state_d = state_q;
@@ -340,30 +414,31 @@ module cel_keys
         count_d = '0;
         if (take_cmd) begin
           unique case (cmd_i.op)
-            KEY_IMPORT: state_d = KS_IMPORT_SEED;
-            KEY_SELECT, KEY_READ_SEEDPK, KEY_READ_S: state_d = KS_READ;
+            KEY_IMPORT, KEY_STORE_SK, KEY_STORE_SEEDPK: state_d = KS_STORE_SEED;
+            KEY_STORE_S: state_d = KS_STORE_S;
+            KEY_SELECT, KEY_READ_SEEDPK, KEY_READ_S, KEY_READ_SK, KEY_EMIT_PK: state_d = KS_READ;
             KEY_ZEROIZE: state_d = KS_ZERO;
-            KEY_COMMIT: state_d = KS_COMMIT;
+            KEY_COMMIT, KEY_COMMIT_SIGN: state_d = KS_COMMIT;
             default: state_d = KS_IDLE;
           endcase
         end
       end
-      KS_IMPORT_SEED: begin
+      KS_STORE_SEED: begin
         seed_req  = seed_take;
         seed_we   = 1'b1;
-        seed_addr = {slot_q, 1'b1, count_q[SEED_WORD_W-2:0]};
+        seed_addr = {slot_q, half_q, count_q[SEED_WORD_W-2:0]};
         for (int unsigned b = 0; b < 8; b++) begin
-          if (4'(b) < pack_i.nbytes) seed_wdata[b*8+:8] = pack_i.data[b*8+:8];
+          if (4'(b) < seed_in.nbytes) seed_wdata[b*8+:8] = seed_in.data[b*8+:8];
         end
         if (seed_take) begin
           count_d = count_q + 1'b1;
           if (count_q == SWEEP_W'(seed_total - 1'b1)) begin
-            state_d = KS_IMPORT_S;
+            state_d = then_s_q ? KS_STORE_S : KS_IDLE;
             count_d = '0;
           end
         end
       end
-      KS_IMPORT_S: begin
+      KS_STORE_S: begin
         s_req  = gather_write;
         s_we   = 1'b1;
         s_addr = {slot_q, count_q[S_WORD_W-1:0]};
@@ -374,15 +449,16 @@ module cel_keys
         if ((left_q == '0) && (gathered_q == '0)) state_d = KS_IDLE;
       end
       KS_READ: begin
-        if (kind_q == READ_S) begin
+        if (read_s_ram) begin
           s_req  = read_req;
           s_addr = {slot_q, count_q[S_WORD_W-1:0]};
         end else begin
           seed_req  = read_req;
-          seed_addr = {slot_q, 1'b1, count_q[SEED_WORD_W-2:0]};
+          seed_addr = {slot_q, read_half, count_q[SEED_WORD_W-2:0]};
         end
         if (read_req) count_d = count_q + 1'b1;
-        if (read_done) state_d = KS_IDLE;
+        if (pk_seed_end) count_d = '0;
+        else if (read_done) state_d = KS_IDLE;
       end
       KS_ZERO: begin
         seed_req = (count_q < SWEEP_W'(2 * SEED_WORDS));
@@ -410,6 +486,10 @@ module cel_keys
     if (!rst_ni) begin
       state_q       <= KS_SWEEP;
       kind_q        <= READ_SELECT;
+      byte_src_q    <= BYTES_PARSER;
+      half_q        <= HALF_PK;
+      then_s_q      <= 1'b0;
+      elem_arith_q  <= 1'b0;
       slot_q        <= '0;
       count_q       <= '0;
       recv_q        <= '0;
@@ -430,26 +510,35 @@ module cel_keys
       if ((state_q == KS_SWEEP) && (state_d == KS_IDLE)) sweep_done_q <= 1'b1;
 
       if (take_cmd) begin
-        slot_q <= cmd_i.slot[SLOT_BITS-1:0];
-        recv_q <= '0;
+        slot_q  <= cmd_i.slot[SLOT_BITS-1:0];
+        recv_q  <= '0;
+        total_q <= seed_total;
         unique case (cmd_i.op)
           KEY_READ_S: begin
             kind_q  <= READ_S;
             total_q <= s_total;
           end
-          KEY_READ_SEEDPK: begin
-            kind_q  <= READ_PUBLIC;
-            total_q <= seed_total;
-          end
-          default: begin
-            kind_q  <= READ_SELECT;
-            total_q <= seed_total;
-          end
+          KEY_READ_SEEDPK: kind_q <= READ_PUBLIC;
+          KEY_READ_SK:     kind_q <= READ_SECRET;
+          KEY_EMIT_PK:     kind_q <= READ_PK_SEED;
+          default:         kind_q <= READ_SELECT;
         endcase
+        unique case (cmd_i.op)
+          KEY_STORE_SK:     byte_src_q <= BYTES_RNG;
+          KEY_STORE_SEEDPK: byte_src_q <= BYTES_SQUEEZE;
+          default:          byte_src_q <= BYTES_PARSER;
+        endcase
+        half_q <= (cmd_i.op == KEY_STORE_SK) ? HALF_SK : HALF_PK;
+        then_s_q <= (cmd_i.op == KEY_IMPORT);
+        elem_arith_q <= (cmd_i.op == KEY_STORE_S);
         left_q <= cfg_i.n_minus_k;
+      end else if (pk_seed_end) begin
+        kind_q  <= READ_PK_S;
+        total_q <= s_total;
+        recv_q  <= '0;
       end else begin
         if (pending_q) recv_q <= recv_q + 1'b1;
-        if (elem_take) left_q <= left_q - N_W'(pack_elem_i.count);
+        if (elem_take) left_q <= left_q - N_W'(elem_in.count);
       end
     end
   end
@@ -466,11 +555,11 @@ module cel_keys
     end else begin
       if (take_cmd) begin
         unique case (cmd_i.op)
-          KEY_IMPORT, KEY_ZEROIZE: info_q[cmd_i.slot[SLOT_BITS-1:0]] <= '0;
-          KEY_COMMIT: begin
+          KEY_IMPORT, KEY_STORE_SK, KEY_ZEROIZE: info_q[cmd_i.slot[SLOT_BITS-1:0]] <= '0;
+          KEY_COMMIT, KEY_COMMIT_SIGN: begin
             info_q[cmd_i.slot[SLOT_BITS-1:0]] <= '{
                 valid: 1'b1,
-                policy: POLICY_VERIFY,
+                policy: (cmd_i.op == KEY_COMMIT_SIGN) ? POLICY_SIGN_VERIFY : POLICY_VERIFY,
                 set: cmd_i.set,
                 gen: cmd_i.gen
             };
@@ -504,14 +593,14 @@ module cel_keys
       if (take_cmd) quiet_q <= 1'b0;
       else if (abort_i && (state_q != KS_IDLE)) quiet_q <= 1'b1;
       done_q <= !abort_i && !zeroize_all_q && !quiet_q &&
-                (((state_q == KS_IMPORT_S) && (state_d == KS_IDLE)) ||
-                 ((state_q == KS_READ) && read_done) ||
+                (((state_q == KS_STORE_SEED) && (state_d == KS_IDLE)) ||
+                 ((state_q == KS_STORE_S) && (state_d == KS_IDLE)) ||
+                 ((state_q == KS_READ) && read_done && !pk_seed_end) ||
                  ((state_q == KS_ZERO) && (state_d == KS_IDLE)) ||
                  (state_q == KS_COMMIT));
-      // KEY_READ_SK and KEY_STORE_SK are not built and fault instead of completing
-      fault_q <= (pending_q && (kind_q == READ_S ? s_double : seed_double)) ||
-                 (take_cmd && !cmd_built);
-      sec_q <= pending_q && (kind_q == READ_S ? s_single : seed_single);
+      // an unknown operation faults instead of completing
+      fault_q <= (pending_q && (read_s_ram ? s_double : seed_double)) || (take_cmd && !cmd_built);
+      sec_q <= pending_q && (read_s_ram ? s_single : seed_single);
     end
   end
 
@@ -520,25 +609,25 @@ module cel_keys
   assign sec_o = sec_q;
   assign sweep_done_o = sweep_done_q;
 
-  assign secret_valid_o = 1'b0;
-  assign secret_o = '0;
-  assign seed_ready_o = abort_i;
-  assign sqz_ready_o = abort_i;
-  assign s_ready_o = abort_i;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `CEL_ASSERT(KeysSlotInRange, cmd_valid_i |-> (int'(cmd_i.slot) < int'(KEY_SLOTS)))
   `CEL_ASSERT(KeysOnlyBuiltOps, take_cmd |-> cmd_built)
-  `CEL_ASSERT(KeysNoSecretOut, !secret_valid_o)
-  `CEL_ASSERT_DIS(KeysElemCount, elem_take |-> (N_W'(pack_elem_i.count) <= left_q), abort_i)
-  `CEL_ASSERT_DIS(KeysElemLast,
-                  elem_take |-> (pack_elem_i.last == (N_W'(pack_elem_i.count) == left_q)), abort_i)
+  `CEL_ASSERT(
+      KeysSecretOnlyOwnPort,
+      (public_valid_o || s_valid_o || pk_valid_o || pk_s_valid_o) |-> (kind_q != READ_SECRET))
+  `CEL_ASSERT_DIS(KeysElemCount, elem_take |-> (N_W'(elem_in.count) <= left_q), abort_i)
+  `CEL_ASSERT_DIS(KeysElemLast, elem_take |-> (elem_in.last == (N_W'(elem_in.count) == left_q)),
+                  abort_i)
   `CEL_ASSERT_DIS(
       KeysSeedBeatFull,
-      seed_take |-> ((pack_i.nbytes == 4'd8) || ((count_q == SWEEP_W'(seed_total - 1'b1)) && pack_i.last)),
+      seed_take |-> ((seed_in.nbytes == 4'd8) || ((count_q == SWEEP_W'(seed_total - 1'b1)) && seed_in.last)),
       abort_i)
+  `CEL_ASSERT_HANDSHAKE(KeysSecretHold, secret_valid_o, secret_ready_i, secret_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(KeysPkHold, pk_valid_o, pk_ready_i, pk_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(KeysPkSHold, pk_s_valid_o, pk_s_ready_i, pk_s_o, abort_i)
   `CEL_ASSERT_DIS(KeysOutNoOverflow, out_push |-> out_ready, abort_i)
   `CEL_ASSERT_HANDSHAKE(KeysPublicHold, public_valid_o, public_ready_i, public_o, abort_i)
   `CEL_ASSERT_HANDSHAKE(KeysSHold, s_valid_o, s_ready_i, s_o, abort_i)

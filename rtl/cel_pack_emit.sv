@@ -25,6 +25,12 @@ module cel_pack_emit
     input  logic                     tree_in_valid_i,
     output logic                     tree_in_ready_o,
     input  bs_beat_t                 tree_in_i,
+    input  logic                     key_pk_valid_i,
+    output logic                     key_pk_ready_o,
+    input  bs_beat_t                 key_pk_i,
+    input  logic                     key_s_valid_i,
+    output logic                     key_s_ready_o,
+    input  es_beat_t                 key_s_i,
     // packed output
     output logic                     shake_valid_o,
     input  logic                     shake_ready_i,
@@ -117,7 +123,13 @@ module cel_pack_emit
   assign elem_mask = ELEM_W'((11'd1 << width) - 1'b1);
   assign salt = (cmd_q.side == TSIDE_SIGN) ? salt_sign_i : salt_verify_i;
   assign salt_word = salt[index_q[5:3]*64+:64];
-  assign elem_beat = (section.src == SEC_ARITH_S) ? arith_s_i : arith_y_i;
+  always_comb begin
+    unique case (section.src)
+      SEC_ARITH_S: elem_beat = arith_s_i;
+      SEC_KEY_S:   elem_beat = key_s_i;
+      default:     elem_beat = arith_y_i;
+    endcase
+  end
   assign mat_take = (remain_q >= N_W'(MAT_PER_CYCLE)) ? 4'(MAT_PER_CYCLE) : 4'(remain_q);
 
   always_comb begin
@@ -128,12 +140,24 @@ module cel_pack_emit
     arith_s_ready_o = abort_i;
     arith_y_ready_o = abort_i;
     tree_in_ready_o = abort_i;
+    key_pk_ready_o = abort_i;
+    key_s_ready_o = abort_i;
     unique case (section.src)
-      SEC_ARITH_S, SEC_ARITH_Y: begin
-        if (section.src == SEC_ARITH_S) arith_s_ready_o = section_open && in_room && !abort_i;
-        else arith_y_ready_o = section_open && in_room && !abort_i;
-        in_fire = section_open && in_room && !abort_i &&
-            ((section.src == SEC_ARITH_S) ? arith_s_valid_i : arith_y_valid_i);
+      SEC_ARITH_S, SEC_ARITH_Y, SEC_KEY_S: begin
+        unique case (section.src)
+          SEC_ARITH_S: begin
+            arith_s_ready_o = section_open && in_room && !abort_i;
+            in_fire = arith_s_ready_o && arith_s_valid_i;
+          end
+          SEC_KEY_S: begin
+            key_s_ready_o = section_open && in_room && !abort_i;
+            in_fire = key_s_ready_o && key_s_valid_i;
+          end
+          default: begin
+            arith_y_ready_o = section_open && in_room && !abort_i;
+            in_fire = arith_y_ready_o && arith_y_valid_i;
+          end
+        endcase
         for (int unsigned j = 0; j < ELEMS_PER_BEAT; j++) begin
           if (j < elem_beat.count) begin
             chunk = chunk | (CHUNK_W'(elem_beat.elem[j] & elem_mask) << (j * width));
@@ -166,6 +190,13 @@ module cel_pack_emit
         chunk = CHUNK_W'(tree_in_i.data);
         chunk_bits = ACNT_W'(tree_in_i.nbytes) << 3;
         chunk_count = N_W'(tree_in_i.nbytes);
+      end
+      SEC_KEY_SEEDPK: begin
+        key_pk_ready_o = section_open && in_room && !abort_i;
+        in_fire = section_open && in_room && !abort_i && key_pk_valid_i;
+        chunk = CHUNK_W'(key_pk_i.data);
+        chunk_bits = ACNT_W'(key_pk_i.nbytes) << 3;
+        chunk_count = N_W'(key_pk_i.nbytes);
       end
       default: ;
     endcase
@@ -257,7 +288,11 @@ module cel_pack_emit
   `CEL_ASSERT_HANDSHAKE(DmaHold, dma_valid_o, dma_ready_i, dma_o, abort_i)
   `CEL_ASSERT(AccRange, acc_bits_q <= ACNT_W'(ACC_W))
   `CEL_ASSERT_DIS(
+      KeySeedLastAtEnd,
+      (in_fire && (section.src == SEC_KEY_SEEDPK)) |-> (key_pk_i.last == (chunk_count >= remain_q)),
+      abort_i)
+  `CEL_ASSERT_DIS(
       BeatFitsSection,
-      (in_fire && (section.src inside {SEC_ARITH_S, SEC_ARITH_Y, SEC_TREE})) |-> (chunk_count <= remain_q),
+      (in_fire && (section.src inside {SEC_ARITH_S, SEC_ARITH_Y, SEC_TREE, SEC_KEY_SEEDPK, SEC_KEY_S})) |-> (chunk_count <= remain_q),
       abort_i)
 endmodule
