@@ -138,6 +138,33 @@ PK_PARSE_ELEMS(n - k, F_p) to the keys with KEY_IMPORT; PK_PARSE_END. A clean
 parse ends with KEY_COMMIT and OK, a malformed key with KEY_ZEROIZE and
 INVALID.
 
+KEYGEN program
+~~~~~~~~~~~~~~
+
+Shake commands that absorb seed_sk or seed_e use ``secret = 1``.
+
+#. Validate. The slot must be empty (KEY_POLICY) and ``pk_len`` at least
+   ``pk_bytes`` (BAD_JOB).
+#. KEY_STORE_SK with a random-byte request of 2 LB bytes (``RNG_SEED_SK`` to
+   the keys). The slot stays invalid.
+#. KEY_READ_SK, shake ``src = ABS_KEY_SECRET``, ``ds = C(3t+1)``, 2 LB bytes to
+   the tree (TR_CAPTURE of TREG_SEED_E on the Sign side) and 2 LB bytes to the
+   keys (KEY_STORE_SEEDPK). KEY_SELECT then loads seed_pk for the cache tag.
+#. V^T (and W for RSDP(G)) are expanded as in VERIFY on a cache miss, followed
+   by MAT_TAG_SET. KEYGEN never skips the expansion.
+#. TR_EMIT(TREG_SEED_E), shake ``src = ABS_TREE``, ``ds = C(3t+3)``, FIFO Z
+   with the E budget, SMP_FZ(nv) to the arithmetic, AR_KEYGEN_SYN, and
+   KEY_STORE_S takes the n - k syndrome elements.
+#. DMA write of ``pk_bytes`` to ``pk_addr``, PK_EMIT to the DMA of
+   ``KEY_SEEDPK (2 LB), KEY_S (n - k)`` and KEY_EMIT_PK. The program waits
+   for the write's done, which comes after the last B response.
+#. KEY_COMMIT_SIGN, MAT_CLEAR and a Sign-side TR_CLEAR, so e and seed_e do not
+   outlive the job. The result is OK with ``pk_bytes`` output bytes.
+
+For KEYGEN, the clean-up after a fault, an abort or a bus error also runs
+KEY_ZEROIZE on the job's slot. A bus error ends every other job without
+clean-up.
+
 cel_shake
 ---------
 
@@ -330,7 +357,8 @@ zero, reports the sticky ``invalid_o`` and clears it.
 
 The packer runs PK_EMIT: up to three sections in order, each packed from
 element 0 and padded to a byte, into one byte stream to the shake or to the
-DMA, at 8 bytes per cycle.
+DMA, at 8 bytes per cycle. SEC_KEY_SEEDPK takes seed_pk bytes and SEC_KEY_S
+takes s elements (F_p) from cel_keys.
 
 cel_keys
 --------
@@ -338,7 +366,15 @@ cel_keys
 Slot valid, policy, set and generation are reset flops. seed_sk, seed_pk and
 s are stored in SECDED-protected RAM. seed_sk leaves only on ``secret_o``
 towards cel_shake. KEY_IMPORT stores seed_pk bytes and s elements from the
-parser without making the slot valid; KEY_COMMIT makes it valid.
+parser without making the slot valid; KEY_COMMIT makes it valid with policy
+verify.
+
+For KEYGEN, KEY_STORE_SK takes seed_sk from the random bytes, KEY_STORE_SEEDPK
+takes seed_pk from the squeeze stream and KEY_STORE_S takes s from cel_arith.
+KEY_EMIT_PK sends seed_pk on ``pk_o`` and then s on ``pk_s_o`` to the packer,
+and KEY_COMMIT_SIGN makes the slot valid with policy sign and verify. Every
+output port of the slot read queue shows zero data unless its own read is
+running.
 
 cel_dma
 -------

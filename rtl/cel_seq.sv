@@ -84,7 +84,11 @@ module cel_seq
     input  fault_t                          unit_fault_i,
     output logic                            fault_valid_o,
     output fault_t                          fault_o,
-    output logic                            idle_o
+    output logic                            idle_o,
+    // parked presign for the PRESIGN register
+    output logic                            presign_valid_o,
+    output logic           [    SLOT_W-1:0] presign_slot_o,
+    output logic           [     SET_W-1:0] presign_set_o
 );
 
   `include "cel_assert.svh"
@@ -232,8 +236,9 @@ module cel_seq
   logic       sponge_op;
   logic       cmd_clear;
 
-  assign done = executing ? {wr_done_i, rd_done_i, pack_done_i, tree_done_i, mat_done_i,
-                             arith_done_i, sample_done_i, shake_done_i, key_done_i} : '0;
+  assign done = executing ? {rng_req_valid_o && rng_req_ready_i, wr_done_i, rd_done_i, pack_done_i,
+                             tree_done_i, mat_done_i, arith_done_i, sample_done_i, shake_done_i,
+                             key_done_i} : '0;
 
   assign sponge_op = (word.unit == UNIT_TREE) &&
                      ((word.op == 4'(TR_ROUND_SEED)) || (word.op == 4'(TR_LEAF)) ||
@@ -296,7 +301,10 @@ module cel_seq
       .rd_cmd_o          (rd_cmd_o),
       .wr_cmd_valid_o    (wr_cmd_valid_o),
       .wr_cmd_ready_i    (wr_cmd_ready_i),
-      .wr_cmd_o          (wr_cmd_o)
+      .wr_cmd_o          (wr_cmd_o),
+      .rng_req_valid_o   (rng_req_valid_o),
+      .rng_req_ready_i   (rng_req_ready_i),
+      .rng_req_o         (rng_req_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -335,6 +343,9 @@ module cel_seq
   // BRANCH CONDITIONS
   // ---------------------------------------------------------------------------
   logic condition;
+  logic op_keygen;
+
+  assign op_keygen = (job_q.opcode == 8'(OP_KEYGEN));
 
   always_comb begin
     unique case (word.cond)
@@ -345,6 +356,7 @@ module cel_seq
       COND_VARIANT_G: condition = (cfg_i.desc.variant == VARIANT_RSDPG);
       COND_MSG_EMPTY: condition = (job_q.msg_len == '0);
       COND_FAULT:     condition = (status_q == ST_FAULT);
+      COND_KEYGEN:    condition = op_keygen;
       default:        condition = 1'b1;
     endcase
     condition = condition ^ word.negate;
@@ -482,7 +494,8 @@ module cel_seq
       JOB_ABORT: begin
         if (any_fault || lc_change_i) status_d = ST_FAULT;
         if ((abort_count_q == 2'd3) && wr_idle_i) begin
-          if (cleaned_q || (status_d == ST_BUS_ERROR)) begin
+          // a bus error leaves nothing to clear unless a key slot is being built
+          if (cleaned_q || ((status_d == ST_BUS_ERROR) && !op_keygen)) begin
             state_d = JOB_RESULT;
           end else begin
             state_d = JOB_CLEAN;
@@ -652,7 +665,10 @@ module cel_seq
   // ---------------------------------------------------------------------------
   assign job_ready_o = (state_q == JOB_IDLE);
   assign result_valid_o = in_result;
-  assign result_o = '{status: status_q, out_bytes: '0};
+  assign result_o = '{
+          status: status_q,
+          out_bytes: (op_keygen && (status_q == ST_OK)) ? LEN_W'(cfg_i.pk_bytes) : '0
+      };
   assign job_set_o = job_q.set[SET_W-1:0];
   assign job_active_o = (state_q != JOB_IDLE);
   assign unit_abort_o = in_abort;
@@ -660,9 +676,10 @@ module cel_seq
   assign fault_o = fault_q;
   assign idle_o = (state_q == JOB_IDLE);
 
-  // KEYGEN, SIGN and PRESIGN are not programmed yet, so no random bytes are requested
-  assign rng_req_valid_o = 1'b0;
-  assign rng_req_o = '0;
+  // PRESIGN is not programmed yet, so no presign is ever parked
+  assign presign_valid_o = 1'b0;
+  assign presign_slot_o = '0;
+  assign presign_set_o = '0;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -685,7 +702,7 @@ module cel_seq
   `CEL_ASSERT(SeqAbortFourCycles, $rose(unit_abort_o) |-> unit_abort_o [* 4])
   `CEL_ASSERT(
       SeqIdleNoCommand,
-      idle_o |-> !(key_cmd_valid_o || shake_cmd_valid_o || sample_cmd_valid_o || arith_cmd_valid_o || mat_cmd_valid_o || tree_cmd_valid_o || pack_cmd_valid_o || rd_cmd_valid_o || wr_cmd_valid_o))
+      idle_o |-> !(key_cmd_valid_o || shake_cmd_valid_o || sample_cmd_valid_o || arith_cmd_valid_o || mat_cmd_valid_o || tree_cmd_valid_o || pack_cmd_valid_o || rd_cmd_valid_o || wr_cmd_valid_o || rng_req_valid_o))
   `CEL_ASSERT(SeqResultAfterEmpty, (in_run && (state_d == JOB_RESULT)) |-> (empty == '1))
   `CEL_ASSERT(SeqResultCommandAlone, (arm_mat || arm_tree || arm_pack) |-> empty[word.unit])
   `CEL_ASSERT_HANDSHAKE(SeqResultHold, result_valid_o, result_ready_i, result_o, 1'b0)

@@ -12,6 +12,7 @@ module cel_seq_check
     output job_status_e                  status_o,
     output logic        [           7:0] entry_o        // two base-15 digits
 );
+  logic       op_keygen;
   logic       op_verify;
   logic       op_import;
   logic       op_zeroize;
@@ -23,17 +24,22 @@ module cel_seq_check
   logic       length_ok;
   slot_info_t slot;
 
+  assign op_keygen = (job_i.opcode == 8'(OP_KEYGEN));
   assign op_verify = (job_i.opcode == 8'(OP_VERIFY));
   assign op_import = (job_i.opcode == 8'(OP_IMPORT_PK));
   assign op_zeroize = (job_i.opcode == 8'(OP_ZEROIZE_SLOT));
 
-  // KEYGEN, SIGN and PRESIGN have no program yet and end as BAD_JOB
-  assign op_built = op_verify || op_import || op_zeroize;
+  // SIGN and PRESIGN have no program yet and end as BAD_JOB
+  assign op_built = op_keygen || op_verify || op_import || op_zeroize;
 
   assign set_ok = op_zeroize ||
                   ((job_i.set < 8'(PARAM_SETS)) && set_loaded_i[job_i.set[SET_W-1:0]]);
   assign slot_ok = (job_i.slot < 8'(KEY_SLOTS));
-  assign buffer_ok = !op_import || (job_i.pk_len == LEN_W'(cfg_i.pk_bytes));
+  always_comb begin
+    buffer_ok = 1'b1;
+    if (op_import) buffer_ok = (job_i.pk_len == LEN_W'(cfg_i.pk_bytes));
+    if (op_keygen) buffer_ok = (job_i.pk_len >= LEN_W'(cfg_i.pk_bytes));
+  end
 
   always_comb begin
     slot = '0;
@@ -47,7 +53,7 @@ module cel_seq_check
     if (op_verify) begin
       policy_ok = slot.valid && slot.policy[0] && (slot.set == job_i.set[SET_W-1:0]) &&
                   (slot.gen == cfg_i.gen);
-    end else if (op_import) begin
+    end else if (op_import || op_keygen) begin
       policy_ok = !slot.valid;
     end
   end
@@ -62,7 +68,8 @@ module cel_seq_check
   end
 
   always_comb begin
-    if (op_verify) entry_o = pc_digits(ENTRY_VERIFY);
+    if (op_keygen) entry_o = pc_digits(ENTRY_KEYGEN);
+    else if (op_verify) entry_o = pc_digits(ENTRY_VERIFY);
     else if (op_import) entry_o = pc_digits(ENTRY_IMPORT);
     else entry_o = pc_digits(ENTRY_ZEROIZE);
   end

@@ -43,7 +43,10 @@ module cel_seq_issue
     output dma_read_cmd_t                 rd_cmd_o,
     output logic                          wr_cmd_valid_o,
     input  logic                          wr_cmd_ready_i,
-    output dma_write_cmd_t                wr_cmd_o
+    output dma_write_cmd_t                wr_cmd_o,
+    output logic                          rng_req_valid_o,
+    input  logic                          rng_req_ready_i,
+    output rng_req_t                      rng_req_o
 );
 
   // ---------------------------------------------------------------------------
@@ -107,7 +110,9 @@ module cel_seq_issue
       DSEL_CROUND: ds_value = ds_round;
       DSEL_C3T_M1: ds_value = const_i.ds_c3t - 1'b1;
       DSEL_C3T:    ds_value = const_i.ds_c3t;
+      DSEL_C3T_P1: ds_value = const_i.ds_c3t + DS_W'(1);
       DSEL_C3T_P2: ds_value = const_i.ds_c3t + DS_W'(2);
+      DSEL_C3T_P3: ds_value = const_i.ds_c3t + DS_W'(3);
       default:     ds_value = '0;
     endcase
   end
@@ -124,6 +129,7 @@ module cel_seq_issue
   pack_cmd_t      pack_next;
   dma_read_cmd_t  rd_next;
   dma_write_cmd_t wr_next;
+  rng_req_t       rng_next;
 
   always_comb begin
     key_next = '{
@@ -135,7 +141,7 @@ module cel_seq_issue
 
     shake_next = '0;
     shake_next.shake256 = (cfg_i.desc.lambda != LAMBDA_128);
-    shake_next.secret = 1'b0;
+    shake_next.secret = word_i.secret;
     shake_next.resume = (word_i.resume == RES_ALWAYS) ||
                         ((word_i.resume == RES_AFTER_FIRST) && !first_round_i);
     shake_next.suspend = word_i.suspend;
@@ -186,6 +192,12 @@ module cel_seq_issue
     };
 
     wr_next = '{addr: address(word_i.addr, const_i, job_i), len: len0};
+
+    rng_next = '{
+        kind: rng_kind_e'(word_i.op[1:0]),
+        dst: rng_dst_e'(word_i.dst[0]),
+        len: len0[6:0]
+    };
   end
 
   // ---------------------------------------------------------------------------
@@ -332,6 +344,21 @@ module cel_seq_issue
       .ready_i       (wr_cmd_ready_i),
       .data_o        (wr_cmd_o),
       .parity_error_o(parity_error[UNIT_WRITE])
+  );
+
+  cel_seq_cmd_reg #(
+      .WIDTH($bits(rng_req_t))
+  ) u_rng_reg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .load_i        (load[UNIT_RNG]),
+      .data_i        (rng_next),
+      .free_o        (free_o[UNIT_RNG]),
+      .valid_o       (rng_req_valid_o),
+      .ready_i       (rng_req_ready_i),
+      .data_o        (rng_req_o),
+      .parity_error_o(parity_error[UNIT_RNG])
   );
 
   assign parity_error_o = |parity_error;

@@ -14,10 +14,11 @@ package cel_seq_pkg;
     UNIT_TREE = 4'd5,
     UNIT_PACK = 4'd6,
     UNIT_READ = 4'd7,
-    UNIT_WRITE = 4'd8
+    UNIT_WRITE = 4'd8,
+    UNIT_RNG = 4'd9  // random bytes from cel_csr, done when the request is taken
   } unit_e;
 
-  localparam int unsigned UNITS = 9;
+  localparam int unsigned UNITS = 10;
   localparam int unsigned COUNT_W = 4;  // commands outstanding per unit
 
   typedef logic [UNITS-1:0] unit_mask_t;
@@ -31,6 +32,7 @@ package cel_seq_pkg;
   localparam unit_mask_t M_PACK = unit_mask_t'(1) << UNIT_PACK;
   localparam unit_mask_t M_READ = unit_mask_t'(1) << UNIT_READ;
   localparam unit_mask_t M_WRITE = unit_mask_t'(1) << UNIT_WRITE;
+  localparam unit_mask_t M_RNG = unit_mask_t'(1) << UNIT_RNG;
   localparam unit_mask_t M_DMA = M_READ | M_WRITE;
   localparam unit_mask_t M_ALL = '1;
 
@@ -55,7 +57,8 @@ package cel_seq_pkg;
     COND_INVALID = 4'd4,  // last PK_PARSE_END
     COND_VARIANT_G = 4'd5,
     COND_MSG_EMPTY = 4'd6,
-    COND_FAULT = 4'd7  // the job ends with FAULT
+    COND_FAULT = 4'd7,  // the job ends with FAULT
+    COND_KEYGEN = 4'd8  // the job is a KEYGEN
   } cond_e;
 
   // lengths, counts and budgets taken from the set and the job
@@ -89,14 +92,16 @@ package cel_seq_pkg;
     ADDR_PK = 2'd3
   } addr_e;
 
-  typedef enum logic [2:0] {
-    DSEL_NONE = 3'd0,  // no domain value appended
-    DSEL_H0 = 3'd1,  // Hash_0
-    DSEL_HROUND = 3'd2,  // Hash_{2t-1+i}
-    DSEL_CROUND = 3'd3,  // CSPRNG_{2t-1+i}
-    DSEL_C3T_M1 = 3'd4,  // CSPRNG_{3t-1}
-    DSEL_C3T = 3'd5,  // CSPRNG_{3t}
-    DSEL_C3T_P2 = 3'd6  // CSPRNG_{3t+2}
+  typedef enum logic [3:0] {
+    DSEL_NONE = 4'd0,  // no domain value appended
+    DSEL_H0 = 4'd1,  // Hash_0
+    DSEL_HROUND = 4'd2,  // Hash_{2t-1+i}
+    DSEL_CROUND = 4'd3,  // CSPRNG_{2t-1+i}
+    DSEL_C3T_M1 = 4'd4,  // CSPRNG_{3t-1}
+    DSEL_C3T = 4'd5,  // CSPRNG_{3t}
+    DSEL_C3T_P2 = 4'd6,  // CSPRNG_{3t+2}
+    DSEL_C3T_P1 = 4'd7,  // CSPRNG_{3t+1}
+    DSEL_C3T_P3 = 4'd8  // CSPRNG_{3t+3}
   } ds_e;
 
   typedef enum logic [1:0] {
@@ -122,6 +127,7 @@ package cel_seq_pkg;
     logic [7:0]   target;   // two base-15 digits
     job_status_e  status;
     absorb_src_e  src;
+    logic         secret;   // sponge input is secret-derived
     ds_e          ds;
     resume_e      resume;
     logic         suspend;
@@ -181,6 +187,7 @@ package cel_seq_pkg;
   localparam int unsigned ENTRY_IMPORT = 2;
   localparam int unsigned ENTRY_CLEAN = 14;
   localparam int unsigned ENTRY_VERIFY = 20;
+  localparam int unsigned ENTRY_KEYGEN = 120;
 
   // branch target as {tens, units} in base 15
   function automatic logic [7:0] pc_digits(input int unsigned addr);

@@ -23,7 +23,15 @@ module cel_seq_rom
   localparam int unsigned L_V_HIDDEN = L_V_ROUND + 17;
   localparam int unsigned L_V_LEAF = L_V_HIDDEN + 9;
   localparam int unsigned L_V_FINAL = L_V_LEAF + 7;
-  localparam int unsigned L_END = L_V_FINAL + 19;
+  localparam int unsigned L_KEYGEN = ENTRY_KEYGEN;
+  localparam int unsigned L_K_EXPAND_V = L_KEYGEN + 18;
+  localparam int unsigned L_K_TAG = L_K_EXPAND_V + 4;
+  localparam int unsigned L_K_CLEAN = L_KEYGEN + 38;
+  localparam int unsigned L_END = L_K_CLEAN + 2;
+
+  if (L_KEYGEN != L_V_FINAL + 19) begin : g_keygen_entry
+    $error("KEYGEN entry does not follow the VERIFY program");
+  end
 
   if (L_END > PC_DIGITS * PC_DIGITS) begin : g_rom_size
     $error("microcode does not fit the program counter");
@@ -112,6 +120,21 @@ module cel_seq_rom
     return w;
   endfunction
 
+  function automatic uword_t u_tree_sign_reg(input tree_op_e op, input tree_reg_e reg_sel);
+    uword_t w;
+    w = u_tree_sign(op);
+    w.reg_sel = reg_sel;
+    return w;
+  endfunction
+
+  function automatic uword_t u_rng(input rng_kind_e kind, input rng_dst_e dst, input val_e len);
+    uword_t w;
+    w = u_issue(UNIT_RNG, 4'(kind));
+    w.dst = 3'(dst);
+    w.len0 = len;
+    return w;
+  endfunction
+
   function automatic uword_t u_sample(input sample_op_e op, input sample_dst_e dst,
                                       input val_e count, input val_e budget);
     uword_t w;
@@ -133,6 +156,16 @@ module cel_seq_rom
     w.len0 = len0;
     w.dst1 = dst1;
     w.len1 = len1;
+    return w;
+  endfunction
+
+  // sponge over secret-derived input, with the shadow state in lockstep
+  function automatic uword_t u_shake_secret(input absorb_src_e src, input ds_e ds,
+                                            input squeeze_dst_e dst0, input val_e len0,
+                                            input squeeze_dst_e dst1, input val_e len1);
+    uword_t w;
+    w = u_shake(src, ds, dst0, len0, dst1, len1);
+    w.secret = 1'b1;
     return w;
   endfunction
 
@@ -173,6 +206,22 @@ module cel_seq_rom
     w.sec[0] = '{src: src0, count: count0};
     w.sec[1] = '{src: src1, count: count1};
     w.sec[2] = '{src: src2, count: count2};
+    return w;
+  endfunction
+
+  function automatic uword_t u_emit_dma(input section_e src0, input val_e count0,
+                                        input section_e src1, input val_e count1);
+    uword_t w;
+    w = u_emit(src0, count0, src1, count1, SEC_NONE, VAL_ZERO);
+    w.to_dma = 1'b1;
+    return w;
+  endfunction
+
+  function automatic uword_t u_write(input addr_e addr, input val_e len);
+    uword_t w;
+    w = u_issue(UNIT_WRITE, 4'd0);
+    w.addr = addr;
+    w.len0 = len;
     return w;
   endfunction
 
@@ -219,9 +268,10 @@ module cel_seq_rom
       // clear working memory after FAULT or ABORTED
       L_CLEAN + 0: word_o = u_mat(MAT_CLEAR);
       L_CLEAN + 1: word_o = u_tree_sign(TR_CLEAR);
-      L_CLEAN + 2: word_o = u_jump(COND_FAULT, 1'b1, L_CLEAN + 4);
-      L_CLEAN + 3: word_o = u_mat(MAT_TAG_CLEAR);
-      L_CLEAN + 4: word_o = u_end(ST_FAULT);
+      L_CLEAN + 2: word_o = u_jump(COND_KEYGEN, 1'b0, L_K_CLEAN);
+      L_CLEAN + 3: word_o = u_jump(COND_FAULT, 1'b1, L_CLEAN + 5);
+      L_CLEAN + 4: word_o = u_mat(MAT_TAG_CLEAR);
+      L_CLEAN + 5: word_o = u_end(ST_FAULT);
 
       // VERIFY: key select and matrix cache
       L_VERIFY + 0: word_o = u_key(KEY_SELECT);
@@ -353,6 +403,67 @@ module cel_seq_rom
       L_V_FINAL + 16: word_o = u_jump(COND_EQUAL, 1'b1, L_V_FINAL + 18);
       L_V_FINAL + 17: word_o = u_end(ST_OK);
       L_V_FINAL + 18: word_o = u_end(ST_INVALID);
+
+      // KEYGEN: seed_sk into the slot
+      L_KEYGEN + 0: word_o = u_key(KEY_STORE_SK);
+      L_KEYGEN + 1: word_o = u_rng(RNG_SEED_SK, RNG_TO_KEYS, VAL_LB2);
+      L_KEYGEN + 2: word_o = u_wait(M_KEYS | M_RNG);
+
+      // seed_e into the tree, seed_pk into the slot
+      L_KEYGEN + 3: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_SEED_E);
+      L_KEYGEN + 4: word_o = u_key(KEY_READ_SK);
+      L_KEYGEN + 5:
+      word_o = u_shake_secret(ABS_KEY_SECRET, DSEL_C3T_P1, SQZ_TREE, VAL_LB2, SQZ_KEYS, VAL_LB2);
+      L_KEYGEN + 6: word_o = u_key(KEY_STORE_SEEDPK);
+      L_KEYGEN + 7: word_o = u_wait(M_KEYS | M_SHAKE | M_TREE);
+      L_KEYGEN + 8: word_o = u_key(KEY_SELECT);
+      L_KEYGEN + 9: word_o = u_wait(M_KEYS);
+
+      // matrices from seed_pk
+      L_KEYGEN + 10: word_o = u_jump(COND_VARIANT_G, 1'b1, L_K_EXPAND_V);
+      L_KEYGEN + 11: word_o = u_mat(MAT_EXPAND_W);
+      L_KEYGEN + 12: word_o = u_sample(SMP_FZ, SDST_MAT, VAL_W_ELEMS, VAL_BUDGET_W);
+      L_KEYGEN + 13: word_o = u_sample(SMP_FP, SDST_MAT, VAL_V_ELEMS, VAL_BUDGET_V);
+      L_KEYGEN + 14:
+      word_o =
+          u_shake(ABS_KEY_PUBLIC, DSEL_C3T_P2, SQZ_FIFO_Z, VAL_BUDGET_W, SQZ_FIFO_P, VAL_BUDGET_V);
+      L_KEYGEN + 15: word_o = u_key(KEY_READ_SEEDPK);
+      L_KEYGEN + 16: word_o = u_mat(MAT_EXPAND_V);
+      L_KEYGEN + 17: word_o = u_jump(COND_ALWAYS, 1'b0, L_K_TAG);
+
+      L_K_EXPAND_V + 0: word_o = u_mat(MAT_EXPAND_V);
+      L_K_EXPAND_V + 1: word_o = u_sample(SMP_FP, SDST_MAT, VAL_V_ELEMS, VAL_BUDGET_V);
+      L_K_EXPAND_V + 2:
+      word_o = u_shake(ABS_KEY_PUBLIC, DSEL_C3T_P2, SQZ_FIFO_P, VAL_BUDGET_V, SQZ_NONE, VAL_ZERO);
+      L_K_EXPAND_V + 3: word_o = u_key(KEY_READ_SEEDPK);
+
+      L_K_TAG + 0: word_o = u_wait(M_MAT | M_SAMPLE | M_SHAKE | M_KEYS);
+      L_K_TAG + 1: word_o = u_mat(MAT_TAG_SET);
+
+      // e from seed_e, s into the slot
+      L_K_TAG + 2: word_o = u_key(KEY_STORE_S);
+      L_K_TAG + 3: word_o = u_arith(AR_KEYGEN_SYN);
+      L_K_TAG + 4: word_o = u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_E);
+      L_K_TAG + 5:
+      word_o = u_shake_secret(ABS_TREE, DSEL_C3T_P3, SQZ_FIFO_Z, VAL_BUDGET_E, SQZ_NONE, VAL_ZERO);
+      L_K_TAG + 6: word_o = u_tree_sign_reg(TR_EMIT, TREG_SEED_E);
+      L_K_TAG + 7: word_o = u_wait(M_ALL & ~M_DMA);
+
+      // public key out, complete once every write response is in
+      L_K_TAG + 8:  word_o = u_write(ADDR_PK, VAL_PK_BYTES);
+      L_K_TAG + 9:  word_o = u_emit_dma(SEC_KEY_SEEDPK, VAL_LB2, SEC_KEY_S, VAL_N_MINUS_K);
+      L_K_TAG + 10: word_o = u_key(KEY_EMIT_PK);
+      L_K_TAG + 11: word_o = u_wait(M_WRITE | M_PACK | M_KEYS);
+
+      // slot valid, e and seed_e gone
+      L_K_TAG + 12: word_o = u_key(KEY_COMMIT_SIGN);
+      L_K_TAG + 13: word_o = u_mat(MAT_CLEAR);
+      L_K_TAG + 14: word_o = u_tree_sign(TR_CLEAR);
+      L_K_TAG + 15: word_o = u_end(ST_OK);
+
+      // clean-up of a KEYGEN that did not finish
+      L_K_CLEAN + 0: word_o = u_key(KEY_ZEROIZE);
+      L_K_CLEAN + 1: word_o = u_jump(COND_ALWAYS, 1'b0, L_CLEAN + 3);
 
       default: begin
         word_o = '0;
