@@ -45,12 +45,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_csr.sv" -match "*pprot_i*"
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_csr*.sv" -match "*rst_ni*"
 // Key slots use the set's lambda and n - k only.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'cfg_i'*"
-// KEYGEN inputs and the secret port serve KEY_STORE_GEN and KEY_READ_SK, which are not built.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'seed_*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'sqz_*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'s_valid_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'s_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'secret_ready_i'*"
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_keys.sv"
 // Sequencer blocks take the shared job, set and micro-instruction structs whole and use a part of each.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'cfg*"
@@ -59,9 +53,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'jc'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_issue.sv" -match "*'word_i'*"
 // Unit masks are defined for every unit, whether or not a program waits on it.
 lint_off -rule UNUSEDPARAM -file "*/rtl/cel_seq_pkg.sv"
-// Test seeds and random bytes serve KEYGEN and SIGN, which have no program yet.
+// The seed source is chosen by the register block, so the sequencer does not need the test mode.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq.sv" -match "*'test_mode_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq.sv" -match "*'rng_req_ready_i'*"
 // Assertions disable on the asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_seq*.sv"
 // Arithmetic and matrix bank: the package serves both units, and each unit lint sees only part of it.
