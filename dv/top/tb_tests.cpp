@@ -722,6 +722,46 @@ void top_keygen(Env& env) {
   env.check(env.read(CEL_REG_SLOT_VALID) == (1u << 1), "slot 0 erased, slot 1 kept");
 }
 Register r_keygen("top_keygen", top_keygen);
+// A KEYGEN that ends with BUS_ERROR or ABORTED leaves its slot empty and reusable
+void top_keygen_cleanup(Env& env) {
+  const ParamSet& ps = cel::test_set("tiny-g-f128");
+  Derived d = cel::derive(ps);
+  boot_with(env, ps);
+  Bytes seed = cel::test_bytes(55, 64), salt = cel::test_bytes(56, 64);
+  set_test_seeds(env, seed, salt);
+  use_test_seeds(env, true);
+
+  Job failed = bare_job(env, CEL_OP_KEYGEN, 0, 2);
+  failed.pk_addr = env.alloc(d.pk_bytes);
+  failed.pk_len = d.pk_bytes;
+  env.mem.errors.push_back({false, failed.pk_addr, failed.pk_addr + d.pk_bytes, 2, -1});
+  env.post(failed, expect(Status::kBusError, "KEYGEN with SLVERR on the public key write"));
+  flush(env);
+  env.check(env.read(CEL_REG_SLOT_VALID) == 0, "slot 2 empty after the bus error");
+
+  env.mem.cfg.write_latency = 3000;
+  Job victim = bare_job(env, CEL_OP_KEYGEN, 0, 2);
+  victim.pk_addr = env.alloc(d.pk_bytes);
+  victim.pk_len = d.pk_bytes;
+  unsigned index = env.post(victim, expect(Status::kAborted, "KEYGEN aborted while its write waits"));
+  env.doorbell();
+  env.wait_until([&] { return running(env, index) && env.mem.write_log.size() > 0; }, 200000,
+                 "the public key write of the KEYGEN");
+  env.write(CEL_REG_ABORT, index & CEL_RING_IDX_MASK);
+  env.drain();
+  env.check(env.read(CEL_REG_SLOT_VALID) == 0, "slot 2 empty after the abort");
+  env.mem.cfg.write_latency = 6;
+
+  keygen_job(env, 0, 2, ps, [=] { return Bytes(seed.begin(), seed.begin() + 2 * d.lb); }, "KEYGEN into the same slot");
+  flush(env);
+  env.check(env.read(CEL_REG_SLOT_VALID) == (1u << 2), "slot 2 valid after the KEYGEN");
+  Key key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
+  Signed s = make_signed(ps, key, 5500, 70);
+  env.verify_job(0, 2, s.msg, s.sig, Status::kOk, "VERIFY with the generated slot");
+  flush(env);
+}
+Register r_keygen_cleanup("top_keygen_cleanup", top_keygen_cleanup);
+
 
 void top_sign(Env& env) {
   const ParamSet& ps = cel::test_set("tiny-g-f128");
