@@ -837,5 +837,111 @@ void top_reset_each(Env& env) {
 
 Register r_reset_each("top_reset_each", top_reset_each);
 
+// REGISTER FILE AND COUNTERS
+
+void top_regs(Env& env) {
+  const ParamSet& ps = cel::test_set("tiny-g-f128");
+  env.boot();
+
+  // identification and the shipped build
+  bool slverr = true;
+  env.check(env.read(CEL_REG_ID | 1u, &slverr) == CEL_ID_VALUE && !slverr, "ID at an address with bits 1:0 set");
+  uint32_t hw = env.read(CEL_REG_HWCFG);
+  uint32_t want_hw = 8u << CEL_HWCFG_LANES_SHIFT | 2u << CEL_HWCFG_KECCAK_ROUNDS_SHIFT | 16u << CEL_HWCFG_KEY_SLOTS_SHIFT |
+                     4u << CEL_HWCFG_DESC_PREFETCH_SHIFT | 4u << CEL_HWCFG_PARAM_SETS_SHIFT;
+  env.check(hw == want_hw, "HWCFG " + hex32(hw) + ", shipped build " + hex32(want_hw));
+  uint32_t status = env.read(CEL_REG_STATUS);
+  env.check(status == (CEL_STATUS_IDLE | CEL_STATUS_READY | CEL_STATUS_LC_TEST), "STATUS after boot " + hex32(status));
+  env.check(env.read(CEL_REG_RUNNING) == 0, "RUNNING reads zero while idle");
+  env.check(env.read(CEL_REG_PRESIGN) == 0, "PRESIGN reads zero with nothing parked");
+  env.check(env.read(CEL_REG_SEC_COUNT) == 0, "SEC_COUNT zero after reset");
+
+  // unmapped addresses and partial strobes
+  for (uint32_t addr : {0x03Cu, 0x05Cu, 0x074u, 0x07Cu, 0x0D8u, 0x0FCu, 0x18Cu, 0x194u, 0x200u, 0xFFCu}) {
+    env.read(addr, &slverr);
+    env.check(slverr, "read of unmapped " + hex32(addr) + " without PSLVERR");
+    env.check(env.write(addr, 0xFFFFFFFFu), "write of unmapped " + hex32(addr) + " without PSLVERR");
+  }
+  env.write(CEL_REG_COAL_COUNT, 0x11);
+  env.check(env.write(CEL_REG_COAL_COUNT, 0x22, 0x1), "write with PSTRB 0x1 answered without PSLVERR");
+  env.check(env.write(CEL_REG_COAL_COUNT, 0x33, 0x0), "write with PSTRB 0x0 answered without PSLVERR");
+  env.check(env.read(CEL_REG_COAL_COUNT) == 0x11, "a write with partial strobes changed COAL_COUNT");
+
+  // reserved bits read as zero
+  struct Field {
+    uint32_t addr, mask;
+  } fields[] = {{CEL_REG_RING_BASE_LO, CEL_RING_BASE_LO_MASK}, {CEL_REG_RING_BASE_HI, CEL_RING_BASE_HI_MASK},
+                {CEL_REG_CPL_BASE_LO, CEL_CPL_BASE_LO_MASK},   {CEL_REG_CPL_BASE_HI, CEL_CPL_BASE_HI_MASK},
+                {CEL_REG_RING_SIZE, CEL_RING_SIZE_MASK},       {CEL_REG_SLOT_SEL, CEL_SLOT_SEL_MASK},
+                {CEL_REG_PS_SEL, CEL_PS_SET_MASK},             {CEL_REG_PS_MODE, 0xF},
+                {CEL_REG_PS_P, CEL_PS_ELEM_MASK},              {CEL_REG_PS_N, CEL_PS_NKM_MASK},
+                {CEL_REG_PS_T, CEL_PS_TW_MASK},                {CEL_REG_PS_BUDGET_C2, CEL_PS_BUDGET_MASK}};
+  for (const Field& f : fields) {
+    env.write(f.addr, 0xFFFFFFFFu);
+    uint32_t v = env.read(f.addr);
+    env.check(v == f.mask, "register " + hex32(f.addr) + " reads " + hex32(v) + " after writing ones, expected " + hex32(f.mask));
+    env.write(f.addr, 0);
+  }
+  env.write(CEL_REG_CTRL, 0xFFFFFFF0u);
+  env.check(env.read(CEL_REG_CTRL) == 0, "CTRL reserved bits read zero");
+
+  // cycle counter: disabled, counting, frozen, cleared
+  env.write(CEL_REG_CNT_CTRL, CEL_CNT_CTRL_CLEAR);
+  env.check(env.read(CEL_REG_CNT_CTRL) == 0, "CNT_CTRL reads zero after a clear with counting off");
+  uint32_t c0 = env.read(CEL_REG_CYCLES_LO);
+  env.run(100);
+  env.check(env.read(CEL_REG_CYCLES_LO) == c0 && c0 < 8, "CYCLES frozen at zero while counting is off, read " + hex32(c0));
+  env.write(CEL_REG_CNT_CTRL, CEL_CNT_CTRL_ENABLE);
+  uint64_t at1 = env.cycle;
+  uint32_t c1 = env.read(CEL_REG_CYCLES_LO);
+  env.run(500);
+  uint64_t at2 = env.cycle;
+  uint32_t c2 = env.read(CEL_REG_CYCLES_LO);
+  env.check(c2 - c1 + 1 >= at2 - at1 && c2 - c1 <= at2 - at1 + 1,
+            "CYCLES advanced " + std::to_string(c2 - c1) + " in " + std::to_string(at2 - at1) + " cycles");
+  env.check(env.read(CEL_REG_CYCLES_HI) == 0, "CYCLES_HI zero");
+  env.check(env.read(CEL_REG_CNT_CTRL) == CEL_CNT_CTRL_ENABLE, "CNT_CTRL reads the enable alone");
+
+  // SHAKE-busy counter against the busy probe over one VERIFY
+  env.check(env.load_set(0, ps) == LoadResult::kOk, "load");
+  env.ring_setup(16);
+  Key key = key_for(ps, 5);
+  SignedMsg sm = sign_for(ps, key, 5000, 700);
+  env.import_pk(0, 0, key.pk, Status::kOk, "IMPORT_PK");
+  ring_and_drain(env);
+  uint64_t probe = 0;
+  bool counting = false;
+  env.hooks.push_back([&] { probe += counting && env.dut()->shake_busy_o; });
+  uint32_t b0 = env.read(CEL_REG_SHAKE_BUSY_LO);
+  counting = true;
+  env.verify_job(0, 0, sm.msg, sm.sig, Status::kOk, "VERIFY under the counters");
+  ring_and_drain(env);
+  counting = false;
+  uint32_t b1 = env.read(CEL_REG_SHAKE_BUSY_LO);
+  std::printf("SHAKE_BUSY advanced %u, busy probe counted %" PRIu64 "\n", b1 - b0, probe);
+  env.check(probe > 100, "the busy probe saw the VERIFY");
+  env.check(b1 - b0 + 4 >= probe && b1 - b0 <= probe + 4,
+            "SHAKE_BUSY advanced " + std::to_string(b1 - b0) + ", busy probe " + std::to_string(probe));
+  env.check(env.read(CEL_REG_SHAKE_BUSY_HI) == 0, "SHAKE_BUSY_HI zero");
+  env.write(CEL_REG_CNT_CTRL, 0);
+  uint32_t frozen = env.read(CEL_REG_SHAKE_BUSY_LO);
+  env.verify_job(0, 0, sm.msg, sm.sig, Status::kOk, "VERIFY with counting off");
+  ring_and_drain(env);
+  env.check(env.read(CEL_REG_SHAKE_BUSY_LO) == frozen, "SHAKE_BUSY frozen while counting is off");
+  env.write(CEL_REG_CNT_CTRL, CEL_CNT_CTRL_CLEAR);
+  env.check(env.read(CEL_REG_SHAKE_BUSY_LO) == 0 && env.read(CEL_REG_CYCLES_LO) == 0, "both counters cleared");
+
+  // SEC_COUNT: a write clears it
+  env.write(CEL_REG_SEC_COUNT, 0x12345678u);
+  env.check(env.read(CEL_REG_SEC_COUNT) == 0, "SEC_COUNT reads zero after a write");
+
+  // ABORT naming a job that does not run
+  env.write(CEL_REG_ABORT, 5);
+  env.verify_job(0, 0, sm.msg, sm.sig, Status::kOk, "VERIFY after an ABORT of an idle index");
+  ring_and_drain(env);
+}
+
+Register r_regs("top_regs", top_regs);
+
 }  // namespace
 }  // namespace tb

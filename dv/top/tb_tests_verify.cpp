@@ -294,5 +294,84 @@ void top_malformed(Env& env) {
 
 Register r_malformed("top_malformed", top_malformed);
 
+// SQUEEZE BUDGETS
+
+// The smallest budget of one object for which the model's VERIFY does not fault.
+unsigned least_budget(const ParamSet& base, unsigned cel::Budgets::*field, const Bytes& pk, const SignedMsg& s) {
+  unsigned lo = 1, hi = base.budget.*field;
+  auto faults = [&](unsigned b) {
+    ParamSet ps = base;
+    ps.budget.*field = b;
+    return cel::verify(ps, pk, s.msg, s.sig) == Status::kFault;
+  };
+  while (lo < hi) {
+    unsigned mid = (lo + hi) / 2;
+    if (faults(mid))
+      lo = mid + 1;
+    else
+      hi = mid;
+  }
+  return lo;
+}
+
+void top_budget(Env& env) {
+  struct Object {
+    const char* set;
+    const char* name;
+    unsigned cel::Budgets::*field;
+  };
+  const Object objects[] = {
+      {"tiny-r-t128", "V", &cel::Budgets::v},           {"tiny-r-t128", "C1", &cel::Budgets::c1},
+      {"tiny-r-t128", "C2", &cel::Budgets::c2},         {"tiny-r-t128", "EROUND", &cel::Budgets::eround},
+      {"tiny-r-t128", "UROUND", &cel::Budgets::uround}, {"tiny-g-f128", "W", &cel::Budgets::w},
+      {"tiny-g-f128", "V", &cel::Budgets::v},
+  };
+  env.boot();
+  env.ring_setup(16);
+  env.write(CEL_REG_IRQ_ENABLE, CEL_IRQ_ALARM);
+  unsigned slot = 0;
+  for (const Object& object : objects) {
+    const ParamSet& base = cel::test_set(object.set);
+    Key key = key_for(base, env.seed * 10 + slot);
+    SignedMsg s = sign_for(base, key, env.seed * 1000 + slot, 1 + env.rng() % 64);
+    unsigned least = least_budget(base, object.field, key.pk, s);
+    env.check(least > 1, std::string(object.set) + " " + object.name + ": the model needs more than one byte");
+    std::printf("%s budget %s: %u bytes, the model faults below %u\n", object.set, object.name, base.budget.*object.field,
+                least);
+    for (unsigned budget : {least, least - 1}) {
+      ParamSet ps = base;
+      ps.budget.*object.field = budget;
+      ps.name = std::string(object.set) + " " + object.name + " budget " + std::to_string(budget);
+      Status want = cel::verify(ps, key.pk, s.msg, s.sig);
+      env.check((budget == least) == (want != Status::kFault), ps.name + ": model outcome at the boundary");
+      env.check(env.load_set(1, ps) == cel::LoadResult::kOk, "load of " + ps.name);
+      env.import_pk(1, slot, key.pk, Status::kOk, "IMPORT_PK " + ps.name);
+      env.verify_job(1, slot, s.msg, s.sig, want, "VERIFY under " + ps.name);
+      ring_and_drain(env, 200000);
+      uint32_t cause = env.read(CEL_REG_ALARM_CAUSE);
+      if (want == Status::kFault) {
+        env.check(cause == CEL_ALARM_BUDGET, ps.name + ": ALARM_CAUSE " + hex32(cause) + " after a budget fault");
+        env.check(env.dut()->alarm_o && env.dut()->irq_o, ps.name + ": alarm_o and irq_o after a budget fault");
+        env.check(env.read(CEL_REG_SLOT_VALID) & (1u << slot), ps.name + ": a VERIFY's fault left its slot erased");
+        env.write(CEL_REG_ALARM_CAUSE, cause);
+        env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
+      } else {
+        env.check(cause == 0, ps.name + ": ALARM_CAUSE " + hex32(cause) + " without a fault");
+      }
+      ++slot;
+    }
+  }
+  // the ring runs on after the faults
+  const ParamSet& ps = cel::test_set("tiny-r-t128");
+  Key key = key_for(ps, 99);
+  SignedMsg s = sign_for(ps, key, 9900, 77);
+  env.check(env.load_set(1, ps) == cel::LoadResult::kOk, "load with the test budgets");
+  env.import_pk(1, 15, key.pk, Status::kOk, "IMPORT_PK with the test budgets");
+  env.verify_job(1, 15, s.msg, s.sig, Status::kOk, "VERIFY after the budget faults");
+  ring_and_drain(env);
+}
+
+Register r_budget("top_budget", top_budget);
+
 }  // namespace
 }  // namespace tb
