@@ -269,6 +269,15 @@ module cel_top
   logic                                                                keys_s_valid;
   logic                                                                keys_s_ready;
   es_beat_t                                                            keys_s;
+  logic                                                                keys_pk_valid;
+  logic                                                                keys_pk_ready;
+  bs_beat_t                                                            keys_pk;
+  logic                                                                keys_pk_s_valid;
+  logic                                                                keys_pk_s_ready;
+  es_beat_t                                                            keys_pk_s;
+  logic                                                                presign_valid;
+  logic                     [    SLOT_W-1:0]                           presign_slot;
+  logic                     [     SET_W-1:0]                           presign_set;
   logic                                                                rng_keys_valid;
   logic                                                                rng_keys_ready;
   bs_beat_t                                                            rng_keys;
@@ -410,9 +419,9 @@ module cel_top
       .quiesce_o(quiesce),
       .test_mode_o(test_mode),
       .slot_info_i(slot_info),
-      .presign_valid_i(1'b0),  // no presign is parked until PRESIGN is built
-      .presign_slot_i('0),
-      .presign_set_i('0)
+      .presign_valid_i(presign_valid),
+      .presign_slot_i(presign_slot),
+      .presign_set_i(presign_set)
   );
 
   cel_jobq #(
@@ -607,7 +616,10 @@ module cel_top
       .unit_fault_i      (unit_fault),
       .fault_valid_o     (seq_fault_valid),
       .fault_o           (seq_fault),
-      .idle_o            (seq_idle)
+      .idle_o            (seq_idle),
+      .presign_valid_o   (presign_valid),
+      .presign_slot_o    (presign_slot),
+      .presign_set_o     (presign_set)
   );
 
   cel_keys #(
@@ -647,6 +659,12 @@ module cel_top
       .s_valid_o        (keys_s_valid),
       .s_ready_i        (keys_s_ready),
       .s_o              (keys_s),
+      .pk_valid_o       (keys_pk_valid),
+      .pk_ready_i       (keys_pk_ready),
+      .pk_o             (keys_pk),
+      .pk_s_valid_o     (keys_pk_s_valid),
+      .pk_s_ready_i     (keys_pk_s_ready),
+      .pk_s_o           (keys_pk_s),
       .seed_pk_o        (seed_pk),
       .sweep_done_o     (keys_sweep_done),
       .fault_o          (keys_fault),
@@ -927,6 +945,12 @@ module cel_top
       .tree_in_valid_i  (tree_out_valid),
       .tree_in_ready_o  (tree_out_ready),
       .tree_in_i        (tree_out),
+      .key_pk_valid_i   (keys_pk_valid),
+      .key_pk_ready_o   (keys_pk_ready),
+      .key_pk_i         (keys_pk),
+      .key_s_valid_i    (keys_pk_s_valid),
+      .key_s_ready_o    (keys_pk_s_ready),
+      .key_s_i          (keys_pk_s),
       .shake_valid_o    (pack_shake_valid),
       .shake_ready_i    (pack_shake_ready),
       .shake_o          (pack_shake),
