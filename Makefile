@@ -6,6 +6,7 @@ BUILD    ?= $(CEL_ROOT)/build
 JOBS     ?= $(shell nproc)
 
 include $(CEL_ROOT)/tools/tools.mk
+.DEFAULT_GOAL := all
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -33,3 +34,6 @@ elab:
 test:
 	@mkdir -p $(BUILD)/logs
 	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs $(TESTS)
+
+# SYNTHESIS, outside the per-landing CI
+include $(CEL_ROOT)/tools/synth.mk
