@@ -22,7 +22,7 @@ so.
      - A single g^x table serves four loadable sets. KEYGEN on set 0 after set 1 was loaded uses set 1's table, and a load during a job rewrites the table in mid-loop.
      - high
      - One g^x table pair per set, built at that set's load. A load touches only its own set.
-     - ``arith_load`` (unit), ``top_r1_set_isolation``
+     - ``arith_r1_l8`` (unit), ``top_r1_set_isolation``
    * - R2
      - After a set reload with a different k, the same seed_pk hits the matrix cache and s is built from the old V^T. A presign mixes two descriptors.
      - high
@@ -32,17 +32,17 @@ so.
      - The e' store holds exactly t x n elements, so e written there in phase 1 is overwritten.
      - high
      - e is held in flops in cel_mat.
-     - not built yet (Sign)
+     - ``arith_sign_l8`` (e held in flops, unit); the Sign program is not built yet
    * - R4
      - Reading v[i-1] from the e' store stalls the cmt_0 absorb about 49 cycles a round.
      - high
      - v is written into one of two flop buffers as the round is sampled.
-     - not built yet (Sign throughput test)
+     - ``arith_large_sign_l8`` (v into the free flop buffer, unit); the Sign throughput test is not built yet
    * - R5
      - The 85% SHAKE-busy target fails for large RSDP(G) and for n - k = 129 with one 128-column array.
      - high
      - Two groups of 16 columns per lane; for RSDP(G) half A computes e'_G W while half B computes u H^T.
-     - ``arith_cycles`` (unit); Sign throughput test not built yet
+     - two groups per lane: ``arith_large_l8`` (unit); the RSDP(G) overlap of half A and half B is not built, and a large-g round takes 322 cycles (a listed known issue)
    * - R6
      - Verify-after-sign checked a signature already in host memory, so an upset could publish (y, v) of a revealed round.
      - high
@@ -52,12 +52,12 @@ so.
      - A lifecycle change wiped only the slots; a running SIGN kept e and could switch seed source; a presign survived; slot policy was random after power-up.
      - high
      - A lifecycle change aborts the job with FAULT, discards the presign and zeroizes every slot. The seed source is latched at job start. Slot flags are reset flops and memories are swept after reset.
-     - ``top_reset`` (lifecycle change during a job)
+     - ``top_reset``, ``top_lifecycle`` (lifecycle change during a job and while idle)
    * - R8
      - An upset in a sequencer count leaves a unit waiting forever in a legal state.
      - high
      - Counters and scoreboard carry parity checked on use, and every wait on a unit has a watchdog.
-     - not yet covered (fault harness)
+     - parity and watchdog are built in cel_seq; no test injects the upset yet (fault harness not built)
    * - R9
      - A SIGN with use-presign that ends in BUS_ERROR keeps the presign bound, so a retry gives two challenges on one commitment.
      - high
@@ -67,17 +67,17 @@ so.
      - Any VERIFY between PRESIGN and SIGN destroyed the presign, because Verify wrote the tree memories.
      - medium
      - Verify rebuilds leaves and the root depth first with stacks and its own registers, and touches neither tree memory nor the e' store.
-     - ``tree_sign_small`` (Verify cases between the Sign-side build, the root and the path release, unit); ``top_r10_presign_survives`` (listed known issue until PRESIGN exists)
+     - ``tree_sign_small`` (Verify cases between the Sign-side build, the root and the path release, unit); ``top_r10_presign_parked`` (listed known issue until PRESIGN exists)
    * - R11
      - IMPORT_PK reads a buffer that the previous KEYGEN wrote while those writes are still unacknowledged.
      - medium
      - The completion write waits for every data write response of its job.
-     - ``top_r11_write_order``, ``jobq_basic`` (unit)
+     - ``top_r11_cpl_order``, ``jobq_p4_ring`` (unit)
    * - R12
      - A reset with eight read bursts outstanding feeds old beats to the first descriptor fetch after reset.
      - medium
      - The AXI subordinate is reset with the block; firmware quiesces before a block-only reset; an unexpected RID, BID or RLAST is a bus error.
-     - ``top_reset``, ``dma_unexpected_id`` (unit)
+     - ``top_r12_reset_outstanding``, ``dma_protocol`` and ``jobq_p4_stray`` (unit)
    * - R13
      - The cache tag does not cover s, so two slots sharing seed_pk verify against a stale s; a Verify that stops early could leave the tag set over a half-expanded bank.
      - medium
@@ -87,12 +87,12 @@ so.
      - A lost seed-tree write leaves a zero word with valid check bits, so seed[i] = 0; with chall2[i] = 0 Verify accepts, and cmt_1[i] reveals e'[i] and then e.
      - high
      - Seed-tree, Merkle and e' store words carry a written flag and address-covering check bits; reading an unwritten or misaddressed word is a fault.
-     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); e' store not built yet
+     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); ``arith_sign_l8`` (unwritten and misaddressed e' store words, unit)
    * - R15
      - Verify with the fast tree and t = 1024 must keep an open middle Merkle node while dig_cmt1 and dig_chall2 occupy both sponge contexts.
      - high
      - cel_shake has a third suspended context for the open middle node; the path never holds middle seeds.
-     - ``shake_contexts`` (unit), ``top_verify`` on the fast sets
+     - ``shake_contexts`` (unit), ``top_verify_tiny_g_f128``, ``top_verify_small_r_f192``, ``top_verify_small_g_f256``
    * - R16
      - Aborting an unrelated VERIFY clears a parked presign's working memory but leaves it bound, so a later SIGN with use-presign runs on zeroed seeds.
      - high
