@@ -6,6 +6,9 @@
 #include "Vcel_top_tb.h"
 #include "cel_regs.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace tb {
 
@@ -373,6 +376,10 @@ Env::Env(const std::string& name, uint64_t s, int argc, char** argv)
 
 Env::~Env() {
   dut_->final();
+#if VM_COVERAGE
+  // a coverage build writes its counts to +verilator+coverage+file+ (coverage.dat by default)
+  ctx_->coveragep()->write();
+#endif
   delete dut_;
 }
 
@@ -463,6 +470,7 @@ void Env::reset(unsigned cycles, bool with_memory) {
   dut_->rst_ni = 1;
   in_reset_ = false;
   release_cycle_ = cycle;
+  trng.first_since_reset = trng.consumed.size();
 }
 
 // APB
