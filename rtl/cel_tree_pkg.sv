@@ -71,21 +71,6 @@ package cel_tree_pkg;
     endcase
   endfunction
 
-  // node of round i: heap order for the truncated tree, linear for the fast tree
-  function automatic logic [NODE_IDX_W-1:0] leaf_node(
-      input logic [ROUND_W-1:0] round, input logic [T_W-1:0] t,
-      input logic [TREE_DEPTH_W-1:0] depth, input logic fast);
-    logic [NODE_IDX_W-1:0] r;
-    logic [NODE_IDX_W-1:0] q;
-    logic [NODE_IDX_W-1:0] split;
-    r = NODE_IDX_W'(round);
-    q = NODE_IDX_W'(1) << depth;
-    split = (NODE_IDX_W'(t) << 1) - q;
-    if (fast) return r + NODE_IDX_W'(FAST_LEAF_BASE);
-    if (r < split) return r + q - 1'b1;
-    return r + q - 1'b1 - NODE_IDX_W'(t);
-  endfunction
-
   // CSPRNG_index or Hash_index with one squeezed output towards the tree
   function automatic shake_cmd_t sponge(input logic shake256_sel, input logic hash,
                                         input logic [DS_W-1:0] index, input absorb_src_e src,

@@ -22,6 +22,7 @@ module cel_tree_ref
     output logic                    starts_o,
     output logic [  NODE_IDX_W-1:0] cover_o,
     output logic [  NODE_IDX_W-1:0] leaf_o,
+    output logic [  NODE_IDX_W-1:0] round_leaf_o,   // leaf of query_round_i, without a query
     // one node bit, for release checks
     input  logic [  NODE_IDX_W-1:0] probe_idx_i,
     output logic                    probe_o,
@@ -48,25 +49,57 @@ module cel_tree_ref
   } query_state_e;
 
   // TREE SHAPE
-  logic [NODE_IDX_W-1:0] q_nodes;  // 2^D
-  logic [NODE_IDX_W-1:0] split_round;  // c = 2t - 2^D
+  // The set's t and depth are registered, and the shape derived from them is
+  // registered again, both held through a build. A command must therefore
+  // come two cycles after the set is steady, which every job start gives.
+  logic [T_W-1:0] t_q;
+  logic [TREE_DEPTH_W-1:0] depth_q;
+  logic fast_q;
   logic [NODE_IDX_W-1:0] t_ext;
+  logic [NODE_IDX_W-1:0] q_nodes;  // 2^D
+  logic [NODE_IDX_W-1:0] split_round;  // c = 2t - 2^D, all ones when fast
   logic [NODE_IDX_W-1:0] first_leaf;  // t - 1
+  logic [NODE_IDX_W-1:0] high_base;  // leaf of round 0 below the split
+  logic [NODE_IDX_W-1:0] low_base;  // leaf of round 0 above the split
+  logic [NODE_IDX_W-1:0] split_round_q;
+  logic [NODE_IDX_W-1:0] first_leaf_q;
+  logic [NODE_IDX_W-1:0] high_base_q;
+  logic [NODE_IDX_W-1:0] low_base_q;
+  logic shape_load;
 
-  assign t_ext = NODE_IDX_W'(t_i);
-  assign q_nodes = NODE_IDX_W'(1) << depth_i;
-  assign split_round = (t_ext << 1) - q_nodes;
+  assign t_ext = NODE_IDX_W'(t_q);
+  assign q_nodes = NODE_IDX_W'(1) << depth_q;
   assign first_leaf = t_ext - 1'b1;
+  assign split_round = fast_q ? '1 : (t_ext << 1) - q_nodes;
+  assign high_base = fast_q ? NODE_IDX_W'(FAST_LEAF_BASE) : q_nodes - 1'b1;
+  assign low_base = q_nodes - 1'b1 - t_ext;
 
-  // tree shape passed in so that continuous assignments see every input
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_q <= '0;
+      depth_q <= '0;
+      fast_q <= 1'b0;
+      split_round_q <= '0;
+      first_leaf_q <= '0;
+      high_base_q <= '0;
+      low_base_q <= '0;
+    end else if (shape_load) begin
+      t_q <= t_i;
+      depth_q <= depth_i;
+      fast_q <= fast_i;
+      split_round_q <= split_round;
+      first_leaf_q <= first_leaf;
+      high_base_q <= high_base;
+      low_base_q <= low_base;
+    end
+  end
+
   function automatic logic [NODE_IDX_W-1:0] leaf_of(
-      input logic [ROUND_W-1:0] round, input logic fast, input logic [NODE_IDX_W-1:0] split,
-      input logic [NODE_IDX_W-1:0] q, input logic [NODE_IDX_W-1:0] t);
+      input logic [ROUND_W-1:0] round, input logic [NODE_IDX_W-1:0] split,
+      input logic [NODE_IDX_W-1:0] high, input logic [NODE_IDX_W-1:0] low);
     logic [NODE_IDX_W-1:0] r;
     r = NODE_IDX_W'(round);
-    if (fast) return r + NODE_IDX_W'(FAST_LEAF_BASE);
-    if (r < split) return r + q - 1'b1;
-    return r + q - 1'b1 - t;
+    return r + ((r < split) ? high : low);
   endfunction
 
   // NODE BITS AND PARITY
@@ -86,18 +119,19 @@ module cel_tree_ref
   logic leaf_bit;
   logic internal_we;
 
-  assign leaf_addr = leaf_of(build_round_q, fast_i, split_round, q_nodes, t_ext);
+  assign leaf_addr = leaf_of(build_round_q, split_round_q, high_base_q, low_base_q);
   assign leaf_bit = chall2_i[build_round_q];
   assign leaf_we = (build_state_q == B_LEAVES);
   assign internal_we = (build_state_q == B_INTERNAL);
   assign node_wipe = clear_i || (build_i && build_state_q == B_IDLE);
+  assign shape_load = (build_state_q == B_IDLE);
 
   // Internal nodes are refreshed in parallel, one level of height per pass,
   // so D passes settle the root.
   always_comb begin
     node_d = node_q;
     for (int unsigned j = 0; j < INTERNAL_MAX; j++) begin
-      if (internal_we && (NODE_IDX_W'(j) < first_leaf)) begin
+      if (internal_we && (NODE_IDX_W'(j) < first_leaf_q)) begin
         node_d[j] = node_q[2*j+1] & node_q[2*j+2];
       end
     end
@@ -146,14 +180,14 @@ module cel_tree_ref
         end
         B_LEAVES: begin
           build_round_q <= build_round_q + 1'b1;
-          if (T_W'(build_round_q) == t_i - 1'b1) begin
-            build_state_q <= fast_i ? B_DONE : B_INTERNAL;
+          if (NODE_IDX_W'(build_round_q) == first_leaf_q) begin
+            build_state_q <= fast_q ? B_DONE : B_INTERNAL;
             build_pass_q  <= '0;
           end
         end
         B_INTERNAL: begin
           build_pass_q <= build_pass_q + 1'b1;
-          if (build_pass_q + 1'b1 >= depth_i) build_state_q <= B_DONE;
+          if (build_pass_q + 1'b1 >= depth_q) build_state_q <= B_DONE;
         end
         B_DONE:  build_state_q <= B_IDLE;
         default: build_state_q <= B_IDLE;
@@ -187,6 +221,9 @@ module cel_tree_ref
   logic [NODE_IDX_W-1:0] parent;
   logic parent_full;
 
+  logic [NODE_IDX_W-1:0] query_leaf;
+
+  assign query_leaf = leaf_of(query_round_i, split_round_q, high_base_q, low_base_q);
   assign parent = (walk_q - 1'b1) >> 1;
   assign parent_full = node_q[parent];
 
@@ -208,15 +245,15 @@ module cel_tree_ref
         Q_IDLE: begin
           if (query_i) begin
             query_state_q <= Q_LEAF;
-            leaf_q <= leaf_of(query_round_i, fast_i, split_round, q_nodes, t_ext);
-            walk_q <= leaf_of(query_round_i, fast_i, split_round, q_nodes, t_ext);
-            cover_q <= leaf_of(query_round_i, fast_i, split_round, q_nodes, t_ext);
+            leaf_q <= query_leaf;
+            walk_q <= query_leaf;
+            cover_q <= query_leaf;
           end
         end
         Q_LEAF: begin
           revealed_q <= node_q[walk_q];
           starts_q   <= node_q[walk_q];
-          if (node_q[walk_q] && (walk_q != '0) && !fast_i) begin
+          if (node_q[walk_q] && (walk_q != '0) && !fast_q) begin
             query_state_q <= Q_UP;
           end else begin
             query_state_q <= Q_IDLE;
@@ -244,17 +281,21 @@ module cel_tree_ref
   assign starts_o = starts_q;
   assign cover_o = cover_q;
   assign leaf_o = leaf_q;
+  assign round_leaf_o = query_leaf;
   assign probe_o = node_q[probe_idx_i];
 
   // ASSERTIONS
+  `CEL_ASSERT(
+      RefShapeSettled,
+      query_i |-> (split_round_q == split_round) && (high_base_q == high_base) && (low_base_q == low_base))
   `CEL_ASSERT_DIS(RefBuildIdle, build_i |-> (build_state_q == B_IDLE), abort_i || clear_i)
   `CEL_ASSERT_DIS(RefQueryIdle, query_i |-> (query_state_q == Q_IDLE), abort_i || clear_i)
   `CEL_ASSERT_DIS(
       RefLeafInTree,
-      leaf_we && !fast_i |-> (leaf_addr >= first_leaf) && (leaf_addr <= (t_ext << 1) - 2),
+      leaf_we && !fast_q |-> (leaf_addr >= first_leaf_q) && (leaf_addr <= (t_ext << 1) - 2),
       abort_i || clear_i)
   `CEL_ASSERT_DIS(
       RefFastLeafInTree,
-      leaf_we && fast_i |-> (leaf_addr >= NODE_IDX_W'(FAST_LEAF_BASE)) && (leaf_addr < t_ext + NODE_IDX_W'(FAST_LEAF_BASE)),
+      leaf_we && fast_q |-> (leaf_addr >= NODE_IDX_W'(FAST_LEAF_BASE)) && (leaf_addr < t_ext + NODE_IDX_W'(FAST_LEAF_BASE)),
       abort_i || clear_i)
 endmodule

@@ -95,7 +95,7 @@ module cel_tree_sign
   logic build_start_q;
 
   // REGISTERS AND BUFFERS
-  logic [DIGEST_W-1:0] reg_q[SIGN_REGS];
+  logic [SIGN_REGS-1:0][DIGEST_W-1:0] reg_q;
   logic [DIGEST_W-1:0] rx_q;
   logic [DIGEST_W-1:0] node_q;  // memory node on its way out
   logic [SEED_W-1:0] cur_seed_q;
@@ -122,6 +122,7 @@ module cel_tree_sign
   logic [NODE_IDX_W-1:0] ref_cover;
   logic ref_probe;
   logic ref_fault;
+  logic [NODE_IDX_W-1:0] ref_round_leaf;
   logic side_clear;
 
   cel_tree_ref u_ref (
@@ -142,6 +143,7 @@ module cel_tree_sign
       .starts_o     (ref_starts),
       .cover_o      (ref_cover),
       .leaf_o       (),
+      .round_leaf_o (ref_round_leaf),
       .probe_idx_i  (node_addr_q),
       .probe_o      (ref_probe),
       .fault_o      (ref_fault)
@@ -458,14 +460,14 @@ module cel_tree_sign
               TR_ROUND_SEED: begin
                 state_q <= S_READ_REQ;
                 read_merkle_q <= 1'b0;
-                node_addr_q <= leaf_node(cmd_i.round, cfg_i.desc.t, cfg_i.depth, fast);
+                node_addr_q <= ref_round_leaf;
               end
               TR_LEAF: begin
                 state_q <= S_RECV;
                 rx_from_rng_q <= 1'b0;
                 rx_leaf_q <= 1'b1;
                 words_q <= dig_words;
-                node_addr_q <= leaf_node(cmd_i.round, cfg_i.desc.t, cfg_i.depth, fast);
+                node_addr_q <= ref_round_leaf;
               end
               TR_SEED_LEAVES, TR_TREE_ROOT: begin
                 state_q <= S_BUILD;

@@ -160,6 +160,7 @@ module cel_tree_verify
       .starts_o     (ref_starts),
       .cover_o      (ref_cover),
       .leaf_o       (ref_leaf),
+      .round_leaf_o (),
       .probe_idx_i  ('0),
       .probe_o      (),
       .fault_o      (ref_fault)

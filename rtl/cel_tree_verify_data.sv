@@ -64,7 +64,7 @@ module cel_tree_verify_data
 
   // REGISTERS
   logic [RX_W-1:0] rx_q;
-  logic [DIGEST_W-1:0] reg_q[VERIFY_REGS];
+  logic [VERIFY_REGS-1:0][DIGEST_W-1:0] reg_q;
   logic [SEED_W-1:0] cur_seed_q;
   logic [DIGEST_W-1:0] pair_merkle_q;
   logic [DIGEST_W-1:0] leaf_value_q;
