@@ -152,6 +152,10 @@ module cel_csr
   logic count_enable_q;
   logic [63:0] cycles_q;
   logic [63:0] shake_busy_q;
+  logic cycles_carry_q;  // into bit 32, one cycle late
+  logic shake_busy_carry_q;
+  logic busy_q;
+  logic count_clear_q;
   set_desc_t stage_q;
   logic [SET_W-1:0] ps_sel_q;
   logic [SLOT_W-1:0] slot_sel_q;
@@ -535,21 +539,43 @@ module cel_csr
   assign count_clear = wr && (index == REG_CNT_CTRL) && pwdata_i[1];
   assign sec_write   = wr && (index == REG_SEC_COUNT);
 
+  // Each counter is two 32-bit halves. The carry out of the low half is
+  // registered and reaches the high half one cycle later, so for one cycle
+  // after the low half wraps the high half still holds its old value.
+  logic cycles_step;
+  logic shake_busy_step;
+
+  assign cycles_step = count_enable_q;
+  assign shake_busy_step = count_enable_q && busy_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_enable_q <= 1'b0;
+      count_clear_q <= 1'b0;
+      busy_q <= 1'b0;
       cycles_q <= '0;
+      cycles_carry_q <= 1'b0;
       shake_busy_q <= '0;
+      shake_busy_carry_q <= 1'b0;
       sec_count_q <= '0;
     end else begin
       if (wr && index == REG_CNT_CTRL) count_enable_q <= pwdata_i[0];
+      count_clear_q <= count_clear;
+      busy_q <= shake_busy_i;
 
-      if (count_clear) begin
+      if (count_clear_q) begin
         cycles_q <= '0;
+        cycles_carry_q <= 1'b0;
         shake_busy_q <= '0;
-      end else if (count_enable_q) begin
-        cycles_q <= cycles_q + 64'd1;
-        if (shake_busy_i) shake_busy_q <= shake_busy_q + 64'd1;
+        shake_busy_carry_q <= 1'b0;
+      end else begin
+        if (cycles_step) cycles_q[31:0] <= cycles_q[31:0] + 32'd1;
+        cycles_carry_q <= cycles_step && (cycles_q[31:0] == '1);
+        if (cycles_carry_q) cycles_q[63:32] <= cycles_q[63:32] + 32'd1;
+
+        if (shake_busy_step) shake_busy_q[31:0] <= shake_busy_q[31:0] + 32'd1;
+        shake_busy_carry_q <= shake_busy_step && (shake_busy_q[31:0] == '1);
+        if (shake_busy_carry_q) shake_busy_q[63:32] <= shake_busy_q[63:32] + 32'd1;
       end
 
       // an error counted in the clearing cycle is kept
