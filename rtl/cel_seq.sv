@@ -594,9 +594,11 @@ module cel_seq
         job_q        <= job_i;
         job_parity_q <= ^job_i;
       end
+      // The parity is taken from const_q one cycle behind it. The start lasts
+      // three cycles on steady inputs, so both settle before the first check.
       if (in_start) begin
         const_q        <= const_d;
-        const_parity_q <= ^const_d;
+        const_parity_q <= ^const_q;
       end
     end
   end
@@ -697,6 +699,7 @@ module cel_seq
   end
 
   `CEL_ASSERT(SeqOneJobAtATime, jobs_open_q <= 2'd1)
+  `CEL_ASSERT(SeqConstSteady, (in_start && start_count_q == 2'd2) |-> (const_d == const_q))
   `CEL_ASSERT(SeqOneResultPerJob, (result_valid_o && result_ready_i) |-> (jobs_open_q == 2'd1))
   `CEL_ASSERT(SeqAcceptOnlyIdle, (job_valid_i && job_ready_o) |-> (jobs_open_q == 2'd0))
   `CEL_ASSERT(SeqAbortFourCycles, $rose(unit_abort_o) |-> unit_abort_o [* 4])
