@@ -102,11 +102,12 @@ module cel_pack_parse
   logic read_ended_q;  // the last byte of the current read has left the queue
   logic [ACC_W-1:0] acc_q;
   logic [ACNT_W-1:0] acc_bits_q;
-  logic [3:0] width;
-  logic [ELEM_W-1:0] bound;
+  logic [3:0] cmd_width;
+  logic [ELEM_W-1:0] bound_q;
+  logic [ACNT_W-1:0] w1_q, w2_q, w3_q, w4_q;  // one to four element widths
+  logic [ELEM_W-1:0] elem_mask_q;
 
-  assign width = cmd_q.field_z ? cfg_i.width_z : cfg_i.width_p;
-  assign bound = cmd_q.field_z ? cfg_i.desc.z : cfg_i.desc.p;
+  assign cmd_width   = cmd_i.field_z ? cfg_i.width_z : cfg_i.width_p;
   assign cmd_ready_o = (state_q == P_IDLE) && !abort_i;
 
   // BYTES OF THE FRONT BEAT
@@ -163,61 +164,60 @@ module cel_pack_parse
   end
 
   // ELEMENT UNPACKER
-  logic [ACNT_W-1:0] w1, w2, w3, w4;
+  // The elements of a beat are cut from the accumulator by the width
+  // multiples taken at the command, and the beat waits in elem_q for its
+  // destination. The stage takes a new beat in the cycle the old one leaves.
   logic [2:0] avail;
   logic [2:0] elem_count;
   logic [3:0][ELEM_W-1:0] elem_raw;
   logic [3:0][ELEM_W-1:0] elem_out;
   logic [3:0] elem_bad;
   logic elem_dst_ready;
+  logic elem_stage_ready;
   logic elems_fire;
   logic [ACNT_W-1:0] used_bits;
   logic acc_fill;
   logic [3:0] fill_bytes;
-  logic [ELEM_W-1:0] elem_mask;
-
-  assign w1 = ACNT_W'(width);
-  assign w2 = w1 << 1;
-  assign w3 = w2 + w1;
-  assign w4 = w2 << 1;
-  assign elem_mask = ELEM_W'((11'd1 << width) - 1'b1);
+  es_beat_t elem_q;
+  logic elem_valid_q;
+  parse_dst_e elem_dst_q;
 
   always_comb begin
-    avail = (acc_bits_q >= w4) ? 3'd4 : (acc_bits_q >= w3) ? 3'd3 : (acc_bits_q >= w2) ? 3'd2 :
-        (acc_bits_q >= w1) ? 3'd1 : 3'd0;
+    avail = (acc_bits_q >= w4_q) ? 3'd4 : (acc_bits_q >= w3_q) ? 3'd3 :
+        (acc_bits_q >= w2_q) ? 3'd2 : (acc_bits_q >= w1_q) ? 3'd1 : 3'd0;
     // Only whole beats are offered, so a later fill cannot change a waiting beat.
     elem_count = (elems_left_q < COUNT_W'(4)) ? 3'(elems_left_q) : 3'd4;
     if (avail < elem_count) elem_count = 3'd0;
+    elem_raw[0] = ELEM_W'(acc_q) & elem_mask_q;
+    elem_raw[1] = ELEM_W'(acc_q >> w1_q) & elem_mask_q;
+    elem_raw[2] = ELEM_W'(acc_q >> w2_q) & elem_mask_q;
+    elem_raw[3] = ELEM_W'(acc_q >> w3_q) & elem_mask_q;
     for (int unsigned j = 0; j < 4; j++) begin
-      elem_raw[j] = ELEM_W'(acc_q >> (j * width)) & elem_mask;
-      elem_bad[j] = (j < elem_count) && (elem_raw[j] >= bound);
+      elem_bad[j] = (j < elem_count) && (elem_raw[j] >= bound_q);
       elem_out[j] = elem_bad[j] ? '0 : elem_raw[j];
     end
   end
 
   always_comb begin
-    arith_o = '0;
-    arith_o.elem = elem_out;
-    arith_o.count = EPB_W'(elem_count);
-    arith_o.last = (elems_left_q == COUNT_W'(elem_count));
-    mat_o = arith_o;
-    keys_elem_o = arith_o;
-    arith_valid_o = (state_q == P_ELEMS) && (cmd_q.dst == PDST_ARITH) && (elem_count != 0) && !abort_i;
-    mat_valid_o = (state_q == P_ELEMS) && (cmd_q.dst == PDST_MAT) && (elem_count != 0) && !abort_i;
-    keys_elem_valid_o = (state_q == P_ELEMS) && (cmd_q.dst == PDST_KEYS) && (elem_count != 0) &&
-        !abort_i;
-    unique case (cmd_q.dst)
+    arith_o = elem_q;
+    mat_o = elem_q;
+    keys_elem_o = elem_q;
+    arith_valid_o = elem_valid_q && (elem_dst_q == PDST_ARITH) && !abort_i;
+    mat_valid_o = elem_valid_q && (elem_dst_q == PDST_MAT) && !abort_i;
+    keys_elem_valid_o = elem_valid_q && (elem_dst_q == PDST_KEYS) && !abort_i;
+    unique case (elem_dst_q)
       PDST_ARITH: elem_dst_ready = arith_ready_i;
       PDST_MAT: elem_dst_ready = mat_ready_i;
       PDST_KEYS: elem_dst_ready = keys_elem_ready_i;
       default: elem_dst_ready = 1'b1;
     endcase
-    elems_fire = (state_q == P_ELEMS) && (elem_count != 0) && elem_dst_ready && !abort_i;
+    elem_stage_ready = !elem_valid_q || elem_dst_ready;
+    elems_fire = (state_q == P_ELEMS) && (elem_count != 0) && elem_stage_ready && !abort_i;
     unique case (elem_count)
-      3'd1: used_bits = w1;
-      3'd2: used_bits = w2;
-      3'd3: used_bits = w3;
-      3'd4: used_bits = w4;
+      3'd1: used_bits = w1_q;
+      3'd2: used_bits = w2_q;
+      3'd3: used_bits = w3_q;
+      3'd4: used_bits = w4_q;
       default: used_bits = '0;
     endcase
     if (!elems_fire) used_bits = '0;
@@ -225,6 +225,24 @@ module cel_pack_parse
     if (QCNT_W'(fill_bytes) > queue_count_q) fill_bytes = 4'(queue_count_q);
     acc_fill = (state_q == P_ELEMS) && (acc_bits_q <= ACNT_W'(ACC_W - 64)) && (fill_bytes != 0) &&
         !abort_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elem_q <= '0;
+      elem_valid_q <= 1'b0;
+      elem_dst_q <= PDST_ARITH;
+    end else if (abort_i) begin
+      elem_valid_q <= 1'b0;
+    end else if (elem_stage_ready) begin
+      elem_valid_q <= elems_fire;
+      if (elems_fire) begin
+        elem_q.elem  <= elem_out;
+        elem_q.count <= EPB_W'(elem_count);
+        elem_q.last  <= (elems_left_q == COUNT_W'(elem_count));
+        elem_dst_q   <= cmd_q.dst;
+      end
+    end
   end
 
   // QUEUE POPS
@@ -245,7 +263,7 @@ module cel_pack_parse
   logic popped_last;
   logic [63:0] fill_data;
 
-  assign packed_bits = (BYTES_W + 4)'(cmd_i.count) * (BYTES_W + 4)'(cmd_i.field_z ? cfg_i.width_z : cfg_i.width_p);
+  assign packed_bits  = (BYTES_W + 4)'(cmd_i.count) * (BYTES_W + 4)'(cmd_width);
   assign packed_bytes = BYTES_W'((packed_bits + (BYTES_W + 4)'(7)) >> 3);
 
   always_comb begin
@@ -261,6 +279,12 @@ module cel_pack_parse
     if (!rst_ni) begin
       state_q <= P_IDLE;
       cmd_q <= '0;
+      bound_q <= '0;
+      w1_q <= '0;
+      w2_q <= '0;
+      w3_q <= '0;
+      w4_q <= '0;
+      elem_mask_q <= '0;
       bytes_left_q <= '0;
       elems_left_q <= '0;
       invalid_q <= 1'b0;
@@ -280,6 +304,12 @@ module cel_pack_parse
         P_IDLE: begin
           if (cmd_valid_i) begin
             cmd_q <= cmd_i;
+            bound_q <= cmd_i.field_z ? cfg_i.desc.z : cfg_i.desc.p;
+            w1_q <= ACNT_W'(cmd_width);
+            w2_q <= ACNT_W'(cmd_width) << 1;
+            w3_q <= (ACNT_W'(cmd_width) << 1) + ACNT_W'(cmd_width);
+            w4_q <= ACNT_W'(cmd_width) << 2;
+            elem_mask_q <= ELEM_W'((11'd1 << cmd_width) - 1'b1);
             bytes_left_q <= BYTES_W'(cmd_i.count);
             elems_left_q <= cmd_i.count;
             acc_q <= '0;
@@ -341,9 +371,12 @@ module cel_pack_parse
         end
 
         // the bits left in the last byte are padding and must be zero
+        // and the last beat leaves the stage before the command is done
         P_PADDING: begin
-          if (acc_q != '0) invalid_q <= 1'b1;
-          state_q <= P_DONE;
+          if (elem_stage_ready) begin
+            if (acc_q != '0) invalid_q <= 1'b1;
+            state_q <= P_DONE;
+          end
         end
 
         P_DONE: begin
