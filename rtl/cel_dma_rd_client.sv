@@ -66,25 +66,47 @@ module cel_dma_rd_client
   logic [    BEATS_W-1:0] plan_left_q;
   logic [   CREDIT_W-1:0] reserved_q;
   logic [    BURST_W-1:0] burst_beats;
-  logic [            9:0] page_left;
+  logic [    BURST_W-1:0] burst_beats_q;  // size of the burst at plan_addr_q
   logic [    LEN_W+2-1:0] cmd_span;
   logic                   cmd_take;
   logic                   burst_take;
   logic                   buf_pop;
   logic                   align_cmd_ready;
 
-  assign page_left = 10'(PAGE_BEATS) - {1'b0, plan_addr_q[8:0]};
+  // Up to AXI_MAX_BEATS, within the 4 KiB page and the beats left
+  function automatic logic [BURST_W-1:0] burst_of(input logic [8:0] page_offset,
+                                                  input logic [BEATS_W-1:0] left);
+    logic [9:0] page_left;
+    logic [BURST_W-1:0] beats;
+    page_left = 10'(PAGE_BEATS) - {1'b0, page_offset};
+    beats = BURST_W'(AXI_MAX_BEATS);
+    if (page_left < 10'(AXI_MAX_BEATS)) beats = BURST_W'(page_left);
+    if (left < BEATS_W'(beats)) beats = BURST_W'(left);
+    return beats;
+  endfunction
 
-  always_comb begin
-    burst_beats = BURST_W'(AXI_MAX_BEATS);
-    if (page_left < 10'(AXI_MAX_BEATS)) burst_beats = BURST_W'(page_left);
-    if (plan_left_q < BEATS_W'(burst_beats)) burst_beats = BURST_W'(plan_left_q);
-  end
+  // Every burst is sized one cycle ahead into burst_beats_q, so the address
+  // adder starts at a register. A new command is sized in the cycle after it
+  // is taken, from plan_addr_q and plan_left_q, and its first burst waits for
+  // that cycle.
+  logic                   plan_sized_q;
+  logic [BEAT_ADDR_W-1:0] cmd_addr;
+  logic [    BEATS_W-1:0] cmd_left;
+  logic [BEAT_ADDR_W-1:0] step_addr;
+  logic [    BEATS_W-1:0] step_left;
+  logic [    BURST_W-1:0] step_burst;
+
+  assign burst_beats = burst_beats_q;
+  assign cmd_addr = cmd_i.addr[AXI_ADDR_W-1:3];
+  assign cmd_left = BEATS_W'(cmd_span >> 3);
+  assign step_addr = plan_addr_q + BEAT_ADDR_W'(burst_beats);
+  assign step_left = plan_left_q - BEATS_W'(burst_beats);
+  assign step_burst = burst_of(step_addr[8:0], step_left);
 
   assign cmd_span = (LEN_W + 2)'(cmd_i.addr[2:0]) + (LEN_W + 2)'(cmd_i.len) + (LEN_W + 2)'(7);
   assign cmd_ready_o = enable_i && (abort_i || (!plan_active_q && align_cmd_ready));
   assign cmd_take = cmd_valid_i && cmd_ready_o && !abort_i;
-  assign burst_valid_o = plan_active_q && !abort_i &&
+  assign burst_valid_o = plan_active_q && plan_sized_q && !abort_i &&
       ((CREDIT_W + 1)'(BUF_BEATS) - (CREDIT_W + 1)'(reserved_q) >= (CREDIT_W + 1)'(burst_beats));
   assign burst_addr_o = plan_addr_q;
   assign burst_beats_o = burst_beats;
@@ -95,6 +117,8 @@ module cel_dma_rd_client
       plan_active_q <= 1'b0;
       plan_addr_q   <= '0;
       plan_left_q   <= '0;
+      burst_beats_q <= '0;
+      plan_sized_q  <= 1'b0;
       reserved_q    <= '0;
     end else if (abort_i) begin
       plan_active_q <= 1'b0;
@@ -102,11 +126,16 @@ module cel_dma_rd_client
     end else begin
       if (cmd_take) begin
         plan_active_q <= 1'b1;
-        plan_addr_q   <= cmd_i.addr[AXI_ADDR_W-1:3];
-        plan_left_q   <= BEATS_W'(cmd_span >> 3);
+        plan_sized_q  <= 1'b0;
+        plan_addr_q   <= cmd_addr;
+        plan_left_q   <= cmd_left;
+      end else if (!plan_sized_q) begin
+        plan_sized_q  <= 1'b1;
+        burst_beats_q <= burst_of(plan_addr_q[8:0], plan_left_q);
       end else if (burst_take) begin
-        plan_addr_q <= plan_addr_q + BEAT_ADDR_W'(burst_beats);
-        plan_left_q <= plan_left_q - BEATS_W'(burst_beats);
+        plan_addr_q   <= step_addr;
+        plan_left_q   <= step_left;
+        burst_beats_q <= step_burst;
         if (plan_left_q == BEATS_W'(burst_beats)) plan_active_q <= 1'b0;
       end
       reserved_q <= reserved_q + (burst_take ? CREDIT_W'(burst_beats) : '0) - CREDIT_W'(buf_pop);
