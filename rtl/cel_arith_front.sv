@@ -483,6 +483,24 @@ module cel_arith_front
   end
 
   // ---------------------------------------------------------------------------
+  // E-BAR WRITE
+  // ---------------------------------------------------------------------------
+  // The write is registered because the pick from zvec and the e flops' own write decode
+  // do not fit one cycle. It lands while the command is still flushing its last products.
+  logic e_we_q;
+  e_write_t e_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_we_q <= 1'b0;
+      e_write_q <= '0;
+    end else begin
+      e_we_q <= elem_valid && (fe_q == FeElem) && (op_q == AR_KEYGEN_SYN) && !kill_i;
+      if (elem_valid) e_write_q <= '{index: elem_index, valid: elem_pair, elem: elem_x};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
   assign op_built_o = op_built;
@@ -529,8 +547,8 @@ module cel_arith_front
 
   assign ep_start_o = claim && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
   assign ep_start_cfg_o = '{read: src_store, round: round_q, buffer: slot_claim_ptr_i};
-  assign e_we_o = elem_valid && (fe_q == FeElem) && (op_q == AR_KEYGEN_SYN);
-  assign e_write_o = '{index: elem_index, valid: elem_pair, elem: elem_x};
+  assign e_we_o = e_we_q && !kill_i;
+  assign e_write_o = e_write_q;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -28,6 +28,8 @@ module cel_arith_lane
     output elem_t [           1:0]                                 red_o
 );
   localparam int unsigned FOLD_W = ELEM_W + 2;
+  localparam int unsigned COPY_COLS = 4;  // accumulator columns per copy of the slot select
+  localparam int unsigned COPIES = COLS_PER_GROUP / COPY_COLS;
 
   logic                                                                         row_valid_q;
   logic  [           1:0]                                                       row_half_q;
@@ -38,9 +40,17 @@ module cel_arith_lane
 
   logic                                                                         prod_valid_q;
   logic  [           1:0]                                                       prod_half_q;
-  logic                                                                         prod_first_q;
-  logic  [ACC_SLOT_W-1:0]                                                       prod_slot_q;
   logic  [           1:0][COLS_PER_GROUP-1:0][        PROD_W-1:0]               prod_q;
+
+  // One copy of the slot and first-row flags per four columns of a half. They are kept
+  // apart because synthesis joined the equal copies of all lanes into one net.
+  (* keep *)logic  [           1:0][        COPIES-1:0]                                   prod_first_q;
+  (* keep *)logic  [           1:0][        COPIES-1:0][    ACC_SLOT_W-1:0]               prod_slot_q;
+
+  // Local copies of the reduction constants, kept apart for the same reason.
+  (* keep *)logic  [           1:0][               2:0][        FOLD_W-1:0]               fold_q;
+  (* keep *)logic  [           1:0][        ELEM_W-1:0]                                   modulus_q;
+  (* keep *)logic  [           1:0][      RED_MU_W-1:0]                                   mu_q;
 
   logic  [           1:0][         SLOTS-1:0][COLS_PER_GROUP-1:0][RED_IN_W-1:0] acc_q;
 
@@ -76,8 +86,8 @@ module cel_arith_lane
   always_ff @(posedge clk_i) begin
     if (row_valid_q) begin
       prod_half_q  <= row_half_q;
-      prod_first_q <= row_first_q;
-      prod_slot_q  <= row_slot_q;
+      prod_first_q <= {2 * COPIES{row_first_q}};
+      prod_slot_q  <= {2 * COPIES{row_slot_q}};
       for (int unsigned h = 0; h < 2; h++) begin
         for (int unsigned c = 0; c < COLS_PER_GROUP; c++) begin
           prod_q[h][c] <= row_elem_q * row_q[h][c];
@@ -96,23 +106,31 @@ module cel_arith_lane
           for (int unsigned c = 0; c < COLS_PER_GROUP; c++) begin
             logic [RED_IN_W-1:0] old;
             logic [  FOLD_W-1:0] fold;
-            old = acc_q[h][prod_slot_q][c];
+            old = acc_q[h][prod_slot_q[h][c/COPY_COLS]][c];
             unique case (old[RED_IN_W-1:FOLD_SHIFT])
-              2'd1: fold = fold_i[h][0];
-              2'd2: fold = fold_i[h][1];
-              2'd3: fold = fold_i[h][2];
+              2'd1: fold = fold_q[h][0];
+              2'd2: fold = fold_q[h][1];
+              2'd3: fold = fold_q[h][2];
               default: fold = '0;
             endcase
-            if (prod_first_q) begin
-              acc_q[h][prod_slot_q][c] <= RED_IN_W'(prod_q[h][c]);
+            if (prod_first_q[h][c/COPY_COLS]) begin
+              acc_q[h][prod_slot_q[h][c/COPY_COLS]][c] <= RED_IN_W'(prod_q[h][c]);
             end else begin
-              acc_q[h][prod_slot_q][c] <= RED_IN_W'(prod_q[h][c]) +
+              acc_q[h][prod_slot_q[h][c/COPY_COLS]][c] <= RED_IN_W'(prod_q[h][c]) +
                   RED_IN_W'(old[FOLD_SHIFT-1:0]) + RED_IN_W'(fold);
             end
           end
         end
       end
     end
+  end
+
+  // CONSTANTS
+  // They are stable from the cycle after a pass starts, and the first accumulate comes later.
+  always_ff @(posedge clk_i) begin
+    fold_q <= fold_i;
+    modulus_q <= modulus_i;
+    mu_q <= mu_i;
   end
 
   // DRAIN
@@ -132,8 +150,8 @@ module cel_arith_lane
         .rst_ni   (rst_ni),
         .valid_i  (drain_valid_q[h]),
         .value_i  (drain_value_q[h]),
-        .modulus_i(modulus_i[h]),
-        .mu_i     (mu_i[h]),
+        .modulus_i(modulus_q[h]),
+        .mu_i     (mu_q[h]),
         .tag_i    (1'b0),
         .valid_o  (red_valid[h]),
         .value_o  (red_o[h]),

@@ -42,6 +42,7 @@ module cel_arith_load
   logic [REM_W-1:0] rem_p_q, rem_z_q;
   logic [RED_SHIFT:0] quot_p_q, quot_z_q;
   logic [ELEM_W-1:0] fold_p_q, fold_z_q;
+  logic [RED_MU_W-1:0] mu_p_q;  // mu of the table reducer
   logic [EXP_W-1:0] exp_q;
   logic [ELEM_W-1:0] power_q;
   logic [PROD_W-1:0] prod_q;
@@ -89,6 +90,7 @@ module cel_arith_load
       quot_z_q <= '0;
       fold_p_q <= '0;
       fold_z_q <= '0;
+      mu_p_q <= '0;
       exp_q <= '0;
       power_q <= '0;
       bad_order_q <= 1'b0;
@@ -123,6 +125,7 @@ module cel_arith_load
             fold_z_q <= ELEM_W'(sub_z ? shift_z - REM_W'(z_q) : shift_z);
           end
           if (last_step) begin
+            mu_p_q <= const_o.mu_p;
             exp_q <= '0;
             power_q <= ELEM_W'(1);
             bad_order_q <= 1'b0;
@@ -160,7 +163,7 @@ module cel_arith_load
       .valid_i  (state_q == LoadMultiply),
       .value_i  (RED_IN_W'(prod_q)),
       .modulus_i(p_q),
-      .mu_i     (RED_MU_W'(quot_p_q)),
+      .mu_i     (mu_p_q),
       .tag_i    (1'b0),
       .valid_o  (red_valid),
       .value_o  (red_value),
