@@ -470,6 +470,7 @@ void Env::reset(unsigned cycles, bool with_memory) {
   dut_->rst_ni = 1;
   in_reset_ = false;
   release_cycle_ = cycle;
+  trng.first_since_reset = trng.consumed.size();
 }
 
 // APB

@@ -142,6 +142,7 @@ class Trng {
   explicit Trng(std::mt19937_64& rng) : rng_(rng) {}
   unsigned valid_pct = 60;
   std::vector<uint32_t> consumed;
+  size_t first_since_reset = 0;  // index of the first word accepted after the last reset
   void drive(Vcel_top_tb* dut, bool in_reset);
   void sample(Vcel_top_tb* dut, bool in_reset);
   // bytes the engine took, low byte of each word first, from word `from`

@@ -709,7 +709,9 @@ void top_keygen(Env& env) {
             "SLOT_INFO after KEYGEN: valid, sign and verify, read " + hex32(info));
 
   use_test_seeds(env, false);
-  size_t from = env.trng.consumed.size();
+  // words are used in arrival order, so the first TRNG job after reset takes
+  // the words the entropy buffer accepted first, even during earlier jobs
+  size_t from = env.trng.first_since_reset;
   keygen_job(env, 1, 1, ps1, [&env, from] { return env.trng.bytes_from(from, 64); }, "KEYGEN from the TRNG");
   flush(env);
   env.post(bare_job(env, CEL_OP_KEYGEN, 0, 0), expect(Status::kBadJob, "KEYGEN with a short pk buffer"));
@@ -779,7 +781,9 @@ void top_sign(Env& env) {
   sign_job(env, 0, 0, CEL_FLAG_VERIFY_AFTER_SIGN, ps, msg, expected, "SIGN with verify after sign");
   flush(env);
   use_test_seeds(env, false);
-  size_t from = env.trng.consumed.size();
+  // words are used in arrival order, so the first TRNG job after reset takes
+  // the words the entropy buffer accepted first, even during earlier jobs
+  size_t from = env.trng.first_since_reset;
   sign_job(env, 0, 0, 0, ps, msg,
            [&env, ps, key, msg, from, d] {
              Bytes rnd = env.trng.bytes_from(from, 3 * d.lb);
