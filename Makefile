@@ -35,5 +35,19 @@ test:
 	@mkdir -p $(BUILD)/logs
 	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs $(TESTS)
 
+# COVERAGE AND PROOFS
+include $(CEL_ROOT)/dv/coverage.mk
+include $(CEL_ROOT)/formal/formal.mk
+
 # SYNTHESIS, outside the per-landing CI
 include $(CEL_ROOT)/tools/synth.mk
+
+# MUTANTS: each row of dv/mutants/table.csv on a copy of the tree
+MUTANT_UNITS ?= cel_shake cel_sample cel_arith cel_mat cel_tree cel_pack cel_seq cel_keys cel_dma cel_jobq cel_csr
+.PHONY: mutants lint-unit
+mutants:
+	python3 $(CEL_ROOT)/dv/mutants/run.py --jobs $(JOBS) --work $(BUILD)/mutants $(addprefix --unit ,$(MUTANT_UNITS))
+
+# lint of one unit, used to tell a mutant that does not build
+lint-unit:
+	$(VERILATOR) --lint-only -Wno-fatal $(CEL_ROOT)/rtl/lint.vlt -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top-module $(UNIT)
