@@ -151,8 +151,10 @@ module cel_mat
   logic [2:0] chunks_q;
   logic dual_q;
   logic home_half_q;
-  logic [N_W-1:0] row_q, col_q;
+  logic [N_W-1:0] row_q;
+  logic [N_W-1:0] left_q;  // columns left in the row
   logic [COL_W:0] pos_q;
+  logic [COL_W:0] room_q;  // columns the next beat may fill
   logic [LANE_W:0] lane_q;
   logic half_q;
   logic [2:0] chunk_q;
@@ -171,6 +173,8 @@ module cel_mat
   logic [N_W-1:0] n_minus_k;
   logic [2:0] chunks_v, chunks_w;
   logic [ADDR_W-1:0] s_base;
+  logic [N_W-1:0] cmd_cols;
+  logic [N_W-1:0] left_after;
 
   assign n_minus_k = cfg_i.n_minus_k;
   assign chunks_v = rsdpg ? 3'((32'(n_minus_k) + HALF_COLS - 1) >> HALF_SHIFT) :
@@ -181,11 +185,20 @@ module cel_mat
   assign src_avail = avail[src_q];
   assign src_elem = elems[src_q];
 
+  function automatic logic [COL_W:0] beat_room(input logic [COL_W:0] pos,
+                                               input logic [N_W-1:0] left);
+    logic [N_W-1:0] word_room;
+    word_room = N_W'(COLS_PER_GROUP) - N_W'(pos);
+    return (COL_W + 1)'((left < word_room) ? left : word_room);
+  endfunction
+
+  // The room of a beat is kept in a register, so the write decode starts from flops.
+  assign cmd_cols   = (cmd_i.op == MAT_EXPAND_W) ? cfg_i.n_minus_m : n_minus_k;
+  assign left_after = left_q - N_W'(wr_take);
+
   always_comb begin
-    logic [N_W-1:0] room;
-    room = N_W'(COLS_PER_GROUP) - N_W'(pos_q);
-    if (cols_q - col_q < room) room = cols_q - col_q;
-    wr_take = (state_q != MatWrite) ? '0 : (N_W'(src_avail) < room) ? src_avail : EPB_W'(room);
+    wr_take = (state_q != MatWrite) ? '0 :
+        ((COL_W + 1)'(src_avail) < room_q) ? src_avail : EPB_W'(room_q);
     take = '0;
     take[src_q] = wr_take;
     word_d = word_q;
@@ -194,8 +207,8 @@ module cel_mat
         if ((i < 32'(wr_take)) && (c == 32'(pos_q) + i)) word_d[c] = src_elem[i];
       end
     end
-    row_end = (wr_take != '0) && (col_q + N_W'(wr_take) == cols_q);
-    flush   = row_end || ((wr_take != '0) && (32'(pos_q) + 32'(wr_take) == COLS_PER_GROUP));
+    row_end = (wr_take != '0) && (N_W'(wr_take) == left_q);
+    flush   = (wr_take != '0) && ((COL_W + 1)'(wr_take) == room_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,8 +220,9 @@ module cel_mat
       home_half_q <= 1'b0;
       src_q <= SrcP;
       row_q <= '0;
-      col_q <= '0;
+      left_q <= '0;
       pos_q <= '0;
+      room_q <= '0;
       lane_q <= '0;
       half_q <= 1'b0;
       chunk_q <= '0;
@@ -218,8 +232,9 @@ module cel_mat
       wr_valid_q <= flush && !kill;
       if (cmd_fire) begin
         row_q   <= '0;
-        col_q   <= '0;
+        left_q  <= cmd_cols;
         pos_q   <= '0;
+        room_q  <= beat_room('0, cmd_cols);
         lane_q  <= '0;
         chunk_q <= '0;
         unique case (cmd_i.op)
@@ -255,8 +270,11 @@ module cel_mat
           end
         endcase
       end else if (state_q == MatWrite) begin
-        pos_q <= flush ? '0 : pos_q + (COL_W + 1)'(wr_take);
-        col_q <= row_end ? '0 : col_q + N_W'(wr_take);
+        pos_q  <= flush ? '0 : pos_q + (COL_W + 1)'(wr_take);
+        left_q <= row_end ? cols_q : left_after;
+        if (row_end) room_q <= beat_room('0, cols_q);
+        else if (flush) room_q <= beat_room('0, left_after);
+        else room_q <= room_q - (COL_W + 1)'(wr_take);
         if (row_end) begin
           row_q <= row_q + 1'b1;
           row_base_q <= row_base_q + ADDR_W'(chunks_q);
@@ -390,6 +408,7 @@ module cel_mat
   elem_t [EST_ELEMS-1:0] ep_v_minuend_q, ep_v_subtrahend_q;
   elem_t [EST_ELEMS-1:0] ep_v_elem;
   logic [N_W-1:0] e_offset;
+  logic [N_W-1:0] e_index_q;  // e_offset + ep_pos_q
 
   assign ep_clear = cmd_fire && (cmd_i.op == MAT_CLEAR);
   assign e_offset = rsdpg ? cfg_i.n_minus_m : '0;
@@ -424,6 +443,7 @@ module cel_mat
     if (!rst_ni) begin
       ep_buffer_q  <= 1'b0;
       ep_pos_q     <= '0;
+      e_index_q    <= '0;
       v_written_q  <= '0;
       ep_v_valid_q <= 1'b0;
     end else begin
@@ -431,13 +451,18 @@ module cel_mat
       if (ep_start_i) begin
         ep_buffer_q <= ep_start_cfg_i.buffer;
         ep_pos_q    <= '0;
+        e_index_q   <= e_offset;
         v_written_q <= '0;
       end else begin
-        if (ep_beat) ep_pos_q <= ep_pos_q + N_W'(ep_beat_count);
+        if (ep_beat) begin
+          ep_pos_q  <= ep_pos_q + N_W'(ep_beat_count);
+          e_index_q <= e_index_q + N_W'(ep_beat_count);
+        end
         if (ep_v_valid_q) v_written_q <= v_written_q + N_W'(ep_v_count_q);
       end
       if (kill) begin
         ep_pos_q <= '0;
+        e_index_q <= e_offset;
         v_written_q <= '0;
       end
     end
@@ -449,7 +474,7 @@ module cel_mat
       ep_v_count_q <= ep_beat_count;
       ep_v_pos_q   <= ep_pos_q;
       for (int unsigned i = 0; i < EST_ELEMS; i++) begin
-        ep_v_minuend_q[i] <= pick_e(32'(e_offset) + 32'(ep_pos_q) + i);
+        ep_v_minuend_q[i] <= pick_e(32'(e_index_q) + i);
         ep_v_subtrahend_q[i] <= ep_beat_elem[i];
       end
     end
@@ -582,6 +607,9 @@ module cel_mat
   `CEL_ASSERT(MatBuiltOp, cmd_fire |-> op_built)
   `CEL_ASSERT(MatOneEpSource, !(ep_wr_valid_i && ep_rd_valid_o && ep_rd_ready_i))
   `CEL_ASSERT(MatNoEpDuringClear, (ep_start_i || ep_wr_valid_i) |-> (state_q != MatClear))
+  `CEL_ASSERT_DIS(MatEIndex, ep_beat |-> (e_index_q == e_offset + ep_pos_q), kill)
+  `CEL_ASSERT_DIS(MatWriteRoom, (state_q == MatWrite) |-> (room_q == beat_room(pos_q, left_q)),
+                  kill)
   `CEL_ASSERT(MatEBelowZ, (e_we_i && e_write_i.valid[0]) |-> (e_write_i.elem[0] < cfg_i.desc.z))
   `CEL_ASSERT_DIS(
       MatEpLast,
