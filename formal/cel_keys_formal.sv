@@ -27,6 +27,8 @@ module cel_keys_formal
     input  logic            secret_ready_i,
     input  logic            public_ready_i,
     input  logic            s_ready_i,
+    input  logic            pk_ready_i,
+    input  logic            pk_s_ready_i,
     // public RAM contents, shared by both copies in the proof
     input  logic     [71:0] seed_oracle_i,
     input  logic     [63:0] s_oracle_i,
@@ -50,6 +52,10 @@ module cel_keys_formal
     bs_beat_t                   public_beat;
     logic                       s_valid;
     es_beat_t                   s_beat;
+    logic                       pk_valid;
+    bs_beat_t                   pk_beat;
+    logic                       pk_s_valid;
+    es_beat_t                   pk_s_beat;
     logic [DIGEST_W-1:0]        seed_pk;
     logic                       sweep_done;
     logic                       fault;
@@ -107,6 +113,12 @@ module cel_keys_formal
       .s_valid_o        (obs_a.s_valid),
       .s_ready_i        (s_ready_i),
       .s_o              (obs_a.s_beat),
+      .pk_valid_o       (obs_a.pk_valid),
+      .pk_ready_i       (pk_ready_i),
+      .pk_o             (obs_a.pk_beat),
+      .pk_s_valid_o     (obs_a.pk_s_valid),
+      .pk_s_ready_i     (pk_s_ready_i),
+      .pk_s_o           (obs_a.pk_s_beat),
       .seed_pk_o        (obs_a.seed_pk),
       .sweep_done_o     (obs_a.sweep_done),
       .fault_o          (obs_a.fault),
@@ -150,6 +162,12 @@ module cel_keys_formal
       .s_valid_o        (obs_b.s_valid),
       .s_ready_i        (s_ready_i),
       .s_o              (obs_b.s_beat),
+      .pk_valid_o       (obs_b.pk_valid),
+      .pk_ready_i       (pk_ready_i),
+      .pk_o             (obs_b.pk_beat),
+      .pk_s_valid_o     (obs_b.pk_s_valid),
+      .pk_s_ready_i     (pk_s_ready_i),
+      .pk_s_o           (obs_b.pk_s_beat),
       .seed_pk_o        (obs_b.seed_pk),
       .sweep_done_o     (obs_b.sweep_done),
       .fault_o          (obs_b.fault),
@@ -198,6 +216,26 @@ module cel_keys_formal
   logic first_q = 1'b1;
   logic state_same;
 
+  // Words that may hold seed_sk differ between the copies and are left out
+  // of the state comparison: the RAM read register after a read of the
+  // seed_sk half, and output queue entries written during a KEY_READ_SK.
+  localparam logic [2:0] READ_SECRET = 3'd3;  // read kind of KEY_READ_SK in cel_keys
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam logic [1:0] BYTES_RNG = 2'd1;  // byte source of KEY_STORE_SK in cel_keys
+  localparam logic HALF_SK = 1'b0;
+
+  logic                   rword_secret_q = 1'b0;
+  logic [QUEUE_DEPTH-1:0] queue_secret_q = '0;
+
+  always_ff @(posedge clk_i) begin
+    if (u_keys_a.u_seed_ram.req_i && !u_keys_a.u_seed_ram.we_i) begin
+      rword_secret_q <= !u_keys_a.u_seed_ram.addr_i[SEED_HALF_BIT];
+    end
+    if (u_keys_a.u_out.push && !u_keys_a.u_out.clear_i) begin
+      queue_secret_q[u_keys_a.u_out.wr_ptr_q] <= (u_keys_a.kind_q == READ_SECRET);
+    end
+  end
+
 `ifdef KEYS_STATE_SKIP
   assign state_same = 1'b1;
 `else
@@ -211,10 +249,16 @@ module cel_keys_formal
       assume (!rst_ni);
       assume (state_same);
     end
+    // KEY_READ_SK is left out, so no word of seed_sk is ever read
+    assume (!(cmd_valid_i && cmd_i.op == KEY_READ_SK));
   end
 
   always_comb begin
     if (!first_q) LemStateSame : assert (state_same);
+    // random bytes go to the seed_sk half and nothing else does
+    LemSeedSource : assert ((u_keys_a.byte_src_q == BYTES_RNG) == (u_keys_a.half_q == HALF_SK));
+    LemNoSecretRead :
+    assert (!rword_secret_q && (queue_secret_q == '0) && (u_keys_a.kind_q != READ_SECRET));
     if (rst_ni) begin
       OutputsSame : assert (obs_a == obs_b);
       SeedReqSame : assert (seed_req_same);

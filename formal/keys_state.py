@@ -7,6 +7,14 @@ The lemma compares each pair, so it follows cel_keys as its registers change.
 import json
 import sys
 
+# flops that may hold seed_sk, with the miter signal that marks when they do
+SECRET_WHEN = {
+    "u_keys_a.seed_rword": "rword_secret_q",
+}
+SECRET_WORDS_WHEN = {
+    "u_keys_a.u_out.mem_q": "queue_secret_q",
+}
+
 FF_TYPES = {"$dff", "$adff", "$sdff", "$dffe", "$adffe", "$sdffe", "$sdffce", "$aldff",
             "$aldffe", "$dffsr", "$dffsre"}
 
@@ -45,11 +53,15 @@ def main():
         twin = "u_keys_b." + wire[len("u_keys_a."):]
         if twin not in module["netnames"]:
             sys.exit(f"{wire} has no twin")
-        terms.append(f"({wire} == {twin})")
+        exempt = SECRET_WHEN.get(wire)
+        compare = f"{wire} == {twin}"
+        terms.append(f"({exempt} || {compare})" if exempt else f"({compare})")
     for memid, size in sorted(memories.items()):
         twin = "u_keys_b." + memid[len("u_keys_a."):]
+        exempt = SECRET_WORDS_WHEN.get(memid)
         for word in range(size):
-            terms.append(f"({memid}[{word}] == {twin}[{word}])")
+            compare = f"{memid}[{word}] == {twin}[{word}]"
+            terms.append(f"({exempt}[{word}] || {compare})" if exempt else f"({compare})")
     if not terms:
         sys.exit("no state found")
 

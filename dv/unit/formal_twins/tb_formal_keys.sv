@@ -32,6 +32,8 @@ module tb;
   logic            secret_ready;
   logic            public_ready;
   logic            s_ready;
+  logic            pk_ready;
+  logic            pk_s_ready;
   logic            differ;
 
   cel_keys_formal #(
@@ -59,6 +61,8 @@ module tb;
       .secret_ready_i   (secret_ready),
       .public_ready_i   (public_ready),
       .s_ready_i        (s_ready),
+      .pk_ready_i       (pk_ready),
+      .pk_s_ready_i     (pk_s_ready),
       .seed_oracle_i    ('0),
       .s_oracle_i       ('0),
       .differ_o         (differ)
@@ -92,6 +96,8 @@ module tb;
     secret_ready = chance(500);
     public_ready = chance(600);
     s_ready = chance(600);
+    pk_ready = chance(600);
+    pk_s_ready = chance(600);
   end
 
   // COMMANDS
@@ -99,10 +105,13 @@ module tb;
   int unsigned s_beats = 0;
   int unsigned imports = 0;
   int unsigned aborts = 0;
+  int unsigned stores = 0;
+  int unsigned secret_beats = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.obs_a.public_valid && public_ready) public_beats++;
     if (rst_n && dut.obs_a.s_valid && s_ready) s_beats++;
+    if (rst_n && dut.obs_a.secret_valid && secret_ready) secret_beats++;
   end
 
   task automatic wait_ready();
@@ -194,7 +203,7 @@ module tb;
 
     for (int unsigned c = 0; c < COMMANDS; c++) begin
       automatic int unsigned slot = below(KEY_SLOTS);
-      automatic int unsigned pick = below(7);
+      automatic int unsigned pick = below(10);
       cfg.lambda_bytes = 6'(16 + 8 * below(3));
       cfg.n_minus_k = N_W'(1 + below(64));
       unique case (pick)
@@ -222,6 +231,19 @@ module tb;
           issue(KEY_ZEROIZE, slot);
           wait_done();
         end
+        6: begin
+          issue(KEY_STORE_SK, slot);
+          wait_done();
+          stores++;
+        end
+        7: begin
+          issue(KEY_READ_SK, slot);
+          read_maybe_aborted();
+        end
+        8: begin
+          issue(KEY_EMIT_PK, slot);
+          wait_done();
+        end
         default: begin
           if (chance(100)) begin
             zeroize_all = 1'b1;
@@ -233,9 +255,11 @@ module tb;
       endcase
     end
 
-    $display("imports %0d, public beats %0d, s beats %0d, aborted reads %0d", imports,
-             public_beats, s_beats, aborts);
-    if (imports == 0 || public_beats == 0 || s_beats == 0 || aborts == 0) begin
+    $display("imports %0d, seed_sk stores %0d, public beats %0d, s beats %0d, secret beats %0d",
+             imports, stores, public_beats, s_beats, secret_beats);
+    $display("aborted reads %0d", aborts);
+    if (imports == 0 || stores == 0 || public_beats == 0 || s_beats == 0 || secret_beats == 0 ||
+        aborts == 0) begin
       $error("a command kind was never run");
     end
     $finish;
