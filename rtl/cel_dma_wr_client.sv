@@ -49,7 +49,8 @@ module cel_dma_wr_client
   logic [    LEVEL_W-1:0] zero_q;
   logic [    LEVEL_W-1:0] buf_level;
   logic [    BURST_W-1:0] burst_beats;
-  logic [            9:0] page_left;
+  logic [    BURST_W-1:0] burst_beats_q;  // size of the burst at plan_addr_q
+  logic                   plan_sized_q;
   logic [    LEN_W+2-1:0] cmd_span;
   logic                   pack_cmd_ready;
   logic                   cmd_take;
@@ -58,18 +59,31 @@ module cel_dma_wr_client
   logic                   buf_valid;
   logic                   drain;
 
-  assign page_left = 10'(PAGE_BEATS) - {1'b0, plan_addr_q[8:0]};
+  // Up to MAX_BURST, within the 4 KiB page and the beats left
+  function automatic logic [BURST_W-1:0] burst_of(input logic [8:0] page_offset,
+                                                  input logic [BEATS_W-1:0] left);
+    logic [9:0] page_left;
+    logic [BURST_W-1:0] beats;
+    page_left = 10'(PAGE_BEATS) - {1'b0, page_offset};
+    beats = BURST_W'(MAX_BURST);
+    if (page_left < 10'(MAX_BURST)) beats = BURST_W'(page_left);
+    if (left < BEATS_W'(beats)) beats = BURST_W'(left);
+    return beats;
+  endfunction
 
-  always_comb begin
-    burst_beats = BURST_W'(MAX_BURST);
-    if (page_left < 10'(MAX_BURST)) burst_beats = BURST_W'(page_left);
-    if (plan_left_q < BEATS_W'(burst_beats)) burst_beats = BURST_W'(plan_left_q);
-  end
+  // As in the read client, every burst is sized one cycle ahead, and a new
+  // command is sized in the cycle after it is taken.
+  logic [BEAT_ADDR_W-1:0] step_addr;
+  logic [    BEATS_W-1:0] step_left;
+
+  assign burst_beats = burst_beats_q;
+  assign step_addr = plan_addr_q + BEAT_ADDR_W'(burst_beats);
+  assign step_left = plan_left_q - BEATS_W'(burst_beats);
 
   assign cmd_span = (LEN_W + 2)'(cmd_i.addr[2:0]) + (LEN_W + 2)'(cmd_i.len) + (LEN_W + 2)'(7);
   assign cmd_ready_o = enable_i && (abort_i || (!plan_active_q && pack_cmd_ready));
   assign cmd_take = cmd_valid_i && cmd_ready_o && !abort_i;
-  assign burst_valid_o = plan_active_q && !abort_i && (discard_q == '0) &&
+  assign burst_valid_o = plan_active_q && plan_sized_q && !abort_i && (discard_q == '0) &&
       (buf_level - claimed_q >= LEVEL_W'(burst_beats));
   assign burst_addr_o = plan_addr_q;
   assign burst_beats_o = burst_beats;
@@ -87,6 +101,8 @@ module cel_dma_wr_client
       plan_active_q <= 1'b0;
       plan_addr_q   <= '0;
       plan_left_q   <= '0;
+      burst_beats_q <= '0;
+      plan_sized_q  <= 1'b0;
       claimed_q     <= '0;
       discard_q     <= '0;
       zero_q        <= '0;
@@ -95,11 +111,16 @@ module cel_dma_wr_client
         plan_active_q <= 1'b0;
       end else if (cmd_take) begin
         plan_active_q <= 1'b1;
+        plan_sized_q  <= 1'b0;
         plan_addr_q   <= cmd_i.addr[AXI_ADDR_W-1:3];
         plan_left_q   <= BEATS_W'(cmd_span >> 3);
+      end else if (!plan_sized_q) begin
+        plan_sized_q  <= 1'b1;
+        burst_beats_q <= burst_of(plan_addr_q[8:0], plan_left_q);
       end else if (burst_take) begin
-        plan_addr_q <= plan_addr_q + BEAT_ADDR_W'(burst_beats);
-        plan_left_q <= plan_left_q - BEATS_W'(burst_beats);
+        plan_addr_q   <= step_addr;
+        plan_left_q   <= step_left;
+        burst_beats_q <= burst_of(step_addr[8:0], step_left);
         if (burst_last_o) plan_active_q <= 1'b0;
       end
       claimed_q <= claimed_q + (burst_take ? LEVEL_W'(burst_beats) : '0) - LEVEL_W'(w_pop_i);
