@@ -6,12 +6,34 @@ lint_off -rule UNUSEDSIGNAL -file "*/dv/sram/*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/cel_pkg.sv"
 // Assertion disable clauses sample the asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_sample*.sv" -match "*rst_ni*"
+// APB protection attributes are ignored by the register block.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_csr.sv" -match "*pprot_i*"
+// Assertion disable clauses in the register block sample the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_csr*.sv" -match "*rst_ni*"
 // DMA and job queue: status outputs of shared FIFOs and clients are left open where unused.
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_dma*"
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_jobq*"
 // DMA and job queue: assertions are disabled on the asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_dma*"
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_jobq*"
+// Shake: assertion disable clauses sample the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_shake*.sv" -match "*rst_ni*"
+// Shake: the stored command keeps its secret and resume bits, which act only at accept.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_shake.sv" -match "*'cmd_q'*"
+// Sequencer blocks take the shared job, set and micro-instruction structs whole and use a part of each.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'cfg*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'job*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'jc'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_issue.sv" -match "*'word_i'*"
+// Unit masks are defined for every unit, whether or not a program waits on it.
+lint_off -rule UNUSEDPARAM -file "*/rtl/cel_seq_pkg.sv"
+// The seed source is chosen by the register block, so the sequencer does not need the test mode.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq.sv" -match "*'test_mode_i'*"
+// Assertions disable on the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_seq*.sv"
+// Key slots use the set's lambda and n - k only.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'cfg_i'*"
+lint_off -rule SYNCASYNCNET -file "*/rtl/cel_keys.sv"
 // Job queue: the ring base is 64-byte and the completion base 16-byte aligned, so their low bits are ignored.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_jobq.sv" -match "*'ring_base_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_jobq.sv" -match "*'cpl_base_i'*"
@@ -35,28 +57,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_emit.sv" -match "*'section'*"
 // Pack: section lengths come from the command, so the last flags of the inputs are not needed.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_emit.sv" -match "*'tree_in_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_pack_emit.sv" -match "*'elem_beat'*"
-// Shake: assertion disable clauses sample the asynchronous reset.
-lint_off -rule SYNCASYNCNET -file "*/rtl/cel_shake*.sv" -match "*rst_ni*"
-// Shake: the stored command keeps its secret and resume bits, which act only at accept.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_shake.sv" -match "*'cmd_q'*"
-// APB protection attributes are ignored by the register block.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_csr.sv" -match "*pprot_i*"
-// Assertion disable clauses in the register block sample the asynchronous reset.
-lint_off -rule SYNCASYNCNET -file "*/rtl/cel_csr*.sv" -match "*rst_ni*"
-// Key slots use the set's lambda and n - k only.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_keys.sv" -match "*'cfg_i'*"
-lint_off -rule SYNCASYNCNET -file "*/rtl/cel_keys.sv"
-// Sequencer blocks take the shared job, set and micro-instruction structs whole and use a part of each.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'cfg*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'job*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'jc'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_issue.sv" -match "*'word_i'*"
-// Unit masks are defined for every unit, whether or not a program waits on it.
-lint_off -rule UNUSEDPARAM -file "*/rtl/cel_seq_pkg.sv"
-// The seed source is chosen by the register block, so the sequencer does not need the test mode.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq.sv" -match "*'test_mode_i'*"
-// Assertions disable on the asynchronous reset.
-lint_off -rule SYNCASYNCNET -file "*/rtl/cel_seq*.sv"
 // Arithmetic and matrix bank: the package serves both units, and each unit lint sees only part of it.
 lint_off -rule UNUSEDPARAM -file "*/rtl/cel_arith_pkg.sv"
 // Arithmetic and matrix bank: assertions are disabled on the asynchronous reset.
@@ -78,3 +78,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_load.sv" -match "*'rem_*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_load.sv" -match "*'quot_*"
 // Element pipeline: the multiplier operands leave the pipeline at the product stage.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_elem.sv" -match "*'meta4_q'*"
+// Port A of a two-port macro only writes, so its read data is left open.
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/prim/cel_sram_2p_tile.sv" -match "*A_DOUT*"
+// The arithmetic unit's busy flag has no consumer at the top level.
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_top.sv" -match "*busy_o*"
