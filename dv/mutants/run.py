@@ -17,7 +17,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("table.csv")
 WAIVED = pathlib.Path(__file__).with_name("waived.txt")
-COPY_DIRS = ["rtl", "dv", "sw", "tools"]
+COPY_DIRS = ["rtl", "dv", "sw", "tools", "formal", "syn"]
 
 
 def waived():
