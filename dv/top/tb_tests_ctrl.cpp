@@ -943,5 +943,87 @@ void top_regs(Env& env) {
 
 Register r_regs("top_regs", top_regs);
 
+// JOB CHECKS AND KEY SLOTS
+
+void top_slots(Env& env) {
+  const ParamSet& ps = cel::test_set("tiny-r-t128");
+  Derived d = cel::derive(ps);
+  env.boot();
+  env.check(env.load_set(0, ps) == LoadResult::kOk, "load of set 0");
+  env.check(env.load_set(2, ps) == LoadResult::kOk, "load of set 2");
+  env.check(env.load_set(2, ps) == LoadResult::kOk, "reload of set 2");
+  unsigned gen2 = set_generation(env, 2);
+  env.ring_setup(32);
+  Key key = key_for(ps, 41), other = key_for(ps, 42);
+  SignedMsg sm = sign_for(ps, key, 4100, 120);
+  auto import = [&](unsigned set, unsigned slot, const Bytes& pk, uint32_t pk_len, Status want, const std::string& what) {
+    Job job = plain_job(env, CEL_OP_IMPORT_PK, set, slot);
+    job.pk_addr = env.place(pk);
+    job.pk_len = pk_len;
+    env.post(job, expect_status(want, what));
+  };
+  auto verify = [&](unsigned set, unsigned slot, Status want, const std::string& what, uint64_t high = 0) {
+    Job job = plain_job(env, CEL_OP_VERIFY, set, slot);
+    job.msg_addr = env.place(sm.msg) | high;
+    job.msg_len = static_cast<uint32_t>(sm.msg.size());
+    job.sig_addr = env.place(sm.sig);
+    job.sig_len = d.sig_bytes;
+    env.post(job, expect_status(want, what));
+  };
+
+  // job checks in order: opcode, set, slot, buffer sizes, then the slot's state
+  import(2, 4, key.pk, d.pk_bytes, Status::kOk, "IMPORT_PK into set 2");
+  for (uint8_t op : {0x00, 0x07, 0xFF}) env.post(plain_job(env, op, 7, 200), expect_status(Status::kBadJob, "opcode " + std::to_string(op)));
+  verify(4, 4, Status::kBadJob, "VERIFY naming set 4");
+  verify(255, 4, Status::kBadJob, "VERIFY naming set 255");
+  verify(1, 4, Status::kBadJob, "VERIFY naming the unloaded set 1");
+  verify(2, 16, Status::kBadJob, "VERIFY naming slot 16");
+  verify(2, 255, Status::kBadJob, "VERIFY naming slot 255");
+  verify(2, 4, Status::kBadJob, "VERIFY with message address bit 40 set", 1ull << 40);
+  verify(2, 4, Status::kBadJob, "VERIFY with message address bit 63 set", 1ull << 63);
+  import(2, 4, key.pk, d.pk_bytes + 1, Status::kBadJob, "IMPORT_PK into a full slot with pk_len one long");
+  import(2, 4, other.pk, d.pk_bytes, Status::kKeyPolicy, "IMPORT_PK into a full slot");
+  import(2, 16, other.pk, d.pk_bytes, Status::kBadJob, "IMPORT_PK into slot 16");
+  verify(0, 4, Status::kKeyPolicy, "VERIFY naming set 0 with a key of set 2");
+  verify(2, 5, Status::kKeyPolicy, "VERIFY on an empty slot");
+  verify(2, 4, Status::kOk, "VERIFY with the key of set 2");
+  ring_and_drain(env);
+
+  // the slot registers
+  env.write(CEL_REG_SLOT_SEL, 0xFFFFFFFFu);
+  env.check(env.read(CEL_REG_SLOT_SEL) == CEL_SLOT_SEL_MASK, "SLOT_SEL holds five bits");
+  env.write(CEL_REG_SLOT_SEL, 4);
+  uint32_t info = env.read(CEL_REG_SLOT_INFO);
+  uint32_t want_info = CEL_SLOT_INFO_VALID | CEL_POLICY_VERIFY << CEL_SLOT_INFO_POLICY_SHIFT | 2u << CEL_SLOT_INFO_SET_SHIFT |
+                       gen2 << CEL_SLOT_INFO_GEN_SHIFT;
+  env.check(info == want_info, "SLOT_INFO of slot 4 " + hex32(info) + ", expected " + hex32(want_info));
+  env.check(env.read(CEL_REG_SLOT_VALID) == (1u << 4), "SLOT_VALID shows slot 4 alone");
+
+  // ZEROIZE_SLOT ignores the set and frees the slot
+  env.post(plain_job(env, CEL_OP_ZEROIZE_SLOT, 3, 4), expect_status(Status::kOk, "ZEROIZE_SLOT of slot 4 naming the unloaded set 3"));
+  env.post(plain_job(env, CEL_OP_ZEROIZE_SLOT, 0, 16), expect_status(Status::kBadJob, "ZEROIZE_SLOT of slot 16"));
+  verify(2, 4, Status::kKeyPolicy, "VERIFY on the erased slot");
+  import(0, 4, other.pk, d.pk_bytes, Status::kOk, "IMPORT_PK into the erased slot under set 0");
+  ring_and_drain(env);
+  env.write(CEL_REG_SLOT_SEL, 4);
+  info = env.read(CEL_REG_SLOT_INFO);
+  env.check(((info >> CEL_SLOT_INFO_SET_SHIFT) & CEL_SLOT_INFO_SET_MASK) == 0 && (info & CEL_SLOT_INFO_VALID),
+            "SLOT_INFO after the new import " + hex32(info));
+  SignedMsg so = sign_for(ps, other, 4200, 30);
+  env.verify_job(0, 4, so.msg, so.sig, Status::kOk, "VERIFY with the key imported after the erase");
+  env.verify_job(0, 4, sm.msg, sm.sig, cel::verify(ps, other.pk, sm.msg, sm.sig), "VERIFY of the old key's signature");
+  ring_and_drain(env);
+
+  // every slot, then one more import finds none empty in its own slot
+  for (unsigned slot = 0; slot < 16; ++slot)
+    if (slot != 4) import(0, slot, key.pk, d.pk_bytes, Status::kOk, "IMPORT_PK filling slot " + std::to_string(slot));
+  ring_and_drain(env);
+  env.check(env.read(CEL_REG_SLOT_VALID) == 0xFFFF, "SLOT_VALID with every slot filled");
+  verify(0, 15, Status::kOk, "VERIFY on slot 15");
+  ring_and_drain(env);
+}
+
+Register r_slots("top_slots", top_slots);
+
 }  // namespace
 }  // namespace tb

@@ -38,7 +38,7 @@ TOP_TESTS := top_verify_tiny_r_t128 top_verify_tiny_g_f128 top_verify_small_r_f1
              top_r1_set_isolation top_r2_reload top_r10_presign_parked top_r11_cpl_order \
              top_r12_reset_outstanding top_r13_shared_seed_pk top_keygen top_keygen_cleanup top_sign \
              top_verify_random top_malformed top_lifecycle top_desc_load top_irq top_reset_each \
-             top_budget top_regs
+             top_budget top_regs top_slots
 TESTS += $(TOP_TESTS) top_verify_random_seed2 top_verify_random_seed3
 TOP_SEED ?= 1
 TOP_RUN_ARGS = +seed=$(TOP_SEED) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
