@@ -161,4 +161,22 @@ module tb_arith;
   `include "tb_arith_tests.svh"
   `include "tb_arith_sign.svh"
   `include "tb_arith_order.svh"
+  // ---------------------------------------------------------------------------
+  // PROGRESS WATCHDOG
+  // ---------------------------------------------------------------------------
+  // A hang fails the run: no done and no stream transfer for this many cycles.
+  localparam int unsigned IDLE_LIMIT = 200_000;
+  int unsigned idle_cycles = 0;
+  always @(posedge clk) begin
+    if (ar_done || mat_done || load_done || (ar_fp_valid && ar_fp_ready) ||
+        (ar_fz_valid && ar_fz_ready) || (ar_y_valid && ar_y_ready) || (s_valid && s_ready) ||
+        (y_valid && y_ready) || (mt_fp_valid && mt_fp_ready) || (mt_fz_valid && mt_fz_ready) ||
+        (mt_s_valid && mt_s_ready) || (mt_v_valid && mt_v_ready) || !ar_sweep_done || !mat_sweep_done) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= idle_cycles + 1;
+      if (idle_cycles > IDLE_LIMIT) $fatal(1, "watchdog: no progress for %0d cycles", IDLE_LIMIT);
+    end
+  end
+
 endmodule

@@ -495,4 +495,19 @@ module tb;
     #2000000;
     $fatal(1, "FAIL tb_csr: time-out");
   end
+  // ---------------------------------------------------------------------------
+  // PROGRESS WATCHDOG
+  // ---------------------------------------------------------------------------
+  // A hang fails the run: no APB transfer completes for this many cycles.
+  localparam int unsigned IDLE_LIMIT = 200_000;
+  int unsigned idle_cycles = 0;
+  always @(posedge clk) begin
+    if (psel && penable && pready) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= idle_cycles + 1;
+      if (idle_cycles > IDLE_LIMIT) $fatal(1, "watchdog: no APB transfer for %0d cycles", IDLE_LIMIT);
+    end
+  end
+
 endmodule

@@ -1060,4 +1060,22 @@ module tb_sample;
     else $display("FAIL %s: %0d errors", test, errors);
     $finish;
   end
+  // ---------------------------------------------------------------------------
+  // PROGRESS WATCHDOG
+  // ---------------------------------------------------------------------------
+  // A hang fails the run: no done and no transfer for this many cycles.
+  localparam int unsigned IDLE_LIMIT = 200_000;
+  int unsigned idle_cycles = 0;
+  always @(posedge clk) begin
+    automatic logic moved = done;
+    for (int f = 0; f < FIFOS; f++) moved |= fifo_valid[f] && fifo_ready[f];
+    for (int p = 0; p < PORTS; p++) moved |= out_valid[p] && out_ready[p];
+    if (moved) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= idle_cycles + 1;
+      if (idle_cycles > IDLE_LIMIT) $fatal(1, "watchdog: no progress for %0d cycles", IDLE_LIMIT);
+    end
+  end
+
 endmodule
