@@ -65,7 +65,6 @@ module cel_arith
     output logic                                             v_show_buffer_o,
     // the vector on s_o is the syndrome of AR_KEYGEN_SYN
     output logic                                             s_keygen_o,
-    output logic                                             busy_o,
     output logic                                             sweep_done_o,
     output logic                                             fault_o,
     output logic                                             sec_o
@@ -196,7 +195,7 @@ module cel_arith
   logic [SET_W-1:0] set;
   red_const_t cst;
   logic op_built;
-  logic fe_done, fe_idle;
+  logic fe_done;
   logic slot_free, slot_claim_ptr, slots_idle, slots_settled, slots_done;
   logic claim, fe_slot, fe_complete;
   logic ch1_start, ch1_load, ch1_load_end, ch1_read, ch1_capture, ch1_check;
@@ -249,7 +248,6 @@ module cel_arith
       .set_o           (set),
       .const_o         (cst),
       .done_o          (fe_done),
-      .idle_o          (fe_idle),
       .slot_free_i     (slot_free),
       .slot_claim_ptr_i(slot_claim_ptr),
       .slots_idle_i    (slots_idle),
@@ -589,7 +587,6 @@ module cel_arith
   end
 
   assign done_o = slots_done || fe_done;
-  assign busy_o = !fe_idle || mac_busy || !slots_settled;
   assign sweep_done_o = sweep_done;
   assign sec_o = sec_q;
   assign fault_o = fault_q;

@@ -21,7 +21,6 @@ module cel_arith_front
     output logic       [                SET_W-1:0]            set_o,
     output red_const_t                                        const_o,
     output logic                                              done_o,
-    output logic                                              idle_o,
     // result slots
     input  logic                                              slot_free_i,
     input  logic                                              slot_claim_ptr_i,
@@ -507,7 +506,6 @@ module cel_arith_front
   assign op_o = op_q;
   assign set_o = set_q;
   assign const_o = cst_q;
-  assign idle_o = (fe_q == FeIdle);
   assign done_o = (((fe_q == FeChall1) || (fe_q == FeClear)) && (fe_d == FeIdle) && !kill_i);
 
   assign claim_o = claim;

@@ -809,7 +809,6 @@ module cel_top
       .v_show_o       (v_show),
       .v_show_buffer_o(v_show_buffer),
       .s_keygen_o     (s_keygen),
-      .busy_o         (),
       .sweep_done_o   (arith_sweep_done),
       .fault_o        (arith_fault),
       .sec_o          (arith_sec)

@@ -80,5 +80,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_load.sv" -match "*'quot_*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_elem.sv" -match "*'meta4_q'*"
 // Port A of a two-port macro only writes, so its read data is left open.
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/prim/cel_sram_2p_tile.sv" -match "*A_DOUT*"
-// The arithmetic unit's busy flag has no consumer at the top level.
-lint_off -rule PINCONNECTEMPTY -file "*/rtl/cel_top.sv" -match "*busy_o*"

@@ -30,7 +30,7 @@ module tb_arith;
   logic v_loaded;
   logic s_valid, s_ready, y_valid, y_ready;
   es_beat_t s_out, y_out;
-  logic ar_busy, ar_sweep_done, ar_fault, ar_sec;
+  logic ar_sweep_done, ar_fault, ar_sec;
 
   logic mat_cmd_valid, mat_cmd_ready, mat_done, mat_tag_hit;
   mat_cmd_t mat_cmd;
@@ -100,7 +100,6 @@ module tb_arith;
       .v_show_o       (v_show),
       .v_show_buffer_o(v_show_buffer),
       .s_keygen_o     (s_keygen),
-      .busy_o         (ar_busy),
       .sweep_done_o   (ar_sweep_done),
       .fault_o        (ar_fault),
       .sec_o          (ar_sec)
