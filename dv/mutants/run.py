@@ -42,7 +42,12 @@ def run_row(row, work, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone"
+        # an edit above may have moved the line: take it if it is unique nearby
+        near = [j for j in range(max(0, index - 40), min(len(lines), index + 41))
+                if lines[j].strip() == row["old"]]
+        if len(near) != 1:
+            return row["id"], "line gone"
+        index = near[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
