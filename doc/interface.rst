@@ -315,6 +315,12 @@ complete in one wait state or none.
      - RO
      - [0] a presign is parked, [5:1] its slot, [7:6] its set
 
+The cycle and SHAKE-busy counters count a cycle one cycle after it happens,
+and a clear acts one cycle after its write. Each counter is two 32-bit halves
+with a registered carry, so for one cycle after the low half wraps the high
+half still shows its old value. Software reads HI, LO and HI again and retries
+when the two HI reads differ.
+
 TEST_SEED and TEST_SALT writes are accepted only while the lifecycle is TEST;
 otherwise they complete with ``pslverr_o``. Both read as zero.
 
