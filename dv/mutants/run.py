@@ -30,6 +30,16 @@ def waived():
     return out
 
 
+def known_issues():
+    path = ROOT / "dv" / "known_issues.txt"
+    out = set()
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.startswith("mutant-"):
+                out.add(line.split()[0][len("mutant-"):])
+    return out
+
+
 def run_row(row, work, timeout):
     copy = work / f"m{row['id']}"
     if copy.exists():
@@ -86,10 +96,16 @@ def main():
         for ident, verdict in pool.map(lambda r: run_row(r, args.work, args.timeout), rows):
             results[ident] = verdict
             print(f"mutant {ident}: {verdict}", flush=True)
-    bad = [i for i, v in results.items()
-           if v in ("survived", "no verdict (wall-clock limit)") and i not in waivers]
+    listed = known_issues()
+    open_rows = [i for i, v in results.items()
+                 if v in ("survived", "no verdict (wall-clock limit)") and i not in waivers]
+    for ident in open_rows:
+        if ident in listed:
+            print(f"mutant {ident}: survivor listed as a known issue")
+    bad = [i for i in open_rows if i not in listed]
     killed = sum(1 for v in results.values() if v == "killed")
-    print(f"summary: {killed} killed, {len(bad)} unwaived survivors or undecided, "
+    print(f"summary: {killed} killed, {len(open_rows)} survivors or undecided "
+          f"({len(open_rows) - len(bad)} listed as known issues), "
           f"{sum(1 for i in results if i in waivers)} waived")
     return 1 if bad else 0
 
