@@ -10,7 +10,7 @@ define TREE_SIM_RULE
 .PHONY: test-tree_$(1)
 test-tree_$(1):
 	@mkdir -p $(TREE_BUILD)/$(1)
-	cd $(TREE_BUILD)/$(1) && $(SIM_RUN) $(SIM_FLAGS) $(TREE_SRCS) $(call SIM_LIB,$(TREE_CRYPTO)) --top tb --seed $(2) +suite=$(1) +seed=$(2)
+	cd $(TREE_BUILD)/$(1) && $(SIM_RUN) $(SIM_FLAGS) $(TREE_SRCS) $(call SIM_DPI_LIB,$(TREE_CRYPTO)) --top tb --seed $(2) +suite=$(1) +seed=$(2)
 endef
 $(eval $(call TREE_SIM_RULE,small,1))
 $(eval $(call TREE_SIM_RULE,fast,2))
@@ -45,4 +45,4 @@ TESTS += tree_shake
 .PHONY: test-tree_shake
 test-tree_shake:
 	@mkdir -p $(TREE_BUILD)/shake
-	cd $(TREE_BUILD)/shake && $(SIM_RUN) $(SIM_FLAGS) $(TREE_SHAKE_SRCS) $(call SIM_LIB,$(TREE_CRYPTO)) --top tb_shake --seed 10
+	cd $(TREE_BUILD)/shake && $(SIM_RUN) $(SIM_FLAGS) $(TREE_SHAKE_SRCS) $(call SIM_DPI_LIB,$(TREE_CRYPTO)) --top tb_shake --seed 10
