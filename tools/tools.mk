@@ -18,15 +18,13 @@ EQUIV         ?= eqcheck
 PNR_EXE       ?= /usr/local/bin/laypnr
 
 # every tool the per-landing targets call must be on PATH
-TOOLS_REQUIRED := poppy gatesyn verilator slang verible-verilog-format
+TOOLS_REQUIRED := poppy gatesyn verilator verilator_coverage slang verible-verilog-format sby yosys
 .PHONY: tools-check
 tools-check:
 	@for t in $(TOOLS_REQUIRED); do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; \
 	done
 	@echo "tools present: $(TOOLS_REQUIRED)"
-# simulator: load a shared library for DPI-C imports, $(call SIM_LIB,path without suffix)
-SIM_LIB        = -sv_lib $(1)
 # simulator: override a parameter of the top module, $(call SIM_PARAM,NAME=VALUE)
 SIM_PARAM      = -G $(1)
 # simulator: start every register and memory from random values, $(call SIM_RANDOM_INIT,seed)
