@@ -353,13 +353,13 @@ module tb_shake;
     end
     if (part_left[d] == 0) part_left[d] = expect_parts[d][0];
     n = (part_left[d] >= 8) ? 8 : part_left[d];
-    if (int'(beat.nbytes) != n)
+    if (beat.nbytes !== $bits(beat.nbytes)'(n))
       fail($sformatf("sink %0d: %0d bytes, expected %0d", d, beat.nbytes, n));
-    if (beat.last != (part_left[d] == n)) fail($sformatf("sink %0d: last flag wrong", d));
+    if (beat.last !== (part_left[d] == n)) fail($sformatf("sink %0d: last flag wrong", d));
     for (int b = 0; b < n; b++) begin
       byte unsigned want;
       want = expect_bytes[d].pop_front();
-      if (beat.data[8*b+:8] != want) begin
+      if (beat.data[8*b+:8] !== want) begin
         fail($sformatf("sink %0d: byte %0d is %02x, expected %02x", d, b, beat.data[8*b+:8], want));
       end
     end
@@ -401,7 +401,7 @@ module tb_shake;
       if (seq_done || tree_done) begin
         if (seq_done && tree_done) fail("both done outputs high");
         if (!running) fail("done with no command running");
-        else if (tree_done != running_tree) fail("done on the wrong port");
+        else if (tree_done !== running_tree) fail("done on the wrong port");
         for (int d = 0; d < SINKS; d++) begin
           if (expect_parts[d].size() != 0) fail($sformatf("done before sink %0d drained", d));
         end
