@@ -413,6 +413,21 @@ task automatic test_secded_all();
   end
 endtask
 
+// ---------------------------------------------------------------------------
+// RESET STATE
+// ---------------------------------------------------------------------------
+// Nothing has been corrected or finished yet, so every pulse and result must be low.
+task automatic check_quiet(string when);
+  if (ar_sec !== 1'b0 || mat_sec !== 1'b0 || ar_fault !== 1'b0 || mat_fault !== 1'b0) begin
+    $error("sec or fault output not low %s", when);
+    errors++;
+  end
+  if (ar_done !== 1'b0 || mat_done !== 1'b0 || load_done !== 1'b0 || mat_tag_hit !== 1'b0) begin
+    $error("done or tag hit output not low %s", when);
+    errors++;
+  end
+endtask
+
 initial begin
   string test;
   string parts[$];
@@ -439,7 +454,10 @@ initial begin
   cfg = make_cfg(TINY_R, 0);
   foreach (set_gen[i]) set_gen[i] = 0;
   repeat (3) @(negedge clk);
+  check_quiet("in reset");
   rst_n = 1'b1;
+  @(negedge clk);
+  check_quiet("after reset");
 
   // a load and a command wait for the sweep
   @(negedge clk);
