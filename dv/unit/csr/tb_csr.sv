@@ -297,6 +297,10 @@ module tb;
     byte expected_byte;
 
     repeat (3) @(posedge clk);
+    if (abort_valid !== 1'b0 || ring_reset !== 1'b0) begin
+      $error("abort or ring reset requested in reset");
+      errors++;
+    end
     rst_n <= 1'b1;
     @(posedge clk);
     if (pready || entropy_ready) begin
@@ -506,7 +510,8 @@ module tb;
       idle_cycles <= 0;
     end else begin
       idle_cycles <= idle_cycles + 1;
-      if (idle_cycles > IDLE_LIMIT) $fatal(1, "watchdog: no APB transfer for %0d cycles", IDLE_LIMIT);
+      if (idle_cycles > IDLE_LIMIT)
+        $fatal(1, "watchdog: no APB transfer for %0d cycles", IDLE_LIMIT);
     end
   end
 
