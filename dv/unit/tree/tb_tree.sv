@@ -875,6 +875,31 @@ module tb;
     end
   endtask
 
+  // dig_chall1 input on the Sign side: dig_msg || dig_cmt || salt
+  task automatic sign_chall1_input(input sign_expect_t e);
+    logic eq;
+    byte unsigned msg[], cmt[], data[];
+    msg = new[2 * lb];
+    cmt = new[2 * lb];
+    foreach (msg[k]) begin
+      msg[k] = byte'($urandom);
+      cmt[k] = byte'($urandom);
+    end
+    push_sqz(msg, 2 * lb);
+    run(sign_cmd(TR_CAPTURE, TREG_DIG_MSG), eq);
+    push_sqz(cmt, 2 * lb);
+    run(sign_cmd(TR_CAPTURE, TREG_DIG_CMT), eq);
+    run(sign_cmd(TR_EMIT_CHALL1_IN), eq);
+    pop_abs(6 * lb, data);
+    checks++;
+    for (int k = 0; k < 2 * lb; k++) begin
+      if (data[k] != msg[k] || data[2*lb+k] != cmt[k] || data[4*lb+k] != e.salt[k]) begin
+        fail($sformatf("Sign-side dig_chall1 input byte %0d", k));
+        break;
+      end
+    end
+  endtask
+
   // interleave: 1 runs Verify cases after the leaves, after the root and
   // after the reference tree, as a VERIFY between PRESIGN and SIGN and a
   // verify-after-sign would
@@ -894,6 +919,7 @@ module tb;
 
     run(sign_cmd(TR_CLEAR), eq);
     load_seed_salt(e);
+    sign_chall1_input(e);
 
     // SEED TREE
     calls = sponge_calls;
