@@ -1,0 +1,81 @@
+Test plan
+=========
+
+We check the engine at two levels. The top-level harness in ``dv/top`` drives
+``cel_top`` through its ports, with a host-memory model on AXI, a TRNG model
+and a firmware driver built on ``sw/cel_regs.h``. Every verdict, key and
+output byte is compared with the C++ model in ``dv/model``, which follows the
+specification and uses OpenSSL for SHAKE. The hardest units also have
+testbenches of their own, each with a reference written from the
+specification. Tests use fixed seeds and start from a random state.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_verify_<set>`` (six small sets)
+     - IMPORT_PK and VERIFY of valid, mutated, truncated and over-long
+       signatures, a malformed key, policy and unloaded-set errors
+   * - ``top_verify_random`` (three seeds), ``top_malformed``
+     - random VERIFY traffic with unaligned buffers and bus stalls; every
+       malformed-input class ends INVALID after reading to the end
+   * - ``top_keygen``, ``top_keygen_cleanup``
+     - KEYGEN from test seeds and from the TRNG, the public key against the
+       model, slot state, clean-up after a bus error or an abort
+   * - ``top_ring``, ``top_handover``, ``top_irq``
+     - a full ring and a full completion ring, the hand-over figure, interrupt
+       coalescing
+   * - ``top_abort``, ``top_slverr``, ``top_budget``
+     - abort with bursts outstanding, SLVERR in a message read, DECERR on a
+       descriptor, squeeze budgets at their exact end and one byte short
+   * - ``top_reset``, ``top_reset_each``, ``top_lifecycle``
+     - reset alone at every phase of a job, an access in the first cycle after
+       reset, a load before the sweep ends, lifecycle changes
+   * - ``top_desc_load``, ``top_regs``, ``top_slots``
+     - load results and derived sizes, the register map, job-start checks
+   * - ``top_r1`` to ``top_r13`` rows
+     - the design-review cases named in ``design_review.rst``
+   * - ``top_sign``, ``top_r10_presign_parked``
+     - SIGN and PRESIGN against the model; listed known issues until their
+       programs exist
+
+Unit tests
+----------
+
+``shake_*``, ``sample_*``, ``arith_*``, ``tree_*``, ``dma_*``, ``jobq_*``,
+``csr_*`` and ``prim_*`` exercise each unit with random stalls on every
+stream, aborts and resets in mid-command, and planted errors (shadow-state
+flips, SECDED single and double errors, unwritten and misaddressed memory
+words, reference-tree upsets). Each unit also runs in a Verilator build,
+which the coverage target reuses. ``formal_twin_*`` run the SVA twins of the
+proofs in ``formal/``.
+
+Cover points
+------------
+
+The coverage target reads Verilator's line and branch points of every RTL file
+and needs 90% of each. The functional points we track by test are: both
+variants, both tree shapes and all three lambda values in VERIFY; a
+revealed round that starts a cover node and one inside it; each malformed
+class; a budget consumed to its last byte; chall2 ones clustered at either end
+of a non-power-of-two t (``sample_chall2``); eight read bursts outstanding
+(``dma_outstanding``); an abort with bursts outstanding; SLVERR in mid-message.
+
+Planned
+-------
+
+These wait for the Sign program and presign:
+
+* Sign against the model for every set, with and without verify after sign,
+  and the signature bytes zeroed after a fault (rows R3, R4, R6, R9);
+* the SHAKE-busy figure in Sign's round loop on large-r;
+* a lost seed-tree write in SIGN with verify after sign ends in FAULT, not OK
+  (row R14, shown today at unit level by ``tree_sign_faults``);
+* a parked presign survives VERIFY and a FAULT or ABORTED job of another slot
+  discards it, so SIGN with use presign ends NO_PRESIGN (rows R10 and R16);
+* the fault campaign of 2,000 single-bit upsets in Keccak state, matrix and
+  tree words and sequencer flops, printing every escape (row R8).
