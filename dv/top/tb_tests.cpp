@@ -624,7 +624,7 @@ void top_r13_shared_seed_pk(Env& env) {
 }
 Register r_r13("top_r13_shared_seed_pk", top_r13_shared_seed_pk);
 
-// KEYGEN, SIGN AND PRESIGN (not built in the first landing)
+// KEYGEN, SIGN AND PRESIGN
 
 void set_test_seeds(Env& env, const Bytes& seed, const Bytes& salt) {
   for (unsigned j = 0; j < CEL_TEST_WORDS; ++j) {
