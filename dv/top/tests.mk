@@ -1,8 +1,8 @@
 TOP_DIR   := $(CEL_ROOT)/dv/top
 TOP_BUILD := $(BUILD)/top
 TOP_SV    := $(TOP_DIR)/cel_top_tb.sv
-TOP_CPP   := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp $(TOP_DIR)/tb_tests_verify.cpp \
-             $(TOP_DIR)/tb_tests_ctrl.cpp $(CEL_ROOT)/dv/model/cel_model.cpp
+TOP_CPP   := $(TOP_DIR)/tb_env.cpp $(sort $(wildcard $(TOP_DIR)/tb_tests*.cpp)) \
+             $(CEL_ROOT)/dv/model/cel_model.cpp
 TOP_DEPS  := $(TOP_SV) $(TOP_CPP) $(TOP_DIR)/tb_env.h $(TOP_DIR)/tb_util.h $(CEL_ROOT)/dv/model/cel_model.h \
              $(CEL_ROOT)/sw/cel_regs.h $(TOP_F) $(SRAM_MODELS) \
              $(wildcard $(CEL_ROOT)/rtl/*.sv $(CEL_ROOT)/rtl/*.svh $(CEL_ROOT)/rtl/prim/*.sv)
@@ -39,6 +39,8 @@ TOP_TESTS := top_verify_tiny_r_t128 top_verify_tiny_g_f128 top_verify_small_r_f1
              top_r12_reset_outstanding top_r13_shared_seed_pk top_keygen top_keygen_cleanup top_sign \
              top_verify_random top_malformed top_lifecycle top_desc_load top_irq top_reset_each \
              top_budget top_regs top_slots
+# each further test file lists its tests in a make include of its own
+include $(sort $(wildcard $(TOP_DIR)/tests_*.mk))
 TESTS += $(TOP_TESTS) top_verify_random_seed2 top_verify_random_seed3
 TOP_SEED ?= 1
 TOP_RUN_ARGS = +seed=$(TOP_SEED) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
