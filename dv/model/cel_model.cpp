@@ -3,10 +3,13 @@
 #include <openssl/evp.h>
 
 #include <algorithm>
+#include <cctype>
 #include <cstdio>
+#include <fstream>
 #include <map>
 #include <memory>
 #include <random>
+#include <sstream>
 
 namespace cel {
 
@@ -396,18 +399,116 @@ ParamSet make_set(const std::string& name, Variant variant, TreeShape tree, unsi
   return ps;
 }
 
-const std::vector<ParamSet>& test_sets() {
-  static const std::vector<ParamSet> sets = {
-      make_set("tiny-r-t128", Variant::kRsdp, TreeShape::kTruncated, 128, 127, 7, 2, 16, 8, 0, 16, 10),
-      make_set("tiny-g-f128", Variant::kRsdpG, TreeShape::kFast, 128, 509, 127, 16, 16, 8, 6, 16, 10),
-      make_set("small-r-f192", Variant::kRsdp, TreeShape::kFast, 192, 127, 7, 2, 24, 12, 0, 20, 12),
-      make_set("small-g-t192", Variant::kRsdpG, TreeShape::kTruncated, 192, 509, 127, 16, 24, 12, 10, 21, 13),
-      make_set("small-r-t256", Variant::kRsdp, TreeShape::kTruncated, 256, 127, 7, 2, 32, 16, 0, 24, 15),
-      make_set("small-g-f256", Variant::kRsdpG, TreeShape::kFast, 256, 509, 127, 16, 32, 16, 12, 24, 15),
-      make_set("large-r", Variant::kRsdp, TreeShape::kTruncated, 256, 1019, 509, 4, 256, 128, 0, 1024, 900),
-      make_set("large-g", Variant::kRsdpG, TreeShape::kTruncated, 256, 1019, 509, 4, 256, 128, 128, 1024, 900),
-  };
+// TEST INPUTS
+
+#ifndef CEL_CASES_DIR
+#error "CEL_CASES_DIR must name the tests/cases folder of the repository"
+#endif
+
+std::string case_path(const std::string& file) { return std::string(CEL_CASES_DIR) + "/" + file; }
+
+namespace {
+
+struct CaseFile {
+  std::string path;
+  std::ifstream in;
+  unsigned line_number = 0;
+
+  explicit CaseFile(const std::string& file) : path(case_path(file)), in(path) {
+    if (!in) throw std::runtime_error("cannot open test input file " + path);
+  }
+  [[noreturn]] void fail(const std::string& what) const {
+    throw std::runtime_error(path + ":" + std::to_string(line_number) + ": " + what);
+  }
+  // next line without its comment, false at the end
+  bool next(std::string& line) {
+    if (!std::getline(in, line)) return false;
+    ++line_number;
+    size_t hash_mark = line.find('#');
+    if (hash_mark != std::string::npos) line.erase(hash_mark);
+    while (!line.empty() && std::isspace(static_cast<unsigned char>(line.back()))) line.pop_back();
+    return true;
+  }
+};
+
+unsigned parse_number(const CaseFile& file, const std::string& text) {
+  if (text.empty() || text.size() > 6 || text.find_first_not_of("0123456789") != std::string::npos)
+    file.fail("not a number: '" + text + "'");
+  return static_cast<unsigned>(std::stoul(text));
+}
+
+std::vector<ParamSet> read_sets() {
+  CaseFile file("param_sets.txt");
+  std::vector<ParamSet> sets;
+  std::string line;
+  while (file.next(line)) {
+    std::istringstream fields(line);
+    std::vector<std::string> f;
+    for (std::string word; fields >> word;) f.push_back(word);
+    if (f.empty()) continue;
+    if (f.size() != 12) file.fail("expected 12 columns, found " + std::to_string(f.size()));
+    Variant variant = f[1] == "rsdp" ? Variant::kRsdp : Variant::kRsdpG;
+    if (f[1] != "rsdp" && f[1] != "rsdp-g") file.fail("variant must be rsdp or rsdp-g");
+    TreeShape tree = f[2] == "truncated" ? TreeShape::kTruncated : TreeShape::kFast;
+    if (f[2] != "truncated" && f[2] != "fast") file.fail("tree must be truncated or fast");
+    if ((variant == Variant::kRsdp) != (f[9] == "-")) file.fail("m is '-' exactly for rsdp");
+    unsigned m = variant == Variant::kRsdp ? 0 : parse_number(file, f[9]);
+    for (const ParamSet& other : sets)
+      if (other.name == f[0]) file.fail("set " + f[0] + " listed twice");
+    sets.push_back(make_set(f[0], variant, tree, parse_number(file, f[3]), parse_number(file, f[4]),
+                            parse_number(file, f[5]), parse_number(file, f[6]), parse_number(file, f[7]),
+                            parse_number(file, f[8]), m, parse_number(file, f[10]), parse_number(file, f[11])));
+  }
+  if (sets.empty()) file.fail("no parameter set listed");
   return sets;
+}
+
+// name = value, where a value is hex digits or a double-quoted ASCII string and
+// indented lines continue the value above
+std::map<std::string, Bytes> read_inputs() {
+  CaseFile file("test_inputs.txt");
+  std::map<std::string, Bytes> inputs;
+  std::string line, current;
+  auto add = [&](const std::string& text) {
+    Bytes& value = inputs[current];
+    if (text.size() >= 2 && text.front() == '"' && text.back() == '"') {
+      value.insert(value.end(), text.begin() + 1, text.end() - 1);
+      return;
+    }
+    if (text.empty() || text.size() % 2 || text.find_first_not_of("0123456789abcdefABCDEF") != std::string::npos)
+      file.fail("value of " + current + " is neither hex bytes nor a quoted string");
+    Bytes bytes = from_hex(text);
+    value.insert(value.end(), bytes.begin(), bytes.end());
+  };
+  while (file.next(line)) {
+    if (line.empty()) continue;
+    if (std::isspace(static_cast<unsigned char>(line[0]))) {
+      if (current.empty()) file.fail("continuation line with no value above");
+      add(line.substr(line.find_first_not_of(" \t")));
+      continue;
+    }
+    size_t equals = line.find(" = ");
+    if (equals == std::string::npos) file.fail("expected 'name = value'");
+    current = line.substr(0, equals);
+    if (current.find_first_of(" \t") != std::string::npos) file.fail("name with a space: '" + current + "'");
+    if (inputs.count(current)) file.fail(current + " listed twice");
+    add(line.substr(equals + 3));
+  }
+  return inputs;
+}
+
+}  // namespace
+
+const std::vector<ParamSet>& test_sets() {
+  static const std::vector<ParamSet> sets = read_sets();
+  return sets;
+}
+
+const Bytes& test_input(const std::string& name) {
+  static const std::map<std::string, Bytes> inputs = read_inputs();
+  auto it = inputs.find(name);
+  if (it == inputs.end()) throw std::invalid_argument("no test input " + name + " in " + case_path("test_inputs.txt"));
+  return it->second;
 }
 
 const ParamSet& test_set(const std::string& name) {

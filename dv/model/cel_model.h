@@ -59,9 +59,14 @@ ParamSet make_set(const std::string& name, Variant variant, TreeShape tree,
                   unsigned lambda, unsigned p, unsigned z, unsigned g,
                   unsigned n, unsigned k, unsigned m, unsigned t, unsigned w);
 
-const std::vector<ParamSet>& test_sets();  // the eight sets of the specification
+// TEST INPUTS
+// Files of tests/cases. A file that is missing or does not parse throws.
+std::string case_path(const std::string& file);
+const std::vector<ParamSet>& test_sets();  // param_sets.txt
 const ParamSet& test_set(const std::string& name);
 std::vector<std::string> small_set_names();
+// Named seeds, salts and messages of test_inputs.txt.
+const Bytes& test_input(const std::string& name);
 
 enum class LoadResult : unsigned { kOk = 0, kSetBusy = 1, kRange = 2, kOrder = 3, kNotReady = 4 };
 

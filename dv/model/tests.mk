@@ -2,7 +2,8 @@ MODEL_DIR   := $(CEL_ROOT)/dv/model
 MODEL_BUILD := $(BUILD)/model
 MODEL_SRCS  := $(MODEL_DIR)/cel_model.cpp
 MODEL_HDRS  := $(MODEL_DIR)/cel_model.h
-MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror
+CEL_CASES   := $(CEL_ROOT)/tests/cases
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror -DCEL_CASES_DIR='"$(CEL_CASES)"'
 
 $(MODEL_BUILD)/model_selftest: $(MODEL_DIR)/model_selftest.cpp $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)

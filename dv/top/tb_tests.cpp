@@ -699,7 +699,7 @@ void top_keygen(Env& env) {
   const ParamSet& ps1 = cel::test_set("small-g-f256");
   boot_with(env, ps0);
   env.check(env.load_set(1, ps1) == cel::LoadResult::kOk, "load of set 1");
-  Bytes seed = cel::test_bytes(51, 64), salt = cel::test_bytes(52, 64);
+  Bytes seed = cel::test_input("keygen.seed"), salt = cel::test_input("keygen.salt");
   set_test_seeds(env, seed, salt);
   use_test_seeds(env, true);
   keygen_job(env, 0, 0, ps0, [=] { return Bytes(seed.begin(), seed.begin() + 32); }, "KEYGEN from test seeds");
@@ -729,7 +729,7 @@ void top_keygen_cleanup(Env& env) {
   const ParamSet& ps = cel::test_set("tiny-g-f128");
   Derived d = cel::derive(ps);
   boot_with(env, ps);
-  Bytes seed = cel::test_bytes(55, 64), salt = cel::test_bytes(56, 64);
+  Bytes seed = cel::test_input("keygen_cleanup.seed"), salt = cel::test_input("keygen_cleanup.salt");
   set_test_seeds(env, seed, salt);
   use_test_seeds(env, true);
 
@@ -769,12 +769,12 @@ void top_sign(Env& env) {
   const ParamSet& ps = cel::test_set("tiny-g-f128");
   Derived d = cel::derive(ps);
   boot_with(env, ps);
-  Bytes seed = cel::test_bytes(61, 64), salt = cel::test_bytes(62, 64);
+  Bytes seed = cel::test_input("sign.seed"), salt = cel::test_input("sign.salt");
   set_test_seeds(env, seed, salt);
   use_test_seeds(env, true);
   Key key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
   keygen_job(env, 0, 0, ps, [=] { return key.seed_sk; }, "KEYGEN");
-  Bytes msg = cel::test_bytes(63, 333);
+  Bytes msg = cel::test_input("sign.msg");
   Bytes round_seed(seed.begin(), seed.begin() + d.lb), round_salt(salt.begin(), salt.begin() + 2 * d.lb);
   auto expected = [=] { return cel::sign(ps, key, round_seed, round_salt, msg); };
   sign_job(env, 0, 0, 0, ps, msg, expected, "SIGN from test seeds");
@@ -806,7 +806,7 @@ void top_r10_presign_parked(Env& env) {
   const ParamSet& ps = cel::test_set("tiny-r-t128");
   Derived d = cel::derive(ps);
   boot_with(env, ps);
-  Bytes seed = cel::test_bytes(71, 64), salt = cel::test_bytes(72, 64);
+  Bytes seed = cel::test_input("presign_parked.seed"), salt = cel::test_input("presign_parked.salt");
   set_test_seeds(env, seed, salt);
   use_test_seeds(env, true);
   Key key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
@@ -822,7 +822,7 @@ void top_r10_presign_parked(Env& env) {
   Signed s = make_signed(ps, other, 7300, 90);
   env.import_pk(0, 1, other.pk, Status::kOk, "IMPORT_PK of another slot");
   env.verify_job(0, 1, s.msg, s.sig, Status::kOk, "VERIFY of another slot");
-  Bytes msg = cel::test_bytes(74, 50);
+  Bytes msg = cel::test_input("presign_parked.msg");
   Bytes round_seed(seed.begin(), seed.begin() + d.lb), round_salt(salt.begin(), salt.begin() + 2 * d.lb);
   sign_job(env, 0, 0, CEL_FLAG_USE_PRESIGN, ps, msg, [=] { return cel::sign(ps, key, round_seed, round_salt, msg); },
            "SIGN with the parked presign");
@@ -837,7 +837,7 @@ void top_r11_cpl_order(Env& env) {
   const ParamSet& ps = cel::test_set("tiny-r-t128");
   Derived d = cel::derive(ps);
   boot_with(env, ps);
-  Bytes seed = cel::test_bytes(81, 64), salt = cel::test_bytes(82, 64);
+  Bytes seed = cel::test_input("cpl_order.seed"), salt = cel::test_input("cpl_order.salt");
   set_test_seeds(env, seed, salt);
   use_test_seeds(env, true);
   Key key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));

@@ -9,6 +9,7 @@ TOP_DEPS  := $(TOP_SV) $(TOP_CPP) $(TOP_DIR)/tb_env.h $(TOP_DIR)/tb_util.h $(CEL
 TOP_VFLAGS = --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique \
              -Wno-fatal -Wno-lint -Wno-style --top-module cel_top_tb -o Vcel_top_tb \
              -CFLAGS "-std=c++17 -I$(TOP_DIR) -I$(CEL_ROOT)/dv/model -I$(CEL_ROOT)/sw" -LDFLAGS -lcrypto \
+             -CFLAGS '-DCEL_CASES_DIR=\"$(CEL_ROOT)/tests/cases\"' \
              -f $(TOP_F) $(SRAM_MODELS) $(TOP_SV) $(TOP_CPP)
 
 # the simulator's build runs the tests; plain Verilator builds the same harness for coverage
