@@ -7,7 +7,9 @@ and a firmware driver built on ``sw/cel_regs.h``. Every verdict, key and
 output byte is compared with the C++ model in ``dv/model``, which follows the
 specification and uses OpenSSL for SHAKE. The hardest units also have
 testbenches of their own, each with a reference written from the
-specification. Tests use fixed seeds and start from a random state.
+specification. Tests use fixed seeds and start from a random state. The
+test parameter sets and the fixed seeds, salts and messages are plain text
+files in ``tests/cases/``, which the model and the harness both read.
 
 Top-level tests
 ---------------
@@ -42,6 +44,27 @@ Top-level tests
    * - ``top_sign``, ``top_r10_presign_parked``
      - SIGN and PRESIGN against the model; listed known issues until their
        programs exist
+   * - ``top_presign``, ``top_presign_binding``
+     - PRESIGN then SIGN with use presign byte for byte against a plain SIGN
+       with the PRESIGN's seed and salt, the PRESIGN register, NO_PRESIGN
+       with no output for every binding mismatch, and a presign kept across
+       jobs of other slots and sets
+   * - ``top_r9_presign_consumed``, ``top_r16_presign_discard``
+     - a SIGN with use presign consumes it after BUS_ERROR and abort, and a
+       FAULT or ABORTED job of another slot, KEYGEN, PRESIGN and a plain SIGN
+       discard it while the slot still signs
+   * - ``top_key_policy``, ``top_check_order``
+     - every job kind on every slot state (empty, from KEYGEN, from
+       IMPORT_PK, another set, an old set generation), and jobs that break
+       several start checks end with the first of BAD_JOB, KEY_POLICY and
+       NO_PRESIGN
+   * - ``top_build_smoke``
+     - in each parameter build, KEYGEN, SIGN with verify after sign and
+       VERIFY against the model, a ring of every job kind, the last slot and
+       slot KEY_SLOTS
+   * - ``top_lifecycle_slots``, ``top_seed_latch``
+     - a lifecycle change while idle with every slot full and a presign
+       parked, and the seed source latched at job start
 
 Unit tests
 ----------
@@ -68,14 +91,13 @@ of a non-power-of-two t (``sample_chall2``); eight read bursts outstanding
 Planned
 -------
 
-These wait for the Sign program and presign:
+These wait for the Sign program and presign. The presign, policy, build and
+seed-latch tests above are written and stay known issues until then.
 
 * Sign against the model for every set, with and without verify after sign,
   and the signature bytes zeroed after a fault (rows R3, R4, R6, R9);
 * the SHAKE-busy figure in Sign's round loop on large-r;
 * a lost seed-tree write in SIGN with verify after sign ends in FAULT, not OK
   (row R14, shown today at unit level by ``tree_sign_faults``);
-* a parked presign survives VERIFY and a FAULT or ABORTED job of another slot
-  discards it, so SIGN with use presign ends NO_PRESIGN (rows R10 and R16);
 * the fault campaign of 2,000 single-bit upsets in Keccak state, matrix and
   tree words and sequencer flops, printing every escape (row R8).
