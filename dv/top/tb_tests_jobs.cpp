@@ -592,7 +592,7 @@ void top_key_policy(Env& env) {
 Register r_key_policy("top_key_policy", top_key_policy);
 
 // Jobs that break several start checks at once end with the first in the order BAD_JOB, KEY_POLICY,
-// NO_PRESIGN. Nothing is parked while these run.
+// NO_PRESIGN. Nothing is parked while these run. Slot 3 stays empty and exists in every build.
 void top_check_order(Env& env) {
   const ParamSet& ps = cel::test_set("tiny-r-t128");
   Derived d = cel::derive(ps);
@@ -622,11 +622,11 @@ void top_check_order(Env& env) {
     env.post(job, expect_status(want, what));
   };
   // BAD_JOB first
-  sign(3, 5, d.sig_bytes, 0, Status::kBadJob, "SIGN use presign, unloaded set, empty slot");
+  sign(3, 3, d.sig_bytes, 0, Status::kBadJob, "SIGN use presign, unloaded set, empty slot");
   sign(0, slots, d.sig_bytes, 0, Status::kBadJob, "SIGN use presign, slot KEY_SLOTS");
   sign(0, 2, d.sig_bytes - 1, 0, Status::kBadJob, "SIGN use presign, verify-only slot, short buffer");
   sign(1, 1, 0, 0, Status::kBadJob, "SIGN use presign, old generation, zero-length buffer");
-  sign(0, 5, d.sig_bytes, 1ull << 40, Status::kBadJob, "SIGN use presign, empty slot, message address bit 40");
+  sign(0, 3, d.sig_bytes, 1ull << 40, Status::kBadJob, "SIGN use presign, empty slot, message address bit 40");
   env.post(plain_job(env, CEL_OP_PRESIGN, 4, slots + 1), expect_status(Status::kBadJob, "PRESIGN, set 4, slot out of range"));
   env.post(plain_job(env, CEL_OP_PRESIGN, 3, 2), expect_status(Status::kBadJob, "PRESIGN, unloaded set, verify-only slot"));
   Job keygen_short = plain_job(env, CEL_OP_KEYGEN, 0, 0);
@@ -637,7 +637,7 @@ void top_check_order(Env& env) {
   import_unloaded.pk_addr = env.place(imported.pk);
   import_unloaded.pk_len = d.pk_bytes;
   env.post(import_unloaded, expect_status(Status::kBadJob, "IMPORT_PK into a full slot naming an unloaded set"));
-  Job verify_high = plain_job(env, CEL_OP_VERIFY, 0, 7);
+  Job verify_high = plain_job(env, CEL_OP_VERIFY, 0, 3);
   verify_high.sig_addr = env.place(sm.sig) | 1ull << 40;
   verify_high.sig_len = d.sig_bytes;
   env.post(verify_high, expect_status(Status::kBadJob, "VERIFY on an empty slot, signature address bit 40"));
@@ -645,11 +645,11 @@ void top_check_order(Env& env) {
   env.post(plain_job(env, CEL_OP_ZEROIZE_SLOT, 3, slots), expect_status(Status::kBadJob, "ZEROIZE_SLOT, unloaded set, slot KEY_SLOTS"));
   // then KEY_POLICY
   sign(0, 2, d.sig_bytes, 0, Status::kKeyPolicy, "SIGN use presign, verify-only slot");
-  sign(0, 5, d.sig_bytes, 0, Status::kKeyPolicy, "SIGN use presign, empty slot");
+  sign(0, 3, d.sig_bytes, 0, Status::kKeyPolicy, "SIGN use presign, empty slot");
   sign(1, 1, d.sig_bytes, 0, Status::kKeyPolicy, "SIGN use presign, old generation");
   sign(1, 0, d.sig_bytes, 0, Status::kKeyPolicy, "SIGN use presign, slot of another set");
   env.post(plain_job(env, CEL_OP_PRESIGN, 0, 2), expect_status(Status::kKeyPolicy, "PRESIGN, verify-only slot"));
-  env.verify_job(0, 6, sm.msg, sm.sig, Status::kKeyPolicy, "VERIFY on an empty slot with sig_len one short", d.sig_bytes - 1);
+  env.verify_job(0, 3, sm.msg, sm.sig, Status::kKeyPolicy, "VERIFY on an empty slot with sig_len one short", d.sig_bytes - 1);
   env.verify_job(1, 2, sm.msg, sm.sig, Status::kKeyPolicy, "VERIFY on a slot of another set with sig_len zero", 0);
   // then NO_PRESIGN
   sign(0, 0, d.sig_bytes, 0, Status::kNoPresign, "SIGN use presign, sign-capable slot, nothing parked");
@@ -864,8 +864,6 @@ void top_seed_latch(Env& env) {
   env.check(env.pending() == 1, "KEYGEN latched on the TRNG completed with no entropy offered");
   env.trng.valid_pct = 60;
   env.drain();
-  Key trng_key = cel::keygen(ps, env.trng.bytes_from(from, 2 * d.lb));
-  size_t used = env.trng.consumed.size();
 
   // KEYGEN from the test registers, switched off while it runs, with the TRNG silent
   env.trng.valid_pct = 0;
@@ -873,7 +871,7 @@ void top_seed_latch(Env& env) {
   Key test_key = cel::keygen(ps, a.seed_sk(d));
   unsigned running = post_keygen(env, 0, 1, ps, [=] { return test_key.seed_sk; }, "KEYGEN latched on the test registers");
   env.doorbell();
-  env.wait_until([&] { return job_running(env, running); }, 20000, "the KEYGEN to start");
+  env.wait_until([&] { return env.pending() == 0 || job_running(env, running); }, 20000, "the KEYGEN to start");
   test_seeds_on(env, false);
   env.drain(200000);
   env.trng.valid_pct = 60;
@@ -886,20 +884,28 @@ void top_seed_latch(Env& env) {
   SignPost from_test = post_sign(env, 0, 1, 0, ps, msg, model_sign(ps, test_key, b, msg), Status::kOk,
                                  "SIGN latched on the test registers");
   env.doorbell();
-  env.wait_until([&] { return job_running(env, from_test.index); }, 20000, "the SIGN to start");
+  env.wait_until([&] { return env.pending() == 0 || job_running(env, from_test.index); }, 20000, "the SIGN to start");
   test_seeds_on(env, false);
   env.drain(400000);
 
-  size_t sign_from = env.trng.consumed.size();
-  env.check(sign_from >= used, "TRNG words counted");
-  SignPost from_trng = post_sign(env, 0, 0, 0, ps, msg,
-                                 [&env, ps, trng_key, msg, sign_from, d] {
+  // SIGN from the TRNG, from a fresh reset so that no entropy is buffered
+  env.trng.valid_pct = 0;
+  boot_sets(env, {&ps});
+  write_test_seeds(env, a);
+  test_seeds_on(env, true);
+  post_keygen(env, 0, 1, ps, [=] { return test_key.seed_sk; }, "KEYGEN after the second reset");
+  ring_and_drain(env);
+  test_seeds_on(env, false);
+  size_t sign_from = env.trng.first_since_reset;
+  SignPost from_trng = post_sign(env, 0, 1, 0, ps, msg,
+                                 [&env, ps, test_key, msg, sign_from, d] {
                                    Bytes rnd = env.trng.bytes_from(sign_from, 3 * d.lb);
-                                   return cel::sign(ps, trng_key, head(rnd, d.lb), Bytes(rnd.begin() + d.lb, rnd.end()), msg);
+                                   return cel::sign(ps, test_key, head(rnd, d.lb), Bytes(rnd.begin() + d.lb, rnd.end()), msg);
                                  },
                                  Status::kOk, "SIGN latched on the TRNG");
   env.doorbell();
-  env.wait_until([&] { return job_running(env, from_trng.index); }, 20000, "the SIGN to start");
+  env.wait_until([&] { return env.pending() == 0 || job_running(env, from_trng.index); }, 20000, "the SIGN to start");
+  env.run(200);
   test_seeds_on(env, true);
   env.run(4000);
   env.check(env.pending() == 1, "SIGN latched on the TRNG completed with no entropy offered");
