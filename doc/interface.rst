@@ -744,7 +744,10 @@ Faults and abort
 These faults abort the running job with FAULT and set the matching
 ALARM_CAUSE bit: a Keccak main-shadow mismatch, an SRAM double-bit error, an
 illegal sequencer state, an exhausted squeeze budget, a watchdog expiry and a
-parity error on a sequencer counter. An abort stops every unit, lets the DMA
+parity error on a sequencer counter. The DMA's read buffer is an SRAM
+like the others, so a double-bit error in a buffered read beat ends the job
+with FAULT (not BUS_ERROR), and its corrected single-bit errors count in
+SEC_COUNT. An abort stops every unit, lets the DMA
 drain (it accepts every outstanding R beat and B response and completes a
 started write burst with zero strobes), discards a parked presign, clears
 working memory (e' store, seed tree, e, v) and, for a signing job, zeroizes

@@ -386,7 +386,13 @@ bytes of ``wr_i`` to ``[addr, addr + len)``, with strobes for unaligned ends.
 only once every B response has arrived. The data read buffer holds 128 beats
 in a two-port RAM with SECDED, so eight 16-beat bursts can be outstanding
 while the consumer keeps up, and credits keep a stalled consumer from
-blocking descriptor reads. A stray response that no data command takes, or
+blocking descriptor reads. A word is checked as it leaves the RAM. A corrected
+word pulses ``sec_o``, which SEC_COUNT counts like the other memories. A word
+with a double-bit error is delivered as a failed beat and pulses ``fault_o``
+at least one cycle before the ``rd_done_o`` of its command, so cel_seq stops
+the job with FAULT (cause SRAM_DED) before it can see a bus error. With no job
+running the same pulse is a fault outside a job, and cel_csr zeroizes every
+slot. The descriptor buffer (16 beats) is in flops and has no check. A stray response that no data command takes, or
 one during an abort, is reported on ``bus_error_o``; cel_jobq then stops the
 ring, or ends the running job with BUS_ERROR. On a bus error the read client still
 delivers the rest of the command's bytes as zeros and pulses ``rd_error_o``

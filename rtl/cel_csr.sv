@@ -8,82 +8,83 @@ module cel_csr
     parameter int unsigned KEY_SLOTS = KEY_SLOTS_DEFAULT,
     parameter int unsigned DESC_PREFETCH = DESC_PREFETCH_DEFAULT
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // APB4 subordinate
-    input  logic                        psel_i,
-    input  logic                        penable_i,
-    input  logic                        pwrite_i,
-    input  logic       [APB_ADDR_W-1:0] paddr_i,
-    input  logic       [APB_DATA_W-1:0] pwdata_i,
-    input  logic       [           3:0] pstrb_i,
-    input  logic       [           2:0] pprot_i,
-    output logic                        pready_o,
-    output logic       [APB_DATA_W-1:0] prdata_o,
-    output logic                        pslverr_o,
+    input  logic                         psel_i,
+    input  logic                         penable_i,
+    input  logic                         pwrite_i,
+    input  logic       [ APB_ADDR_W-1:0] paddr_i,
+    input  logic       [ APB_DATA_W-1:0] pwdata_i,
+    input  logic       [            3:0] pstrb_i,
+    input  logic       [            2:0] pprot_i,
+    output logic                         pready_o,
+    output logic       [ APB_DATA_W-1:0] prdata_o,
+    output logic                         pslverr_o,
     // TRNG words
-    input  logic                        entropy_valid_i,
-    output logic                        entropy_ready_o,
-    input  logic       [          31:0] entropy_data_i,
-    input  logic       [      LC_W-1:0] lc_state_i,
-    output logic                        irq_o,
-    output logic                        alarm_o,
+    input  logic                         entropy_valid_i,
+    output logic                         entropy_ready_o,
+    input  logic       [           31:0] entropy_data_i,
+    input  logic       [       LC_W-1:0] lc_state_i,
+    output logic                         irq_o,
+    output logic                         alarm_o,
     // parameter set of the running job
-    input  logic       [     SET_W-1:0] job_set_i,
-    input  logic                        job_active_i,
-    output set_cfg_t                    cfg_o,
-    output logic       [PARAM_SETS-1:0] set_loaded_o,
+    input  logic       [      SET_W-1:0] job_set_i,
+    input  logic                         job_active_i,
+    output set_cfg_t                     cfg_o,
+    output logic       [ PARAM_SETS-1:0] set_loaded_o,
     // descriptor load towards cel_arith
-    output logic                        load_valid_o,
-    input  logic                        load_ready_i,
-    output logic       [     SET_W-1:0] load_set_o,
-    output set_desc_t                   load_desc_o,
-    input  logic                        load_done_i,
-    input  logic                        load_ok_i,
+    output logic                         load_valid_o,
+    input  logic                         load_ready_i,
+    output logic       [      SET_W-1:0] load_set_o,
+    output set_desc_t                    load_desc_o,
+    input  logic                         load_done_i,
+    input  logic                         load_ok_i,
     // random and test bytes for seeds and salt
-    input  logic                        rng_req_valid_i,
-    output logic                        rng_req_ready_o,
-    input  rng_req_t                    rng_req_i,
-    output logic                        rng_keys_valid_o,
-    input  logic                        rng_keys_ready_i,
-    output bs_beat_t                    rng_keys_o,
-    output logic                        rng_tree_valid_o,
-    input  logic                        rng_tree_ready_i,
-    output bs_beat_t                    rng_tree_o,
+    input  logic                         rng_req_valid_i,
+    output logic                         rng_req_ready_o,
+    input  rng_req_t                     rng_req_i,
+    output logic                         rng_keys_valid_o,
+    input  logic                         rng_keys_ready_i,
+    output bs_beat_t                     rng_keys_o,
+    output logic                         rng_tree_valid_o,
+    input  logic                         rng_tree_ready_i,
+    output bs_beat_t                     rng_tree_o,
     // ring registers towards cel_jobq
-    output logic                        ring_enable_o,
-    output logic                        ring_reset_o,
-    output logic       [AXI_ADDR_W-1:0] ring_base_o,
-    output logic       [           6:0] ring_size_o,
-    output logic       [RING_IDX_W-1:0] ring_prod_o,
-    output logic       [AXI_ADDR_W-1:0] cpl_base_o,
-    output logic       [RING_IDX_W-1:0] cpl_cons_o,
-    output logic                        abort_valid_o,
-    output logic       [RING_IDX_W-1:0] abort_idx_o,
-    output logic       [           7:0] coal_count_o,
-    output logic       [          15:0] coal_timer_o,
-    input  logic       [RING_IDX_W-1:0] ring_cons_i,
-    input  logic       [RING_IDX_W-1:0] cpl_prod_i,
-    input  logic                        cpl_irq_i,
-    input  logic                        error_irq_i,
-    input  logic                        ring_stopped_i,
+    output logic                         ring_enable_o,
+    output logic                         ring_reset_o,
+    output logic       [ AXI_ADDR_W-1:0] ring_base_o,
+    output logic       [            6:0] ring_size_o,
+    output logic       [ RING_IDX_W-1:0] ring_prod_o,
+    output logic       [ AXI_ADDR_W-1:0] cpl_base_o,
+    output logic       [ RING_IDX_W-1:0] cpl_cons_o,
+    output logic                         abort_valid_o,
+    output logic       [ RING_IDX_W-1:0] abort_idx_o,
+    output logic       [            7:0] coal_count_o,
+    output logic       [           15:0] coal_timer_o,
+    input  logic       [ RING_IDX_W-1:0] ring_cons_i,
+    input  logic       [ RING_IDX_W-1:0] cpl_prod_i,
+    input  logic                         cpl_irq_i,
+    input  logic                         error_irq_i,
+    input  logic                         ring_stopped_i,
     // status from the units
-    input  logic                        engine_idle_i,
-    input  logic                        sweep_done_i,
-    input  fault_t                      fault_i,
-    input  logic                        fault_valid_i,
-    input  logic                        shake_busy_i,
-    input  logic                        sec_i,
+    input  logic                         engine_idle_i,
+    input  logic                         sweep_done_i,
+    input  fault_t                       fault_i,
+    input  logic                         fault_valid_i,
+    input  logic                         shake_busy_i,
+    // one pulse per corrected word, any number in a cycle
+    input  logic       [SEC_SOURCES-1:0] sec_i,
     // lifecycle change or fault outside a job
-    output logic                        lc_change_o,
-    output logic                        zeroize_all_o,
-    output logic                        quiesce_o,
-    output logic                        test_mode_o,
+    output logic                         lc_change_o,
+    output logic                         zeroize_all_o,
+    output logic                         quiesce_o,
+    output logic                         test_mode_o,
     // key slots and the parked presign for SLOT_* and PRESIGN
-    input  slot_info_t [ KEY_SLOTS-1:0] slot_info_i,
-    input  logic                        presign_valid_i,
-    input  logic       [    SLOT_W-1:0] presign_slot_i,
-    input  logic       [     SET_W-1:0] presign_set_i
+    input  slot_info_t [  KEY_SLOTS-1:0] slot_info_i,
+    input  logic                         presign_valid_i,
+    input  logic       [     SLOT_W-1:0] presign_slot_i,
+    input  logic       [      SET_W-1:0] presign_set_i
 );
   `include "cel_assert.svh"
 
@@ -149,6 +150,8 @@ module cel_csr
   logic [15:0] coal_timer_q;
   alarm_cause_t alarm_cause_q;
   logic [31:0] sec_count_q;
+  logic [SEC_SUM_W-1:0] sec_sum;
+  logic [32:0] sec_next;
   logic count_enable_q;
   logic [63:0] cycles_q;
   logic [63:0] shake_busy_q;
@@ -548,6 +551,14 @@ module cel_csr
   assign cycles_step = count_enable_q;
   assign shake_busy_step = count_enable_q && busy_q;
 
+  // corrected errors, saturating
+  always_comb begin
+    sec_sum = '0;
+    for (int unsigned i = 0; i < SEC_SOURCES; i++) sec_sum += SEC_SUM_W'(sec_i[i]);
+  end
+
+  assign sec_next = {1'b0, sec_count_q} + 33'(sec_sum);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_enable_q <= 1'b0;
@@ -579,8 +590,8 @@ module cel_csr
       end
 
       // an error counted in the clearing cycle is kept
-      if (sec_write) sec_count_q <= {31'b0, sec_i};
-      else if (sec_i && sec_count_q != '1) sec_count_q <= sec_count_q + 32'd1;
+      if (sec_write) sec_count_q <= 32'(sec_sum);
+      else if (sec_sum != '0) sec_count_q <= sec_next[32] ? '1 : sec_next[31:0];
     end
   end
 

@@ -3,6 +3,10 @@ package cel_csr_pkg;
 
   localparam int unsigned REG_IDX_W = 10;  // word index, paddr[11:2]
 
+  // corrected-error pulses: arithmetic, matrix, trees, keys, DMA
+  localparam int unsigned SEC_SOURCES = 5;
+  localparam int unsigned SEC_SUM_W = $clog2(SEC_SOURCES + 1);
+
   // ---------------------------------------------------------------------------
   // REGISTER WORD INDICES
   // ---------------------------------------------------------------------------

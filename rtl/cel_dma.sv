@@ -51,6 +51,9 @@ module cel_dma
     output logic                            idle_o,
     // an R beat or B response that no data command of the job can take
     output logic                            bus_error_o,
+    // data read buffer: a corrected single-bit error, a double-bit error
+    output logic                            sec_o,
+    output logic                            fault_o,
     // AXI4 manager
     output logic           [  AXI_ID_W-1:0] m_axi_awid_o,
     output logic           [AXI_ADDR_W-1:0] m_axi_awaddr_o,
@@ -120,6 +123,10 @@ module cel_dma
   logic                                        data_rd_busy;
   logic                                        data_rd_idle;
   logic                                        rd_force_error;
+  logic                                        desc_sec;
+  logic                                        desc_fault;
+  logic                                        data_sec;
+  logic                                        data_fault;
 
   cel_dma_rd_client #(
       .BUF_BEATS(DESC_BUF_BEATS)
@@ -146,7 +153,9 @@ module cel_dma
       .done_o       (desc_done_o),
       .error_o      (desc_error_o),
       .busy_o       (),
-      .idle_o       (desc_idle)
+      .idle_o       (desc_idle),
+      .sec_o        (desc_sec),
+      .fault_o      (desc_fault)
   );
 
   cel_dma_rd_client #(
@@ -174,8 +183,15 @@ module cel_dma
       .done_o       (rd_done_o),
       .error_o      (rd_error_o),
       .busy_o       (data_rd_busy),
-      .idle_o       (data_rd_idle)
+      .idle_o       (data_rd_idle),
+      .sec_o        (data_sec),
+      .fault_o      (data_fault)
   );
+
+  // The descriptor buffer is small enough for flops today and reports nothing,
+  // but a fault there outside a job must still reach the alarm.
+  assign sec_o = desc_sec || data_sec;
+  assign fault_o = desc_fault || data_fault;
 
   assign rd_shake_valid_o = data_valid && (data_dst != RDST_PACK);
   assign rd_pack_valid_o = data_valid && (data_dst == RDST_PACK);

@@ -15,6 +15,9 @@ module cel_dma_rd_buf #(
     output logic [  WIDTH-1:0] out_data_o,
     // the head word had a double-bit error in the RAM
     output logic               out_double_o,
+    // a word left the RAM with one bit corrected, or with two bits wrong
+    output logic               sec_o,
+    output logic               ded_o,
     output logic [LEVEL_W-1:0] level_o
 );
   `include "cel_assert.svh"
@@ -93,7 +96,10 @@ module cel_dma_rd_buf #(
 
   // DECODE
   logic [WIDTH-1:0] ram_data;
+  logic             ram_single;
   logic             ram_double;
+  logic             sec_q;
+  logic             ded_q;
 
   cel_secded_dec #(
       .DATA_W(WIDTH)
@@ -101,9 +107,25 @@ module cel_dma_rd_buf #(
       .data_i  (ram_rdata[WIDTH-1:0]),
       .check_i (ram_rdata[CODE_W-1:WIDTH]),
       .data_o  (ram_data),
-      .single_o(),
+      .single_o(ram_single),
       .double_o(ram_double)
   );
+
+  // ERROR REPORTS
+  // A word is reported once, as it leaves the RAM. A read still in flight
+  // when the buffer clears is dropped unreported, like its data.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_q <= 1'b0;
+      ded_q <= 1'b0;
+    end else begin
+      sec_q <= pending_q && !clear_i && ram_single;
+      ded_q <= pending_q && !clear_i && ram_double;
+    end
+  end
+
+  assign sec_o = sec_q;
+  assign ded_o = ded_q;
 
   // PREFETCH QUEUE
   logic             pf_push;
@@ -140,5 +162,6 @@ module cel_dma_rd_buf #(
   `CEL_ASSERT(RdBufReadWritten, ram_read |-> (ram_count_q != '0))
   `CEL_ASSERT(RdBufNoOverrun, ram_write |-> (ram_count_q < LEVEL_W'(DEPTH)))
   `CEL_ASSERT(RdBufLevelRange, level_o <= LEVEL_W'(DEPTH))
+  `CEL_ASSERT(RdBufErrorsExclusive, !(sec_o && ded_o))
   `CEL_ASSERT_HANDSHAKE(RdBufOutHold, out_valid_o, out_ready_i, {out_double_o, out_data_o}, clear_i)
 endmodule

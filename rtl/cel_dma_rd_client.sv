@@ -34,7 +34,10 @@ module cel_dma_rd_client
     output logic                            done_o,
     output logic                            error_o,
     output logic                            busy_o,
-    output logic                            idle_o
+    output logic                            idle_o,
+    // buffer RAM: a corrected word, and a word with a double-bit error
+    output logic                            sec_o,
+    output logic                            fault_o
 );
   `include "cel_assert.svh"
 
@@ -143,8 +146,10 @@ module cel_dma_rd_client
   end
 
   // BEAT BUFFER
-  // Past the wrapper's flop limit the buffer sits in a RAM, where a word with
-  // a double-bit error is delivered as a failed beat.
+  // Past the wrapper's flop limit the buffer sits in a RAM. A word with a
+  // double-bit error is delivered as a failed beat, and fault_o rises at
+  // least one cycle before the done of its command, so the job ends with
+  // FAULT rather than a bus error.
   localparam bit USE_RAM = (BUF_BEATS * BUF_W) > 4096;
 
   logic                  buf_valid;
@@ -170,6 +175,8 @@ module cel_dma_rd_client
         .out_ready_i (buf_pop),
         .out_data_o  (buf_data),
         .out_double_o(buf_double),
+        .sec_o       (sec_o),
+        .ded_o       (fault_o),
         .level_o     (buf_level)
     );
   end else begin : g_flop_buf
@@ -190,6 +197,8 @@ module cel_dma_rd_client
     );
 
     assign buf_double = 1'b0;
+    assign sec_o = 1'b0;
+    assign fault_o = 1'b0;
   end
 
   assign beat = buf_data[AXI_DATA_W-1:0];

@@ -329,6 +329,8 @@ module cel_top
   logic                                                                mat_sec;
   logic                                                                tree_sec;
   logic                                                                keys_sec;
+  logic                                                                dma_sec;
+  logic                                                                dma_fault;
   logic                                                                sweep_done;
 
   // no descriptor is fetched before every memory has been swept
@@ -338,7 +340,7 @@ module cel_top
     unit_fault = '0;
     unit_fault.keccak_mismatch = shake_fault;
     unit_fault.budget = sample_fault;
-    unit_fault.sram_ded = arith_fault | mat_fault | keys_fault;
+    unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault;
     unit_fault.parity = tree_fault;  // reference-tree parity
   end
 
@@ -413,7 +415,7 @@ module cel_top
       .fault_i(seq_fault),
       .fault_valid_i(seq_fault_valid),
       .shake_busy_i(shake_busy),
-      .sec_i(arith_sec | mat_sec | tree_sec | keys_sec),
+      .sec_i({dma_sec, keys_sec, tree_sec, mat_sec, arith_sec}),
       .lc_change_o(lc_change),
       .zeroize_all_o(zeroize_all),
       .quiesce_o(quiesce),
@@ -514,6 +516,8 @@ module cel_top
       .wr_error_o      (wr_error),
       .wr_idle_o       (wr_idle),
       .bus_error_o     (dma_bus_error),
+      .sec_o           (dma_sec),
+      .fault_o         (dma_fault),
       .idle_o          (dma_idle),
       .m_axi_awid_o    (m_axi_awid_o),
       .m_axi_awaddr_o  (m_axi_awaddr_o),

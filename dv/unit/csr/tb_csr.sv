@@ -42,6 +42,7 @@ module tb;
   logic rng_tree_ready = 1'b1;
   bs_beat_t rng_tree;
   logic sweep_done = 1'b0;
+  logic [cel_csr_pkg::SEC_SOURCES-1:0] sec = '0;
   fault_t fault = '0;
   logic fault_valid = 1'b0;
   logic lc_change;
@@ -115,7 +116,7 @@ module tb;
       .fault_i         (fault),
       .fault_valid_i   (fault_valid),
       .shake_busy_i    (1'b1),
-      .sec_i           (1'b0),
+      .sec_i           (sec),
       .lc_change_o     (lc_change),
       .zeroize_all_o   (zeroize_all),
       .quiesce_o       (quiesce),
@@ -489,6 +490,52 @@ module tb;
       $error("CYCLES_LO %0d", r);
       errors++;
     end
+
+    // corrected errors: every source counts, several in one cycle too
+    wr(12'h058, 32'h0);
+    rd(12'h058, r);
+    check("SEC_COUNT cleared", r, 0);
+    @(negedge clk);
+    sec = '1;
+    @(negedge clk);
+    sec = 5'b00101;
+    @(negedge clk);
+    sec = 5'b10000;
+    @(negedge clk);
+    sec = '0;
+    rd(12'h058, r);
+    check("SEC_COUNT", r, cel_csr_pkg::SEC_SOURCES + 3);
+
+    // a fault outside a job zeroizes every slot and sets its cause, one
+    // inside a job sets the cause only
+    wr(12'h050, 32'hFF);
+    fork
+      begin
+        @(posedge clk);
+        @(negedge clk);
+        check("zeroize after a fault outside a job", zeroize_all, 1);
+      end
+    join_none
+    @(negedge clk);
+    fault = '0;
+    fault.sram_ded = 1'b1;
+    fault_valid = 1'b1;
+    @(negedge clk);
+    fault_valid = 1'b0;
+    rd(12'h050, r);
+    check("SRAM_DED outside a job", r, 8'h02);
+    wr(12'h050, 32'hFF);
+    job_active <= 1'b1;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    fault_valid = 1'b1;
+    @(negedge clk);
+    fault_valid = 1'b0;
+    @(negedge clk);
+    check("no zeroize for a fault in a job", zeroize_all, 0);
+    rd(12'h050, r);
+    check("SRAM_DED in a job", r, 8'h02);
+    job_active <= 1'b0;
 
     if (errors == 0) $display("PASS tb_csr");
     else $fatal(1, "FAIL tb_csr: %0d errors", errors);

@@ -22,6 +22,7 @@ module tb;
   bs_beat_t cpl_beat;
   logic wr_cmd_valid, wr_cmd_ready, wr_valid, wr_ready, wr_done, wr_error, wr_idle, idle;
   logic bus_error;
+  logic buf_sec, buf_fault;
   dma_write_cmd_t wr_cmd;
   bs_beat_t wr_beat;
   logic [3:0] awid, arid, bid, rid;
@@ -75,6 +76,8 @@ module tb;
       .wr_idle_o       (wr_idle),
       .idle_o          (idle),
       .bus_error_o     (bus_error),
+      .sec_o           (buf_sec),
+      .fault_o         (buf_fault),
       .m_axi_awid_o    (awid),
       .m_axi_awaddr_o  (awaddr),
       .m_axi_awlen_o   (awlen),
@@ -476,6 +479,26 @@ module tb;
     else if (bus_error) bus_errors++;
   end
 
+  // BUFFER ERROR REPORTS
+  // fault_first_done: a double-bit fault was reported before the done of the
+  // data read that carried it
+  int unsigned sec_pulses;
+  int unsigned fault_pulses;
+  bit          fault_first_done;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sec_pulses = 0;
+      fault_pulses = 0;
+      fault_first_done = 0;
+    end else begin
+      if (buf_sec) sec_pulses++;
+      if (buf_fault) fault_pulses++;
+      if (rd_done && rd_error && fault_pulses != 0 && !buf_fault) fault_first_done = 1;
+      if (rd_done && rd_error && fault_pulses == 0 && test_name == "buffer")
+        fail("a failed data read done before any double-bit fault");
+    end
+  end
+
   // FULL DATA BURSTS IN FLIGHT
   logic [7:0] ar_lens[2][$];
   int unsigned full_out;
@@ -816,6 +839,8 @@ module tb;
     end
   endtask
 
+  // Corrected words are counted on sec_o, and a double-bit word raises
+  // fault_o before the done of its read, which still fails.
   task automatic test_buffer();
     set_pressure(0);
     for (int round = 0; round < 4; round++) begin
@@ -825,11 +850,30 @@ module tb;
       add_read(1, rnd_range(400, 1000), '0, two);
       repeat (200) @(posedge clk);
       if (dut.u_data_rd.buf_level < 40) fail("read buffer not filled for the upset test");
+      sec_pulses = 0;
+      fault_pulses = 0;
+      fault_first_done = 0;
       flip_buffer_bits(two ? 32'h0000_0011 : 32'h0000_0100);
       rd_ready_pct = '{100, 100};
       wait_drain();
       flip_buffer_bits(two ? 32'h0000_0011 : 32'h0000_0100);
+      if (two) begin
+        if (fault_pulses == 0) fail("no fault for double-bit buffer words");
+        if (!fault_first_done) fail("fault not reported before the failed read's done");
+        if (sec_pulses != 0)
+          fail($sformatf("%0d corrections counted for double-bit words", sec_pulses));
+      end else begin
+        if (sec_pulses < 30) fail($sformatf("only %0d corrected words counted", sec_pulses));
+        if (fault_pulses != 0) fail("fault for single-bit buffer words");
+      end
     end
+    rd_ready_pct = '{100, 100};
+    // a clean read afterwards reports nothing
+    sec_pulses   = 0;
+    fault_pulses = 0;
+    add_read(1, 2000);
+    wait_drain();
+    if (sec_pulses != 0 || fault_pulses != 0) fail("error reports on a clean read");
   endtask
 
   task automatic test_isolation();
