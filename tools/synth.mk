@@ -65,4 +65,4 @@ synth-unit:
 elab-unit:
 	@test -n "$(UNIT)" || { echo "usage: make elab-unit UNIT=<module>"; exit 1; }
 	@mkdir -p $(BUILD)/elab/$(UNIT)
-	cd $(BUILD)/elab/$(UNIT) && $(call ELAB_CMD,$(UNIT),$(SRAM_MODELS),$(CEL_ROOT)/rtl/$(UNIT).f)
+	cd $(BUILD)/elab/$(UNIT) && $(call ELAB_RUN,$(UNIT),$(SRAM_MODELS),$(CEL_ROOT)/rtl/$(UNIT).f,,$(BUILD)/elab/$(UNIT)/elab.log)

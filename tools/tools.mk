@@ -10,8 +10,12 @@ SIM_VERILATE  ?= poppy verilate
 # synthesis
 SYNTH         ?= gatesyn
 # structural checks for the elab target: latches, loops, undriven and multiply driven nets
-# $(call ELAB_CMD,top,trusted macro models,file list)
-ELAB_CMD       = gatesyn lint --rules chip --no-latches --top $(1) --ours $(2) -f $(3)
+# $(call ELAB_CMD,top,trusted macro models,file list,NAME=VALUE parameter overrides)
+ELAB_CMD       = gatesyn lint --rules chip --no-latches --top $(1) $(addprefix -G ,$(4)) --ours $(2) -f $(3)
+# an elab log passes only with the tool's header, a zero exit status and no warning or error
+# $(call ELAB_RUN,top,trusted macro models,file list,parameter overrides,log)
+ELAB_RUN       = $(call ELAB_CMD,$(1),$(2),$(3),$(4)) > $(5) 2>&1; \
+                 python3 $(CEL_ROOT)/tools/elab_check.py --status $$? --root $(CEL_ROOT) $(5)
 # equivalence of netlists against RTL
 EQUIV         ?= eqcheck
 # place and route
