@@ -13,22 +13,48 @@ SLANG     ?= slang
 TOP_F     := $(CEL_ROOT)/rtl/cel_top.f
 SRAM_MODELS := $(CEL_ROOT)/dv/sram/cel_sram_models.sv
 
+# PARAMETER BUILDS: top-level parameters of each build other than the shipped one
+PARAM_BUILDS    := lanes4 lanes16 rounds1 slots4 slots32 prefetch2 prefetch8
+PARAM_lanes4    := LANES=4
+PARAM_lanes16   := LANES=16
+PARAM_rounds1   := KECCAK_ROUNDS=1
+PARAM_slots4    := KEY_SLOTS=4
+PARAM_slots32   := KEY_SLOTS=32
+PARAM_prefetch2 := DESC_PREFETCH=2
+PARAM_prefetch8 := DESC_PREFETCH=8
+
 TESTS :=
 include $(sort $(wildcard $(CEL_ROOT)/dv/*/tests.mk) $(wildcard $(CEL_ROOT)/dv/unit/*/tests.mk))
+include $(CEL_ROOT)/dv/params/params.mk
 
-.PHONY: all lint elab test
-all: lint elab test
+.PHONY: all lint elab test lint-params elab-params
+all: lint lint-params elab elab-params test
 
 # LINT
+# $(call lint_run,parameter overrides)
+define lint_run
+	$(VERILATOR) --lint-only -Wall $(CEL_ROOT)/rtl/lint.vlt -f $(TOP_F) $(SRAM_MODELS) --top-module cel_top \
+	  $(addprefix -G,$(1))
+	$(SLANG) -q -f $(TOP_F) $(SRAM_MODELS) --top cel_top $(addprefix -G ,$(1))
+endef
+
 lint:
-	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall $(CEL_ROOT)/rtl/lint.vlt -f $(TOP_F) $(SRAM_MODELS) --top-module cel_top
-	$(SLANG) -q -f $(TOP_F) $(SRAM_MODELS) --top cel_top
+	$(call lint_run,)
+
+lint-params: $(addprefix lint-param_,$(PARAM_BUILDS))
+lint-param_%:
+	$(call lint_run,$(PARAM_$*))
 
 # ELABORATION CHECKS
 elab:
 	@mkdir -p $(BUILD)/elab
-	cd $(BUILD)/elab && $(call ELAB_CMD,cel_top,$(SRAM_MODELS),$(TOP_F))
+	cd $(BUILD)/elab && $(call ELAB_RUN,cel_top,$(SRAM_MODELS),$(TOP_F),,$(BUILD)/elab/elab.log)
+
+elab-params: $(addprefix elab-param_,$(PARAM_BUILDS))
+elab-param_%:
+	@mkdir -p $(BUILD)/elab/param_$*
+	cd $(BUILD)/elab/param_$* && \
+	  $(call ELAB_RUN,cel_top,$(SRAM_MODELS),$(TOP_F),$(PARAM_$*),$(BUILD)/elab/param_$*/elab.log)
 
 # TESTS
 test:

@@ -1,7 +1,12 @@
 // Harness shell around cel_top with the SHAKE busy probe.
 module cel_top_tb
   import cel_pkg::*;
-(
+#(
+    parameter int unsigned LANES = LANES_DEFAULT,
+    parameter int unsigned KECCAK_ROUNDS = KECCAK_ROUNDS_DEFAULT,
+    parameter int unsigned KEY_SLOTS = KEY_SLOTS_DEFAULT,
+    parameter int unsigned DESC_PREFETCH = DESC_PREFETCH_DEFAULT
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  psel_i,
@@ -52,7 +57,12 @@ module cel_top_tb
     output logic                  shake_busy_o
 );
 
-  cel_top u_dut (
+  cel_top #(
+      .LANES        (LANES),
+      .KECCAK_ROUNDS(KECCAK_ROUNDS),
+      .KEY_SLOTS    (KEY_SLOTS),
+      .DESC_PREFETCH(DESC_PREFETCH)
+  ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .psel_i         (psel_i),
