@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Run make test targets in parallel and report a summary.
-
-A test named NAME runs as `make test-NAME`. Tests listed in
-dv/known_issues.txt may fail without failing the run.
-"""
 import argparse
 import concurrent.futures
 import pathlib
@@ -71,8 +66,9 @@ def main():
         print(f"known issue: {name}: {issues[name]}")
     for name in unexpected:
         print(f"see {args.logs / (name + '.log')}")
-    print(f"unexpected failures: {len(unexpected)}, known-issue failures: {len(known)}")
-    print(f"summary: {passed} passed, {len(failed)} failed")
+    # a listed known issue that fails is reported above and does not count as failed below
+    print(f"{len(known)} failed as listed known issues")
+    print(f"{passed} passed, {len(unexpected)} failed")
     return 1 if unexpected else 0
 
 
