@@ -9,6 +9,14 @@ specification and uses OpenSSL for SHAKE. The hardest units also have
 testbenches of their own, each with a reference written from the
 specification. Tests use fixed seeds and start from a random state.
 
+Every top-level test also scans each byte written on the AXI write channel
+for the secrets the model made during the test: seed_sk and seed_e of every
+key, every 8-byte run of its packed error vectors (e-bar, e and e_G-bar), and
+every seed-tree node of a model signature that the signature's path does not
+reveal. A match, even one split over two bursts, fails the test. A node
+becomes public once any signature the test made from the same tree reveals
+it, since tests reuse test seeds.
+
 Top-level tests
 ---------------
 
@@ -37,6 +45,10 @@ Top-level tests
        reset, a load before the sweep ends, lifecycle changes
    * - ``top_desc_load``, ``top_regs``, ``top_slots``
      - load results and derived sizes, the register map, job-start checks
+   * - ``top_secret_scan``
+     - the scan flags a seed, a run of packed e and a hidden seed-tree node
+       planted in the engine's write data, also when the node is learnt after
+       the write, and flags neither near misses nor a revealed node
    * - ``top_r1`` to ``top_r13`` rows
      - the design-review cases named in ``design_review.rst``
    * - ``top_sign``, ``top_r10_presign_parked``

@@ -161,6 +161,19 @@ Secret expand_secret(const ParamSet& ps, const Matrices& mat, const Bytes& seed_
   return sec;
 }
 
+// pack_z(e-bar), pack_p(e) and pack_z(e_G-bar)
+std::vector<Bytes> error_packings(const ParamSet& ps, const Secret& sec) {
+  Derived d = derive(ps);
+  std::vector<Bytes> out = {pack(sec.e_bar, d.wz), pack(g_pow(ps, sec.e_bar), d.wp)};
+  if (ps.variant == Variant::kRsdpG) out.push_back(pack(sec.e_g_bar, d.wz));
+  return out;
+}
+
+SecretListener& secret_listener() {
+  static SecretListener listener;
+  return listener;
+}
+
 // TREES
 
 // Truncated tree: heap node of round i, and the inverse.
@@ -330,6 +343,8 @@ std::vector<uint8_t> chall2_vector(const ParamSet& ps, const Bytes& dig_chall2) 
 unsigned ceil_div(unsigned a, unsigned b) { return (a + b - 1) / b; }
 
 }  // namespace
+
+void set_secret_listener(SecretListener listener) { secret_listener() = std::move(listener); }
 
 // PARAMETERS
 
@@ -510,7 +525,17 @@ Key keygen_expanded(const ParamSet& ps, const Bytes& seed_e, const Bytes& seed_p
   key.s = mul_ht(ps, mat, g_pow(ps, sec.e_bar));
   Bytes packed = pack(key.s, d.wp);
   key.pk = cat({&seed_pk, &packed});
+  if (secret_listener()) {
+    std::string tag = " of key " + hex(slice(seed_pk, 0, 4));
+    secret_listener()(SecretKind::kSeed, "seed_e" + tag, seed_e);
+    for (const Bytes& e : error_packings(ps, sec)) secret_listener()(SecretKind::kErrorVector, "packed e" + tag, e);
+  }
   return key;
+}
+
+std::vector<Bytes> packed_errors(const ParamSet& ps, const Key& key) {
+  Matrices mat = expand_public(ps, key.seed_pk);
+  return error_packings(ps, expand_secret(ps, mat, key.seed_e));
 }
 
 Key keygen(const ParamSet& ps, const Bytes& seed_sk) {
@@ -519,84 +544,152 @@ Key keygen(const ParamSet& ps, const Bytes& seed_sk) {
   Bytes expanded = csprng(ps.lambda, seed_sk, 3 * ps.t + 1, 4 * d.lb);
   Key key = keygen_expanded(ps, slice(expanded, 0, 2 * d.lb), slice(expanded, 2 * d.lb, 2 * d.lb));
   key.seed_sk = seed_sk;
+  if (secret_listener()) secret_listener()(SecretKind::kSeed, "seed_sk of key " + hex(slice(key.seed_pk, 0, 4)), seed_sk);
   return key;
 }
 
 // SIGN (reference paper Section 2.2, Algorithm 2)
 
-Bytes sign(const ParamSet& ps, const Key& key, const Bytes& seed, const Bytes& salt, const Bytes& msg) {
+struct Commitment {
+  Key key;
+  Bytes salt;
+  Matrices mat;
+  Secret sec;
+  SeedTree seeds;
+  std::vector<Vec> e_prime, u_prime, v;
+  std::vector<Bytes> cmt0, cmt1, merkle;
+  Bytes dig_cmt;
+};
+
+std::shared_ptr<const Commitment> sign_commit(const ParamSet& ps, const Key& key, const Bytes& seed,
+                                              const Bytes& salt) {
   Derived d = derive(ps);
   if (seed.size() != d.lb || salt.size() != 2 * d.lb) throw std::invalid_argument("seed or salt length");
   bool g_variant = ps.variant == Variant::kRsdpG;
-  Matrices mat = expand_public(ps, key.seed_pk);
-  Secret sec = expand_secret(ps, mat, key.seed_e);
-  SeedTree seeds = build_seed_tree(ps, seed, salt);
+  auto c = std::make_shared<Commitment>();
+  c->key = key;
+  c->salt = salt;
+  c->mat = expand_public(ps, key.seed_pk);
+  c->sec = expand_secret(ps, c->mat, key.seed_e);
+  c->seeds = build_seed_tree(ps, seed, salt);
+  if (ps.tree == TreeShape::kFast) {
+    // root and middle nodes ahead of the round seeds
+    Bytes mids = csprng(ps.lambda, cat({&seed, &salt}), 0, 4 * d.lb);
+    c->seeds.node = {seed};
+    for (unsigned g = 0; g < 4; ++g) c->seeds.node.push_back(slice(mids, g * d.lb, d.lb));
+    c->seeds.node.insert(c->seeds.node.end(), c->seeds.round.begin(), c->seeds.round.end());
+  }
 
   // commitments
-  std::vector<Vec> e_prime(ps.t), u_prime(ps.t), v(ps.t);
-  std::vector<Bytes> cmt0(ps.t), cmt1(ps.t);
+  c->e_prime.resize(ps.t);
+  c->u_prime.resize(ps.t);
+  c->v.resize(ps.t);
+  c->cmt0.resize(ps.t);
+  c->cmt1.resize(ps.t);
   for (unsigned i = 0; i < ps.t; ++i) {
-    round_randomness(ps, seeds.round[i], salt, i, e_prime[i], u_prime[i]);
-    Vec e_prime_full = g_variant ? mul_m(ps, mat, e_prime[i]) : e_prime[i];
+    round_randomness(ps, c->seeds.round[i], salt, i, c->e_prime[i], c->u_prime[i]);
+    Vec e_prime_full = g_variant ? mul_m(ps, c->mat, c->e_prime[i]) : c->e_prime[i];
     Vec v_bar(ps.n);
-    for (unsigned j = 0; j < ps.n; ++j) v_bar[j] = (sec.e_bar[j] + ps.z - e_prime_full[j]) % ps.z;
+    for (unsigned j = 0; j < ps.n; ++j) v_bar[j] = (c->sec.e_bar[j] + ps.z - e_prime_full[j]) % ps.z;
     if (g_variant) {
-      v[i].resize(ps.m);
-      for (unsigned j = 0; j < ps.m; ++j) v[i][j] = (sec.e_g_bar[j] + ps.z - e_prime[i][j]) % ps.z;
+      c->v[i].resize(ps.m);
+      for (unsigned j = 0; j < ps.m; ++j) c->v[i][j] = (c->sec.e_g_bar[j] + ps.z - c->e_prime[i][j]) % ps.z;
     } else {
-      v[i] = v_bar;
+      c->v[i] = v_bar;
     }
     Vec gv = g_pow(ps, v_bar);
     Vec u(ps.n);
-    for (unsigned j = 0; j < ps.n; ++j) u[j] = static_cast<uint32_t>(static_cast<uint64_t>(gv[j]) * u_prime[i][j] % ps.p);
-    Bytes s_packed = pack(mul_ht(ps, mat, u), d.wp);
-    Bytes v_packed = pack(v[i], d.wz);
-    cmt0[i] = hash(ps.lambda, cat({&s_packed, &v_packed, &salt}), 2 * ps.t - 1 + i);
-    cmt1[i] = hash(ps.lambda, cat({&seeds.round[i], &salt}), 2 * ps.t - 1 + i);
+    for (unsigned j = 0; j < ps.n; ++j)
+      u[j] = static_cast<uint32_t>(static_cast<uint64_t>(gv[j]) * c->u_prime[i][j] % ps.p);
+    Bytes s_packed = pack(mul_ht(ps, c->mat, u), d.wp);
+    Bytes v_packed = pack(c->v[i], d.wz);
+    c->cmt0[i] = hash(ps.lambda, cat({&s_packed, &v_packed, &salt}), 2 * ps.t - 1 + i);
+    c->cmt1[i] = hash(ps.lambda, cat({&c->seeds.round[i], &salt}), 2 * ps.t - 1 + i);
   }
 
-  std::vector<Bytes> merkle;
-  Bytes dig_cmt0 = ps.tree == TreeShape::kFast ? merkle_root_fast(ps, cmt0)
-                                                : merkle_root_truncated(ps, cmt0, {}, &merkle);
+  Bytes dig_cmt0 = ps.tree == TreeShape::kFast ? merkle_root_fast(ps, c->cmt0)
+                                                : merkle_root_truncated(ps, c->cmt0, {}, &c->merkle);
   Bytes all_cmt1;
-  for (const Bytes& c : cmt1) all_cmt1.insert(all_cmt1.end(), c.begin(), c.end());
+  for (const Bytes& cmt : c->cmt1) all_cmt1.insert(all_cmt1.end(), cmt.begin(), cmt.end());
   Bytes dig_cmt1 = hash(ps.lambda, all_cmt1, 0);
-  Bytes dig_cmt = hash(ps.lambda, cat({&dig_cmt0, &dig_cmt1}), 0);
+  c->dig_cmt = hash(ps.lambda, cat({&dig_cmt0, &dig_cmt1}), 0);
+  return c;
+}
+
+SignTrace sign_finish(const ParamSet& ps, const Commitment& c, const Bytes& msg, bool chall2_only) {
+  Derived d = derive(ps);
+  SignTrace trace;
+  trace.salt = c.salt;
+  trace.dig_cmt = c.dig_cmt;
 
   // first challenge and responses
-  Bytes dig_chall1 = chall1_digest(ps, msg, dig_cmt, salt);
-  Vec chall1 = chall1_vector(ps, dig_chall1);
+  trace.dig_chall1 = chall1_digest(ps, msg, c.dig_cmt, c.salt);
+  trace.chall1 = chall1_vector(ps, trace.dig_chall1);
   std::vector<Vec> y(ps.t);
   Bytes y_all;
   for (unsigned i = 0; i < ps.t; ++i) {
-    y[i] = response_y(ps, mat, u_prime[i], e_prime[i], chall1[i]);
+    y[i] = response_y(ps, c.mat, c.u_prime[i], c.e_prime[i], trace.chall1[i]);
     Bytes packed = pack(y[i], d.wp);
     y_all.insert(y_all.end(), packed.begin(), packed.end());
   }
-  Bytes dig_chall2 = hash(ps.lambda, cat({&y_all, &dig_chall1}), 0);
-  std::vector<uint8_t> chall2 = chall2_vector(ps, dig_chall2);
+  trace.dig_chall2 = hash(ps.lambda, cat({&y_all, &trace.dig_chall1}), 0);
+  trace.chall2 = chall2_vector(ps, trace.dig_chall2);
+  if (chall2_only) return trace;
 
   // signature
-  Bytes sig = cat({&salt, &dig_cmt, &dig_chall2});
-  std::vector<CoverNode> nodes = cover(ps, chall2);
+  Bytes sig = cat({&c.salt, &c.dig_cmt, &trace.dig_chall2});
+  std::vector<CoverNode> nodes = cover(ps, trace.chall2);
   size_t next_node = 0;
   for (unsigned i = 0; i < ps.t; ++i) {
-    if (!chall2[i]) {
+    if (!trace.chall2[i]) {
       Bytes py = pack(y[i], d.wp);
-      Bytes pv = pack(v[i], d.wz);
-      Bytes body = cat({&py, &pv, &cmt1[i]});
+      Bytes pv = pack(c.v[i], d.wz);
+      Bytes body = cat({&py, &pv, &c.cmt1[i]});
       sig.insert(sig.end(), body.begin(), body.end());
     } else if (next_node < nodes.size() && nodes[next_node].first_round == i) {
       const CoverNode& cn = nodes[next_node++];
-      const Bytes& seed_node = ps.tree == TreeShape::kFast ? seeds.round[cn.node] : seeds.node[cn.node];
-      const Bytes& merkle_node = ps.tree == TreeShape::kFast ? cmt0[cn.node] : merkle[cn.node];
+      const Bytes& seed_node = ps.tree == TreeShape::kFast ? c.seeds.round[cn.node] : c.seeds.node[cn.node];
+      const Bytes& merkle_node = ps.tree == TreeShape::kFast ? c.cmt0[cn.node] : c.merkle[cn.node];
       sig.insert(sig.end(), seed_node.begin(), seed_node.end());
       sig.insert(sig.end(), merkle_node.begin(), merkle_node.end());
     }
   }
   if (sig.size() > d.sig_bytes) throw std::logic_error("signature body past sig_bytes");
   sig.resize(d.sig_bytes, 0);
-  return sig;
+  trace.sig = sig;
+
+  // seed-tree nodes and the ones the path gives away
+  trace.seed_node = c.seeds.node;
+  trace.round_seed = c.seeds.round;
+  trace.cmt0 = c.cmt0;
+  trace.cmt1 = c.cmt1;
+  trace.revealed.assign(trace.seed_node.size(), 0);
+  if (ps.tree == TreeShape::kFast) {
+    for (unsigned i = 0; i < ps.t; ++i) trace.revealed[5 + i] = trace.chall2[i];
+  } else {
+    std::vector<int> rounds = round_of_node(ps, d.depth);
+    for (int j = static_cast<int>(trace.seed_node.size()) - 1; j >= 0; --j) {
+      if (static_cast<unsigned>(j) >= ps.t - 1)
+        trace.revealed[j] = trace.chall2[rounds[j]];
+      else
+        trace.revealed[j] = trace.revealed[2 * j + 1] && trace.revealed[2 * j + 2];
+    }
+  }
+  if (secret_listener()) {
+    std::string tag = hex(slice(c.salt, 0, 4));
+    for (size_t j = 0; j < trace.seed_node.size(); ++j)
+      secret_listener()(trace.revealed[j] ? SecretKind::kRevealedNode : SecretKind::kTreeNode,
+                        "seed-tree node " + std::to_string(j) + " of salt " + tag, trace.seed_node[j]);
+  }
+  return trace;
+}
+
+SignTrace sign_trace(const ParamSet& ps, const Key& key, const Bytes& seed, const Bytes& salt, const Bytes& msg) {
+  return sign_finish(ps, *sign_commit(ps, key, seed, salt), msg);
+}
+
+Bytes sign(const ParamSet& ps, const Key& key, const Bytes& seed, const Bytes& salt, const Bytes& msg) {
+  return sign_trace(ps, key, seed, salt, msg).sig;
 }
 
 // VERIFY (reference paper Section 2.2, Algorithm 3)

@@ -3,6 +3,8 @@
 
 #include <cstddef>
 #include <cstdint>
+#include <functional>
+#include <memory>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -104,6 +106,40 @@ Key keygen_expanded(const ParamSet& ps, const Bytes& seed_e, const Bytes& seed_p
 // Sign with seed (LB bytes) and salt (2 LB bytes). Throws BudgetFault.
 Bytes sign(const ParamSet& ps, const Key& key, const Bytes& seed, const Bytes& salt,
            const Bytes& msg);
+
+// SIGN INTERNALS
+
+// Sign up to dig_cmt, which needs no message. Throws BudgetFault.
+struct Commitment;
+std::shared_ptr<const Commitment> sign_commit(const ParamSet& ps, const Key& key, const Bytes& seed,
+                                              const Bytes& salt);
+
+struct SignTrace {
+  Bytes sig;
+  Bytes salt, dig_cmt, dig_chall1, dig_chall2;
+  Vec chall1;
+  std::vector<uint8_t> chall2;
+  // seed tree: heap nodes 0 to 2t - 2 (truncated), or the root, middle nodes 1 to 4 and the t round seeds (fast)
+  std::vector<Bytes> seed_node;
+  std::vector<uint8_t> revealed;  // per seed node: given by the signature's path
+  std::vector<Bytes> round_seed;
+  std::vector<Bytes> cmt0, cmt1;
+};
+
+// The rest of Sign for one message; with chall2_only the trace stops at chall2.
+SignTrace sign_finish(const ParamSet& ps, const Commitment& commitment, const Bytes& msg, bool chall2_only = false);
+SignTrace sign_trace(const ParamSet& ps, const Key& key, const Bytes& seed, const Bytes& salt, const Bytes& msg);
+
+// Packed error vectors of a key: pack_z(e-bar), pack_p(e) and, for RSDP(G), pack_z(e_G-bar).
+std::vector<Bytes> packed_errors(const ParamSet& ps, const Key& key);
+
+// SECRETS
+
+// keygen, keygen_expanded and sign report every secret they make, so a
+// testbench can look for it on the bus. A revealed seed-tree node is public.
+enum class SecretKind { kSeed, kErrorVector, kTreeNode, kRevealedNode };
+using SecretListener = std::function<void(SecretKind kind, const std::string& label, const Bytes& bytes)>;
+void set_secret_listener(SecretListener listener);
 
 // Verify: kOk, kInvalid, or kFault when a squeeze budget is exhausted.
 Status verify(const ParamSet& ps, const Bytes& pk, const Bytes& msg, const Bytes& sig);

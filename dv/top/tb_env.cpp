@@ -35,6 +35,10 @@ void HostMemory::write(uint64_t addr, const Bytes& data) {
   for (size_t j = 0; j < data.size(); ++j) mem_[addr + j] = data[j];
 }
 
+void HostMemory::plant(uint64_t addr, const Bytes& data) {
+  for (size_t j = 0; j < data.size(); ++j) plants_[addr + j] = data[j];
+}
+
 uint8_t HostMemory::byte(uint64_t addr) const {
   auto it = mem_.find(addr);
   if (it != mem_.end()) return it->second;
@@ -281,6 +285,12 @@ void HostMemory::match_writes(uint64_t cycle) {
     if (!final_beat) continue;
     wb.last_w_cycle = beat.cycle;
     wb.b_cycle = cycle + cfg.write_latency;
+    for (size_t j = 0; j < wb.data.size() && !plants_.empty(); ++j) {
+      auto planted = plants_.find(wb.addr + j);
+      if (planted == plants_.end() || !wb.strobe[j]) continue;
+      wb.data[j] = planted->second;
+      plants_.erase(planted);
+    }
     if (!cfg.commit_at_b) {
       for (size_t j = 0; j < wb.data.size(); ++j)
         if (wb.strobe[j]) mem_[wb.addr + j] = wb.data[j];
@@ -317,6 +327,98 @@ Bytes Trng::bytes_from(size_t from, size_t len) const {
   for (size_t j = from; j < consumed.size() && out.size() < len; ++j)
     for (unsigned b = 0; b < 4 && out.size() < len; ++b) out.push_back(static_cast<uint8_t>(consumed[j] >> (8 * b)));
   return out;
+}
+
+// SECRET SCAN
+
+namespace {
+
+uint64_t run_key(const uint8_t* bytes, unsigned len) {
+  uint64_t key = 0;
+  for (unsigned j = 0; j < len; ++j) key |= static_cast<uint64_t>(bytes[j]) << (8 * j);
+  return key;
+}
+
+}  // namespace
+
+void SecretScan::add(cel::SecretKind kind, const std::string& label, const Bytes& bytes, size_t bursts_seen) {
+  if (bytes.empty()) return;
+  if (kind == cel::SecretKind::kRevealedNode) {
+    revealed_.insert(bytes);
+    return;
+  }
+  for (const Entry& e : entries_)
+    if (e.bytes == bytes && e.kind == kind) return;
+  size_t id = entries_.size();
+  entries_.push_back({kind, label, bytes, bursts_seen});
+  // every run is indexed so that a match completed by any burst is found;
+  // all-zero runs are left out, as padding and zeroization write them
+  unsigned len = static_cast<unsigned>(std::min<size_t>(8, bytes.size()));
+  for (unsigned off = 0; off + len <= bytes.size(); ++off) {
+    uint64_t key = run_key(&bytes[off], len);
+    if (key) index_[len][key].push_back({id, off});
+  }
+}
+
+void SecretScan::scan(const WriteBurst& wb, std::map<uint64_t, uint8_t>& written, bool replay, size_t burst_index) {
+  uint64_t lo = UINT64_MAX, hi = 0;
+  for (size_t j = 0; j < wb.data.size(); ++j) {
+    if (!wb.strobe[j]) continue;
+    written[wb.addr + j] = wb.data[j];
+    lo = std::min(lo, wb.addr + j);
+    hi = std::max(hi, wb.addr + j);
+  }
+  if (lo > hi) return;
+  uint8_t window[8];
+  for (auto& [len, table] : index_) {
+    for (uint64_t start = lo >= len - 1 ? lo - (len - 1) : 0; start <= hi; ++start) {
+      bool complete = true;
+      for (unsigned j = 0; j < len && complete; ++j) {
+        auto it = written.find(start + j);
+        complete = it != written.end();
+        if (complete) window[j] = it->second;
+      }
+      if (!complete) continue;
+      auto hit = table.find(run_key(window, len));
+      if (hit == table.end()) continue;
+      for (const auto& [id, off] : hit->second) {
+        const Entry& e = entries_[id];
+        if (replay && e.added_after <= burst_index) continue;  // the live scan saw this burst with it
+        uint64_t base = start - off;
+        if (e.kind != cel::SecretKind::kErrorVector) {
+          bool whole = true;
+          for (size_t j = 0; j < e.bytes.size() && whole; ++j) {
+            auto it = written.find(base + j);
+            whole = it != written.end() && it->second == e.bytes[j];
+          }
+          if (!whole) continue;
+        }
+        if (seen_.insert({id, base}).second) found_.push_back({id, e.kind == cel::SecretKind::kErrorVector ? start : base, wb.aw_cycle});
+      }
+    }
+  }
+}
+
+void SecretScan::burst(const WriteBurst& wb) { scan(wb, written_, false, 0); }
+
+void SecretScan::replay(const std::vector<WriteBurst>& log) {
+  bool late = false;
+  for (const Entry& e : entries_) late |= e.added_after > 0;
+  if (!late) return;
+  std::map<uint64_t, uint8_t> written;
+  for (size_t j = 0; j < log.size(); ++j) scan(log[j], written, true, j);
+  for (Entry& e : entries_) e.added_after = 0;
+}
+
+std::vector<SecretHit> SecretScan::take_hits() {
+  std::vector<SecretHit> hits;
+  for (const Found& f : found_) {
+    const Entry& e = entries_[f.entry];
+    if (e.kind == cel::SecretKind::kTreeNode && revealed_.count(e.bytes)) continue;
+    hits.push_back({e.label, f.addr, f.cycle});
+  }
+  found_.clear();
+  return hits;
 }
 
 // JOBS
@@ -362,6 +464,7 @@ Env::Env(const std::string& name, uint64_t s, int argc, char** argv)
   dut_->eval();
   if (ctx_->gotError()) error("design assertion failed at time zero, with rst_ni low");
   mem.on_write_done = [this](const WriteBurst& wb) { on_write(wb); };
+  listen_for_secrets(true);
   mem.on_ar = [this](const ReadBurst& rb) {
     uint64_t end = ring_base_ + 64ull * ring_size_;
     if (rb.id == 0 && ring_size_ && (rb.addr < ring_base_ || rb.addr + 8ull * (rb.len + 1) > end))
@@ -375,6 +478,7 @@ Env::Env(const std::string& name, uint64_t s, int argc, char** argv)
 }
 
 Env::~Env() {
+  cel::set_secret_listener(nullptr);
   dut_->final();
 #if VM_COVERAGE
   // a coverage build writes its counts to +verilator+coverage+file+ (coverage.dat by default)
@@ -654,7 +758,23 @@ uint64_t Env::place(const Bytes& data, bool unaligned) {
   return addr;
 }
 
+void Env::listen_for_secrets(bool on) {
+  if (!on) {
+    cel::set_secret_listener(nullptr);
+    return;
+  }
+  cel::set_secret_listener([this](cel::SecretKind kind, const std::string& label, const Bytes& bytes) {
+    secrets.add(kind, label, bytes, mem.write_log.size());
+  });
+}
+
+std::vector<SecretHit> Env::secret_hits() {
+  secrets.replay(mem.write_log);
+  return secrets.take_hits();
+}
+
 void Env::on_write(const WriteBurst& wb) {
+  secrets.burst(wb);
   uint64_t cpl_end = cpl_base_ + 16ull * ring_size_;
   bool in_cpl = ring_size_ && wb.addr < cpl_end && wb.addr + wb.data.size() > cpl_base_;
   if (wb.id == 1 && in_cpl) error("data write (ID 1) into the completion ring at " + hex40(wb.addr));
@@ -775,6 +895,10 @@ int Env::finish() {
   mem.violations.clear();
   for (const Expect& e : expects_) error("job " + std::to_string(e.index) + " (" + e.what + ") got no completion");
   expects_.clear();
+  for (const SecretHit& hit : secret_hits())
+    error("secret on the write channel: " + hit.label + " at " + hex40(hit.addr) + ", burst AW at cycle " +
+          std::to_string(hit.cycle));
+  std::printf("secret scan: %zu secrets against %zu write bursts\n", secrets.secrets(), mem.write_log.size());
   std::printf("%s seed %" PRIu64 ": %" PRIu64 " cycles, %zu completions, %u errors: %s\n", test.c_str(), seed, cycle,
               completions.size(), errors, errors ? "FAIL" : "PASS");
   return errors ? 1 : 0;

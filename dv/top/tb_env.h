@@ -10,6 +10,7 @@
 #include <random>
 #include <set>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "cel_model.h"
@@ -101,6 +102,10 @@ class HostMemory {
   unsigned reads_outstanding(unsigned id) const;
   unsigned writes_unanswered(unsigned id) const;
   size_t max_reads_outstanding = 0;
+  // bytes a later write burst carries in place of the engine's data at these
+  // addresses, where its strobes are set; tests use it to check the secret scan
+  void plant(uint64_t addr, const Bytes& data);
+  size_t plants_pending() const { return plants_.size(); }
   // a spurious R beat on the next free cycle, to test the unexpected-ID rule
   void inject_stray_beat(unsigned id) { stray_id_ = static_cast<int>(id); }
   bool r_offered() const { return r_.valid; }  // an R beat waits for RREADY
@@ -111,6 +116,7 @@ class HostMemory {
  private:
   std::mt19937_64& rng_;
   std::map<uint64_t, uint8_t> mem_;
+  std::map<uint64_t, uint8_t> plants_;
   std::deque<ReadBurst> reads_;
   std::deque<WriteBurst> aws_;     // AW accepted, waiting for data
   std::deque<WriteBurst> bq_;      // waiting for the B handshake
@@ -188,6 +194,50 @@ struct Completion {
   bool reserved_zero;
 };
 
+// SECRET SCAN
+
+struct SecretHit {
+  std::string label;
+  uint64_t addr;   // first byte of the match
+  uint64_t cycle;  // AW handshake of the burst that completed it
+};
+
+// Looks for known secrets in every byte written on the AXI write channel: a
+// whole seed or seed-tree node, or any 8-byte run of a packed error vector
+// (the whole vector when it is shorter). Matches may span bursts.
+class SecretScan {
+ public:
+  void add(cel::SecretKind kind, const std::string& label, const Bytes& bytes, size_t bursts_seen);
+  void burst(const WriteBurst& wb);
+  // scans the write log again for secrets added after some of it was scanned
+  void replay(const std::vector<WriteBurst>& log);
+  // matches of secrets that are still secret: a seed-tree node stops being one
+  // once a signature the test made reveals it
+  std::vector<SecretHit> take_hits();
+  size_t secrets() const { return entries_.size(); }
+
+ private:
+  struct Entry {
+    cel::SecretKind kind;
+    std::string label;
+    Bytes bytes;
+    size_t added_after;  // write bursts scanned before it was known
+  };
+  struct Found {
+    size_t entry;
+    uint64_t addr;
+    uint64_t cycle;
+  };
+  std::vector<Entry> entries_;
+  std::map<unsigned, std::unordered_map<uint64_t, std::vector<std::pair<size_t, unsigned>>>> index_;  // by run length
+  std::set<Bytes> revealed_;
+  std::map<uint64_t, uint8_t> written_;
+  std::vector<Found> found_;
+  std::set<std::pair<size_t, uint64_t>> seen_;
+
+  void scan(const WriteBurst& wb, std::map<uint64_t, uint8_t>& written, bool replay, size_t burst_index);
+};
+
 // ENVIRONMENT
 
 class Env {
@@ -250,6 +300,11 @@ class Env {
   }
   int finish();
   void diagnose();  // bus and register state after a time-out
+
+  // secrets the model reported; finish() fails on every one seen on the write channel
+  SecretScan secrets;
+  std::vector<SecretHit> secret_hits();  // takes the matches so far, so a self-test can expect them
+  void listen_for_secrets(bool on);
 
   std::vector<Completion> completions;
   std::vector<uint64_t> busy_rise;  // cycles where the SHAKE busy probe rose

@@ -1,0 +1,1 @@
+TOP_TESTS += top_secret_scan
