@@ -135,28 +135,37 @@ module cel_dma_wr_client
   end
 
   // PACKING
-  logic                    pack_cmd_valid;
-  logic [             2:0] pack_offset;
-  logic                    pack_cmd_pop;
-  logic                    fresh_q;
-  logic [             2:0] pos_q;
-  logic [  AXI_DATA_W-1:0] pend_q;
-  logic [  AXI_STRB_W-1:0] pend_strb_q;
-  logic                    flush_q;
-  logic [             2:0] pos;
-  logic [             4:0] fill;
-  logic [2*AXI_DATA_W-1:0] spread;
-  logic [2*AXI_STRB_W-1:0] spread_strb;
-  logic [  AXI_STRB_W-1:0] in_strb;
-  logic                    buf_room;
-  logic                    take;
-  logic                    emit;
-  logic                    buf_push;
-  logic [       BUF_W-1:0] buf_in;
-  logic [       BUF_W-1:0] buf_out;
+  logic                        pack_cmd_valid;
+  logic     [             2:0] pack_offset;
+  logic                        pack_cmd_pop;
+  logic                        fresh_q;
+  logic     [             2:0] pos_q;
+  logic     [  AXI_DATA_W-1:0] pend_q;
+  logic     [  AXI_STRB_W-1:0] pend_strb_q;
+  logic                        flush_q;
+  logic     [             2:0] pos;
+  logic     [             4:0] fill;
+  logic     [2*AXI_DATA_W-1:0] spread;
+  logic     [2*AXI_STRB_W-1:0] spread_strb;
+  logic     [  AXI_STRB_W-1:0] in_strb;
+  logic                        buf_room;
+  logic                        take;
+  logic                        emit;
+  logic                        buf_push;
+  logic     [       BUF_W-1:0] buf_in;
+  logic     [       BUF_W-1:0] buf_out;
+
+  logic                        pack_zero;
+  logic     [       LEN_W-1:0] pack_len;
+  logic                        zero_started_q;
+  logic     [       LEN_W-1:0] zero_left_q;
+  bs_beat_t                    zero_beat;
+  bs_beat_t                    in_beat;
+  logic                        in_beat_valid;
+  logic                        take_ready;
 
   cel_fifo #(
-      .WIDTH(3),
+      .WIDTH(4 + LEN_W),
       .DEPTH(2)
   ) u_pack_cmd (
       .clk_i      (clk_i),
@@ -164,24 +173,50 @@ module cel_dma_wr_client
       .clear_i    (abort_i),
       .in_valid_i (cmd_take),
       .in_ready_o (pack_cmd_ready),
-      .in_data_i  (cmd_i.addr[2:0]),
+      .in_data_i  ({cmd_i.zero, cmd_i.len, cmd_i.addr[2:0]}),
       .out_valid_o(pack_cmd_valid),
       .out_ready_i(pack_cmd_pop),
-      .out_data_o (pack_offset),
+      .out_data_o ({pack_zero, pack_len, pack_offset}),
       .level_o    ()
   );
 
+  // ZERO FILL
+  always_comb begin
+    logic [LEN_W-1:0] left;
+    left = zero_started_q ? zero_left_q : pack_len;
+    zero_beat = '0;
+    zero_beat.nbytes = (left >= LEN_W'(8)) ? 4'd8 : 4'(left);
+    zero_beat.last = (left <= LEN_W'(8));
+  end
+
+  assign in_beat = pack_zero ? zero_beat : in_i;
+  assign in_beat_valid = pack_zero ? 1'b1 : in_valid_i;
+
   assign pos = fresh_q ? pack_offset : pos_q;
-  assign fill = {2'b00, pos} + {1'b0, in_i.nbytes};
-  assign in_strb = AXI_STRB_W'((16'h00FF << in_i.nbytes) >> 8);
-  assign spread = {{AXI_DATA_W{1'b0}}, in_i.data} << {pos, 3'b000};
+  assign fill = {2'b00, pos} + {1'b0, in_beat.nbytes};
+  assign in_strb = AXI_STRB_W'((16'h00FF << in_beat.nbytes) >> 8);
+  assign spread = {{AXI_DATA_W{1'b0}}, in_beat.data} << {pos, 3'b000};
   assign spread_strb = {{AXI_STRB_W{1'b0}}, in_strb} << pos;
 
-  assign in_ready_o = abort_i || (enable_i && pack_cmd_valid && !flush_q && buf_room);
-  assign take = in_valid_i && in_ready_o && !abort_i;
-  assign emit = take && (fill >= 5'd8 || in_i.last);
+  assign take_ready = enable_i && pack_cmd_valid && !flush_q && buf_room;
+  assign in_ready_o = abort_i || (take_ready && !pack_zero);
+  assign take = in_beat_valid && take_ready && !abort_i;
+  assign emit = take && (fill >= 5'd8 || in_beat.last);
   assign buf_push = ((flush_q && buf_room) || emit) && !abort_i;
-  assign pack_cmd_pop = ((flush_q && buf_room) || (take && in_i.last && fill <= 5'd8)) && !abort_i;
+  assign pack_cmd_pop = ((flush_q && buf_room) || (take && in_beat.last && fill <= 5'd8)) &&
+      !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_started_q <= 1'b0;
+      zero_left_q    <= '0;
+    end else if (abort_i || pack_cmd_pop) begin
+      zero_started_q <= 1'b0;
+    end else if (take && pack_zero) begin
+      zero_started_q <= 1'b1;
+      zero_left_q    <= (zero_started_q ? zero_left_q : pack_len) - LEN_W'(in_beat.nbytes);
+    end
+  end
 
   always_comb begin
     if (flush_q) begin
@@ -209,7 +244,7 @@ module cel_dma_wr_client
       if (emit) begin
         pend_q      <= spread[2*AXI_DATA_W-1:AXI_DATA_W];
         pend_strb_q <= spread_strb[2*AXI_STRB_W-1:AXI_STRB_W];
-        flush_q     <= in_i.last;
+        flush_q     <= in_beat.last;
       end else begin
         pend_q      <= buf_in[AXI_DATA_W-1:0];
         pend_strb_q <= buf_in[BUF_W-1:AXI_DATA_W];
@@ -244,8 +279,9 @@ module cel_dma_wr_client
 
   // ASSERTIONS
   `CEL_ASSERT(WrCmdLenNonZero, cmd_take |-> (cmd_i.len != '0))
-  `CEL_ASSERT(WrBeatBytes, take |-> (in_i.nbytes != '0 && in_i.nbytes <= 4'd8))
-  `CEL_ASSERT(WrFullBeats, (take && !in_i.last) |-> (in_i.nbytes == 4'd8))
+  `CEL_ASSERT(WrBeatBytes, take |-> (in_beat.nbytes != '0 && in_beat.nbytes <= 4'd8))
+  `CEL_ASSERT(WrFullBeats, (take && !in_beat.last) |-> (in_beat.nbytes == 4'd8))
+  `CEL_ASSERT(WrZeroTakesNothing, (in_valid_i && in_ready_o && !abort_i) |-> !pack_zero)
   `CEL_ASSERT(WrPopClaimed, w_pop_i |-> w_valid_o)
   `CEL_ASSERT(WrAbortZeroStrobes, (abort_i && w_pop_i) |-> (w_strb_o == '0))
   `CEL_ASSERT(WrClaimRange, (claimed_q + discard_q) <= buf_level)

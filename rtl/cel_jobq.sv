@@ -278,7 +278,8 @@ module cel_jobq
   // completion record, byte 8 k in beat k
   assign cpl_cmd_o = '{
           addr: cpl_base_q + AXI_ADDR_W'({run_idx_q[5:0] & ring_mask_q, 4'd0}),
-          len: LEN_W'(CPL_BYTES)
+          len: LEN_W'(CPL_BYTES),
+          zero: 1'b0
       };
 
   always_comb begin

@@ -66,7 +66,7 @@ package cel_pkg;
   // PARAMETER SETS
   // ---------------------------------------------------------------------------
   typedef enum logic {
-    VARIANT_RSDP = 1'b0,
+    VARIANT_RSDP  = 1'b0,
     VARIANT_RSDPG = 1'b1
   } variant_e;
 
@@ -271,7 +271,7 @@ package cel_pkg;
 
   typedef enum logic [1:0] {
     SDST_ARITH = 2'd0,
-    SDST_MAT = 2'd1
+    SDST_MAT   = 2'd1
   } sample_dst_e;
 
   typedef struct packed {
@@ -325,7 +325,7 @@ package cel_pkg;
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
     TSIDE_VERIFY = 2'd0,
-    TSIDE_SIGN = 2'd1
+    TSIDE_SIGN   = 2'd1
   } tree_side_e;
 
   // digest and seed registers of each side
@@ -375,11 +375,11 @@ package cel_pkg;
   // CEL_PACK COMMANDS
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    PDST_TREE = 3'd0,
-    PDST_KEYS = 3'd1,
+    PDST_TREE  = 3'd0,
+    PDST_KEYS  = 3'd1,
     PDST_ARITH = 3'd2,
-    PDST_MAT = 3'd3,
-    PDST_DROP = 3'd4
+    PDST_MAT   = 3'd3,
+    PDST_DROP  = 3'd4
   } parse_dst_e;
 
   typedef enum logic [2:0] {
@@ -459,7 +459,7 @@ package cel_pkg;
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
     RDST_SHAKE = 2'd0,
-    RDST_PACK = 2'd1
+    RDST_PACK  = 2'd1
   } read_dst_e;
 
   typedef struct packed {
@@ -471,6 +471,7 @@ package cel_pkg;
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
     logic [LEN_W-1:0] len;  // bytes, at least one
+    logic zero;  // write zero bytes and take nothing from the byte stream
   } dma_write_cmd_t;
 
   // ---------------------------------------------------------------------------
@@ -492,9 +493,9 @@ package cel_pkg;
   } rng_dst_e;
 
   typedef struct packed {
-    rng_kind_e kind;
-    rng_dst_e dst;
-    logic [6:0] len;  // bytes, up to 64
+    rng_kind_e  kind;
+    rng_dst_e   dst;
+    logic [6:0] len;   // bytes, up to 64
   } rng_req_t;
 
   // ---------------------------------------------------------------------------

@@ -235,9 +235,9 @@ module tb;
       if (rd_todo[1].size() != 0)
         rd_cmd <= '{addr: rd_todo[1][0].addr, len: rd_todo[1][0].len, dst: rd_todo[1][0].dst};
       cpl_cmd_valid <= (wr_todo[0].size() != 0);
-      if (wr_todo[0].size() != 0) cpl_cmd <= '{addr: wr_todo[0][0].addr, len: wr_todo[0][0].len};
+      if (wr_todo[0].size() != 0) cpl_cmd <= '{addr: wr_todo[0][0].addr, len: wr_todo[0][0].len, zero: 1'b0};
       wr_cmd_valid <= (wr_todo[1].size() != 0) && !abort;
-      if (wr_todo[1].size() != 0) wr_cmd <= '{addr: wr_todo[1][0].addr, len: wr_todo[1][0].len};
+      if (wr_todo[1].size() != 0) wr_cmd <= '{addr: wr_todo[1][0].addr, len: wr_todo[1][0].len, zero: 1'b0};
     end
   end
 
@@ -869,8 +869,8 @@ module tb;
       @(negedge clk);
       desc_cmd = '{addr: rd_todo[0][0].addr, len: rd_todo[0][0].len, dst: RDST_SHAKE};
       rd_cmd = '{addr: rd_todo[1][0].addr, len: rd_todo[1][0].len, dst: rd_todo[1][0].dst};
-      cpl_cmd = '{addr: wr_todo[0][0].addr, len: wr_todo[0][0].len};
-      wr_cmd = '{addr: wr_todo[1][0].addr, len: wr_todo[1][0].len};
+      cpl_cmd = '{addr: wr_todo[0][0].addr, len: wr_todo[0][0].len, zero: 1'b0};
+      wr_cmd = '{addr: wr_todo[1][0].addr, len: wr_todo[1][0].len, zero: 1'b0};
       desc_cmd_valid = 1'b1;
       rd_cmd_valid = 1'b1;
       cpl_cmd_valid = 1'b1;

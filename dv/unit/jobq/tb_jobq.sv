@@ -389,7 +389,7 @@ module tb #(
             seq_left--;
           end else if (!seq_aborted && chance(50)) begin
             wr_bytes_left = rnd_range(1, 400);
-            wr_cmd <= '{addr: scratch + 40'(rnd_range(0, 7)), len: wr_bytes_left};
+            wr_cmd <= '{addr: scratch + 40'(rnd_range(0, 7)), len: wr_bytes_left, zero: 1'b0};
             wr_cmd_valid <= 1'b1;
             seq_state <= SEQ_WRITE;
           end else begin
