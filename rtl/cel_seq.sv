@@ -85,6 +85,8 @@ module cel_seq
     output logic                            fault_valid_o,
     output fault_t                          fault_o,
     output logic                            idle_o,
+    // KeyGen's syndrome output is dropped while a SIGN or PRESIGN rebuilds e
+    output logic                            drop_syndrome_o,
     // parked presign for the PRESIGN register
     output logic                            presign_valid_o,
     output logic           [    SLOT_W-1:0] presign_slot_o,
@@ -96,48 +98,55 @@ module cel_seq
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  job_state_e                state_q;
-  job_state_e                state_d;
-  loop_state_e               loop_q;
-  loop_state_e               loop_d;
-  logic        [   PC_W-1:0] pc_q;
-  logic        [   PC_W-1:0] pc_d;
-  logic        [ROUND_W-1:0] round_q;
-  logic        [ROUND_W-1:0] round_d;
-  logic                      round_parity_q;
-  logic        [        2:0] held_q;  // a job is owed a result, three copies
-  logic                      held_d;
-  job_t                      job_q;
-  job_const_t                const_q;
-  job_const_t                const_d;
-  logic        [   D3_W-1:0] status_code_q;  // status as a distance-three code
-  job_status_e               status_q;
-  job_status_e               status_d;
-  logic                      status_illegal;
-  logic        [        1:0] start_count_q;
-  logic        [        1:0] abort_count_q;
-  logic                      cleaned_q;
-  logic                      cleaned_d;
-  logic        [       15:0] watchdog_q;
-  logic        [        2:0] result_q;  // tag hit, equal, invalid
-  logic        [        2:0] result_n_q;  // complement copy
-  logic                      job_parity_q;
-  logic                      const_parity_q;
-  logic                      arm_mat_q;
-  logic                      arm_tree_q;
-  logic                      arm_pack_q;
-  fault_t                    fault_q;
-  logic                      fault_valid_q;
+  job_state_e                 state_q;
+  job_state_e                 state_d;
+  loop_state_e                loop_q;
+  loop_state_e                loop_d;
+  logic                       pc_load;
+  pc_digits_t                 pc_load_digits;
+  logic        [CURSOR_W-1:0] cursor_q;
+  logic        [CURSOR_W-1:0] cursor_d;
+  logic                       cursor_parity_q;
+  logic        [ ROUND_W-1:0] round_q;
+  logic        [ ROUND_W-1:0] round_d;
+  logic                       round_parity_q;
+  logic        [         2:0] held_q;  // a job is owed a result, three copies
+  logic                       held_d;
+  job_t                       job_q;
+  job_const_t                 const_q;
+  job_const_t                 const_d;
+  logic        [    D3_W-1:0] status_code_q;  // status as a distance-three code
+  job_status_e                status_q;
+  job_status_e                status_d;
+  logic                       status_illegal;
+  logic        [         1:0] start_count_q;
+  logic        [         1:0] abort_count_q;
+  logic                       cleaned_q;
+  logic                       cleaned_d;
+  logic        [         2:0] written_q;  // a signature write was issued, three copies
+  logic                       written;
+  logic        [        15:0] watchdog_q;
+  logic        [         2:0] result_q;  // tag hit, equal, invalid
+  logic        [         2:0] result_n_q;  // complement copy
+  logic                       job_parity_q;
+  logic                       const_parity_q;
+  logic                       arm_mat_q;
+  logic                       arm_tree_q;
+  logic                       arm_pack_q;
+  fault_t                     fault_q;
+  logic                       fault_valid_q;
 
-  logic                      held;
-  logic                      in_start;
-  logic                      in_run;
-  logic                      in_abort;
-  logic                      in_clean;
-  logic                      in_result;
-  logic                      executing;
+  logic                       held;
+  logic                       in_start;
+  logic                       in_run;
+  logic                       in_abort;
+  logic                       in_clean;
+  logic                       in_result;
+  logic                       executing;
 
   assign held = (held_q[0] & held_q[1]) | (held_q[0] & held_q[2]) | (held_q[1] & held_q[2]);
+  assign written = (written_q[0] & written_q[1]) | (written_q[0] & written_q[2]) |
+      (written_q[1] & written_q[2]);
   assign in_start = (state_q == JOB_START);
   assign in_run = (state_q == JOB_RUN);
   assign in_abort = (state_q == JOB_ABORT);
@@ -162,8 +171,7 @@ module cel_seq
   // ---------------------------------------------------------------------------
   logic state_illegal;
   logic loop_illegal;
-  logic pc_high_illegal;
-  logic pc_low_illegal;
+  logic pc_illegal;
 
   cel_d3_check u_state_check (
       .state_i  (state_q),
@@ -175,46 +183,25 @@ module cel_seq
       .illegal_o(loop_illegal)
   );
 
-  cel_d3_check u_pc_high_check (
-      .state_i  (pc_q[PC_W-1:D3_W]),
-      .illegal_o(pc_high_illegal)
-  );
-
-  cel_d3_check u_pc_low_check (
-      .state_i  (pc_q[D3_W-1:0]),
-      .illegal_o(pc_low_illegal)
-  );
-
   // ---------------------------------------------------------------------------
   // MICROCODE FETCH
   // ---------------------------------------------------------------------------
-  function automatic logic [3:0] digit_value(input logic [D3_W-1:0] code);
-    logic [3:0] value;
-    value = '0;
-    for (int unsigned i = 1; i <= PC_DIGITS; i++) begin
-      if (code == D3_CODE[i]) value = 4'(i - 1);
-    end
-    return value;
-  endfunction
-
-  function automatic logic [PC_W-1:0] pc_code(input logic [7:0] digits);
-    return {D3_CODE[4'(digits[7:4]+1'b1)], D3_CODE[4'(digits[3:0]+1'b1)]};
-  endfunction
-
-  logic   [        3:0] pc_high;
-  logic   [        3:0] pc_low;
   logic   [UADDR_W-1:0] uaddr;
-  logic   [        7:0] pc_next_digits;
   uword_t               word;
+  logic                 advance;
+  logic                 taken;
 
-  assign pc_high = digit_value(pc_q[PC_W-1:D3_W]);
-  assign pc_low  = digit_value(pc_q[D3_W-1:0]);
-  assign uaddr   = ({pc_high, 4'd0} - UADDR_W'(pc_high)) + UADDR_W'(pc_low);
-
-  always_comb begin
-    if (pc_low == 4'(PC_DIGITS - 1)) pc_next_digits = {pc_high + 1'b1, 4'd0};
-    else pc_next_digits = {pc_high, pc_low + 1'b1};
-  end
+  cel_seq_pc u_pc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .advance_i    (advance),
+      .taken_i      (taken),
+      .target_i     (word.target),
+      .load_i       (pc_load),
+      .load_digits_i(pc_load_digits),
+      .uaddr_o      (uaddr),
+      .illegal_o    (pc_illegal)
+  );
 
   cel_seq_rom u_rom (
       .addr_i(uaddr),
@@ -240,9 +227,12 @@ module cel_seq
                              tree_done_i, mat_done_i, arith_done_i, sample_done_i, shake_done_i,
                              key_done_i} : '0;
 
+  // tree commands that issue sponge commands of their own
   assign sponge_op = (word.unit == UNIT_TREE) &&
-                     ((word.op == 4'(TR_ROUND_SEED)) || (word.op == 4'(TR_LEAF)) ||
-                      (word.op == 4'(TR_ROOT)));
+      (((word.side == TSIDE_VERIFY) &&
+        ((word.op == 4'(TR_ROUND_SEED)) || (word.op == 4'(TR_LEAF)) || (word.op == 4'(TR_ROOT)))) ||
+       ((word.side == TSIDE_SIGN) &&
+        ((word.op == 4'(TR_SEED_LEAVES)) || (word.op == 4'(TR_TREE_ROOT)))));
 
   // no sponge command while cel_tree holds one that issues its own
   assign issue_ok = free[word.unit] && !((word.unit == UNIT_SHAKE) && sponge_pending);
@@ -271,7 +261,7 @@ module cel_seq
       .const_i           (const_q),
       .cfg_i             (cfg_i),
       .round_i           (round_q),
-      .first_round_i     (loop_q == LOOP_FIRST),
+      .cursor_i          (cursor_q),
       .seed_pk_i         (seed_pk_i),
       .free_o            (free),
       .parity_error_o    (cmd_parity_error),
@@ -310,8 +300,8 @@ module cel_seq
   // ---------------------------------------------------------------------------
   // JOB CHECKS AND CONSTANTS
   // ---------------------------------------------------------------------------
-  job_status_e       check_status;
-  logic        [7:0] entry_digits;
+  job_status_e check_status;
+  pc_digits_t  entry_digits;
 
   cel_seq_check #(
       .KEY_SLOTS(KEY_SLOTS)
@@ -344,20 +334,31 @@ module cel_seq
   // ---------------------------------------------------------------------------
   logic condition;
   logic op_keygen;
+  logic op_sign;
+  logic op_presign;
 
   assign op_keygen = (job_q.opcode == 8'(OP_KEYGEN));
+  assign op_sign = (job_q.opcode == 8'(OP_SIGN));
+  assign op_presign = (job_q.opcode == 8'(OP_PRESIGN));
 
   always_comb begin
     unique case (word.cond)
-      COND_TAG_HIT:   condition = result_q[0];
-      COND_REVEALED:  condition = chall2_i[round_q];
-      COND_EQUAL:     condition = result_q[1];
-      COND_INVALID:   condition = result_q[2];
-      COND_VARIANT_G: condition = (cfg_i.desc.variant == VARIANT_RSDPG);
-      COND_MSG_EMPTY: condition = (job_q.msg_len == '0);
-      COND_FAULT:     condition = (status_q == ST_FAULT);
-      COND_KEYGEN:    condition = op_keygen;
-      default:        condition = 1'b1;
+      COND_TAG_HIT:      condition = result_q[0];
+      COND_REVEALED:     condition = chall2_i[round_q];
+      COND_EQUAL:        condition = result_q[1];
+      COND_INVALID:      condition = result_q[2];
+      COND_VARIANT_G:    condition = (cfg_i.desc.variant == VARIANT_RSDPG);
+      COND_MSG_EMPTY:    condition = (job_q.msg_len == '0);
+      COND_FAULT:        condition = (status_q == ST_FAULT);
+      COND_SLOT_SECRET:  condition = op_keygen || op_sign || op_presign;
+      COND_WRITTEN:      condition = written;
+      COND_FIRST_ROUND:  condition = (loop_q == LOOP_FIRST);
+      COND_TAIL_EMPTY:   condition = (LEN_W'(cursor_q) == cfg_i.sig_bytes);
+      COND_VERIFY_AFTER: condition = job_q.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
+      COND_USE_PRESIGN:  condition = job_q.flags[JOB_FLAG_USE_PRESIGN];
+      COND_PRESIGN:      condition = op_presign;
+      COND_SIGNING:      condition = op_sign || op_presign;
+      default:           condition = 1'b1;
     endcase
     condition = condition ^ word.negate;
   end
@@ -377,13 +378,14 @@ module cel_seq
   fault_t fault_d;
 
   assign exec_illegal = executing &&
-      (pc_high_illegal || pc_low_illegal || loop_illegal || (word.kind == UOP_TRAP) ||
+      (pc_illegal || loop_illegal || (word.kind == UOP_TRAP) ||
        (word.in_loop != (loop_q != LOOP_OFF)));
   assign own_illegal = state_illegal || exec_illegal || (executing && board_count_error) ||
                        (held && status_illegal) || (executing && ((result_q & result_n_q) != '0)) ||
                        (executing && ((result_q | result_n_q) != '1));
   assign own_parity = board_parity_error || cmd_parity_error ||
                       (executing && ((^round_q) != round_parity_q)) ||
+                      (executing && ((^cursor_q) != cursor_parity_q)) ||
                       ((in_start || executing) && ((^job_q) != job_parity_q)) ||
                       (executing && ((^const_q) != const_parity_q));
   assign own_watchdog = executing && (watchdog_q == '1);
@@ -401,11 +403,21 @@ module cel_seq
     fault_d.watchdog = unit_fault_i.watchdog || own_watchdog;
   end
 
+  // cursor steps
+  logic [CURSOR_W-1:0] cursor_value;
+
+  always_comb begin
+    unique case (word.len0)
+      VAL_LB3:        cursor_value = CURSOR_W'(const_q.lb3);
+      VAL_LB6:        cursor_value = CURSOR_W'(const_q.lb6);
+      VAL_RESP_BYTES: cursor_value = CURSOR_W'(cfg_i.resp_bytes);
+      default:        cursor_value = '0;
+    endcase
+  end
+
   // ---------------------------------------------------------------------------
   // SEQUENCING
   // ---------------------------------------------------------------------------
-  logic advance;
-  logic taken;
   logic loop_start;
   logic loop_next;
 
@@ -414,7 +426,9 @@ module cel_seq
     status_d = status_q;
     cleaned_d = cleaned_q;
     held_d = held;
-    pc_d = pc_q;
+    pc_load = 1'b0;
+    pc_load_digits = entry_digits;
+    cursor_d = cursor_q;
     loop_d = loop_q;
     round_d = round_q;
     advance = 1'b0;
@@ -443,6 +457,10 @@ module cel_seq
           advance   = 1'b1;
           loop_next = 1'b1;
         end
+        UOP_CURSOR: begin
+          advance  = 1'b1;
+          cursor_d = word.restart ? cursor_value : cursor_q + cursor_value;
+        end
         default: advance = 1'b0;
       endcase
 
@@ -461,7 +479,6 @@ module cel_seq
         end
       end
 
-      if (advance) pc_d = taken ? pc_code(word.target) : pc_code(pc_next_digits);
 
       if (advance && (word.kind == UOP_END)) begin
         state_d = JOB_RESULT;
@@ -483,8 +500,8 @@ module cel_seq
         if (start_count_q == 2'd2) begin
           if (check_status == ST_OK) begin
             state_d = JOB_RUN;
-            pc_d = pc_code(entry_digits);
-            loop_d = LOOP_OFF;
+            pc_load = 1'b1;
+            loop_d  = LOOP_OFF;
           end else begin
             state_d  = JOB_RESULT;
             status_d = check_status;
@@ -495,12 +512,14 @@ module cel_seq
         if (any_fault || lc_change_i) status_d = ST_FAULT;
         if ((abort_count_q == 2'd3) && wr_idle_i) begin
           // a bus error leaves nothing to clear unless a key slot is being built
-          if (cleaned_q || ((status_d == ST_BUS_ERROR) && !op_keygen)) begin
+          if (cleaned_q ||
+              ((status_d == ST_BUS_ERROR) && !(op_keygen || op_sign || op_presign))) begin
             state_d = JOB_RESULT;
           end else begin
             state_d = JOB_CLEAN;
             cleaned_d = 1'b1;
-            pc_d = pc_code(pc_digits(ENTRY_CLEAN));
+            pc_load = 1'b1;
+            pc_load_digits = pc_digits(ENTRY_CLEAN);
             loop_d = LOOP_OFF;
           end
         end
@@ -547,30 +566,38 @@ module cel_seq
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= JOB_IDLE;
-      loop_q         <= LOOP_OFF;
-      pc_q           <= pc_code(pc_digits(ENTRY_CLEAN));
-      round_q        <= '0;
-      round_parity_q <= 1'b0;
-      held_q         <= '0;
-      status_code_q  <= D3_CODE[1];
-      cleaned_q      <= 1'b0;
-      start_count_q  <= '0;
-      abort_count_q  <= '0;
-      watchdog_q     <= '0;
+      state_q         <= JOB_IDLE;
+      loop_q          <= LOOP_OFF;
+      round_q         <= '0;
+      round_parity_q  <= 1'b0;
+      cursor_q        <= '0;
+      cursor_parity_q <= 1'b0;
+      held_q          <= '0;
+      written_q       <= '0;
+      status_code_q   <= D3_CODE[1];
+      cleaned_q       <= 1'b0;
+      start_count_q   <= '0;
+      abort_count_q   <= '0;
+      watchdog_q      <= '0;
     end else begin
       state_q <= state_d;
-      loop_q <= loop_d;
-      pc_q <= pc_d;
+      loop_q  <= loop_d;
       // restarted for every job, so an upset does not outlive its job
       if (state_q == JOB_IDLE) begin
         round_q <= '0;
         round_parity_q <= 1'b0;
+        cursor_q <= '0;
+        cursor_parity_q <= 1'b0;
       end else begin
         round_q <= round_d;
         round_parity_q <= round_parity_q ^ (^(round_d ^ round_q));
+        cursor_q <= cursor_d;
+        cursor_parity_q <= cursor_parity_q ^ (^(cursor_d ^ cursor_q));
       end
       held_q <= {3{held_d}};
+      if (in_start) written_q <= '0;
+      else if (issue && (word.unit == UNIT_WRITE)) written_q <= '1;
+      else written_q <= {3{written}};
       status_code_q <= D3_CODE[4'(status_d)+1'b1];
       cleaned_q <= cleaned_d;
       start_count_q <= in_start ? start_count_q + 1'b1 : '0;
@@ -669,7 +696,20 @@ module cel_seq
   assign result_valid_o = in_result;
   assign result_o = '{
           status: status_q,
-          out_bytes: (op_keygen && (status_q == ST_OK)) ? LEN_W'(cfg_i.pk_bytes) : '0
+          out_bytes:
+          (
+          status_q != ST_OK
+          ) ?
+          '0
+          :
+          op_keygen
+          ?
+          LEN_W'(cfg_i.pk_bytes)
+          :
+          op_sign
+          ?
+          cfg_i.sig_bytes
+          : '0
       };
   assign job_set_o = job_q.set[SET_W-1:0];
   assign job_active_o = (state_q != JOB_IDLE);
@@ -677,6 +717,7 @@ module cel_seq
   assign fault_valid_o = fault_valid_q;
   assign fault_o = fault_q;
   assign idle_o = (state_q == JOB_IDLE);
+  assign drop_syndrome_o = !idle_o && (op_sign || op_presign);
 
   // PRESIGN is not programmed yet, so no presign is ever parked
   assign presign_valid_o = 1'b0;

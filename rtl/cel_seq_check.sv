@@ -10,12 +10,14 @@ module cel_seq_check
     input  logic        [PARAM_SETS-1:0] set_loaded_i,
     input  slot_info_t  [ KEY_SLOTS-1:0] slot_info_i,
     output job_status_e                  status_o,
-    output logic        [           7:0] entry_o        // two base-15 digits
+    output pc_digits_t                   entry_o
 );
   logic       op_keygen;
   logic       op_verify;
   logic       op_import;
   logic       op_zeroize;
+  logic       op_sign;
+  logic       op_presign;
   logic       op_built;
   logic       set_ok;
   logic       slot_ok;
@@ -28,9 +30,10 @@ module cel_seq_check
   assign op_verify = (job_i.opcode == 8'(OP_VERIFY));
   assign op_import = (job_i.opcode == 8'(OP_IMPORT_PK));
   assign op_zeroize = (job_i.opcode == 8'(OP_ZEROIZE_SLOT));
+  assign op_sign = (job_i.opcode == 8'(OP_SIGN));
+  assign op_presign = (job_i.opcode == 8'(OP_PRESIGN));
 
-  // SIGN and PRESIGN have no program yet and end as BAD_JOB
-  assign op_built = op_keygen || op_verify || op_import || op_zeroize;
+  assign op_built = op_keygen || op_verify || op_import || op_zeroize || op_sign || op_presign;
 
   assign set_ok = op_zeroize ||
                   ((job_i.set < 8'(PARAM_SETS)) && set_loaded_i[job_i.set[SET_W-1:0]]);
@@ -39,6 +42,7 @@ module cel_seq_check
     buffer_ok = 1'b1;
     if (op_import) buffer_ok = (job_i.pk_len == LEN_W'(cfg_i.pk_bytes));
     if (op_keygen) buffer_ok = (job_i.pk_len >= LEN_W'(cfg_i.pk_bytes));
+    if (op_sign) buffer_ok = (job_i.sig_len >= cfg_i.sig_bytes);
   end
 
   always_comb begin
@@ -53,6 +57,9 @@ module cel_seq_check
     if (op_verify) begin
       policy_ok = slot.valid && slot.policy[0] && (slot.set == job_i.set[SET_W-1:0]) &&
                   (slot.gen == cfg_i.gen);
+    end else if (op_sign || op_presign) begin
+      policy_ok = slot.valid && (slot.policy == POLICY_SIGN_VERIFY) &&
+                  (slot.set == job_i.set[SET_W-1:0]) && (slot.gen == cfg_i.gen);
     end else if (op_import || op_keygen) begin
       policy_ok = !slot.valid;
     end
@@ -69,6 +76,7 @@ module cel_seq_check
 
   always_comb begin
     if (op_keygen) entry_o = pc_digits(ENTRY_KEYGEN);
+    else if (op_sign || op_presign) entry_o = pc_digits(ENTRY_SIGN);
     else if (op_verify) entry_o = pc_digits(ENTRY_VERIFY);
     else if (op_import) entry_o = pc_digits(ENTRY_IMPORT);
     else entry_o = pc_digits(ENTRY_ZEROIZE);

@@ -12,7 +12,7 @@ module cel_seq_issue
     input  job_const_t                    const_i,
     input  set_cfg_t                      cfg_i,
     input  logic           [ ROUND_W-1:0] round_i,
-    input  logic                          first_round_i,
+    input  logic           [CURSOR_W-1:0] cursor_i,
     input  logic           [DIGEST_W-1:0] seed_pk_i,
     output unit_mask_t                    free_o,
     output logic                          parity_error_o,
@@ -53,7 +53,8 @@ module cel_seq_issue
   // FIELD SELECTION
   // ---------------------------------------------------------------------------
   function automatic logic [LEN_W-1:0] value(input val_e sel, input set_cfg_t cfg,
-                                             input job_const_t jc, input job_t job);
+                                             input job_const_t jc, input job_t job,
+                                             input logic [CURSOR_W-1:0] cursor);
     unique case (sel)
       VAL_ZERO:          return '0;
       VAL_LB2:           return LEN_W'(jc.lb2);
@@ -75,17 +76,25 @@ module cel_seq_issue
       VAL_PK_BYTES:      return LEN_W'(cfg.pk_bytes);
       VAL_MSG_LEN:       return job.msg_len;
       VAL_SIG_BODY:      return jc.sig_body_len;
+      VAL_LB:            return LEN_W'(cfg.lambda_bytes);
+      VAL_RESP_BYTES:    return LEN_W'(cfg.resp_bytes);
+      VAL_SIG_BYTES:     return cfg.sig_bytes;
+      VAL_SIG_TAIL:      return cfg.sig_bytes - LEN_W'(cursor);
+      VAL_SIG_BODY_SET:  return cfg.sig_bytes - LEN_W'(jc.lb6);
       default:           return '0;
     endcase
   endfunction
 
   function automatic logic [AXI_ADDR_W-1:0] address(input addr_e sel, input job_const_t jc,
-                                                    input job_t job);
+                                                    input job_t job, input set_cfg_t cfg,
+                                                    input logic [CURSOR_W-1:0] cursor);
     unique case (sel)
-      ADDR_MSG:      return job.msg_addr;
-      ADDR_SIG:      return job.sig_addr;
-      ADDR_SIG_BODY: return jc.sig_body_addr;
-      default:       return job.pk_addr;
+      ADDR_MSG:       return job.msg_addr;
+      ADDR_SIG:       return job.sig_addr;
+      ADDR_SIG_BODY:  return jc.sig_body_addr;
+      ADDR_CURSOR:    return job.sig_addr + AXI_ADDR_W'(cursor);
+      ADDR_CURSOR_LB: return job.sig_addr + AXI_ADDR_W'(cursor) + AXI_ADDR_W'(cfg.lambda_bytes);
+      default:        return job.pk_addr;
     endcase
   endfunction
 
@@ -95,12 +104,16 @@ module cel_seq_issue
   logic [BUDGET_W-1:0] len1;
   logic [2:0][LEN_W-1:0] sec_count;
 
-  assign ds_round = const_i.ds_round_base + DS_W'(round_i);
-  assign len0 = value(word_i.len0, cfg_i, const_i, job_i);
-  assign len1 = BUDGET_W'(value(word_i.len1, cfg_i, const_i, job_i));
+  logic [ROUND_W-1:0] round;
+
+  // the pipelined round loops finish round i - 1 while round i starts
+  assign round = word_i.prev ? round_i - 1'b1 : round_i;
+  assign ds_round = const_i.ds_round_base + DS_W'(round);
+  assign len0 = value(word_i.len0, cfg_i, const_i, job_i, cursor_i);
+  assign len1 = BUDGET_W'(value(word_i.len1, cfg_i, const_i, job_i, cursor_i));
 
   for (genvar j = 0; j < 3; j++) begin : g_sec
-    assign sec_count[j] = value(word_i.sec[j].count, cfg_i, const_i, job_i);
+    assign sec_count[j] = value(word_i.sec[j].count, cfg_i, const_i, job_i, cursor_i);
   end
 
   always_comb begin
@@ -143,7 +156,7 @@ module cel_seq_issue
     shake_next.shake256 = (cfg_i.desc.lambda != LAMBDA_128);
     shake_next.secret = word_i.secret;
     shake_next.resume = (word_i.resume == RES_ALWAYS) ||
-                        ((word_i.resume == RES_AFTER_FIRST) && !first_round_i);
+                        ((word_i.resume == RES_AFTER_FIRST) && (round != '0));
     shake_next.suspend = word_i.suspend;
     shake_next.ctx = word_i.ctx;
     shake_next.src = word_i.src;
@@ -161,16 +174,16 @@ module cel_seq_issue
         budget: len1
     };
 
-    arith_next = '{op: arith_op_e'(word_i.op[2:0]), set: job_i.set[SET_W-1:0], round: round_i};
+    arith_next = '{op: arith_op_e'(word_i.op[2:0]), set: job_i.set[SET_W-1:0], round: round};
 
-    mat_next = '{op: mat_op_e'(word_i.op), buffer: round_i[0], seed_pk: seed_pk_i};
+    mat_next = '{op: mat_op_e'(word_i.op), buffer: round[0], seed_pk: seed_pk_i};
 
     tree_next = '{
         op: tree_op_e'(word_i.op),
         side: word_i.side,
         reg_sel: word_i.reg_sel,
-        to_pack: 1'b0,
-        round: round_i
+        to_pack: word_i.to_dma,
+        round: round
     };
 
     pack_next = '0;
@@ -186,12 +199,16 @@ module cel_seq_issue
     end
 
     rd_next = '{
-        addr: address(word_i.addr, const_i, job_i),
+        addr: address(word_i.addr, const_i, job_i, cfg_i, cursor_i),
         len: len0,
         dst: read_dst_e'(word_i.dst[1:0])
     };
 
-    wr_next = '{addr: address(word_i.addr, const_i, job_i), len: len0};
+    wr_next = '{
+        addr: address(word_i.addr, const_i, job_i, cfg_i, cursor_i),
+        len: len0,
+        zero: word_i.zero
+    };
 
     rng_next = '{
         kind: rng_kind_e'(word_i.op[1:0]),

@@ -36,6 +36,11 @@ package cel_seq_pkg;
   localparam unit_mask_t M_DMA = M_READ | M_WRITE;
   localparam unit_mask_t M_ALL = '1;
 
+  // program counter digits
+  localparam int unsigned PC_DIGITS = 15;  // D3_CODE[1..15] carry digits 0..14
+  localparam int unsigned PC_DIGIT_W = 4;
+  localparam int unsigned PC_LEVELS = 3;
+
   // ---------------------------------------------------------------------------
   // MICRO-INSTRUCTIONS
   // ---------------------------------------------------------------------------
@@ -46,7 +51,8 @@ package cel_seq_pkg;
     UOP_LOOP_START = 3'd3,  // round := 0
     UOP_LOOP_NEXT = 3'd4,  // next round and jump to target, fall through after t - 1
     UOP_END = 3'd5,  // wait for every unit, then return the status
-    UOP_TRAP = 3'd6  // unused address, an illegal state
+    UOP_CURSOR = 3'd6,  // signature write cursor: restart at, or advance by, len0
+    UOP_TRAP = 3'd7  // unused address, an illegal state
   } uop_e;
 
   typedef enum logic [3:0] {
@@ -58,7 +64,14 @@ package cel_seq_pkg;
     COND_VARIANT_G = 4'd5,
     COND_MSG_EMPTY = 4'd6,
     COND_FAULT = 4'd7,  // the job ends with FAULT
-    COND_KEYGEN = 4'd8  // the job is a KEYGEN
+    COND_SLOT_SECRET = 4'd8,  // KEYGEN, SIGN or PRESIGN: the job holds the slot's secret
+    COND_FIRST_ROUND = 4'd9,
+    COND_TAIL_EMPTY = 4'd10,  // the write cursor has reached sig_bytes
+    COND_VERIFY_AFTER = 4'd11,  // flag verify after sign
+    COND_USE_PRESIGN = 4'd12,  // flag use presign
+    COND_PRESIGN = 4'd13,  // the job is a PRESIGN
+    COND_SIGNING = 4'd14,  // the job is a SIGN or PRESIGN
+    COND_WRITTEN = 4'd15  // the job has issued a signature write
   } cond_e;
 
   // lengths, counts and budgets taken from the set and the job
@@ -82,14 +95,21 @@ package cel_seq_pkg;
     VAL_BUDGET_C2 = 5'd16,
     VAL_PK_BYTES = 5'd17,
     VAL_MSG_LEN = 5'd18,
-    VAL_SIG_BODY = 5'd19  // sig_len - 6 LB
+    VAL_SIG_BODY = 5'd19,  // sig_len - 6 LB
+    VAL_LB = 5'd20,
+    VAL_RESP_BYTES = 5'd21,
+    VAL_SIG_BYTES = 5'd22,
+    VAL_SIG_TAIL = 5'd23,  // sig_bytes - cursor
+    VAL_SIG_BODY_SET = 5'd24  // sig_bytes - 6 LB
   } val_e;
 
-  typedef enum logic [1:0] {
-    ADDR_MSG = 2'd0,
-    ADDR_SIG = 2'd1,
-    ADDR_SIG_BODY = 2'd2,  // sig_addr + 6 LB
-    ADDR_PK = 2'd3
+  typedef enum logic [2:0] {
+    ADDR_MSG = 3'd0,
+    ADDR_SIG = 3'd1,
+    ADDR_SIG_BODY = 3'd2,  // sig_addr + 6 LB
+    ADDR_PK = 3'd3,
+    ADDR_CURSOR = 3'd4,  // sig_addr + cursor
+    ADDR_CURSOR_LB = 3'd5  // sig_addr + cursor + LB, the Merkle half of a node pair
   } addr_e;
 
   typedef enum logic [3:0] {
@@ -117,32 +137,35 @@ package cel_seq_pkg;
 
   // One word of the microcode ROM. Fields that a unit does not use are zero.
   typedef struct packed {
-    uop_e         kind;
-    logic         in_loop;  // must run inside the round loop
-    unit_e        unit;
-    logic [3:0]   op;       // opcode of the unit's command
-    unit_mask_t   mask;
-    cond_e        cond;
-    logic         negate;
-    logic [7:0]   target;   // two base-15 digits
-    job_status_e  status;
-    absorb_src_e  src;
-    logic         secret;   // sponge input is secret-derived
-    ds_e          ds;
-    resume_e      resume;
-    logic         suspend;
-    logic [1:0]   ctx;
-    squeeze_dst_e dst0;
-    val_e         len0;     // also the count of sample, parse and read commands
-    squeeze_dst_e dst1;
-    val_e         len1;     // also the budget of sample commands
-    logic [2:0]   dst;      // sample, parse or read destination
-    logic         field_z;
-    logic         to_dma;
-    tree_side_e   side;
-    tree_reg_e    reg_sel;
-    addr_e        addr;
-    usec_t [2:0]  sec;
+    uop_e                            kind;
+    logic                            in_loop;  // must run inside the round loop
+    logic                            prev;     // the command belongs to the round before round_q
+    unit_e                           unit;
+    logic [3:0]                      op;       // opcode of the unit's command
+    unit_mask_t                      mask;
+    cond_e                           cond;
+    logic                            negate;
+    logic [PC_DIGIT_W*PC_LEVELS-1:0] target;   // base-15 digits
+    job_status_e                     status;
+    absorb_src_e                     src;
+    logic                            secret;   // sponge input is secret-derived
+    ds_e                             ds;
+    resume_e                         resume;
+    logic                            suspend;
+    logic [1:0]                      ctx;
+    squeeze_dst_e                    dst0;
+    val_e                            len0;     // also the count of sample, parse and read commands
+    squeeze_dst_e                    dst1;
+    val_e                            len1;     // also the budget of sample commands
+    logic [2:0]                      dst;      // sample, parse or read destination
+    logic                            field_z;
+    logic                            to_dma;   // also the tree's to_pack
+    logic                            zero;     // write: zero bytes, nothing taken from the stream
+    logic                            restart;  // cursor: restart at len0 instead of advancing
+    tree_side_e                      side;
+    tree_reg_e                       reg_sel;
+    addr_e                           addr;
+    usec_t [2:0]                     sec;
   } uword_t;
 
   // values fixed for the whole job, taken once the job's set is selected
@@ -159,12 +182,13 @@ package cel_seq_pkg;
     logic [LEN_W-1:0]      sig_body_len;
   } job_const_t;
 
+  localparam int unsigned CURSOR_W = 20;  // byte offset into the signature
+
   // ---------------------------------------------------------------------------
   // CODED STATE
   // ---------------------------------------------------------------------------
-  localparam int unsigned PC_DIGITS = 15;  // D3_CODE[1..15] carry digits 0..14
-  localparam int unsigned PC_W = 2 * D3_W;
-  localparam int unsigned UADDR_W = 8;  // linear microcode address
+  localparam int unsigned PC_W = PC_LEVELS * D3_W;
+  localparam int unsigned UADDR_W = 12;  // linear microcode address, every digit value reachable
 
   typedef enum logic [D3_W-1:0] {
     JOB_IDLE = D3_CODE[1],
@@ -188,10 +212,15 @@ package cel_seq_pkg;
   localparam int unsigned ENTRY_CLEAN = 14;
   localparam int unsigned ENTRY_VERIFY = 20;
   localparam int unsigned ENTRY_KEYGEN = 120;
+  localparam int unsigned ENTRY_SIGN = 160;
 
-  // branch target as {tens, units} in base 15
-  function automatic logic [7:0] pc_digits(input int unsigned addr);
-    return {4'(addr / PC_DIGITS), 4'(addr % PC_DIGITS)};
+  typedef logic [PC_LEVELS*PC_DIGIT_W-1:0] pc_digits_t;
+
+  // branch target as base-15 digits, most significant first
+  function automatic pc_digits_t pc_digits(input int unsigned addr);
+    return {
+      4'(addr / (PC_DIGITS * PC_DIGITS)), 4'((addr / PC_DIGITS) % PC_DIGITS), 4'(addr % PC_DIGITS)
+    };
   endfunction
 
 endpackage

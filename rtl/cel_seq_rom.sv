@@ -27,13 +27,36 @@ module cel_seq_rom
   localparam int unsigned L_K_EXPAND_V = L_KEYGEN + 18;
   localparam int unsigned L_K_TAG = L_K_EXPAND_V + 4;
   localparam int unsigned L_K_CLEAN = L_KEYGEN + 38;
-  localparam int unsigned L_END = L_K_CLEAN + 2;
+  localparam int unsigned L_SIGN = ENTRY_SIGN;
+  localparam int unsigned L_S_EXPAND_V = L_SIGN + 13;
+  localparam int unsigned L_S_TAG = L_S_EXPAND_V + 4;
+  localparam int unsigned L_S_SECRET = L_S_TAG + 2;
+  localparam int unsigned L_S_ROUND = L_S_SECRET + 15;
+  localparam int unsigned L_S_LAST = L_S_ROUND + 16;
+  localparam int unsigned L_S_MSG = L_S_LAST + 11;
+  localparam int unsigned L_S_EMPTY = L_S_MSG + 5;
+  localparam int unsigned L_S_CHALL = L_S_EMPTY + 1;
+  localparam int unsigned L_S_RESP = L_S_CHALL + 8;
+  localparam int unsigned L_S_CHALL2 = L_S_RESP + 9;
+  localparam int unsigned L_S_OUT = L_S_CHALL2 + 16;
+  localparam int unsigned L_S_OUT_NODE = L_S_OUT + 14;
+  localparam int unsigned L_S_OUT_NEXT = L_S_OUT_NODE + 8;
+  localparam int unsigned L_S_TAIL = L_S_OUT_NEXT + 1;
+  localparam int unsigned L_S_PATH = L_S_TAIL + 4;
+  localparam int unsigned L_S_PATH_NEXT = L_S_PATH + 11;
+  localparam int unsigned L_S_DONE = L_S_PATH_NEXT + 1;
+  localparam int unsigned L_S_CLEAN = L_S_DONE + 5;
+  localparam int unsigned L_END = L_S_CLEAN + 6;
 
   if (L_KEYGEN != L_V_FINAL + 19) begin : g_keygen_entry
     $error("KEYGEN entry does not follow the VERIFY program");
   end
 
-  if (L_END > PC_DIGITS * PC_DIGITS) begin : g_rom_size
+  if (L_SIGN != L_K_CLEAN + 2) begin : g_sign_entry
+    $error("SIGN entry does not follow the KEYGEN program");
+  end
+
+  if (L_END > PC_DIGITS * PC_DIGITS * PC_DIGITS) begin : g_rom_size
     $error("microcode does not fit the program counter");
   end
 
@@ -234,6 +257,64 @@ module cel_seq_rom
     return w;
   endfunction
 
+  function automatic uword_t u_tree_out(input tree_op_e op, input tree_reg_e reg_sel);
+    uword_t w;
+    w = u_tree_sign_reg(op, reg_sel);
+    w.to_dma = 1'b1;
+    return w;
+  endfunction
+
+  // sections of the Sign side towards the shake or the DMA
+  function automatic uword_t u_emit_sign(input section_e src0, input val_e count0,
+                                         input section_e src1, input val_e count1,
+                                         input section_e src2, input val_e count2);
+    uword_t w;
+    w = u_emit(src0, count0, src1, count1, src2, count2);
+    w.side = TSIDE_SIGN;
+    return w;
+  endfunction
+
+  function automatic uword_t u_out_sign(input section_e src0, input val_e count0,
+                                        input section_e src1, input val_e count1,
+                                        input section_e src2, input val_e count2);
+    uword_t w;
+    w = u_emit_sign(src0, count0, src1, count1, src2, count2);
+    w.to_dma = 1'b1;
+    return w;
+  endfunction
+
+  function automatic uword_t u_write_zero(input addr_e addr, input val_e len);
+    uword_t w;
+    w = u_write(addr, len);
+    w.zero = 1'b1;
+    return w;
+  endfunction
+
+  function automatic uword_t u_cursor(input logic restart, input val_e len);
+    uword_t w;
+    w = '0;
+    w.kind = UOP_CURSOR;
+    w.restart = restart;
+    w.len0 = len;
+    return w;
+  endfunction
+
+  // sponge word with the shadow state in lockstep
+  function automatic uword_t sec(input uword_t word);
+    uword_t w;
+    w = word;
+    w.secret = 1'b1;
+    return w;
+  endfunction
+
+  // command of the round before round_q
+  function automatic uword_t prev(input uword_t word);
+    uword_t w;
+    w = word;
+    w.prev = 1'b1;
+    return w;
+  endfunction
+
   // marks a word of the round loop body
   function automatic uword_t lp(input uword_t word);
     uword_t w;
@@ -268,7 +349,7 @@ module cel_seq_rom
       // clear working memory after FAULT or ABORTED
       L_CLEAN + 0: word_o = u_mat(MAT_CLEAR);
       L_CLEAN + 1: word_o = u_tree_sign(TR_CLEAR);
-      L_CLEAN + 2: word_o = u_jump(COND_KEYGEN, 1'b0, L_K_CLEAN);
+      L_CLEAN + 2: word_o = u_jump(COND_SLOT_SECRET, 1'b0, L_K_CLEAN);
       L_CLEAN + 3: word_o = u_jump(COND_FAULT, 1'b1, L_CLEAN + 5);
       L_CLEAN + 4: word_o = u_mat(MAT_TAG_CLEAR);
       L_CLEAN + 5: word_o = u_end(ST_FAULT);
@@ -463,7 +544,224 @@ module cel_seq_rom
 
       // clean-up of a KEYGEN that did not finish
       L_K_CLEAN + 0: word_o = u_key(KEY_ZEROIZE);
-      L_K_CLEAN + 1: word_o = u_jump(COND_ALWAYS, 1'b0, L_CLEAN + 3);
+      L_K_CLEAN + 1: word_o = u_jump(COND_ALWAYS, 1'b0, L_S_CLEAN);
+
+      // SIGN: key select and matrix cache
+      L_SIGN + 0: word_o = u_key(KEY_SELECT);
+      L_SIGN + 1: word_o = u_wait(M_KEYS);
+      L_SIGN + 2: word_o = u_mat(MAT_TAG_CHECK);
+      L_SIGN + 3: word_o = u_wait(M_MAT);
+      L_SIGN + 4: word_o = u_jump(COND_TAG_HIT, 1'b0, L_S_SECRET);
+      L_SIGN + 5: word_o = u_jump(COND_VARIANT_G, 1'b1, L_S_EXPAND_V);
+      L_SIGN + 6: word_o = u_mat(MAT_EXPAND_W);
+      L_SIGN + 7: word_o = u_sample(SMP_FZ, SDST_MAT, VAL_W_ELEMS, VAL_BUDGET_W);
+      L_SIGN + 8: word_o = u_sample(SMP_FP, SDST_MAT, VAL_V_ELEMS, VAL_BUDGET_V);
+      L_SIGN + 9:
+      word_o =
+          u_shake(ABS_KEY_PUBLIC, DSEL_C3T_P2, SQZ_FIFO_Z, VAL_BUDGET_W, SQZ_FIFO_P, VAL_BUDGET_V);
+      L_SIGN + 10: word_o = u_key(KEY_READ_SEEDPK);
+      L_SIGN + 11: word_o = u_mat(MAT_EXPAND_V);
+      L_SIGN + 12: word_o = u_jump(COND_ALWAYS, 1'b0, L_S_TAG);
+
+      L_S_EXPAND_V + 0: word_o = u_mat(MAT_EXPAND_V);
+      L_S_EXPAND_V + 1: word_o = u_sample(SMP_FP, SDST_MAT, VAL_V_ELEMS, VAL_BUDGET_V);
+      L_S_EXPAND_V + 2:
+      word_o = u_shake(ABS_KEY_PUBLIC, DSEL_C3T_P2, SQZ_FIFO_P, VAL_BUDGET_V, SQZ_NONE, VAL_ZERO);
+      L_S_EXPAND_V + 3: word_o = u_key(KEY_READ_SEEDPK);
+
+      L_S_TAG + 0: word_o = u_wait(M_MAT | M_SAMPLE | M_SHAKE | M_KEYS);
+      L_S_TAG + 1: word_o = u_mat(MAT_TAG_SET);
+
+      // seed_e, then e into cel_mat; the syndrome is dropped
+      L_S_SECRET + 0: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_SEED_E);
+      L_S_SECRET + 1: word_o = u_key(KEY_READ_SK);
+      L_S_SECRET + 2:
+      word_o = u_shake_secret(ABS_KEY_SECRET, DSEL_C3T_P1, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+      L_S_SECRET + 3: word_o = u_wait(M_KEYS | M_SHAKE | M_TREE | M_MAT);
+      L_S_SECRET + 4: word_o = u_arith(AR_KEYGEN_SYN);
+      L_S_SECRET + 5: word_o = u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_E);
+      L_S_SECRET + 6:
+      word_o = u_shake_secret(ABS_TREE, DSEL_C3T_P3, SQZ_FIFO_Z, VAL_BUDGET_E, SQZ_NONE, VAL_ZERO);
+      L_S_SECRET + 7: word_o = u_tree_sign_reg(TR_EMIT, TREG_SEED_E);
+
+      // root seed and salt, seed tree
+      L_S_SECRET + 8:  word_o = u_tree_sign_reg(TR_LOAD, TREG_SEED);
+      L_S_SECRET + 9:  word_o = u_rng(RNG_SEED, RNG_TO_TREE, VAL_LB);
+      L_S_SECRET + 10: word_o = u_tree_sign_reg(TR_LOAD, TREG_SALT);
+      L_S_SECRET + 11: word_o = u_rng(RNG_SALT, RNG_TO_TREE, VAL_LB2);
+      L_S_SECRET + 12: word_o = u_wait(M_ALL & ~M_DMA);
+      L_S_SECRET + 13: word_o = u_tree_sign(TR_SEED_LEAVES);
+      L_S_SECRET + 14: word_o = u_loop_start();
+
+      // first loop: round i is squeezed while round i - 1 is committed
+      L_S_ROUND + 0: word_o = lp(u_arith(AR_COMMIT));
+      L_S_ROUND + 1: word_o = lp(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND));
+      L_S_ROUND + 2: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+      L_S_ROUND + 3: word_o = lp(u_tree_sign(TR_ROUND_SEED));
+      L_S_ROUND + 4:
+      word_o = lp(
+        u_shake_secret(
+          ABS_TREE_FF, DSEL_CROUND, SQZ_FIFO_Z, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
+      );
+      L_S_ROUND + 5: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+      L_S_ROUND + 6:
+      word_o = lp(u_shake_secret(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
+      L_S_ROUND + 7: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+      L_S_ROUND + 8: word_o = lp(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
+      L_S_ROUND + 9: word_o = lp(sec(u_absorb(ABS_TREE, 2'd0)));
+      L_S_ROUND + 10: word_o = lp(u_tree_sign_reg(TR_EMIT, TREG_CMT1));
+      L_S_ROUND + 11: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_S_ROUND + 15));
+      L_S_ROUND + 12: word_o = lp(prev(u_tree_sign(TR_LEAF)));
+      L_S_ROUND + 13:
+      word_o =
+          lp(prev(u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO)));
+      L_S_ROUND + 14:
+      word_o = lp(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2));
+      L_S_ROUND + 15: word_o = u_loop_next(L_S_ROUND);
+
+      // cmt_0 of the last round, Merkle root, dig_cmt1 and dig_cmt
+      L_S_LAST + 0: word_o = u_tree_sign(TR_LEAF);
+      L_S_LAST + 1:
+      word_o = u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+      L_S_LAST + 2:
+      word_o = u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2);
+      L_S_LAST + 3: word_o = u_tree_sign(TR_TREE_ROOT);
+      L_S_LAST + 4: word_o = u_wait(M_TREE | M_SHAKE | M_PACK | M_ARITH | M_SAMPLE);
+      L_S_LAST + 5: word_o = sec(u_finish(ABS_NONE, 2'd0));
+      L_S_LAST + 6: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_DIG_CMT1);
+      L_S_LAST + 7:
+      word_o = u_shake_secret(ABS_TREE_FF, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+      L_S_LAST + 8: word_o = u_tree_sign(TR_EMIT_CMT_IN);
+      L_S_LAST + 9: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_DIG_CMT);
+      L_S_LAST + 10: word_o = u_wait(M_TREE | M_SHAKE);
+
+      // message digest, dig_chall1 and chall1
+      L_S_MSG + 0: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_DIG_MSG);
+      L_S_MSG + 1: word_o = u_jump(COND_MSG_EMPTY, 1'b0, L_S_EMPTY);
+      L_S_MSG + 2: word_o = u_shake(ABS_DMA, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+      L_S_MSG + 3: word_o = u_read(ADDR_MSG, VAL_MSG_LEN, RDST_SHAKE);
+      L_S_MSG + 4: word_o = u_jump(COND_ALWAYS, 1'b0, L_S_CHALL);
+
+      L_S_EMPTY + 0: word_o = u_shake(ABS_NONE, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+
+      L_S_CHALL + 0:
+      word_o = u_shake_secret(ABS_TREE, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+      L_S_CHALL + 1: word_o = u_tree_sign(TR_EMIT_CHALL1_IN);
+      L_S_CHALL + 2: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_DIG_CHALL1);
+      L_S_CHALL + 3: word_o = u_arith(AR_CHALL1_LOAD);
+      L_S_CHALL + 4: word_o = u_sample(SMP_FP_STAR, SDST_ARITH, VAL_T, VAL_BUDGET_C1);
+      L_S_CHALL + 5:
+      word_o = u_shake_secret(ABS_TREE, DSEL_C3T_M1, SQZ_FIFO_P, VAL_BUDGET_C1, SQZ_NONE, VAL_ZERO);
+      L_S_CHALL + 6: word_o = u_tree_sign_reg(TR_EMIT, TREG_DIG_CHALL1);
+      L_S_CHALL + 7: word_o = u_loop_start();
+
+      // second loop: y[i - 1] into dig_chall2 while round i is squeezed
+      L_S_RESP + 0: word_o = lp(u_arith(AR_RESPONSE_STORED));
+      L_S_RESP + 1: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+      L_S_RESP + 2: word_o = lp(u_tree_sign(TR_ROUND_SEED));
+      L_S_RESP + 3:
+      word_o = lp(
+        u_shake_secret(
+          ABS_TREE_FF, DSEL_CROUND, SQZ_DISCARD, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
+      );
+      L_S_RESP + 4: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+      L_S_RESP + 5: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_S_RESP + 8));
+      L_S_RESP + 6: word_o = lp(prev(sec(u_absorb(ABS_PACK, 2'd1))));
+      L_S_RESP + 7:
+      word_o = lp(u_emit_sign(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO));
+      L_S_RESP + 8: word_o = u_loop_next(L_S_RESP);
+
+      // y of the last round, dig_chall2, chall2 and the reference tree
+      L_S_CHALL2 + 0: word_o = sec(u_absorb(ABS_PACK, 2'd1));
+      L_S_CHALL2 + 1:
+      word_o = u_emit_sign(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO);
+      L_S_CHALL2 + 2: word_o = sec(u_finish(ABS_TREE, 2'd1));
+      L_S_CHALL2 + 3: word_o = u_tree_sign_reg(TR_EMIT, TREG_DIG_CHALL1);
+      L_S_CHALL2 + 4: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_DIG_CHALL2);
+      L_S_CHALL2 + 5: word_o = u_sample(SMP_CHALL2, SDST_ARITH, VAL_T, VAL_BUDGET_C2);
+      L_S_CHALL2 + 6:
+      word_o = u_shake_secret(ABS_TREE, DSEL_C3T, SQZ_FIFO_C, VAL_BUDGET_C2, SQZ_NONE, VAL_ZERO);
+      L_S_CHALL2 + 7: word_o = u_tree_sign_reg(TR_EMIT, TREG_DIG_CHALL2);
+      L_S_CHALL2 + 8: word_o = u_wait(M_ALL & ~M_DMA);
+      L_S_CHALL2 + 9: word_o = u_tree_sign(TR_REF_BUILD);
+
+      // header
+      L_S_CHALL2 + 10: word_o = u_write(ADDR_SIG, VAL_LB6);
+      L_S_CHALL2 + 11: word_o = u_out_sign(SEC_SALT, VAL_LB2, SEC_TREE, VAL_LB2, SEC_TREE, VAL_LB2);
+      L_S_CHALL2 + 12: word_o = u_tree_out(TR_EMIT, TREG_DIG_CMT);
+      L_S_CHALL2 + 13: word_o = u_tree_out(TR_EMIT, TREG_DIG_CHALL2);
+      L_S_CHALL2 + 14: word_o = u_cursor(1'b1, VAL_LB6);
+      L_S_CHALL2 + 15: word_o = u_loop_start();
+
+      // body: y, v and cmt_1 of every hidden round, the Merkle half of every node pair
+      L_S_OUT + 0: word_o = lp(u_jump(COND_REVEALED, 1'b0, L_S_OUT_NODE));
+      L_S_OUT + 1: word_o = lp(u_arith(AR_RESPONSE_STORED));
+      L_S_OUT + 2: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+      L_S_OUT + 3: word_o = lp(u_tree_sign(TR_ROUND_SEED));
+      L_S_OUT + 4:
+      word_o = lp(
+        u_shake_secret(
+          ABS_TREE_FF, DSEL_CROUND, SQZ_DISCARD, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
+      );
+      L_S_OUT + 5: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+      L_S_OUT + 6:
+      word_o = lp(u_shake_secret(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
+      L_S_OUT + 7: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+      L_S_OUT + 8: word_o = lp(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
+      L_S_OUT + 9: word_o = lp(u_write(ADDR_CURSOR, VAL_RESP_BYTES));
+      L_S_OUT + 10:
+      word_o = lp(u_out_sign(SEC_ARITH_Y, VAL_N, SEC_MAT_V, VAL_NV, SEC_TREE, VAL_LB2));
+      L_S_OUT + 11: word_o = lp(u_tree_out(TR_EMIT, TREG_CMT1));
+      L_S_OUT + 12: word_o = lp(u_cursor(1'b0, VAL_RESP_BYTES));
+      L_S_OUT + 13: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_S_OUT_NEXT));
+
+      L_S_OUT_NODE + 0: word_o = lp(u_wait(M_TREE));
+      L_S_OUT_NODE + 1: word_o = lp(u_tree_sign(TR_COVER_QUERY));
+      L_S_OUT_NODE + 2: word_o = lp(u_wait(M_TREE));
+      L_S_OUT_NODE + 3: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_S_OUT_NEXT));
+      L_S_OUT_NODE + 4: word_o = lp(u_write(ADDR_CURSOR_LB, VAL_LB2));
+      L_S_OUT_NODE + 5:
+      word_o = lp(u_out_sign(SEC_TREE, VAL_LB2, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO));
+      L_S_OUT_NODE + 6: word_o = lp(u_tree_out(TR_EMIT_BODY, TREG_DIG_CMT0));
+      L_S_OUT_NODE + 7: word_o = lp(u_cursor(1'b0, VAL_LB3));
+
+      L_S_OUT_NEXT + 0: word_o = u_loop_next(L_S_OUT);
+
+      // zero tail, then the seed half of every node pair
+      L_S_TAIL + 0: word_o = u_jump(COND_TAIL_EMPTY, 1'b0, L_S_TAIL + 2);
+      L_S_TAIL + 1: word_o = u_write_zero(ADDR_CURSOR, VAL_SIG_TAIL);
+      L_S_TAIL + 2: word_o = u_cursor(1'b1, VAL_LB6);
+      L_S_TAIL + 3: word_o = u_loop_start();
+
+      L_S_PATH + 0: word_o = lp(u_jump(COND_REVEALED, 1'b0, L_S_PATH + 3));
+      L_S_PATH + 1: word_o = lp(u_cursor(1'b0, VAL_RESP_BYTES));
+      L_S_PATH + 2: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_S_PATH_NEXT));
+      L_S_PATH + 3: word_o = lp(u_wait(M_TREE));
+      L_S_PATH + 4: word_o = lp(u_tree_sign(TR_COVER_QUERY));
+      L_S_PATH + 5: word_o = lp(u_wait(M_TREE));
+      L_S_PATH + 6: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_S_PATH_NEXT));
+      L_S_PATH + 7: word_o = lp(u_write(ADDR_CURSOR, VAL_LB));
+      L_S_PATH + 8:
+      word_o = lp(u_out_sign(SEC_TREE, VAL_LB, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO));
+      L_S_PATH + 9: word_o = lp(u_tree_out(TR_EMIT_BODY, TREG_SEED));
+      L_S_PATH + 10: word_o = lp(u_cursor(1'b0, VAL_LB3));
+
+      L_S_PATH_NEXT + 0: word_o = u_loop_next(L_S_PATH);
+
+      // working memory cleared before the completion
+      L_S_DONE + 0: word_o = u_wait(M_ALL);
+      L_S_DONE + 1: word_o = u_mat(MAT_CLEAR);
+      L_S_DONE + 2: word_o = u_tree_sign(TR_CLEAR);
+      L_S_DONE + 3: word_o = u_arith(AR_CLEAR);
+      L_S_DONE + 4: word_o = u_end(ST_OK);
+
+      // clean-up of a signing job: the bytes written are overwritten with zeros
+      L_S_CLEAN + 0: word_o = u_jump(COND_SIGNING, 1'b1, L_CLEAN + 3);
+      L_S_CLEAN + 1: word_o = u_arith(AR_CLEAR);
+      L_S_CLEAN + 2: word_o = u_jump(COND_WRITTEN, 1'b1, L_CLEAN + 3);
+      L_S_CLEAN + 3: word_o = u_write_zero(ADDR_SIG, VAL_SIG_BYTES);
+      L_S_CLEAN + 4: word_o = u_wait(M_WRITE);
+      L_S_CLEAN + 5: word_o = u_jump(COND_ALWAYS, 1'b0, L_CLEAN + 3);
 
       default: begin
         word_o = '0;

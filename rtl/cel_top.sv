@@ -305,6 +305,7 @@ module cel_top
   logic                                                                v_show;
   logic                                                                v_show_buffer;
   logic                                                                s_keygen;
+  logic                                                                drop_syndrome;
   logic                                                                arith_s_any_valid;
   logic                                                                arith_s_any_ready;
   logic                                                                keys_s_in_ready;
@@ -342,9 +343,10 @@ module cel_top
     unit_fault.parity = tree_fault;  // reference-tree parity
   end
 
-  // KeyGen's syndrome goes to the key slot, every other s output to the packer
+  // KeyGen's syndrome goes to the key slot, every other s output to the
+  // packer. Sign recomputes e the same way and drops the syndrome.
   assign arith_s_valid = arith_s_any_valid & ~s_keygen;
-  assign arith_s_any_ready = s_keygen ? keys_s_in_ready : arith_s_ready;
+  assign arith_s_any_ready = s_keygen ? (drop_syndrome | keys_s_in_ready) : arith_s_ready;
 
   // ---------------------------------------------------------------------------
   // UNITS
@@ -617,6 +619,7 @@ module cel_top
       .fault_valid_o     (seq_fault_valid),
       .fault_o           (seq_fault),
       .idle_o            (seq_idle),
+      .drop_syndrome_o   (drop_syndrome),
       .presign_valid_o   (presign_valid),
       .presign_slot_o    (presign_slot),
       .presign_set_o     (presign_set)
@@ -647,7 +650,7 @@ module cel_top
       .sqz_valid_i      (keys_sqz_valid),
       .sqz_ready_o      (keys_sqz_ready),
       .sqz_i            (keys_sqz),
-      .s_valid_i        (arith_s_any_valid & s_keygen),
+      .s_valid_i        (arith_s_any_valid & s_keygen & ~drop_syndrome),
       .s_ready_o        (keys_s_in_ready),
       .s_i              (arith_s),
       .secret_valid_o   (key_secret_valid),

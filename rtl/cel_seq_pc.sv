@@ -1,0 +1,82 @@
+// Microcode program counter as three distance-three coded base-15 digits.
+module cel_seq_pc
+  import cel_pkg::*;
+  import cel_seq_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     advance_i,
+    input  logic                     taken_i,
+    input  pc_digits_t               target_i,
+    input  logic                     load_i,         // wins over advance_i
+    input  pc_digits_t               load_digits_i,
+    output logic       [UADDR_W-1:0] uaddr_o,
+    output logic                     illegal_o
+);
+  `include "cel_assert.svh"
+
+  logic [PC_LEVELS-1:0][D3_W-1:0] pc_q;
+  logic [PC_LEVELS-1:0][D3_W-1:0] pc_d;
+  logic [PC_LEVELS-1:0] digit_illegal;
+  logic [PC_LEVELS-1:0][PC_DIGIT_W-1:0] digit;
+  pc_digits_t next_digits;
+
+  // DIGIT DECODE
+  function automatic logic [PC_DIGIT_W-1:0] digit_value(input logic [D3_W-1:0] code);
+    logic [PC_DIGIT_W-1:0] value;
+    value = '0;
+    for (int unsigned i = 1; i <= PC_DIGITS; i++) begin
+      if (code == D3_CODE[i]) value = PC_DIGIT_W'(i - 1);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [PC_LEVELS-1:0][D3_W-1:0] pc_code(input pc_digits_t digits);
+    logic [PC_LEVELS-1:0][D3_W-1:0] code;
+    for (int unsigned l = 0; l < PC_LEVELS; l++) begin
+      code[l] = D3_CODE[PC_DIGIT_W'(digits[l*PC_DIGIT_W+:PC_DIGIT_W]+1'b1)];
+    end
+    return code;
+  endfunction
+
+  for (genvar l = 0; l < PC_LEVELS; l++) begin : g_digit
+    cel_d3_check u_check (
+        .state_i  (pc_q[l]),
+        .illegal_o(digit_illegal[l])
+    );
+    assign digit[l] = digit_value(pc_q[l]);
+  end
+
+  // level 0 is the least significant digit
+  assign uaddr_o = UADDR_W'(digit[2]) * UADDR_W'(PC_DIGITS * PC_DIGITS) +
+      UADDR_W'(digit[1]) * UADDR_W'(PC_DIGITS) + UADDR_W'(digit[0]);
+  assign illegal_o = |digit_illegal;
+
+  // NEXT ADDRESS
+  always_comb begin
+    logic carry;
+    carry = 1'b1;
+    for (int unsigned l = 0; l < PC_LEVELS; l++) begin
+      if (carry && (digit[l] == PC_DIGIT_W'(PC_DIGITS - 1))) begin
+        next_digits[l*PC_DIGIT_W+:PC_DIGIT_W] = '0;
+      end else begin
+        next_digits[l*PC_DIGIT_W+:PC_DIGIT_W] = digit[l] + PC_DIGIT_W'(carry);
+        carry = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    pc_d = pc_q;
+    if (load_i) pc_d = pc_code(load_digits_i);
+    else if (advance_i) pc_d = taken_i ? pc_code(target_i) : pc_code(next_digits);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pc_q <= pc_code(pc_digits(ENTRY_CLEAN));
+    else pc_q <= pc_d;
+  end
+
+  `CEL_ASSERT(PcLoadOrAdvance, load_i |-> !$isunknown(load_digits_i))
+  `CEL_ASSERT_KNOWN(PcKnown, pc_q)
+endmodule
