@@ -79,12 +79,18 @@ void check_presign_reg(Env& env, bool parked, unsigned slot, unsigned set, const
     env.check(!(value & CEL_PRESIGN_PARKED), what + ": PRESIGN reads " + hex32(value) + " with nothing parked");
 }
 
-bool overlaps_write(Env& env, size_t log_from, uint64_t addr, size_t len) {
+// first byte of [addr, addr + len) that an ID 1 write burst since log_from strobed, or none
+bool first_written(Env& env, size_t log_from, uint64_t addr, size_t len, uint64_t* at) {
   for (size_t j = log_from; j < env.mem.write_log.size(); ++j) {
     const WriteBurst& wb = env.mem.write_log[j];
-    uint64_t end = wb.addr + wb.data.size();
-    bool strobed = std::any_of(wb.strobe.begin(), wb.strobe.end(), [](uint8_t s) { return s != 0; });
-    if (wb.id == 1 && strobed && wb.addr < addr + len && end > addr) return true;
+    if (wb.id != 1 || wb.addr >= addr + len || wb.addr + wb.data.size() <= addr) continue;
+    for (size_t b = 0; b < wb.data.size(); ++b) {
+      uint64_t byte = wb.addr + b;
+      if (wb.strobe[b] && byte >= addr && byte < addr + len) {
+        *at = byte;
+        return true;
+      }
+    }
   }
   return false;
 }
@@ -142,8 +148,9 @@ SignPost post_sign(Env& env, unsigned set, unsigned slot, uint8_t flags, const P
         env.error(what + ": signature differs from the model at byte " + std::to_string(j) + " of " +
                   std::to_string(want.size()));
       }
-      env.check(!overlaps_write(env, log_from, addr + want.size(), len - want.size()),
-                what + ": bytes written past sig_bytes");
+      uint64_t at = 0;
+      if (first_written(env, log_from, addr + want.size(), len - want.size(), &at))
+        env.error(what + ": byte " + std::to_string(at - addr) + " written, past sig_bytes " + std::to_string(want.size()));
     } else if (status == Status::kFault || status == Status::kAborted) {
       for (size_t j = log_from; j < env.mem.write_log.size(); ++j) {
         const WriteBurst& wb = env.mem.write_log[j];
@@ -156,8 +163,10 @@ SignPost post_sign(Env& env, unsigned set, unsigned slot, uint8_t flags, const P
         }
       }
     } else if (status != Status::kBusError) {
-      env.check(!overlaps_write(env, log_from, addr, len), what + ": signature buffer written by a job that ended " +
-                                                               cel::status_name(status));
+      uint64_t at = 0;
+      if (first_written(env, log_from, addr, len, &at))
+        env.error(what + ": signature byte " + std::to_string(at - addr) + " written by a job that ended " +
+                  cel::status_name(status));
     }
   };
   return {env.post(job, e), job.msg_addr, job.sig_addr, job.sig_len};
