@@ -252,6 +252,26 @@ void top_presign(Env& env) {
   post_sign(env, 0, 3, CEL_FLAG_USE_PRESIGN, ps, msg_b, nullptr, Status::kNoPresign, "second SIGN with use presign");
   ring_and_drain(env);
 
+  // RSDP(G), alone and across a VERIFY under another key of the same set
+  Derived dg = cel::derive(other_ps);
+  Key key_g = cel::keygen(other_ps, a.seed_sk(dg));
+  post_keygen(env, 1, 8, other_ps, [=] { return key_g.seed_sk; }, "KEYGEN slot 8 under set 1");
+  env.import_pk(1, 7, imported.pk, Status::kOk, "IMPORT_PK slot 7 under set 1");
+  ring_and_drain(env);
+  post_presign(env, 1, 8, Status::kOk, "PRESIGN slot 8 on set 1");
+  ring_and_drain(env);
+  post_sign(env, 1, 8, CEL_FLAG_USE_PRESIGN, other_ps, msg_a, model_sign(other_ps, key_g, a, msg_a), Status::kOk,
+            "SIGN with use presign on set 1");
+  ring_and_drain(env);
+  post_presign(env, 1, 8, Status::kOk, "PRESIGN slot 8 on set 1 before a VERIFY");
+  ring_and_drain(env);
+  env.verify_job(1, 7, other_signed.msg, other_signed.sig, Status::kOk, "VERIFY under another key of set 1");
+  ring_and_drain(env);
+  check_presign_reg(env, true, 8, 1, "after a VERIFY under another key of the same set");
+  post_sign(env, 1, 8, CEL_FLAG_USE_PRESIGN, other_ps, msg_b, model_sign(other_ps, key_g, a, msg_b), Status::kOk,
+            "SIGN with use presign on set 1 after the VERIFY");
+  ring_and_drain(env);
+
   // from the TRNG: the first TRNG job since reset takes the first words accepted
   test_seeds_on(env, false);
   size_t from = env.trng.first_since_reset;
@@ -330,6 +350,15 @@ void top_r9_presign_consumed(Env& env) {
   post_keygen(env, 0, 4, ps, [=] { return key.seed_sk; }, "KEYGEN slot 4");
   ring_and_drain(env);
   write_test_seeds(env, b);
+  // a BUS_ERROR is not an abort, so the slot stays; rebuilt when it did not, to run the next case
+  auto slot_kept = [&](const std::string& when) {
+    if (env.read(CEL_REG_SLOT_VALID) & (1u << 4)) return;
+    env.error("slot 4 erased " + when);
+    write_test_seeds(env, a);
+    post_keygen(env, 0, 4, ps, [=] { return key.seed_sk; }, "KEYGEN slot 4 rebuilt " + when);
+    ring_and_drain(env);
+    write_test_seeds(env, b);
+  };
 
   // SLVERR in the middle of the message read
   post_presign(env, 0, 4, Status::kOk, "PRESIGN before a message SLVERR");
@@ -340,6 +369,7 @@ void top_r9_presign_consumed(Env& env) {
   env.mem.errors.push_back({true, middle, middle + 8, 2, 1});
   ring_and_drain(env);
   check_presign_reg(env, false, 0, 0, "after a SIGN with use presign that ended BUS_ERROR");
+  slot_kept("by a SIGN that ended BUS_ERROR in its message read");
   post_sign(env, 0, 4, CEL_FLAG_USE_PRESIGN, ps, msg, nullptr, Status::kNoPresign, "retry after BUS_ERROR");
   ring_and_drain(env);
 
@@ -351,6 +381,8 @@ void top_r9_presign_consumed(Env& env) {
   env.mem.errors.push_back({false, write_failed.sig_addr, write_failed.sig_addr + write_failed.sig_len, 3, -1});
   ring_and_drain(env);
   env.mem.errors.back().remaining = 0;
+  check_presign_reg(env, false, 0, 0, "after a SIGN with use presign whose signature write failed");
+  slot_kept("by a SIGN that ended BUS_ERROR in its signature write");
   post_sign(env, 0, 4, CEL_FLAG_USE_PRESIGN, ps, msg, nullptr, Status::kNoPresign, "retry after the write error");
   ring_and_drain(env);
 
