@@ -188,6 +188,26 @@ moves a word into or out of the state. With ``secret`` set, the shadow
 state runs in lockstep and the two next states are compared every cycle; a
 mismatch raises ``fault_o``.
 
+Everything else that both cores share carries parity, so an upset there
+raises ``parity_fault_o`` (ALARM_CAUSE.PARITY) instead of a wrong digest:
+
+* each suspended context keeps one parity bit per lane and one over its
+  absorb position and rate, written at the suspend and compared when the
+  context is resumed, before its first permutation ends;
+* the context valid bits, every byte of the absorb and squeeze buffers, the
+  absorb position, the command, phase and handshake flags, the round counter
+  and the squeeze counters carry parity compared in every cycle, whatever
+  the command, so an upset while idle is flagged too;
+* each beat in the two-entry output queue carries a parity bit, checked while
+  it is at the head.
+
+An upset in a queued beat behind the head is seen only as it leaves, so the
+sink may already have taken it when the flag rises one cycle later. The job
+still ends with FAULT. Both flags stay high until ``abort_i``. The parity
+registers sit in separate instances (``cel_par_check``) kept apart in
+synthesis, as the shadow core is. ``make test-shake_upsets`` plants one upset
+of each kind and sees the flag.
+
 cel_sample
 ----------
 

@@ -55,7 +55,10 @@ module cel_shake
     output bs_beat_t   keys_sqz_o,
     // status
     output logic       busy_o,
-    output logic       fault_o
+    // main and shadow state differ
+    output logic       fault_o,
+    // a parity check on a context, a buffer or the control failed
+    output logic       parity_fault_o
 );
 
   `include "cel_assert.svh"
@@ -72,11 +75,33 @@ module cel_shake
     PH_SAVE    = 3'd5   // suspend into a context
   } phase_e;
 
+  typedef struct packed {
+    phase_e     phase;
+    shake_cmd_t cmd;
+    logic       from_tree;
+    logic       lockstep;
+    logic       load;
+    logic       resume_hit;
+    logic       wipe;
+    logic       done;
+    logic       done_tree;
+  } control_t;
+
+  typedef struct packed {
+    logic                     perm;
+    logic [ROUND_IDX_W-1:0]   cycle;
+    logic                     take_block;
+    logic                     take_final;
+    logic                     squeeze_pending;
+    logic [SQUEEZE_LEN_W-1:0] squeeze_left;
+  } schedule_t;
+
   // ---------------------------------------------------------------------------
   // DECLARATIONS
   // ---------------------------------------------------------------------------
   phase_e                           phase_q;
   phase_e                           phase_d;
+  control_t                         control_d;
   shake_cmd_t                       cmd_q;
   logic                             from_tree_q;
   logic                             lockstep_q;
@@ -86,6 +111,7 @@ module cel_shake
   logic                             done_q;
   logic                             done_tree_q;
   logic                             fault_q;
+  logic                             parity_fault_q;
 
   logic                             awake_q;
   logic                             drop;  // abort: every input taken and dropped
@@ -96,19 +122,19 @@ module cel_shake
   logic                             new_resume_hit;
   logic                             finish;
 
-  logic         [      STATE_W-1:0] ctx_state_q                                   [CONTEXTS];
-  logic         [        POS_W-1:0] ctx_pos_q                                     [CONTEXTS];
-  logic         [     CONTEXTS-1:0] ctx_valid_q;
-  logic         [     CONTEXTS-1:0] ctx_rate256_q;
   logic         [      STATE_W-1:0] ctx_state_sel;
   logic         [        POS_W-1:0] ctx_pos_sel;
-  logic                             ctx_ok;
+  logic                             ctx_rate256_sel;
+  logic                             ctx_error;
+  logic                             absorb_error;
+  logic                             squeeze_error;
   logic                             save;
   logic         [      STATE_W-1:0] save_state;
 
   logic                             perm_q;
   logic                             perm_d;
   logic         [  ROUND_IDX_W-1:0] cycle_q;
+  logic         [  ROUND_IDX_W-1:0] cycle_d;
   logic                             perm_start;
   logic                             core_load;
   logic         [      STATE_W-1:0] core_load_state;
@@ -144,6 +170,8 @@ module cel_shake
 
   logic         [SQUEEZE_LEN_W-1:0] squeeze_total;
   logic         [SQUEEZE_LEN_W-1:0] squeeze_left_q;
+  logic         [SQUEEZE_LEN_W-1:0] squeeze_left_d;
+  logic                             squeeze_pending_d;
   logic         [SQUEEZE_LEN_W-1:0] rate_bytes;
   logic                             squeeze_pending_q;
   logic                             squeeze_more;
@@ -188,50 +216,32 @@ module cel_shake
   // CONTEXTS
   // ---------------------------------------------------------------------------
   assign new_ctx_ok = (32'(cmd_new.ctx) < CONTEXTS);
-  assign ctx_ok = (32'(cmd_q.ctx) < CONTEXTS);
-
-  always_comb begin
-    ctx_pos_sel = '0;
-    new_resume_hit = 1'b0;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (new_ctx_ok && cmd_new.ctx == 2'(c)) begin
-        ctx_pos_sel = ctx_pos_q[c];
-        new_resume_hit = cmd_new.resume && ctx_valid_q[c];
-      end
-    end
-  end
-
-  always_comb begin
-    ctx_state_sel = '0;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (cmd_q.ctx == 2'(c)) ctx_state_sel = ctx_state_q[c];
-    end
-  end
 
   // A suspended context keeps the partly filled block XORed into its state.
   assign save_state = main_state ^ STATE_W'(block);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_valid_q   <= '0;
-      ctx_rate256_q <= '0;
-    end else if (abort_i) begin
-      ctx_valid_q <= '0;
-    end else if (save && ctx_ok) begin
-      ctx_valid_q[cmd_q.ctx]   <= 1'b1;
-      ctx_rate256_q[cmd_q.ctx] <= cmd_q.shake256;
-    end
-  end
-
-  // Context contents are qualified by ctx_valid_q, so they carry no reset.
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (save && cmd_q.ctx == 2'(c)) begin
-        ctx_state_q[c] <= save_state;
-        ctx_pos_q[c]   <= pos;
-      end
-    end
-  end
+  cel_shake_ctx #(
+      .CONTEXTS(CONTEXTS)
+  ) u_ctx (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .abort_i         (abort_i),
+      .save_i          (save),
+      .save_ctx_i      (cmd_q.ctx),
+      .save_state_i    (save_state),
+      .save_pos_i      (pos),
+      .save_rate256_i  (cmd_q.shake256),
+      .new_ctx_i       (cmd_new.ctx),
+      .new_resume_i    (cmd_new.resume),
+      .new_resume_hit_o(new_resume_hit),
+      .new_pos_o       (ctx_pos_sel),
+      .new_rate256_o   (ctx_rate256_sel),
+      .load_ctx_i      (cmd_q.ctx),
+      .load_state_o    (ctx_state_sel),
+      .load_check_i    (load_q && resume_hit_q),
+      .check_i         (awake_q),
+      .error_o         (ctx_error)
+  );
 
   // ---------------------------------------------------------------------------
   // ABSORB SOURCES
@@ -303,7 +313,9 @@ module cel_shake
       .full_o       (full),
       .full_next_o  (full_next),
       .over_next_o  (over_next),
-      .block_o      (block)
+      .block_o      (block),
+      .check_i      (awake_q),
+      .error_o      (absorb_error)
   );
 
   // ---------------------------------------------------------------------------
@@ -339,6 +351,22 @@ module cel_shake
     if (abort_i) perm_d = 1'b0;
   end
 
+  always_comb begin
+    cycle_d = (abort_i || !perm_d) ? '0 : cycle_q + 1'b1;
+    squeeze_pending_d = squeeze_pending_q;
+    squeeze_left_d = squeeze_left_q;
+    if (abort_i) begin
+      squeeze_pending_d = 1'b0;
+      squeeze_left_d    = '0;
+    end else if (squeeze_start) begin
+      squeeze_pending_d = 1'b1;
+      squeeze_left_d    = squeeze_total;
+    end else if (squeeze_load) begin
+      squeeze_pending_d = squeeze_more;
+      squeeze_left_d    = squeeze_more ? squeeze_left_q - rate_bytes : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perm_q            <= 1'b0;
@@ -348,22 +376,12 @@ module cel_shake
       squeeze_pending_q <= 1'b0;
       squeeze_left_q    <= '0;
     end else begin
-      perm_q       <= perm_d;
-      take_block_q <= take_block_next;
-      take_final_q <= take_final_next;
-      if (abort_i || !perm_d) cycle_q <= '0;
-      else cycle_q <= cycle_q + 1'b1;
-
-      if (abort_i) begin
-        squeeze_pending_q <= 1'b0;
-        squeeze_left_q    <= '0;
-      end else if (squeeze_start) begin
-        squeeze_pending_q <= 1'b1;
-        squeeze_left_q    <= squeeze_total;
-      end else if (squeeze_load) begin
-        squeeze_pending_q <= squeeze_more;
-        squeeze_left_q    <= squeeze_more ? squeeze_left_q - rate_bytes : '0;
-      end
+      perm_q            <= perm_d;
+      cycle_q           <= cycle_d;
+      take_block_q      <= take_block_next;
+      take_final_q      <= take_final_next;
+      squeeze_pending_q <= squeeze_pending_d;
+      squeeze_left_q    <= squeeze_left_d;
     end
   end
 
@@ -449,7 +467,9 @@ module cel_shake
       .out_o      (out_beat),
       .out_dst_o  (out_dst),
       .done_o     (squeeze_done),
-      .empty_o    (out_empty)
+      .empty_o    (out_empty),
+      .check_i    (awake_q),
+      .error_o    (squeeze_error)
   );
 
   always_comb begin
@@ -500,6 +520,34 @@ module cel_shake
     endcase
   end
 
+  always_comb begin
+    control_d = '{
+        phase: phase_q,
+        cmd: cmd_q,
+        from_tree: from_tree_q,
+        lockstep: lockstep_q,
+        load: accept,
+        resume_hit: resume_hit_q,
+        wipe: abort_i || finish,
+        done: !abort_i && (save || (take_final_q && no_output) || squeeze_done),
+        done_tree: from_tree_q
+    };
+    if (abort_i) begin
+      control_d.phase    = PH_IDLE;
+      control_d.lockstep = 1'b0;
+    end else begin
+      control_d.phase = phase_d;
+      if (accept) begin
+        control_d.cmd        = cmd_new;
+        control_d.from_tree  = tree_cmd_valid_i;
+        control_d.lockstep   = new_secret;
+        control_d.resume_hit = new_resume_hit;
+      end else if (finish) begin
+        control_d.lockstep = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q      <= PH_IDLE;
@@ -512,26 +560,105 @@ module cel_shake
       done_q       <= 1'b0;
       done_tree_q  <= 1'b0;
     end else begin
-      wipe_q      <= abort_i || finish;
-      load_q      <= accept;
-      done_q      <= !abort_i && (save || (take_final_q && no_output) || squeeze_done);
-      done_tree_q <= from_tree_q;
-      if (abort_i) begin
-        phase_q    <= PH_IDLE;
-        lockstep_q <= 1'b0;
-      end else begin
-        phase_q <= phase_d;
-        if (accept) begin
-          cmd_q        <= cmd_new;
-          from_tree_q  <= tree_cmd_valid_i;
-          lockstep_q   <= new_secret;
-          resume_hit_q <= new_resume_hit;
-        end else if (finish) begin
-          lockstep_q <= 1'b0;
-        end
-      end
+      phase_q      <= control_d.phase;
+      cmd_q        <= control_d.cmd;
+      from_tree_q  <= control_d.from_tree;
+      lockstep_q   <= control_d.lockstep;
+      load_q       <= control_d.load;
+      resume_hit_q <= control_d.resume_hit;
+      wipe_q       <= control_d.wipe;
+      done_q       <= control_d.done;
+      done_tree_q  <= control_d.done_tree;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // CONTROL CHECKS
+  // ---------------------------------------------------------------------------
+  // The command, phase and schedule registers carry parity compared in every
+  // cycle. Both cores share them, so the lockstep compare cannot see their
+  // upsets.
+  localparam control_t CONTROL_RESET = '{
+      phase: PH_IDLE,
+      cmd: '0,
+      from_tree: 1'b0,
+      lockstep: 1'b0,
+      load: 1'b0,
+      resume_hit: 1'b0,
+      wipe: 1'b1,
+      done: 1'b0,
+      done_tree: 1'b0
+  };
+
+  control_t control_q;
+  schedule_t schedule_d;
+  schedule_t schedule_q;
+  logic control_error;
+  logic schedule_error;
+
+  assign control_q = '{
+          phase: phase_q,
+          cmd: cmd_q,
+          from_tree: from_tree_q,
+          lockstep: lockstep_q,
+          load: load_q,
+          resume_hit: resume_hit_q,
+          wipe: wipe_q,
+          done: done_q,
+          done_tree: done_tree_q
+      };
+  assign schedule_d = '{
+          perm: perm_d,
+          cycle: cycle_d,
+          take_block: take_block_next,
+          take_final: take_final_next,
+          squeeze_pending: squeeze_pending_d,
+          squeeze_left: squeeze_left_d
+      };
+  assign schedule_q = '{
+          perm: perm_q,
+          cycle: cycle_q,
+          take_block: take_block_q,
+          take_final: take_final_q,
+          squeeze_pending: squeeze_pending_q,
+          squeeze_left: squeeze_left_q
+      };
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH      ($bits(control_t)),
+      .GROUP_W    (16),
+      .RESET_VALUE(CONTROL_RESET)
+  ) u_control_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (control_d),
+      .q_i    (control_q),
+      .check_i(awake_q),
+      .error_o(control_error)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  ($bits(schedule_t)),
+      .GROUP_W(16)
+  ) u_schedule_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (schedule_d),
+      .q_i    (schedule_q),
+      .check_i(awake_q),
+      .error_o(schedule_error)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) parity_fault_q <= 1'b0;
+    else if (abort_i) parity_fault_q <= 1'b0;
+    else if (control_error || schedule_error || absorb_error || squeeze_error || ctx_error)
+      parity_fault_q <= 1'b1;
+  end
+
+  assign parity_fault_o = parity_fault_q;
 
   // ---------------------------------------------------------------------------
   // BUSY
@@ -606,8 +733,7 @@ module cel_shake
   `CEL_ASSERT(
       CmdDstKnown,
       accept |-> (cmd_new.dst0 inside {[SQZ_NONE : SQZ_DISCARD]}) && (cmd_new.dst1 inside {[SQZ_NONE : SQZ_DISCARD]}))
-  `CEL_ASSERT(CmdResumeRate,
-              (accept && new_resume_hit) |-> (ctx_rate256_q[cmd_new.ctx] == cmd_new.shake256))
+  `CEL_ASSERT(CmdResumeRate, (accept && new_resume_hit) |-> (ctx_rate256_sel == cmd_new.shake256))
   `CEL_ASSERT_DIS(FastForwardLength,
                   ff_fire |-> (tree_ff_i.nbytes != '0) && (32'(tree_ff_i.nbytes) <= FF_W / 8),
                   abort_i)
@@ -627,7 +753,7 @@ module cel_shake
       AbortQuiet,
       abort_i |-> !fifo_p_valid_o && !fifo_z_valid_o && !fifo_c_valid_o && !tree_sqz_valid_o && !keys_sqz_valid_o)
   `CEL_ASSERT_KNOWN(BusyKnown, busy_o)
-  `CEL_ASSERT_KNOWN(FaultKnown, fault_o)
+  `CEL_ASSERT_KNOWN(FaultKnown, {fault_o, parity_fault_o})
   `CEL_ASSERT_KNOWN(DoneKnown, {seq_done_o, tree_done_o})
   `CEL_ASSERT_KNOWN(OutValidKnown, {fifo_p_valid_o, fifo_z_valid_o, fifo_c_valid_o,
                                     tree_sqz_valid_o, keys_sqz_valid_o})

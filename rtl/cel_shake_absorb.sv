@@ -27,7 +27,10 @@ module cel_shake_absorb
     output logic                      full_o,         // at least one rate block
     output logic                      full_next_o,
     output logic                      over_next_o,
-    output logic     [RATE_MAX_W-1:0] block_o
+    output logic     [RATE_MAX_W-1:0] block_o,
+    // parity of the buffer or the position failed
+    input  logic                      check_i,
+    output logic                      error_o
 );
   `include "cel_assert.svh"
 
@@ -143,6 +146,51 @@ module cel_shake_absorb
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < ABSORB_WORDS; w++) buffer_q[w] <= buffer_d[w];
   end
+
+  // CHECKS
+  // Every buffer byte and the position carry parity compared in every cycle,
+  // so an upset is seen before it can reach a block.
+  localparam int unsigned BUFFER_W = 64 * ABSORB_WORDS;
+
+  logic [BUFFER_W-1:0] buffer_d_flat;
+  logic [BUFFER_W-1:0] buffer_q_flat;
+  logic                buffer_error;
+  logic                pos_error;
+
+  always_comb begin
+    for (int w = 0; w < ABSORB_WORDS; w++) begin
+      buffer_d_flat[64*w+:64] = buffer_d[w];
+      buffer_q_flat[64*w+:64] = buffer_q[w];
+    end
+  end
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (BUFFER_W),
+      .GROUP_W(8)
+  ) u_buffer_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (buffer_d_flat),
+      .q_i    (buffer_q_flat),
+      .check_i(check_i),
+      .error_o(buffer_error)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (POS_W),
+      .GROUP_W(POS_W)
+  ) u_pos_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (pos_d),
+      .q_i    (pos_q),
+      .check_i(check_i),
+      .error_o(pos_error)
+  );
+
+  assign error_o = buffer_error || pos_error;
 
   `CEL_ASSERT(AbsorbPosRange, pos_q < POS_W'(8 * ABSORB_WORDS))
   `CEL_ASSERT(AbsorbNoWriteWhenFull, write_i |-> (!full_o || take_i))

@@ -26,7 +26,10 @@ module cel_shake_squeeze
     output bs_beat_t                      out_o,
     output squeeze_dst_e                  out_dst_o,
     output logic                          done_o,       // last beat taken by its sink
-    output logic                          empty_o
+    output logic                          empty_o,
+    // parity of the buffer, the output queue or the part control failed
+    input  logic                          check_i,
+    output logic                          error_o
 );
   `include "cel_assert.svh"
 
@@ -38,20 +41,32 @@ module cel_shake_squeeze
     bs_beat_t     beat;
     squeeze_dst_e dst;
     logic         final_beat;
+  } out_fields_t;
+
+  typedef struct packed {
+    out_fields_t fields;
+    logic        parity;
   } out_entry_t;
 
+  typedef struct packed {
+    logic                  full;
+    logic [WORD_IDX_W-1:0] read;
+    logic                  active;
+    logic                  second;         // emitting the dst1 part
+    logic [BUDGET_W-1:0]   left;           // bytes left in the current part
+    logic [BUDGET_W-1:0]   len1;
+    squeeze_dst_e          dst;
+    squeeze_dst_e          dst1;
+    logic [55:0]           residue;        // bytes of a word not yet emitted
+    logic [2:0]            residue_count;
+  } part_t;
+
   logic [63:0] buffer_q[RATE_MAX_WORDS];
-  logic full_q;
-  logic [WORD_IDX_W-1:0] read_q;
+  logic [RATE_MAX_W-1:0] buffer_d;
+  logic [RATE_MAX_W-1:0] buffer_flat;
+  part_t part_q;
+  part_t part_d;
   logic [WORD_IDX_W-1:0] last_word;
-  logic active_q;
-  logic second_q;  // emitting the dst1 part
-  logic [BUDGET_W-1:0] left_q;  // bytes left in the current part
-  logic [BUDGET_W-1:0] len1_q;
-  squeeze_dst_e dst_q;
-  squeeze_dst_e dst1_q;
-  logic [55:0] residue_q;  // bytes of a word not yet emitted
-  logic [2:0] residue_count_q;
 
   logic [3:0] beat_bytes;
   logic need_word;
@@ -71,108 +86,107 @@ module cel_shake_squeeze
   assign last_word = shake256_i ? WORD_IDX_W'(RATE256_WORDS - 1) : WORD_IDX_W'(RATE128_WORDS - 1);
 
   // BEAT FORMING
-  assign beat_bytes = (left_q >= BUDGET_W'(8)) ? 4'd8 : left_q[3:0];
-  assign need_word = ({1'b0, residue_count_q} < beat_bytes);
-  assign emit = active_q && out_free && (!need_word || full_q);
+  assign beat_bytes = (part_q.left >= BUDGET_W'(8)) ? 4'd8 : part_q.left[3:0];
+  assign need_word = ({1'b0, part_q.residue_count} < beat_bytes);
+  assign emit = part_q.active && out_free && (!need_word || part_q.full);
   assign take_o = emit && need_word;
-  assign can_load_o = !full_q || (take_o && read_q == last_word);
-  assign part_end = (left_q == BUDGET_W'(beat_bytes));
-  assign command_end = part_end && (second_q || len1_q == '0);
+  assign can_load_o = !part_q.full || (take_o && part_q.read == last_word);
+  assign part_end = (part_q.left == BUDGET_W'(beat_bytes));
+  assign command_end = part_end && (part_q.second || part_q.len1 == '0);
   assign finish_o = emit && command_end;
 
   always_comb begin
     word = '0;
     for (int w = 0; w < RATE_MAX_WORDS; w++) begin
-      if (read_q == WORD_IDX_W'(w)) word = buffer_q[w];
+      if (part_q.read == WORD_IDX_W'(w)) word = buffer_q[w];
     end
-    merged = {72'b0, residue_q};
-    if (take_o) merged = merged | ({64'b0, word} << (8 * residue_count_q));
+    merged = {72'b0, part_q.residue};
+    if (take_o) merged = merged | ({64'b0, word} << (8 * part_q.residue_count));
     beat_data = merged[63:0];
     for (int b = 0; b < 8; b++) begin
       if (4'(b) >= beat_bytes) beat_data[8*b+:8] = '0;
     end
     remainder = 56'(merged >> (8 * beat_bytes));
-    residue_next = 4'(residue_count_q) + (take_o ? 4'd8 : 4'd0) - beat_bytes;
+    residue_next = 4'(part_q.residue_count) + (take_o ? 4'd8 : 4'd0) - beat_bytes;
   end
 
   // PART AND BUFFER CONTROL
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      full_q          <= 1'b0;
-      read_q          <= '0;
-      active_q        <= 1'b0;
-      second_q        <= 1'b0;
-      left_q          <= '0;
-      len1_q          <= '0;
-      dst_q           <= SQZ_NONE;
-      dst1_q          <= SQZ_NONE;
-      residue_q       <= '0;
-      residue_count_q <= '0;
-    end else if (abort_i) begin
-      full_q          <= 1'b0;
-      read_q          <= '0;
-      active_q        <= 1'b0;
-      second_q        <= 1'b0;
-      left_q          <= '0;
-      residue_q       <= '0;
-      residue_count_q <= '0;
+  always_comb begin
+    part_d = part_q;
+    if (abort_i) begin
+      part_d = '0;
+      part_d.len1 = part_q.len1;
+      part_d.dst = part_q.dst;
+      part_d.dst1 = part_q.dst1;
     end else begin
       if (start_i) begin
-        active_q <= 1'b1;
-        second_q <= (len0_i == '0);
-        left_q   <= (len0_i == '0) ? len1_i : len0_i;
-        dst_q    <= (len0_i == '0) ? dst1_i : dst0_i;
-        len1_q   <= len1_i;
-        dst1_q   <= dst1_i;
+        part_d.active = 1'b1;
+        part_d.second = (len0_i == '0);
+        part_d.left   = (len0_i == '0) ? len1_i : len0_i;
+        part_d.dst    = (len0_i == '0) ? dst1_i : dst0_i;
+        part_d.len1   = len1_i;
+        part_d.dst1   = dst1_i;
       end
 
       if (load_i) begin
-        full_q <= 1'b1;
-        read_q <= '0;
+        part_d.full = 1'b1;
+        part_d.read = '0;
       end else if (take_o) begin
-        if (read_q == last_word) full_q <= 1'b0;
-        read_q <= read_q + 1'b1;
+        if (part_q.read == last_word) part_d.full = 1'b0;
+        part_d.read = part_q.read + 1'b1;
       end
 
       if (emit) begin
-        residue_q       <= remainder;
-        residue_count_q <= residue_next[2:0];
+        part_d.residue       = remainder;
+        part_d.residue_count = residue_next[2:0];
         if (part_end) begin
           if (command_end) begin
-            active_q        <= 1'b0;
-            left_q          <= '0;
-            full_q          <= 1'b0;
-            read_q          <= '0;
-            residue_q       <= '0;
-            residue_count_q <= '0;
+            part_d.active        = 1'b0;
+            part_d.left          = '0;
+            part_d.full          = 1'b0;
+            part_d.read          = '0;
+            part_d.residue       = '0;
+            part_d.residue_count = '0;
           end else begin
-            second_q <= 1'b1;
-            left_q   <= len1_q;
-            dst_q    <= dst1_q;
+            part_d.second = 1'b1;
+            part_d.left   = part_q.len1;
+            part_d.dst    = part_q.dst1;
           end
         end else begin
-          left_q <= left_q - BUDGET_W'(beat_bytes);
+          part_d.left = part_q.left - BUDGET_W'(beat_bytes);
         end
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) part_q <= '0;
+    else part_q <= part_d;
+  end
+
   // Squeezed bytes are zeroed once a command has used them, so discarded
   // output does not stay in flops.
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int w = 0; w < RATE_MAX_WORDS; w++) begin
-      if (wipe_i) buffer_q[w] <= '0;
-      else if (load_i) buffer_q[w] <= block_i[64*w+:64];
+      buffer_flat[64*w+:64] = buffer_q[w];
+      if (wipe_i) buffer_d[64*w+:64] = '0;
+      else if (load_i) buffer_d[64*w+:64] = block_i[64*w+:64];
+      else buffer_d[64*w+:64] = buffer_q[w];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < RATE_MAX_WORDS; w++) buffer_q[w] <= buffer_d[64*w+:64];
   end
 
   // OUTPUT QUEUE
   always_comb begin
-    entry_in.beat.data   = beat_data;
-    entry_in.beat.nbytes = beat_bytes;
-    entry_in.beat.last   = part_end;
-    entry_in.dst         = dst_q;
-    entry_in.final_beat  = command_end;
+    entry_in.fields.beat.data   = beat_data;
+    entry_in.fields.beat.nbytes = beat_bytes;
+    entry_in.fields.beat.last   = part_end;
+    entry_in.fields.dst         = part_q.dst;
+    entry_in.fields.final_beat  = command_end;
+    entry_in.parity             = ^entry_in.fields;
   end
 
   cel_fifo #(
@@ -191,13 +205,49 @@ module cel_shake_squeeze
       .level_o    (out_level)
   );
 
-  assign out_o = entry_out.beat;
-  assign out_dst_o = entry_out.dst;
-  assign done_o = out_valid_o && out_ready_i && entry_out.final_beat;
+  assign out_o = entry_out.fields.beat;
+  assign out_dst_o = entry_out.fields.dst;
+  assign done_o = out_valid_o && out_ready_i && entry_out.fields.final_beat;
   assign empty_o = (out_level == '0);
 
+  // CHECKS
+  // Buffer bytes, part control and the residue are checked in every cycle,
+  // a queued beat while it waits at the head.
+  logic buffer_error;
+  logic part_error;
+  logic entry_error;
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (RATE_MAX_W),
+      .GROUP_W(8)
+  ) u_buffer_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (buffer_d),
+      .q_i    (buffer_flat),
+      .check_i(check_i),
+      .error_o(buffer_error)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  ($bits(part_t)),
+      .GROUP_W(16)
+  ) u_part_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (part_d),
+      .q_i    (part_q),
+      .check_i(check_i),
+      .error_o(part_error)
+  );
+
+  assign entry_error = out_valid_o && (^entry_out.fields != entry_out.parity);
+  assign error_o = buffer_error || part_error || entry_error;
+
   `CEL_ASSERT_DIS(SqueezeLoadWhenFree, load_i |-> can_load_o, abort_i)
-  `CEL_ASSERT_DIS(SqueezeStartIdle, start_i |-> !active_q, abort_i)
+  `CEL_ASSERT_DIS(SqueezeStartIdle, start_i |-> !part_q.active, abort_i)
   `CEL_ASSERT(SqueezeBeatBytes, out_valid_o |-> (out_o.nbytes inside {[4'd1 : 4'd8]}))
   `CEL_ASSERT(SqueezeShortIsLast, (out_valid_o && out_o.nbytes != 4'd8) |-> out_o.last)
   `CEL_ASSERT_DIS(SqueezeResidueFits, emit |-> (residue_next < 4'd8), abort_i)

@@ -5,6 +5,7 @@ ${CEL_ROOT}/rtl/prim/cel_fifo.sv
 ${CEL_ROOT}/rtl/prim/cel_secded_enc.sv
 ${CEL_ROOT}/rtl/prim/cel_secded_dec.sv
 ${CEL_ROOT}/rtl/prim/cel_d3_check.sv
+${CEL_ROOT}/rtl/prim/cel_par_check.sv
 ${CEL_ROOT}/rtl/prim/cel_sram_1p_tile.sv
 ${CEL_ROOT}/rtl/prim/cel_sram_2p_tile.sv
 ${CEL_ROOT}/rtl/prim/cel_ram_1p.sv
@@ -14,6 +15,7 @@ ${CEL_ROOT}/rtl/cel_shake_round.sv
 ${CEL_ROOT}/rtl/cel_shake_core.sv
 ${CEL_ROOT}/rtl/cel_shake_absorb.sv
 ${CEL_ROOT}/rtl/cel_shake_squeeze.sv
+${CEL_ROOT}/rtl/cel_shake_ctx.sv
 ${CEL_ROOT}/rtl/cel_shake.sv
 ${CEL_ROOT}/rtl/cel_sample_fifo.sv
 ${CEL_ROOT}/rtl/cel_sample_reject.sv

@@ -316,6 +316,7 @@ module cel_top
   // ---------------------------------------------------------------------------
   logic                                                                shake_busy;
   logic                                                                shake_fault;
+  logic                                                                shake_parity_fault;
   logic                                                                sample_fault;
   logic                                                                arith_fault;
   logic                                                                mat_fault;
@@ -341,7 +342,7 @@ module cel_top
     unit_fault.keccak_mismatch = shake_fault;
     unit_fault.budget = sample_fault;
     unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault;
-    unit_fault.parity = tree_fault;  // reference-tree parity
+    unit_fault.parity = tree_fault | shake_parity_fault;  // reference-tree and sponge parity
   end
 
   // KeyGen's syndrome goes to the key slot, every other s output to the packer
@@ -723,7 +724,8 @@ module cel_top
       .keys_sqz_ready_i  (keys_sqz_ready),
       .keys_sqz_o        (keys_sqz),
       .busy_o            (shake_busy),
-      .fault_o           (shake_fault)
+      .fault_o           (shake_fault),
+      .parity_fault_o    (shake_parity_fault)
   );
 
   cel_sample u_sample (

@@ -53,6 +53,7 @@ module tb_shake;
 
   logic busy;
   logic fault;
+  logic parity_fault;
 
   always #5 clk = ~clk;
 
@@ -104,7 +105,8 @@ module tb_shake;
       .keys_sqz_ready_i  (sink_ready[4]),
       .keys_sqz_o        (sink_beat[4]),
       .busy_o            (busy),
-      .fault_o           (fault)
+      .fault_o           (fault),
+      .parity_fault_o    (parity_fault)
   );
 
   // ---------------------------------------------------------------------------
@@ -114,6 +116,8 @@ module tb_shake;
   int sink_stall = 0;  // percent of cycles a sink is not ready
   int cmd_gap = 0;  // percent of cycles a command port holds back
   bit fault_expected = 1'b0;
+  bit parity_expected = 1'b0;
+  int output_seen = 0;  // beats delivered while an upset is planted
   bit verbose = 1'b0;
   int errors = 0;
 
@@ -353,13 +357,15 @@ module tb_shake;
     end
     if (part_left[d] == 0) part_left[d] = expect_parts[d][0];
     n = (part_left[d] >= 8) ? 8 : part_left[d];
-    if (beat.nbytes !== $bits(beat.nbytes)'(n))
+    if (parity_expected) output_seen++;
+    if (beat.nbytes !== $bits(beat.nbytes)'(n) && !parity_expected)
       fail($sformatf("sink %0d: %0d bytes, expected %0d", d, beat.nbytes, n));
-    if (beat.last !== (part_left[d] == n)) fail($sformatf("sink %0d: last flag wrong", d));
+    if (beat.last !== (part_left[d] == n) && !parity_expected)
+      fail($sformatf("sink %0d: last flag wrong", d));
     for (int b = 0; b < n; b++) begin
       byte unsigned want;
       want = expect_bytes[d].pop_front();
-      if (beat.data[8*b+:8] !== want) begin
+      if (beat.data[8*b+:8] !== want && !parity_expected) begin
         fail($sformatf("sink %0d: byte %0d is %02x, expected %02x", d, b, beat.data[8*b+:8], want));
       end
     end
@@ -417,6 +423,7 @@ module tb_shake;
       if (dut.perm_start) perm_seen++;
     end
     if (fault && !fault_expected) fail("fault_o raised without a planted fault");
+    if (parity_fault && !parity_expected) fail("parity_fault_o raised without a planted upset");
 
     // command ports
     if (!rst_n && reset_job != null) begin
@@ -825,6 +832,192 @@ module tb_shake;
     wait_idle();
   endtask
 
+  // PLANTED UPSETS
+  // Each upset is deposited by a force released in the same cycle, so the
+  // register keeps the flipped value until its next write, as after an SEU.
+  logic [1599:0] upset_value;
+  int upset_index;
+
+  `define SHAKE_FLIP(path, index) \
+    begin \
+      upset_value = '0; \
+      upset_value[$bits(path)-1:0] = path; \
+      upset_index = index; \
+      upset_value[upset_index] = ~upset_value[upset_index]; \
+      force path = upset_value[$bits(path)-1:0]; \
+      #1 release path; \
+    end
+
+  // wait for the parity flag, then abort and check the recovery
+  task automatic expect_parity(input string what, input int limit, input int allowed_beats = 0);
+    int seen;
+    int early_beats;
+    seen = -1;
+    early_beats = 0;
+    for (int c = 0; c <= limit; c++) begin
+      if (parity_fault && seen < 0) begin
+        seen = c;
+        early_beats = output_seen;
+      end
+      @(posedge clk);
+      #2;
+    end
+    if (seen < 0) fail($sformatf("upset in %s not flagged within %0d cycles", what, limit));
+    else $display("upset: %s flagged after %0d cycles", what, seen);
+    if (early_beats > allowed_beats)
+      fail($sformatf("upset in %s: %0d beats left before the flag", what, early_beats));
+    if (!parity_fault && seen >= 0) fail("parity_fault_o not sticky");
+    do_abort(4);
+    #1;
+    if (parity_fault) fail("parity_fault_o not cleared by abort");
+    parity_expected = 1'b0;
+    output_seen = 0;
+    source_gap = 0;
+    sink_stall = 0;
+    add_job(1'b0, one_shot(1'b1, ABS_DMA, 100, 0), 77);
+    wait_idle();
+  endtask
+
+  // a suspended Sign-style digest, left in context ctx
+  task automatic park_context(input int ctx, input int length);
+    shake_cmd_t cmd;
+    cmd = '0;
+    cmd.shake256 = 1'b1;
+    cmd.secret = 1'b1;
+    cmd.suspend = 1'b1;
+    cmd.ctx = 2'(ctx);
+    cmd.src = ABS_TREE;
+    add_job(1'b1, cmd, length);
+    wait_idle();
+  endtask
+
+  // finish context ctx into the tree sink
+  function automatic shake_cmd_t finish_context(input int ctx);
+    shake_cmd_t cmd;
+    cmd = '0;
+    cmd.shake256 = 1'b1;
+    cmd.secret = 1'b1;
+    cmd.resume = 1'b1;
+    cmd.ctx = 2'(ctx);
+    cmd.src = ABS_NONE;
+    cmd.append_ds = 1'b1;
+    cmd.dst0 = SQZ_TREE;
+    cmd.len0 = 16'd64;
+    return cmd;
+  endfunction
+
+  task automatic wait_for(input string what, ref logic flag);
+    int cycles;
+    cycles = 0;
+    while (!flag) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 20_000) begin
+        fail($sformatf("never reached %s", what));
+        return;
+      end
+    end
+    #1;
+  endtask
+
+  logic absorbing;
+  logic queue_full;
+  assign absorbing  = dut.src_ready && (dut.u_absorb.pos_q > 8'd40);
+  assign queue_full = (dut.u_squeeze.u_out.level_q == 2);
+
+  task automatic run_upsets();
+    shake_cmd_t cmd;
+    int ctx;
+    int pick;
+
+    // context words, position and valid bits, each context in turn
+    for (int trial = 0; trial < 9; trial++) begin
+      ctx = trial % 3;
+      park_context(ctx, 40 + 17 * trial);
+      parity_expected = 1'b1;
+      // position bits 6 and 7 would also break AbsorbPosRange
+      pick = (trial / 3 == 0) ? $urandom_range(1599) : $urandom_range(5);
+      case (trial)
+        0: `SHAKE_FLIP(dut.u_ctx.state_q[0], pick)
+        1: `SHAKE_FLIP(dut.u_ctx.state_q[1], pick)
+        2: `SHAKE_FLIP(dut.u_ctx.state_q[2], pick)
+        3: `SHAKE_FLIP(dut.u_ctx.pos_q[0], pick)
+        4: `SHAKE_FLIP(dut.u_ctx.pos_q[1], pick)
+        5: `SHAKE_FLIP(dut.u_ctx.pos_q[2], pick)
+        default: `SHAKE_FLIP(dut.u_ctx.valid_q, ctx)
+      endcase
+      if (trial / 3 == 2) begin
+        expect_parity($sformatf("valid bit of context %0d", ctx), 2);
+      end else begin
+        add_job(1'b0, finish_context(ctx), 0);
+        expect_parity($sformatf("%s of context %0d", (trial < 3) ? "state" : "position", ctx), 40);
+      end
+    end
+
+    // a valid bit set on an empty context
+    parity_expected = 1'b1;
+    `SHAKE_FLIP(dut.u_ctx.valid_q, 1)
+    expect_parity("valid bit of an empty context", 2);
+
+    // absorb buffer and position in mid-message
+    for (int trial = 0; trial < 4; trial++) begin
+      cmd = one_shot(1'b1, ABS_DMA, 64, 0);
+      cmd.secret = 1'b1;
+      source_gap = 50;
+      add_job(1'b0, cmd, 500);
+      wait_for("absorb", absorbing);
+      parity_expected = 1'b1;
+      pick = $urandom_range(63);
+      case (trial)
+        0: `SHAKE_FLIP(dut.u_absorb.buffer_q[0], pick)
+        1: `SHAKE_FLIP(dut.u_absorb.buffer_q[2], pick)
+        2: `SHAKE_FLIP(dut.u_absorb.buffer_q[4], pick)
+        default: `SHAKE_FLIP(dut.u_absorb.pos_q, pick % 6)
+      endcase
+      expect_parity((trial < 3) ? "absorb buffer" : "absorb position", 2);
+    end
+
+    // squeeze buffer, part control and the output queue, sinks stalled
+    for (int trial = 0; trial < 4; trial++) begin
+      cmd = one_shot(1'b0, ABS_TREE, 500, 0);
+      cmd.secret = 1'b1;
+      cmd.dst0 = SQZ_FIFO_P;
+      add_job(1'b0, cmd, 30);
+      sink_stall = 100;
+      wait_for("full output queue", queue_full);
+      parity_expected = 1'b1;
+      case (trial)
+        0: `SHAKE_FLIP(dut.u_squeeze.buffer_q[20], $urandom_range(63))
+        1: `SHAKE_FLIP(dut.u_squeeze.part_q, $urandom_range($bits(dut.u_squeeze.part_q) - 1))
+        2: begin
+          // The entry behind the head is flipped, because a changed head
+          // would break the hold assertions. It is seen only as it leaves.
+          if (dut.u_squeeze.u_out.rd_ptr_q == 1'b0)
+            `SHAKE_FLIP(dut.u_squeeze.u_out.mem_q[1], $urandom_range(70))
+          else `SHAKE_FLIP(dut.u_squeeze.u_out.mem_q[0], $urandom_range(70))
+          sink_stall = 0;
+        end
+        default: `SHAKE_FLIP(dut.squeeze_left_q, $urandom_range(10))
+      endcase
+      expect_parity($sformatf("squeeze store %0d", trial), (trial == 2) ? 6 : 2,
+                    (trial == 2) ? 2 : 0);
+    end
+
+    // command, phase and round counter while permuting
+    for (int trial = 0; trial < 3; trial++) begin
+      cmd = one_shot(1'b1, ABS_KEY_SECRET, 64, 0);
+      add_job(1'b0, cmd, 300);
+      wait_for("a permutation", dut.perm_q);
+      parity_expected = 1'b1;
+      case (trial)
+        0: `SHAKE_FLIP(dut.cmd_q, $urandom_range($bits(dut.cmd_q) - 1))
+        1: `SHAKE_FLIP(dut.lockstep_q, 0)
+        default: `SHAKE_FLIP(dut.cycle_q, $urandom_range(3))
+      endcase
+      expect_parity($sformatf("control register %0d", trial), 2);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -856,6 +1049,9 @@ module tb_shake;
       end
       "fault": begin
         run_fault();
+      end
+      "upsets": begin
+        run_upsets();
       end
       "r1": begin
         run_lengths(0, 600, 7);
