@@ -384,7 +384,11 @@ cel_keys
 --------
 
 Slot valid, policy, set and generation are reset flops. seed_sk, seed_pk and
-s are stored in SECDED-protected RAM. seed_sk leaves only on ``secret_o``
+s are stored in SECDED-protected RAM, behind ``cel_keys_mem``, and
+``cel_keys_gather`` packs the s elements of a store into words of four.
+``zeroize_all_i`` (a lifecycle change, or a fault outside a job) clears every
+slot's flags at once, drops the running command and its queued read words,
+and sweeps both RAMs to zero, whether a job runs or not. seed_sk leaves only on ``secret_o``
 towards cel_shake. KEY_IMPORT stores seed_pk bytes and s elements from the
 parser without making the slot valid; KEY_COMMIT makes it valid with policy
 verify.

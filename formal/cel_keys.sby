@@ -6,7 +6,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_pkg.sv cel_secded_pkg.sv cel_fifo.sv cel_secded_enc.sv cel_secded_dec.sv cel_ram_1p_formal.sv cel_keys.sv cel_keys_formal.sv --top cel_keys_formal -G KEY_SLOTS=4
+read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_pkg.sv cel_secded_pkg.sv cel_fifo.sv cel_secded_enc.sv cel_secded_dec.sv cel_ram_1p_formal.sv cel_keys_mem.sv cel_keys_gather.sv cel_keys.sv cel_keys_formal.sv --top cel_keys_formal -G KEY_SLOTS=4
 prep -top cel_keys_formal
 memory_map
 techmap
@@ -22,6 +22,8 @@ dffunmap
 ../rtl/prim/cel_fifo.sv
 ../rtl/prim/cel_secded_enc.sv
 ../rtl/prim/cel_secded_dec.sv
+../rtl/cel_keys_mem.sv
+../rtl/cel_keys_gather.sv
 ../rtl/cel_keys.sv
 cel_ram_1p_formal.sv
 cel_keys_formal.sv

@@ -187,21 +187,21 @@ module cel_keys_formal
   logic s_write_same;
 
   assign seed_req_same =
-      (u_keys_a.u_seed_ram.req_i == u_keys_b.u_seed_ram.req_i) &&
-      (!u_keys_a.u_seed_ram.req_i ||
-       ((u_keys_a.u_seed_ram.we_i == u_keys_b.u_seed_ram.we_i) &&
-        (u_keys_a.u_seed_ram.addr_i == u_keys_b.u_seed_ram.addr_i)));
+      (u_keys_a.u_mem.u_seed_ram.req_i == u_keys_b.u_mem.u_seed_ram.req_i) &&
+      (!u_keys_a.u_mem.u_seed_ram.req_i ||
+       ((u_keys_a.u_mem.u_seed_ram.we_i == u_keys_b.u_mem.u_seed_ram.we_i) &&
+        (u_keys_a.u_mem.u_seed_ram.addr_i == u_keys_b.u_mem.u_seed_ram.addr_i)));
   assign seed_write_same =
-      !(u_keys_a.u_seed_ram.req_i && u_keys_a.u_seed_ram.we_i &&
-        u_keys_a.u_seed_ram.addr_i[SEED_HALF_BIT]) ||
-      (u_keys_a.u_seed_ram.wdata_i == u_keys_b.u_seed_ram.wdata_i);
+      !(u_keys_a.u_mem.u_seed_ram.req_i && u_keys_a.u_mem.u_seed_ram.we_i &&
+        u_keys_a.u_mem.u_seed_ram.addr_i[SEED_HALF_BIT]) ||
+      (u_keys_a.u_mem.u_seed_ram.wdata_i == u_keys_b.u_mem.u_seed_ram.wdata_i);
   assign s_req_same =
-      (u_keys_a.u_s_ram.req_i == u_keys_b.u_s_ram.req_i) &&
-      (!u_keys_a.u_s_ram.req_i ||
-       ((u_keys_a.u_s_ram.we_i == u_keys_b.u_s_ram.we_i) &&
-        (u_keys_a.u_s_ram.addr_i == u_keys_b.u_s_ram.addr_i)));
-  assign s_write_same = !(u_keys_a.u_s_ram.req_i && u_keys_a.u_s_ram.we_i) ||
-      (u_keys_a.u_s_ram.wdata_i == u_keys_b.u_s_ram.wdata_i);
+      (u_keys_a.u_mem.u_s_ram.req_i == u_keys_b.u_mem.u_s_ram.req_i) &&
+      (!u_keys_a.u_mem.u_s_ram.req_i ||
+       ((u_keys_a.u_mem.u_s_ram.we_i == u_keys_b.u_mem.u_s_ram.we_i) &&
+        (u_keys_a.u_mem.u_s_ram.addr_i == u_keys_b.u_mem.u_s_ram.addr_i)));
+  assign s_write_same = !(u_keys_a.u_mem.u_s_ram.req_i && u_keys_a.u_mem.u_s_ram.we_i) ||
+      (u_keys_a.u_mem.u_s_ram.wdata_i == u_keys_b.u_mem.u_s_ram.wdata_i);
 
   assign differ_o = (obs_a != obs_b);
 
@@ -228,8 +228,8 @@ module cel_keys_formal
   logic [QUEUE_DEPTH-1:0] queue_secret_q = '0;
 
   always_ff @(posedge clk_i) begin
-    if (u_keys_a.u_seed_ram.req_i && !u_keys_a.u_seed_ram.we_i) begin
-      rword_secret_q <= !u_keys_a.u_seed_ram.addr_i[SEED_HALF_BIT];
+    if (u_keys_a.u_mem.u_seed_ram.req_i && !u_keys_a.u_mem.u_seed_ram.we_i) begin
+      rword_secret_q <= !u_keys_a.u_mem.u_seed_ram.addr_i[SEED_HALF_BIT];
     end
     if (u_keys_a.u_out.push && !u_keys_a.u_out.clear_i) begin
       queue_secret_q[u_keys_a.u_out.wr_ptr_q] <= (u_keys_a.kind_q == READ_SECRET);
@@ -278,14 +278,14 @@ module cel_keys_formal
   SeedReqSameSva :
   assert property (seed_req_same);
   SeedWriteSameSva :
-  assert property (u_keys_a.u_seed_ram.req_i && u_keys_a.u_seed_ram.we_i &&
-                   u_keys_a.u_seed_ram.addr_i[SEED_HALF_BIT] |->
-                   u_keys_a.u_seed_ram.wdata_i == u_keys_b.u_seed_ram.wdata_i);
+  assert property (u_keys_a.u_mem.u_seed_ram.req_i && u_keys_a.u_mem.u_seed_ram.we_i &&
+                   u_keys_a.u_mem.u_seed_ram.addr_i[SEED_HALF_BIT] |->
+                   u_keys_a.u_mem.u_seed_ram.wdata_i == u_keys_b.u_mem.u_seed_ram.wdata_i);
   SReqSameSva :
   assert property (s_req_same);
   SWriteSameSva :
-  assert property (u_keys_a.u_s_ram.req_i && u_keys_a.u_s_ram.we_i |->
-                   u_keys_a.u_s_ram.wdata_i == u_keys_b.u_s_ram.wdata_i);
+  assert property (u_keys_a.u_mem.u_s_ram.req_i && u_keys_a.u_mem.u_s_ram.we_i |->
+                   u_keys_a.u_mem.u_s_ram.wdata_i == u_keys_b.u_mem.u_s_ram.wdata_i);
 `endif
 
 endmodule

@@ -8,7 +8,8 @@ FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys
 KEYS_FORMAL_SRC := $(CEL_ROOT)/rtl/cel_pkg.sv $(CEL_ROOT)/rtl/prim/cel_secded_pkg.sv \
   $(CEL_ROOT)/rtl/prim/cel_fifo.sv $(CEL_ROOT)/rtl/prim/cel_secded_enc.sv \
   $(CEL_ROOT)/rtl/prim/cel_secded_dec.sv $(FORMAL_DIR)/cel_ram_1p_formal.sv \
-  $(CEL_ROOT)/rtl/cel_keys.sv $(FORMAL_DIR)/cel_keys_formal.sv
+  $(CEL_ROOT)/rtl/cel_keys_mem.sv $(CEL_ROOT)/rtl/cel_keys_gather.sv $(CEL_ROOT)/rtl/cel_keys.sv \
+  $(FORMAL_DIR)/cel_keys_formal.sv
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 

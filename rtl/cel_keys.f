@@ -6,4 +6,6 @@ ${CEL_ROOT}/rtl/prim/cel_secded_enc.sv
 ${CEL_ROOT}/rtl/prim/cel_secded_dec.sv
 ${CEL_ROOT}/rtl/prim/cel_sram_1p_tile.sv
 ${CEL_ROOT}/rtl/prim/cel_ram_1p.sv
+${CEL_ROOT}/rtl/cel_keys_mem.sv
+${CEL_ROOT}/rtl/cel_keys_gather.sv
 ${CEL_ROOT}/rtl/cel_keys.sv

@@ -68,8 +68,6 @@ module cel_keys
   localparam int unsigned S_WORDS = MAX_N / S_PER_WORD;
   localparam int unsigned S_WORD_W = $clog2(S_WORDS);
   localparam int unsigned S_DATA_W = S_PER_WORD * ELEM_W;
-  localparam int unsigned SEED_CHECK_W = cel_secded_pkg::hamming_bits(64) + 1;
-  localparam int unsigned S_CHECK_W = cel_secded_pkg::hamming_bits(S_DATA_W) + 1;
   localparam int unsigned SEED_DEPTH = KEY_SLOTS * 2 * SEED_WORDS;
   localparam int unsigned S_DEPTH = KEY_SLOTS * S_WORDS;
   localparam int unsigned SEED_ADDR_W = $clog2(SEED_DEPTH);
@@ -142,96 +140,53 @@ module cel_keys
   // ---------------------------------------------------------------------------
   // RAMS WITH SECDED
   // ---------------------------------------------------------------------------
-  logic                          seed_req;
-  logic                          seed_we;
-  logic [       SEED_ADDR_W-1:0] seed_addr;
-  logic [                  63:0] seed_wdata;
-  logic [      SEED_CHECK_W-1:0] seed_wcheck;
-  logic [   64+SEED_CHECK_W-1:0] seed_rword;
-  logic [                  63:0] seed_rdata;
-  logic                          seed_single;
-  logic                          seed_double;
-  logic                          s_req;
-  logic                          s_we;
-  logic [          S_ADDR_W-1:0] s_addr;
-  logic [          S_DATA_W-1:0] s_wdata;
-  logic [         S_CHECK_W-1:0] s_wcheck;
-  logic [S_DATA_W+S_CHECK_W-1:0] s_rword;
-  logic [          S_DATA_W-1:0] s_rdata;
-  logic                          s_single;
-  logic                          s_double;
+  logic                   seed_req;
+  logic                   seed_we;
+  logic [SEED_ADDR_W-1:0] seed_addr;
+  logic [           63:0] seed_wdata;
+  logic [           63:0] seed_rdata;
+  logic                   seed_single;
+  logic                   seed_double;
+  logic                   s_req;
+  logic                   s_we;
+  logic [   S_ADDR_W-1:0] s_addr;
+  logic [   S_DATA_W-1:0] s_wdata;
+  logic [   S_DATA_W-1:0] s_rdata;
+  logic                   s_single;
+  logic                   s_double;
 
-  cel_secded_enc #(
-      .DATA_W(64)
-  ) u_seed_enc (
-      .data_i (seed_wdata),
-      .check_o(seed_wcheck)
-  );
-
-  cel_ram_1p #(
-      .WIDTH(64 + SEED_CHECK_W),
-      .DEPTH(SEED_DEPTH)
-  ) u_seed_ram (
-      .clk_i  (clk_i),
-      .req_i  (seed_req),
-      .we_i   (seed_we),
-      .addr_i (seed_addr),
-      .wdata_i({seed_wcheck, seed_wdata}),
-      .rdata_o(seed_rword)
-  );
-
-  cel_secded_dec #(
-      .DATA_W(64)
-  ) u_seed_dec (
-      .data_i  (seed_rword[63:0]),
-      .check_i (seed_rword[64+:SEED_CHECK_W]),
-      .data_o  (seed_rdata),
-      .single_o(seed_single),
-      .double_o(seed_double)
-  );
-
-  cel_secded_enc #(
-      .DATA_W(S_DATA_W)
-  ) u_s_enc (
-      .data_i (s_wdata),
-      .check_o(s_wcheck)
-  );
-
-  cel_ram_1p #(
-      .WIDTH(S_DATA_W + S_CHECK_W),
-      .DEPTH(S_DEPTH)
-  ) u_s_ram (
-      .clk_i  (clk_i),
-      .req_i  (s_req),
-      .we_i   (s_we),
-      .addr_i (s_addr),
-      .wdata_i({s_wcheck, s_wdata}),
-      .rdata_o(s_rword)
-  );
-
-  cel_secded_dec #(
-      .DATA_W(S_DATA_W)
-  ) u_s_dec (
-      .data_i  (s_rword[S_DATA_W-1:0]),
-      .check_i (s_rword[S_DATA_W+:S_CHECK_W]),
-      .data_o  (s_rdata),
-      .single_o(s_single),
-      .double_o(s_double)
+  cel_keys_mem #(
+      .SEED_DEPTH(SEED_DEPTH),
+      .S_DEPTH   (S_DEPTH),
+      .S_DATA_W  (S_DATA_W)
+  ) u_mem (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .seed_req_i   (seed_req),
+      .seed_we_i    (seed_we),
+      .seed_addr_i  (seed_addr),
+      .seed_wdata_i (seed_wdata),
+      .seed_rdata_o (seed_rdata),
+      .seed_single_o(seed_single),
+      .seed_double_o(seed_double),
+      .s_req_i      (s_req),
+      .s_we_i       (s_we),
+      .s_addr_i     (s_addr),
+      .s_wdata_i    (s_wdata),
+      .s_rdata_o    (s_rdata),
+      .s_single_o   (s_single),
+      .s_double_o   (s_double)
   );
 
   // ---------------------------------------------------------------------------
   // ELEMENT GATHERING FOR STORE
   // ---------------------------------------------------------------------------
-  localparam int unsigned GATHER = 2 * S_PER_WORD - 1;
-
-  elem_t    [GATHER-1:0] gather_q;
-  elem_t    [GATHER-1:0] gather_d;
-  logic     [       2:0] gathered_q;
-  logic     [       2:0] gathered_d;
-  logic                  gather_write;
-  logic                  elem_take;
-  logic                  elem_open;
-  es_beat_t              elem_in;
+  logic                    gather_write;
+  logic     [S_DATA_W-1:0] gather_word;
+  logic                    gather_empty;
+  logic                    elem_take;
+  logic                    elem_open;
+  es_beat_t                elem_in;
 
   assign elem_open = (state_q == KS_STORE_S) && (left_q != '0);
   assign elem_in = elem_arith_q ? s_i : pack_elem_i;
@@ -239,37 +194,20 @@ module cel_keys
   assign s_ready_o = (elem_open && elem_arith_q) || abort_i;
   assign elem_take = elem_open && !abort_i && (elem_arith_q ? s_valid_i : pack_elem_valid_i);
 
-  always_comb begin
-    elem_t [GATHER-1:0] shifted;
-    logic  [       2:0] kept;
-
-    // a word leaves once four elements are held, or the rest at the end
-    gather_write = (state_q == KS_STORE_S) &&
-                   ((gathered_q >= 3'(S_PER_WORD)) || ((left_q == '0) && (gathered_q != '0)));
-    shifted = gather_q;
-    kept = gathered_q;
-    if (gather_write) begin
-      for (int unsigned j = 0; j < GATHER; j++) begin
-        shifted[j] = (j + S_PER_WORD < GATHER) ? gather_q[j+S_PER_WORD] : '0;
-      end
-      kept = (gathered_q >= 3'(S_PER_WORD)) ? gathered_q - 3'(S_PER_WORD) : '0;
-    end
-
-    gather_d   = shifted;
-    gathered_d = kept;
-    if (elem_take) begin
-      for (int unsigned j = 0; j < GATHER; j++) begin
-        for (int unsigned e = 0; e < ELEMS_PER_BEAT; e++) begin
-          if ((3'(j) == kept + 3'(e)) && (3'(e) < elem_in.count)) gather_d[j] = elem_in.elem[e];
-        end
-      end
-      gathered_d = kept + elem_in.count;
-    end
-    if (state_q != KS_STORE_S) begin
-      gather_d   = '0;
-      gathered_d = '0;
-    end
-  end
+  cel_keys_gather #(
+      .S_PER_WORD(S_PER_WORD)
+  ) u_gather (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .active_i   (state_q == KS_STORE_S),
+      .left_zero_i(left_q == '0),
+      .take_i     (elem_take),
+      .elem_i     (elem_in.elem),
+      .count_i    (elem_in.count),
+      .write_o    (gather_write),
+      .word_o     (gather_word),
+      .empty_o    (gather_empty)
+  );
 
   // ---------------------------------------------------------------------------
   // READ RETURN
@@ -439,14 +377,12 @@ module cel_keys
         end
       end
       KS_STORE_S: begin
-        s_req  = gather_write;
-        s_we   = 1'b1;
+        s_req = gather_write;
+        s_we = 1'b1;
         s_addr = {slot_q, count_q[S_WORD_W-1:0]};
-        for (int unsigned e = 0; e < S_PER_WORD; e++) begin
-          if (3'(e) < gathered_q) s_wdata[e*ELEM_W+:ELEM_W] = gather_q[e];
-        end
+        s_wdata = gather_word;
         if (gather_write) count_d = count_q + 1'b1;
-        if ((left_q == '0) && (gathered_q == '0)) state_d = KS_IDLE;
+        if ((left_q == '0) && gather_empty) state_d = KS_IDLE;
       end
       KS_READ: begin
         if (read_s_ram) begin
@@ -497,14 +433,10 @@ module cel_keys
       left_q        <= '0;
       pending_q     <= 1'b0;
       zeroize_all_q <= 1'b0;
-      gather_q      <= '0;
-      gathered_q    <= '0;
       sweep_done_q  <= 1'b0;
     end else begin
       state_q       <= state_d;
       count_q       <= count_d;
-      gather_q      <= gather_d;
-      gathered_q    <= gathered_d;
       zeroize_all_q <= zeroize_all_i;
       pending_q     <= read_req && !abort_i;
       if ((state_q == KS_SWEEP) && (state_d == KS_IDLE)) sweep_done_q <= 1'b1;

@@ -48,6 +48,8 @@ ${CEL_ROOT}/rtl/cel_tree.sv
 ${CEL_ROOT}/rtl/cel_pack_parse.sv
 ${CEL_ROOT}/rtl/cel_pack_emit.sv
 ${CEL_ROOT}/rtl/cel_pack.sv
+${CEL_ROOT}/rtl/cel_keys_mem.sv
+${CEL_ROOT}/rtl/cel_keys_gather.sv
 ${CEL_ROOT}/rtl/cel_keys.sv
 ${CEL_ROOT}/rtl/cel_dma_rd_buf.sv
 ${CEL_ROOT}/rtl/cel_dma_rd_client.sv
