@@ -1,15 +1,15 @@
 // Single-port RAM wrapper: flops up to 4 Kbit, SG13G2 macros above.
 module cel_ram_1p #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH  = 64,
+    parameter int unsigned DEPTH  = 256,
     parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              req_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,
-    input  logic [WIDTH-1:0]  wdata_i,
-    output logic [WIDTH-1:0]  rdata_o
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
   localparam bit USE_MACRO = (WIDTH * DEPTH) > 4096;
   localparam int unsigned TILE_DEPTH = (DEPTH <= 256) ? 256 :
@@ -28,7 +28,7 @@ module cel_ram_1p #(
     logic [TILE_ADDR_W-1:0] tile_addr;
 
     assign wdata_wide = (TILES * 64)'(wdata_i);
-    assign tile_addr = TILE_ADDR_W'(addr_i);
+    assign tile_addr  = TILE_ADDR_W'(addr_i);
     if (BANKS > 1) begin : g_banks
       assign bank_sel = BANK_W'(addr_i >> TILE_ADDR_W);
     end else begin : g_one_bank
@@ -55,7 +55,17 @@ module cel_ram_1p #(
       if (req_i && !we_i) bank_sel_q <= bank_sel;
     end
 
-    assign rdata_o = WIDTH'(bank_rdata[bank_sel_q]);
+    // A select past the last bank reads zero, so no read leaves the array.
+    logic [WIDTH-1:0] bank_word;
+
+    always_comb begin
+      bank_word = '0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (bank_sel_q == BANK_W'(b)) bank_word = WIDTH'(bank_rdata[b]);
+      end
+    end
+
+    assign rdata_o = bank_word;
   end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;

@@ -1,16 +1,16 @@
 // Two-port RAM wrapper (one write, one read port): flops up to 4 Kbit, SG13G2 macros above.
 module cel_ram_2p #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned DEPTH  = 256,
     parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] waddr_i,
-    input  logic [WIDTH-1:0]  wdata_i,
+    input  logic [ WIDTH-1:0] wdata_i,
     input  logic              re_i,
     input  logic [ADDR_W-1:0] raddr_i,
-    output logic [WIDTH-1:0]  rdata_o
+    output logic [ WIDTH-1:0] rdata_o
 );
   localparam bit USE_MACRO = (WIDTH * DEPTH) > 4096;
   localparam int unsigned TILE_W = (WIDTH <= 16) ? 16 : 32;
@@ -57,7 +57,17 @@ module cel_ram_2p #(
       if (re_i) rbank_q <= rbank;
     end
 
-    assign rdata_o = WIDTH'(bank_rdata[rbank_q]);
+    // A select past the last bank reads zero, so no read leaves the array.
+    logic [WIDTH-1:0] bank_word;
+
+    always_comb begin
+      bank_word = '0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (rbank_q == BANK_W'(b)) bank_word = WIDTH'(bank_rdata[b]);
+      end
+    end
+
+    assign rdata_o = bank_word;
   end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
