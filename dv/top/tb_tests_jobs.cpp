@@ -929,29 +929,34 @@ void top_seed_latch(Env& env) {
   test_seeds_on(env, false);
   env.drain(400000);
 
-  // SIGN from the TRNG, from a fresh reset so that no entropy is buffered
-  env.trng.valid_pct = 0;
-  boot_sets(env, {&ps});
-  write_test_seeds(env, a);
-  test_seeds_on(env, true);
-  post_keygen(env, 0, 1, ps, [=] { return test_key.seed_sk; }, "KEYGEN after the second reset");
-  ring_and_drain(env);
-  test_seeds_on(env, false);
-  size_t sign_from = env.trng.first_since_reset;
-  SignPost from_trng = post_sign(env, 0, 1, 0, ps, msg,
-                                 [&env, ps, test_key, msg, sign_from, d] {
-                                   Bytes rnd = env.trng.bytes_from(sign_from, 3 * d.lb);
-                                   return cel::sign(ps, test_key, head(rnd, d.lb), Bytes(rnd.begin() + d.lb, rnd.end()), msg);
-                                 },
-                                 Status::kOk, "SIGN latched on the TRNG");
-  env.doorbell();
-  env.wait_until([&] { return env.pending() == 0 || job_running(env, from_trng.index); }, 20000, "the SIGN to start");
-  env.run(200);
-  test_seeds_on(env, true);
-  env.run(4000);
-  env.check(env.pending() == 1, "SIGN latched on the TRNG completed with no entropy offered");
-  env.trng.valid_pct = 60;
-  env.drain(400000);
+  // SIGN from the TRNG, each from a fresh reset so that no entropy is buffered, first without and
+  // then with the CTRL write while it waits
+  for (bool toggle : {false, true}) {
+    std::string what = toggle ? "SIGN latched on the TRNG" : "SIGN from the TRNG after a stall, no CTRL write";
+    env.trng.valid_pct = 0;
+    boot_sets(env, {&ps});
+    write_test_seeds(env, a);
+    test_seeds_on(env, true);
+    post_keygen(env, 0, 1, ps, [=] { return test_key.seed_sk; }, "KEYGEN after a reset, before " + what);
+    ring_and_drain(env);
+    test_seeds_on(env, false);
+    size_t sign_from = env.trng.first_since_reset;
+    SignPost from_trng = post_sign(env, 0, 1, 0, ps, msg,
+                                   [&env, ps, test_key, msg, sign_from, d] {
+                                     Bytes rnd = env.trng.bytes_from(sign_from, 3 * d.lb);
+                                     return cel::sign(ps, test_key, head(rnd, d.lb), Bytes(rnd.begin() + d.lb, rnd.end()),
+                                                      msg);
+                                   },
+                                   Status::kOk, what);
+    env.doorbell();
+    env.wait_until([&] { return env.pending() == 0 || job_running(env, from_trng.index); }, 20000, what + " to start");
+    env.run(200);
+    if (toggle) test_seeds_on(env, true);
+    env.run(4000);
+    env.check(env.pending() == 1, what + ": completed with no entropy offered");
+    env.trng.valid_pct = 60;
+    env.drain(400000);
+  }
 }
 Register r_seed_latch("top_seed_latch", top_seed_latch);
 
