@@ -274,6 +274,7 @@ void HostMemory::match_writes(uint64_t cycle) {
       wb.data[8 * wb.beats + b] = static_cast<uint8_t>(beat.data >> (8 * b));
       wb.strobe[8 * wb.beats + b] = (beat.strb >> b) & 1u;
     }
+    wb.beat_cycle.push_back(beat.cycle);
     uint8_t resp = error_for(false, wb.addr + 8ull * wb.beats);
     if (resp) wb.resp = resp;
     bool final_beat = wb.beats == wb.len;

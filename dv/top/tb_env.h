@@ -67,6 +67,7 @@ struct WriteBurst {
   unsigned beats = 0;
   Bytes data;  // (len + 1) * 8 bytes
   std::vector<uint8_t> strobe;
+  std::vector<uint64_t> beat_cycle;  // W handshake of each beat
   uint8_t resp = 0;
   bool b_done = false;
 };
