@@ -49,6 +49,42 @@ Top-level tests
      - the scan flags a seed, a run of packed e and a hidden seed-tree node
        planted in the engine's write data, also when the node is learnt after
        the write, and flags neither near misses nor a revealed node
+   * - ``top_sign_<set>`` (six small sets)
+     - KEYGEN, then SIGN from test seeds and from the TRNG, with and without
+       verify after sign, byte for byte against the model with sig_bytes
+       reported, into unaligned buffers whose bytes past sig_bytes stay
+       untouched; every signature passes VERIFY on the engine and in the model
+   * - ``top_r3_sign_large_r``, ``top_sign_large_g``
+     - the same with verify after sign on large-r and large-g (row R3 at
+       n = 256 and t = 1024); their SIGN without it runs in the SHAKE-busy tests
+   * - ``top_r4_shake_busy_large_r``, ``top_r5_shake_busy_large_g``
+     - SHAKE busy in both round loops of one SIGN against the 85% target, from
+       CYCLES and SHAKE_BUSY read every 500 cycles, with the signature checked
+       (rows R4 and R5)
+   * - ``top_sign_sequence``
+     - back-to-back SIGNs under one key, alternating keys and sets, empty,
+       one-byte and long messages, with bus stalls and a VERIFY in between
+   * - ``top_sign_policy``
+     - a short signature buffer ends BAD_JOB, a verify-only, an empty and a
+       foreign-set slot end KEY_POLICY, and none of them writes the buffer
+   * - ``top_sign_chall2_ends``
+     - messages chosen through the model put chall2's ones in the first or
+       last w - 2 rounds of t = 20 (fast tree) and t = 21 (truncated tree)
+   * - ``top_sign_budget``
+     - every Sign sampler at the last byte of its budget and one byte short,
+       which ends FAULT with no output bytes, no signature bytes in memory, the
+       BUDGET alarm and the slot erased
+   * - ``top_sign_slverr``
+     - SLVERR in the middle of a SIGN's message read ends BUS_ERROR with the
+       buffer untouched, and the slot signs again
+   * - ``top_sign_abort``
+     - abort in expansion, seed tree, first loop, second loop and output
+       writing with bursts outstanding: ABORTED, no signature bytes left, the
+       slot erased, the ring going on
+   * - ``top_r6_path_last``
+     - on both tree shapes the seed nodes leave after every other signature
+       byte, and with verify after sign only after the signature was read
+       back (row R6)
    * - ``top_r1`` to ``top_r13`` rows
      - the design-review cases named in ``design_review.rst``
    * - ``top_sign``, ``top_r10_presign_parked``
@@ -73,18 +109,19 @@ The coverage target reads Verilator's line and branch points of every RTL file
 and needs 90% of each. The functional points we track by test are: both
 variants, both tree shapes and all three lambda values in VERIFY; a
 revealed round that starts a cover node and one inside it; each malformed
-class; a budget consumed to its last byte; chall2 ones clustered at either end
-of a non-power-of-two t (``sample_chall2``); eight read bursts outstanding
-(``dma_outstanding``); an abort with bursts outstanding; SLVERR in mid-message.
+class; a budget consumed to its last byte (``top_budget``, ``top_sign_budget``);
+chall2 ones clustered at either end of a non-power-of-two t
+(``sample_chall2``, ``top_sign_chall2_ends``); eight read bursts outstanding
+(``dma_outstanding``); an abort with bursts outstanding (``top_abort``,
+``top_sign_abort``); SLVERR in mid-message (``top_slverr``,
+``top_sign_slverr``).
 
 Planned
 -------
 
 These wait for the Sign program and presign:
 
-* Sign against the model for every set, with and without verify after sign,
-  and the signature bytes zeroed after a fault (rows R3, R4, R6, R9);
-* the SHAKE-busy figure in Sign's round loop on large-r;
+* a SIGN with use presign that fails still consumes the presign (row R9);
 * a lost seed-tree write in SIGN with verify after sign ends in FAULT, not OK
   (row R14, shown today at unit level by ``tree_sign_faults``);
 * a parked presign survives VERIFY and a FAULT or ABORTED job of another slot

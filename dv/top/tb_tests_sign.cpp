@@ -73,7 +73,7 @@ void top_secret_scan(Env& env) {
   const ParamSet& ps = cel::test_set("small-r-t256");
   Derived d = cel::derive(ps);
   boot_sets(env, {&ps});
-  Bytes seed = cel::test_bytes(31, 64), salt = cel::test_bytes(32, 64);
+  Bytes seed = cel::test_input("secret_scan.seed"), salt = cel::test_input("secret_scan.salt");
   load_test_seeds(env, seed, salt);
   use_test_seeds(env, true);
   Key key = cel::keygen(ps, head(seed, 2 * d.lb));
@@ -175,8 +175,8 @@ Register r_secret_scan("top_secret_scan", top_secret_scan);
 // SIGN JOBS
 
 struct TestSeeds {
-  Bytes seed = cel::test_bytes(41, 64);
-  Bytes salt = cel::test_bytes(42, 64);
+  Bytes seed = cel::test_input("sign_tests.seed");
+  Bytes salt = cel::test_input("sign_tests.salt");
   Bytes root(const ParamSet& ps) const { return head(seed, cel::derive(ps).lb); }
   Bytes salt_of(const ParamSet& ps) const { return head(salt, 2 * cel::derive(ps).lb); }
   Bytes seed_sk(const ParamSet& ps) const { return head(seed, 2 * cel::derive(ps).lb); }
@@ -816,6 +816,13 @@ Register r_slverr("top_sign_slverr", top_sign_slverr);
 
 // ABORT IN EACH PHASE
 
+// The phases are found from the ports. Expansion is the first SHAKE work of
+// the job. The seed tree follows the entropy the job waits for, with the TRNG
+// held back until the engine goes quiet. The first loop is taken at 60% of the
+// way to the message read of a reference run, where the seed tree (t - 1
+// calls) is done and TreeRoot has not started, and the second loop halfway
+// between the message read and the first signature write. Output writing is
+// caught with signature write responses held back.
 void top_sign_abort(Env& env) {
   const ParamSet& ps = cel::test_set("small-r-t256");
   Derived d = cel::derive(ps);
