@@ -349,9 +349,10 @@ SignFigures sign_set(Env& env, const ParamSet& ps, bool small) {
   }
   ring_and_drain(env, 4000000);
   env.check(!first, ps.name + ": no SIGN produced a signature to verify");
-  std::printf("figure %s: SIGN %" PRIu64 " cycles, SIGN with verify after sign %" PRIu64 " cycles, VERIFY %" PRIu64
+  std::string plain = small ? "SIGN " + std::to_string(fig.sign) + " cycles, " : "";
+  std::printf("figure %s: %sSIGN with verify after sign %" PRIu64 " cycles, VERIFY %" PRIu64
               " cycles (doorbell to completion write)\n",
-              ps.name.c_str(), fig.sign, fig.sign_vas, fig.verify);
+              ps.name.c_str(), plain.c_str(), fig.sign_vas, fig.verify);
   return fig;
 }
 
@@ -460,6 +461,12 @@ void shake_busy(Env& env, const ParamSet& ps) {
     uint64_t span;
     double share = busy_share(samples, ev.doorbell + first_len * tenth / 10, ev.doorbell + first_len * (tenth + 1) / 10, &span);
     std::printf("%s first span, tenth %u: SHAKE busy %.1f%% over %" PRIu64 " cycles\n", ps.name.c_str(), tenth, 100 * share, span);
+  }
+  for (unsigned tenth = 0; tenth < 10; ++tenth) {
+    uint64_t span;
+    double share = busy_share(samples, ev.msg_ar_last + second_len * tenth / 10,
+                              ev.msg_ar_last + second_len * (tenth + 1) / 10, &span);
+    std::printf("%s second span, tenth %u: SHAKE busy %.1f%% over %" PRIu64 " cycles\n", ps.name.c_str(), tenth, 100 * share, span);
   }
   uint64_t span1, span2;
   double loop1 = busy_share(samples, ev.doorbell + first_len / 5, ev.doorbell + first_len * 85 / 100, &span1);
@@ -801,6 +808,9 @@ void top_sign_slverr(Env& env) {
   uint64_t msg_addr = desc_field(env, victim.index, CEL_DESC_MSG_ADDR, 8);
   uint64_t middle = (msg_addr + 3000) & ~7ull;
   env.mem.errors.push_back({true, middle, middle + 8, 2, 1});
+  ring_and_drain(env);
+  env.check(env.read(CEL_REG_SLOT_VALID) & 1u,
+            "the slot is erased after a SIGN that ended BUS_ERROR, though only FAULT and ABORTED erase a signing slot");
   Bytes small = cel::test_bytes(961, 20);
   Bytes sig = cel::sign(ps, key, seeds.root(ps), seeds.salt_of(ps), small);
   post_sign(env, jobs, ps, 0, 0, 0, small, [sig] { return sig; }, "SIGN after the bus error");
