@@ -32,22 +32,22 @@ so.
      - The e' store holds exactly t x n elements, so e written there in phase 1 is overwritten.
      - high
      - e is held in flops in cel_mat.
-     - ``arith_sign_l8`` (e held in flops, unit); the Sign program is not built yet
+     - ``arith_sign_l8`` (e held in flops, unit), ``top_r3_sign_large_r``
    * - R4
      - Reading v[i-1] from the e' store stalls the cmt_0 absorb about 49 cycles a round.
      - high
      - v is written into one of two flop buffers as the round is sampled.
-     - ``arith_large_sign_l8`` (v into the free flop buffer, unit); the Sign throughput test is not built yet
+     - ``arith_large_sign_l8`` (v into the free flop buffer, unit), ``top_r4_shake_busy_large_r``
    * - R5
      - The 85% SHAKE-busy target fails for large RSDP(G) and for n - k = 129 with one 128-column array.
      - high
      - Two groups of 16 columns per lane; for RSDP(G) half A computes e'_G W while half B computes u H^T.
-     - two groups per lane: ``arith_large_l8`` (unit); the RSDP(G) overlap of half A and half B is not built, and a large-g round takes 322 cycles (a listed known issue)
+     - two groups per lane: ``arith_large_l8`` (unit); ``top_r5_shake_busy_large_g`` misses 85% on large-g (a listed known issue)
    * - R6
      - Verify-after-sign checked a signature already in host memory, so an upset could publish (y, v) of a revealed round.
      - high
      - The path is written last, after the check accepts, from the on-chip seed tree. Round counters and reference-tree bits carry parity.
-     - ``tree_parity``, ``tree_sign_faults`` (reference-tree upsets during the build, unit); path order not built yet (Sign program)
+     - ``tree_parity``, ``tree_sign_faults`` (reference-tree upsets during the build, unit); ``top_r6_path_last`` (path order, and the read-back of verify after sign, which fails as a listed known issue)
    * - R7
      - A lifecycle change wiped only the slots; a running SIGN kept e and could switch seed source; a presign survived; slot policy was random after power-up.
      - high
