@@ -779,6 +779,16 @@ arrive. KEYGEN takes 2 LB bytes, SIGN and PRESIGN take LB bytes for the seed
 and then 2 LB bytes for the salt. With CTRL.TEST_SEEDS set while the lifecycle
 is TEST, the test registers are used instead and the TRNG is not read.
 
+The seed source is taken from CTRL.TEST_SEEDS in the first cycle of a job,
+which is the first cycle in which RUNNING shows the job. A CTRL write whose
+PREADY falls in that cycle or earlier applies to the job, and a later one
+applies from the next job. Every request of a job therefore uses one source,
+even one that waits for TRNG words while CTRL is written.
+
+The engine buffers TRNG words ahead of requests, also while no job runs. A
+reset discards the buffer, so the first job after a reset uses only words
+accepted after the reset. Every TRNG byte is passed on unchanged, at most once.
+
 Timing figures
 --------------
 

@@ -174,6 +174,7 @@ module cel_csr
 
   logic job_active_q;
   logic test_source_q;
+  logic rng_flush;
 
   logic sets_busy;
   load_result_e sets_result;
@@ -461,6 +462,9 @@ module cel_csr
   // leaving TEST drops the test source at once, the job is aborted anyway
   assign test_mode_o = test_source_q && lc_test;
 
+  // no request is taken before the source of its job is latched
+  assign rng_flush   = !(job_active_i && job_active_q);
+
   cel_csr_entropy u_entropy (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -474,7 +478,7 @@ module cel_csr
       .test_data_i    (pwdata_i),
       .test_clear_i   (lc_event),
       .test_mode_i    (test_mode_o),
-      .flush_i        (!job_active_i),
+      .flush_i        (rng_flush),
       .req_valid_i    (rng_req_valid_i),
       .req_ready_o    (rng_req_ready_o),
       .req_i          (rng_req_i),

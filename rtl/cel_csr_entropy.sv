@@ -116,8 +116,8 @@ module cel_csr_entropy
 
   assign out_ready = (out_dst_q == RNG_TO_KEYS) ? keys_ready_i : tree_ready_i;
   assign out_free = !out_valid_q || out_ready;
-  assign req_ready_o = !active_q;
-  assign accept = req_valid_i && req_ready_o && !flush_i;
+  assign req_ready_o = !active_q && !flush_i;
+  assign accept = req_valid_i && req_ready_o;
 
   always_comb begin
     if (use_test_q) begin
@@ -146,13 +146,16 @@ module cel_csr_entropy
 
   assign place = active_q && !flush_i && (remain_q != '0) && source_valid && (space != '0);
 
+  // Only bytes placed in this cycle may enter the beat. The buffer storage has
+  // no reset, so its head holds an old word, even one from before a reset,
+  // while the buffer is empty.
   always_comb begin
     logic [31:0] shifted;
     logic [31:0] kept;
     shifted = source_word >> {source_offset, 3'b000};
     kept = '0;
     for (int unsigned b = 0; b < 4; b++) begin
-      if (4'(b) < take) kept[8*b+:8] = shifted[8*b+:8];
+      if (place && 4'(b) < take) kept[8*b+:8] = shifted[8*b+:8];
     end
     placed = {32'b0, kept} << {base, 3'b000};
   end
@@ -237,6 +240,7 @@ module cel_csr_entropy
               (req_valid_i && req_ready_o) |-> (req_i.len != '0 && req_i.len <= 7'(MAX_REQ_BYTES)))
   `CEL_ASSERT(EntropyNoAcceptAfterReset, !live_i |-> !entropy_ready_o)
   `CEL_ASSERT(EntropyFillRange, fill_q <= 4'd8)
+  `CEL_ASSERT(EntropyBeatClean, (acc_q >> {fill_q, 3'b000}) == '0)
   `CEL_ASSERT(EntropyLevelRange, fifo_level <= LEVEL_W'(BUFFER_WORDS))
   `CEL_ASSERT(EntropyTestRange,
               (place && use_test_q) |-> (7'(test_byte_q) + 7'(take) <= 7'(MAX_REQ_BYTES)))
