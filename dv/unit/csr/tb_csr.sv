@@ -258,13 +258,78 @@ module tb;
   // ---------------------------------------------------------------------------
   // ENTROPY HELPERS
   // ---------------------------------------------------------------------------
+  // A word is held until taken, through a reset too. With trng_random set the
+  // words are scrambled, so that an old word ORed into a new one shows.
   int unsigned trng_next = 32'h03020100;
   logic trng_on = 1'b0;
+  logic trng_random = 1'b0;
+  int trng_gap = 0;  // idle cycles after each word
+  int trng_wait = 0;
+  byte trng_bytes[$];  // taken since the last reset, in order
+  int trng_used = 0;
+
   always @(posedge clk) begin
-    if (entropy_valid && entropy_ready) trng_next <= trng_next + 32'h04040404;
-    entropy_valid <= trng_on;
+    if (!rst_n) trng_bytes.delete();
+    if (entropy_valid && entropy_ready) begin
+      for (int b = 0; b < 4; b++) trng_bytes.push_back(entropy_data[8*b+:8]);
+      trng_next <= trng_random ? trng_next * 32'd1664525 + 32'd1013904223 :
+                                 trng_next + 32'h04040404;
+      trng_wait <= trng_gap;
+      entropy_valid <= trng_on && (trng_gap == 0);
+    end else if (trng_wait != 0) begin
+      trng_wait <= trng_wait - 1;
+    end else begin
+      entropy_valid <= entropy_valid || trng_on;
+    end
   end
   assign entropy_data = trng_next;
+
+  // the next bytes taken from the TRNG, in arrival order
+  task automatic check_trng(input string what, input byte got[$], input int len);
+    check({what, " length"}, got.size(), len);
+    foreach (got[i]) begin
+      if (trng_used + i >= trng_bytes.size()) begin
+        $error("%s: byte %0d was never offered by the TRNG", what, i);
+        errors++;
+        break;
+      end
+      check({what, " byte"}, got[i], trng_bytes[trng_used+i]);
+    end
+    trng_used += got.size();
+  endtask
+
+  task automatic check_test(input string what, input byte got[$], input int len, input int first);
+    check({what, " length"}, got.size(), len);
+    foreach (got[i]) check({what, " byte"}, got[i], byte'(first + i));
+  endtask
+
+  task automatic start_job();
+    job_active <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic end_job();
+    job_active <= 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic write_test_registers();
+    for (int j = 0; j < 16; j++) begin
+      wr(12'(12'h100 + 4 * j), {8'(4 * j + 3), 8'(4 * j + 2), 8'(4 * j + 1), 8'(4 * j)});
+      wr(12'(12'h140 + 4 * j), {8'(4 * j + 131), 8'(4 * j + 130), 8'(4 * j + 129), 8'(4 * j + 128)
+         });
+    end
+  endtask
+
+  task automatic release_reset();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (pready || entropy_ready) begin
+      $error("ready in the first cycle after reset");
+      errors++;
+    end
+  endtask
 
   task automatic request(input rng_kind_e kind, input rng_dst_e dst, input int len,
                          output byte got[$]);
@@ -289,25 +354,19 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // SEQUENCE
+  // REGISTERS, LOADS, LIFECYCLE AND ENTROPY
   // ---------------------------------------------------------------------------
-  initial begin
+  task automatic run_regs();
     logic [31:0] r;
     int result, sig, pk, nodes;
     byte got[$];
-    byte expected_byte;
 
     repeat (3) @(posedge clk);
     if (abort_valid !== 1'b0 || ring_reset !== 1'b0) begin
       $error("abort or ring reset requested in reset");
       errors++;
     end
-    rst_n <= 1'b1;
-    @(posedge clk);
-    if (pready || entropy_ready) begin
-      $error("ready in the first cycle after reset");
-      errors++;
-    end
+    release_reset();
 
     // identity, unmapped, strobes
     rd(12'h000, r);
@@ -425,11 +484,7 @@ module tb;
     check("alarm", alarm, 1);
     wr(12'h050, 32'hFF);
     check("alarm cleared", alarm, 0);
-    for (int j = 0; j < 16; j++) begin
-      wr(12'(12'h100 + 4 * j), {8'(4 * j + 3), 8'(4 * j + 2), 8'(4 * j + 1), 8'(4 * j)});
-      wr(12'(12'h140 + 4 * j), {8'(4 * j + 131), 8'(4 * j + 130), 8'(4 * j + 129), 8'(4 * j + 128)
-         });
-    end
+    write_test_registers();
     rd(12'h100, r);
     check("TEST_SEED reads zero", r, 0);
     rd(12'h054, r);
@@ -536,9 +591,173 @@ module tb;
     rd(12'h050, r);
     check("SRAM_DED in a job", r, 8'h02);
     job_active <= 1'b0;
+  endtask
 
-    if (errors == 0) $display("PASS tb_csr");
-    else $fatal(1, "FAIL tb_csr: %0d errors", errors);
+  // ---------------------------------------------------------------------------
+  // SEED SOURCE LATCHED AT JOB START
+  // ---------------------------------------------------------------------------
+  task automatic run_seed_latch();
+    byte got[$];
+    int buffered;
+
+    lc_state <= LC_TEST;
+    release_reset();
+    write_test_registers();
+    trng_random = 1'b1;
+    trng_gap = 2;
+
+    // earlier traffic leaves old words in the buffer storage
+    trng_on <= 1'b1;
+    start_job();
+    request(RNG_SEED, RNG_TO_TREE, 40, got);
+    check_trng("earlier job", got, 40);
+    trng_on <= 1'b0;
+    repeat (10) @(posedge clk);
+    buffered = trng_bytes.size() - trng_used;
+    if (buffered != 0) begin
+      request(RNG_SEED, RNG_TO_TREE, buffered, got);
+      check_trng("buffer drain", got, buffered);
+    end
+    end_job();
+
+    // TRNG silent at job start, TEST_SEEDS set while the seed request waits
+    start_job();
+    check("test_mode at a TRNG job start", test_mode, 0);
+    fork
+      request(RNG_SEED_SK, RNG_TO_KEYS, 32, got);
+      begin
+        repeat (200) @(posedge clk);
+        wr(12'h008, 32'h8);
+        repeat (20) @(posedge clk);
+        check("test_mode after the CTRL write", test_mode, 0);
+        check("no seed beat without entropy", rng_keys_valid, 0);
+        trng_on <= 1'b1;
+      end
+    join
+    check_trng("seed after the CTRL write", got, 32);
+    request(RNG_SALT, RNG_TO_TREE, 32, got);
+    check_trng("salt requested after the CTRL write", got, 32);
+    end_job();
+
+    // test source at job start, TEST_SEEDS cleared within the job
+    trng_on <= 1'b0;
+    start_job();
+    check("test_mode at a test job start", test_mode, 1);
+    request(RNG_SEED_SK, RNG_TO_KEYS, 32, got);
+    check_test("test seed", got, 32, 0);
+    wr(12'h008, 32'h0);
+    check("test_mode after clearing TEST_SEEDS", test_mode, 1);
+    request(RNG_SEED, RNG_TO_TREE, 16, got);
+    check_test("test seed after the CTRL write", got, 16, 0);
+    request(RNG_SALT, RNG_TO_TREE, 32, got);
+    check_test("test salt after the CTRL write", got, 32, 128);
+    end_job();
+
+    // the next job takes the new value, and the test job read no TRNG word
+    trng_on <= 1'b1;
+    start_job();
+    check("test_mode in the next job", test_mode, 0);
+    request(RNG_SALT, RNG_TO_TREE, 20, got);
+    check_trng("next job", got, 20);
+    end_job();
+
+    // a write whose PREADY falls in the job's first cycle applies to the job
+    fork
+      wr(12'h008, 32'h8);
+      begin
+        @(posedge clk iff (psel && penable && !pready));
+        job_active <= 1'b1;
+      end
+    join
+    repeat (2) @(posedge clk);
+    check("test_mode, write ready in the first job cycle", test_mode, 1);
+    end_job();
+
+    // one whose PREADY comes a cycle later applies from the next job
+    fork
+      wr(12'h008, 32'h0);
+      begin
+        @(posedge clk iff (psel && !penable));
+        job_active <= 1'b1;
+      end
+    join
+    repeat (2) @(posedge clk);
+    check("test_mode, write ready in the second job cycle", test_mode, 1);
+    request(RNG_SEED, RNG_TO_TREE, 8, got);
+    check_test("test seed, write ready in the second job cycle", got, 8, 0);
+    end_job();
+    start_job();
+    check("test_mode in the job after", test_mode, 0);
+    end_job();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RESET WITH WORDS BUFFERED
+  // ---------------------------------------------------------------------------
+  task automatic run_entropy_reset();
+    byte got[$];
+
+    release_reset();
+    trng_random = 1'b1;
+    trng_on <= 1'b1;
+    start_job();
+    request(RNG_SEED, RNG_TO_TREE, 24, got);
+    check_trng("before the reset", got, 24);
+
+    // buffer full, a request stalled on its output beat
+    repeat (40) @(posedge clk);
+    check("buffer full before the reset", entropy_ready, 0);
+    rng_keys_ready <= 1'b0;
+    rng_req_valid <= 1'b1;
+    rng_req <= '{kind: RNG_SEED_SK, dst: RNG_TO_KEYS, len: 7'd48};
+    do @(posedge clk); while (!rng_req_ready);
+    rng_req_valid <= 1'b0;
+    repeat (10) @(posedge clk);
+    check("beat stalled before the reset", rng_keys_valid, 1);
+
+    // reset in mid-traffic, with the TRNG offering a word throughout
+    @(negedge clk);
+    rst_n = 1'b0;
+    job_active <= 1'b0;
+    rng_keys_ready <= 1'b1;
+    repeat (2) @(posedge clk);
+    check("entropy_ready in reset", entropy_ready, 0);
+    check("keys beat in reset", rng_keys_valid, 0);
+    check("tree beat in reset", rng_tree_valid, 0);
+    trng_used = 0;
+    trng_gap  = 3;
+    release_reset();
+    check("TRNG word offered in the first cycle", entropy_valid, 1);
+
+    // only words taken after the reset, with the TRNG slower than the requests
+    start_job();
+    request(RNG_SEED, RNG_TO_TREE, 16, got);
+    check_trng("seed after the reset", got, 16);
+    request(RNG_SALT, RNG_TO_TREE, 32, got);
+    check_trng("salt after the reset", got, 32);
+    request(RNG_SEED_SK, RNG_TO_KEYS, 32, got);
+    check_trng("secret seed after the reset", got, 32);
+    end_job();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "regs";
+    case (name)
+      "regs": run_regs();
+      "seed_latch": run_seed_latch();
+      "entropy_reset": run_entropy_reset();
+      default: begin
+        $error("unknown test %s", name);
+        errors++;
+      end
+    endcase
+
+    if (errors == 0) $display("PASS tb_csr %s", name);
+    else $fatal(1, "FAIL tb_csr %s: %0d errors", name, errors);
     $finish;
   end
 
