@@ -137,6 +137,9 @@ module cel_seq
   logic                       fault_valid_q;
 
   logic                       held;
+  logic                       op_keygen;
+  logic                       op_sign;
+  logic                       op_presign;
   logic                       in_start;
   logic                       in_run;
   logic                       in_abort;
@@ -144,6 +147,9 @@ module cel_seq
   logic                       in_result;
   logic                       executing;
 
+  assign op_keygen = (job_q.opcode == 8'(OP_KEYGEN));
+  assign op_sign = (job_q.opcode == 8'(OP_SIGN));
+  assign op_presign = (job_q.opcode == 8'(OP_PRESIGN));
   assign held = (held_q[0] & held_q[1]) | (held_q[0] & held_q[2]) | (held_q[1] & held_q[2]);
   assign written = (written_q[0] & written_q[1]) | (written_q[0] & written_q[2]) |
       (written_q[1] & written_q[2]);
@@ -302,16 +308,53 @@ module cel_seq
   // ---------------------------------------------------------------------------
   job_status_e check_status;
   pc_digits_t  entry_digits;
+  logic        presign_match;
 
   cel_seq_check #(
       .KEY_SLOTS(KEY_SLOTS)
   ) u_check (
-      .job_i       (job_q),
-      .cfg_i       (cfg_i),
-      .set_loaded_i(set_loaded_i),
-      .slot_info_i (slot_info_i),
-      .status_o    (check_status),
-      .entry_o     (entry_digits)
+      .job_i          (job_q),
+      .cfg_i          (cfg_i),
+      .set_loaded_i   (set_loaded_i),
+      .slot_info_i    (slot_info_i),
+      .presign_match_i(presign_match),
+      .status_o       (check_status),
+      .entry_o        (entry_digits)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PRESIGN BINDING
+  // ---------------------------------------------------------------------------
+  logic presign_park;
+  logic presign_discard;
+  logic presign_start_discard;
+  logic presign_parity_error;
+
+  // KEYGEN, PRESIGN and SIGN discard it whatever their outcome, so one
+  // commitment never meets two challenges; so does ZEROIZE_SLOT of its slot.
+  assign presign_start_discard = in_start && (start_count_q == 2'd2) &&
+      ((job_q.opcode inside {8'(OP_KEYGEN), 8'(OP_SIGN), 8'(OP_PRESIGN)}) ||
+       ((job_q.opcode == 8'(OP_ZEROIZE_SLOT)) && presign_valid_o &&
+        (job_q.slot == 8'(presign_slot_o))));
+  assign presign_discard = presign_start_discard || lc_change_i ||
+      (in_abort && (status_q inside {ST_FAULT, ST_ABORTED}));
+  assign presign_park = in_run && advance && (word.kind == UOP_END) && (word.status == ST_OK) &&
+      op_presign;
+
+  cel_seq_presign u_presign (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .park_i        (presign_park && !presign_discard),
+      .discard_i     (presign_discard),
+      .slot_i        (job_q.slot[SLOT_W-1:0]),
+      .set_i         (job_q.set[SET_W-1:0]),
+      .gen_i         (cfg_i.gen),
+      .set_loaded_i  (set_loaded_i),
+      .match_o       (presign_match),
+      .parity_error_o(presign_parity_error),
+      .valid_o       (presign_valid_o),
+      .slot_o        (presign_slot_o),
+      .set_o         (presign_set_o)
   );
 
   always_comb begin
@@ -333,13 +376,6 @@ module cel_seq
   // BRANCH CONDITIONS
   // ---------------------------------------------------------------------------
   logic condition;
-  logic op_keygen;
-  logic op_sign;
-  logic op_presign;
-
-  assign op_keygen = (job_q.opcode == 8'(OP_KEYGEN));
-  assign op_sign = (job_q.opcode == 8'(OP_SIGN));
-  assign op_presign = (job_q.opcode == 8'(OP_PRESIGN));
 
   always_comb begin
     unique case (word.cond)
@@ -384,6 +420,7 @@ module cel_seq
                        (held && status_illegal) || (executing && ((result_q & result_n_q) != '0)) ||
                        (executing && ((result_q | result_n_q) != '1));
   assign own_parity = board_parity_error || cmd_parity_error ||
+                      ((in_start || executing) && presign_parity_error) ||
                       (executing && ((^round_q) != round_parity_q)) ||
                       (executing && ((^cursor_q) != cursor_parity_q)) ||
                       ((in_start || executing) && ((^job_q) != job_parity_q)) ||
@@ -719,10 +756,6 @@ module cel_seq
   assign idle_o = (state_q == JOB_IDLE);
   assign drop_syndrome_o = !idle_o && (op_sign || op_presign);
 
-  // PRESIGN is not programmed yet, so no presign is ever parked
-  assign presign_valid_o = 1'b0;
-  assign presign_slot_o = '0;
-  assign presign_set_o = '0;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -9,6 +9,7 @@ module cel_seq_check
     input  set_cfg_t                     cfg_i,
     input  logic        [PARAM_SETS-1:0] set_loaded_i,
     input  slot_info_t  [ KEY_SLOTS-1:0] slot_info_i,
+    input  logic                         presign_match_i,
     output job_status_e                  status_o,
     output pc_digits_t                   entry_o
 );
@@ -24,6 +25,8 @@ module cel_seq_check
   logic       buffer_ok;
   logic       policy_ok;
   logic       length_ok;
+  logic       use_presign;
+  logic       presign_ok;
   slot_info_t slot;
 
   assign op_keygen = (job_i.opcode == 8'(OP_KEYGEN));
@@ -65,17 +68,21 @@ module cel_seq_check
     end
   end
 
-  assign length_ok = !op_verify || (job_i.sig_len == cfg_i.sig_bytes);
+  assign length_ok   = !op_verify || (job_i.sig_len == cfg_i.sig_bytes);
+  assign use_presign = op_sign && job_i.flags[JOB_FLAG_USE_PRESIGN];
+  assign presign_ok  = !use_presign || presign_match_i;
 
   always_comb begin
     if (!op_built || !set_ok || !slot_ok || !buffer_ok) status_o = ST_BAD_JOB;
     else if (!policy_ok) status_o = ST_KEY_POLICY;
+    else if (!presign_ok) status_o = ST_NO_PRESIGN;
     else if (!length_ok) status_o = ST_INVALID;
     else status_o = ST_OK;
   end
 
   always_comb begin
     if (op_keygen) entry_o = pc_digits(ENTRY_KEYGEN);
+    else if (use_presign) entry_o = pc_digits(ENTRY_SIGN_RESUME);
     else if (op_sign || op_presign) entry_o = pc_digits(ENTRY_SIGN);
     else if (op_verify) entry_o = pc_digits(ENTRY_VERIFY);
     else if (op_import) entry_o = pc_digits(ENTRY_IMPORT);

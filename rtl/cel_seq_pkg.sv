@@ -213,6 +213,7 @@ package cel_seq_pkg;
   localparam int unsigned ENTRY_VERIFY = 20;
   localparam int unsigned ENTRY_KEYGEN = 120;
   localparam int unsigned ENTRY_SIGN = 160;
+  localparam int unsigned ENTRY_SIGN_RESUME = 221;  // message digest, after a parked presign
 
   typedef logic [PC_LEVELS*PC_DIGIT_W-1:0] pc_digits_t;
 

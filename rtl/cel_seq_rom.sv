@@ -46,7 +46,8 @@ module cel_seq_rom
   localparam int unsigned L_S_PATH_NEXT = L_S_PATH + 11;
   localparam int unsigned L_S_DONE = L_S_PATH_NEXT + 1;
   localparam int unsigned L_S_CLEAN = L_S_DONE + 5;
-  localparam int unsigned L_END = L_S_CLEAN + 6;
+  localparam int unsigned L_S_PARK = L_S_CLEAN + 6;
+  localparam int unsigned L_END = L_S_PARK + 1;
 
   if (L_KEYGEN != L_V_FINAL + 19) begin : g_keygen_entry
     $error("KEYGEN entry does not follow the VERIFY program");
@@ -54,6 +55,10 @@ module cel_seq_rom
 
   if (L_SIGN != L_K_CLEAN + 2) begin : g_sign_entry
     $error("SIGN entry does not follow the KEYGEN program");
+  end
+
+  if (L_S_MSG != ENTRY_SIGN_RESUME) begin : g_resume_entry
+    $error("SIGN with a parked presign does not resume at the message digest");
   end
 
   if (L_END > PC_DIGITS * PC_DIGITS * PC_DIGITS) begin : g_rom_size
@@ -633,7 +638,7 @@ module cel_seq_rom
       word_o = u_shake_secret(ABS_TREE_FF, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
       L_S_LAST + 8: word_o = u_tree_sign(TR_EMIT_CMT_IN);
       L_S_LAST + 9: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_DIG_CMT);
-      L_S_LAST + 10: word_o = u_wait(M_TREE | M_SHAKE);
+      L_S_LAST + 10: word_o = u_jump(COND_PRESIGN, 1'b0, L_S_PARK);
 
       // message digest, dig_chall1 and chall1
       L_S_MSG + 0: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_DIG_MSG);
@@ -762,6 +767,9 @@ module cel_seq_rom
       L_S_CLEAN + 3: word_o = u_write_zero(ADDR_SIG, VAL_SIG_BYTES);
       L_S_CLEAN + 4: word_o = u_wait(M_WRITE);
       L_S_CLEAN + 5: word_o = u_jump(COND_ALWAYS, 1'b0, L_CLEAN + 3);
+
+      // PRESIGN parks with everything up to dig_cmt in place
+      L_S_PARK + 0: word_o = u_end(ST_OK);
 
       default: begin
         word_o = '0;
