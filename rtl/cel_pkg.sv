@@ -368,6 +368,7 @@ package cel_pkg;
     tree_side_e side;
     tree_reg_e reg_sel;
     logic to_pack;  // emit towards cel_pack instead of cel_shake
+    logic to_path;  // Sign-side seed towards the Verify side, for verify after sign
     logic [ROUND_W-1:0] round;
   } tree_cmd_t;
 

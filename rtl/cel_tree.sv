@@ -110,8 +110,57 @@ module cel_tree
   logic to_sign;
 
   assign to_sign = (queue_cmd.side != TSIDE_VERIFY);
+
+  // PATH SEEDS
+  // Verify after sign takes each cover node's seed from the Sign-side seed
+  // tree. TR_EMIT_BODY with to_path puts it into this buffer, and the Verify
+  // side then reads it ahead of the node's Merkle value from the parser.
+  logic path_q;
+  logic path_in_valid;
+  logic path_in_ready;
+  logic path_valid;
+  logic path_ready;
+  bs_beat_t path_beat;
+  logic verify_pack_valid;
+  logic verify_pack_ready;
+  bs_beat_t verify_pack;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) path_q <= 1'b0;
+    else if (abort_i) path_q <= 1'b0;
+    else if (sign_valid && sign_ready) path_q <= queue_cmd.to_path;
+  end
+
+  cel_fifo #(
+      .WIDTH($bits(bs_beat_t)),
+      .DEPTH(SEED_W / 64)
+  ) u_path (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (abort_i),
+      .in_valid_i (path_in_valid),
+      .in_ready_o (path_in_ready),
+      .in_data_i  (sign_out),
+      .out_valid_o(path_valid),
+      .out_ready_i(path_ready),
+      .out_data_o (path_beat),
+      .level_o    ()
+  );
+
+  assign path_in_valid = sign_out_valid && path_q && !abort_i;
+  assign verify_pack_valid = path_valid || pack_valid_i;
+  assign path_ready = path_valid && verify_pack_ready;
+  assign pack_ready_o = abort_i || (verify_pack_ready && !path_valid);
+
+  always_comb begin
+    verify_pack = pack_i;
+    if (path_valid) begin
+      verify_pack = path_beat;
+      verify_pack.last = 1'b0;
+    end
+  end
   assign verify_valid = queue_valid && !to_sign && sign_idle;
-  assign sign_valid = queue_valid && to_sign && verify_ready;
+  assign sign_valid   = queue_valid && to_sign && verify_ready;
 
   // VERIFY SIDE
   cel_tree_verify u_verify (
@@ -128,9 +177,9 @@ module cel_tree
       .shake_cmd_ready_i(shake_cmd_ready_i),
       .shake_cmd_o      (verify_shake_cmd),
       .shake_done_i     (shake_done_i),
-      .pack_valid_i     (pack_valid_i),
-      .pack_ready_o     (pack_ready_o),
-      .pack_i           (pack_i),
+      .pack_valid_i     (verify_pack_valid),
+      .pack_ready_o     (verify_pack_ready),
+      .pack_i           (verify_pack),
       .sqz_valid_i      (sqz_valid_i),
       .sqz_ready_o      (verify_sqz_ready),
       .sqz_i            (sqz_i),
@@ -177,7 +226,7 @@ module cel_tree
       .ff_ready_i       (ff_ready_i),
       .ff_o             (sign_ff),
       .out_valid_o      (sign_out_valid),
-      .out_ready_i      (out_ready_i),
+      .out_ready_i      (path_q ? path_in_ready : out_ready_i),
       .out_o            (sign_out),
       .chall2_i         (chall2_i),
       .salt_o           (salt_sign_o),
@@ -196,7 +245,7 @@ module cel_tree
   assign abs_o = sign_abs_valid ? sign_abs : verify_abs;
   assign ff_valid_o = verify_ff_valid || sign_ff_valid;
   assign ff_o = sign_ff_valid ? sign_ff : verify_ff;
-  assign out_valid_o = verify_out_valid || sign_out_valid;
+  assign out_valid_o = verify_out_valid || (sign_out_valid && !path_q);
   assign out_o = sign_out_valid ? sign_out : verify_out;
 
   // RESULTS
@@ -205,6 +254,7 @@ module cel_tree
   assign fault_o = verify_fault || sign_fault;
 
   // ASSERTIONS
+  `CEL_ASSERT_DIS(PathSeedOnly, path_in_valid |-> (sign_out.nbytes == 4'd8), abort_i)
   `CEL_ASSERT(DoneOnce, !(verify_done && sign_done))
   `CEL_ASSERT_DIS(OneSideRuns, !(verify_valid && sign_valid), abort_i)
   `CEL_ASSERT_DIS(SpongeOneOwner, !(verify_shake_valid && sign_shake_valid), abort_i)

@@ -534,7 +534,7 @@ module cel_tree_sign
           end else begin
             state_q <= S_EMIT;
             emit_kind_q <= EK_LEAF;
-            emit_to_pack_q <= cmd_q.to_pack;
+            emit_to_pack_q <= cmd_q.to_pack || cmd_q.to_path;
             emit_secret_q <= !read_merkle_q;
             words_q <= read_merkle_q ? dig_words : seed_words;
           end
