@@ -369,7 +369,9 @@ module cel_seq
     const_d.ds_c3t = DS_W'({cfg_i.desc.t, 1'b0}) + DS_W'(cfg_i.desc.t);
     const_d.round_before_last = ROUND_W'(cfg_i.desc.t - 2'd2);
     const_d.sig_body_addr = job_q.sig_addr + AXI_ADDR_W'(const_d.lb6);
-    const_d.sig_body_len = job_q.sig_len - LEN_W'(const_d.lb6);
+    // VERIFY starts only when sig_len equals sig_bytes, and verify after sign
+    // reads back exactly sig_bytes
+    const_d.sig_body_len = cfg_i.sig_bytes - LEN_W'(const_d.lb6);
   end
 
   // ---------------------------------------------------------------------------

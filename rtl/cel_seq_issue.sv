@@ -183,6 +183,7 @@ module cel_seq_issue
         side: word_i.side,
         reg_sel: word_i.reg_sel,
         to_pack: word_i.to_dma,
+        to_path: word_i.to_path,
         round: round
     };
 

@@ -161,6 +161,7 @@ package cel_seq_pkg;
     logic                            field_z;
     logic                            to_dma;   // also the tree's to_pack
     logic                            zero;     // write: zero bytes, nothing taken from the stream
+    logic                            to_path;  // tree: seed towards the Verify side
     logic                            restart;  // cursor: restart at len0 instead of advancing
     tree_side_e                      side;
     tree_reg_e                       reg_sel;
@@ -211,9 +212,9 @@ package cel_seq_pkg;
   localparam int unsigned ENTRY_IMPORT = 2;
   localparam int unsigned ENTRY_CLEAN = 14;
   localparam int unsigned ENTRY_VERIFY = 20;
-  localparam int unsigned ENTRY_KEYGEN = 120;
-  localparam int unsigned ENTRY_SIGN = 160;
-  localparam int unsigned ENTRY_SIGN_RESUME = 221;  // message digest, after a parked presign
+  localparam int unsigned ENTRY_KEYGEN = 123;
+  localparam int unsigned ENTRY_SIGN = 163;
+  localparam int unsigned ENTRY_SIGN_RESUME = 224;  // message digest, after a parked presign
 
   typedef logic [PC_LEVELS*PC_DIGIT_W-1:0] pc_digits_t;
 

@@ -20,7 +20,7 @@ module cel_seq_rom
   localparam int unsigned L_V_EMPTY = L_V_HEADER + 14;
   localparam int unsigned L_V_CHALL = L_V_EMPTY + 1;
   localparam int unsigned L_V_ROUND = L_V_CHALL + 14;
-  localparam int unsigned L_V_HIDDEN = L_V_ROUND + 17;
+  localparam int unsigned L_V_HIDDEN = L_V_ROUND + 18;
   localparam int unsigned L_V_LEAF = L_V_HIDDEN + 9;
   localparam int unsigned L_V_FINAL = L_V_LEAF + 7;
   localparam int unsigned L_KEYGEN = ENTRY_KEYGEN;
@@ -42,14 +42,17 @@ module cel_seq_rom
   localparam int unsigned L_S_OUT_NODE = L_S_OUT + 14;
   localparam int unsigned L_S_OUT_NEXT = L_S_OUT_NODE + 8;
   localparam int unsigned L_S_TAIL = L_S_OUT_NEXT + 1;
-  localparam int unsigned L_S_PATH = L_S_TAIL + 4;
+  localparam int unsigned L_S_ACCEPT = L_S_TAIL + 3;
+  localparam int unsigned L_S_PATH = L_S_TAIL + 5;
   localparam int unsigned L_S_PATH_NEXT = L_S_PATH + 11;
   localparam int unsigned L_S_DONE = L_S_PATH_NEXT + 1;
   localparam int unsigned L_S_CLEAN = L_S_DONE + 5;
   localparam int unsigned L_S_PARK = L_S_CLEAN + 6;
-  localparam int unsigned L_END = L_S_PARK + 1;
+  localparam int unsigned L_S_VAS = L_S_PARK + 1;
+  localparam int unsigned L_VAS_SEED = L_S_VAS + 3;
+  localparam int unsigned L_END = L_VAS_SEED + 6;
 
-  if (L_KEYGEN != L_V_FINAL + 19) begin : g_keygen_entry
+  if (L_KEYGEN != L_V_FINAL + 21) begin : g_keygen_entry
     $error("KEYGEN entry does not follow the VERIFY program");
   end
 
@@ -262,6 +265,13 @@ module cel_seq_rom
     return w;
   endfunction
 
+  function automatic uword_t u_tree_path(input tree_op_e op, input tree_reg_e reg_sel);
+    uword_t w;
+    w = u_tree_sign_reg(op, reg_sel);
+    w.to_path = 1'b1;
+    return w;
+  endfunction
+
   function automatic uword_t u_tree_out(input tree_op_e op, input tree_reg_e reg_sel);
     uword_t w;
     w = u_tree_sign_reg(op, reg_sel);
@@ -428,24 +438,25 @@ module cel_seq_rom
       L_V_ROUND + 1: word_o = lp(u_wait(M_TREE));
       L_V_ROUND + 2: word_o = lp(u_tree(TR_COVER_QUERY, TREG_SALT));
       L_V_ROUND + 3: word_o = lp(u_wait(M_TREE));
-      L_V_ROUND + 4: word_o = lp(u_tree(TR_ROUND_SEED, TREG_SALT));
-      L_V_ROUND + 5: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_V_ROUND + 7));
-      L_V_ROUND + 6: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB3));
-      L_V_ROUND + 7: word_o = lp(u_wait(M_TREE));
-      L_V_ROUND + 8:
+      L_V_ROUND + 4: word_o = lp(u_jump(COND_SIGNING, 1'b0, L_VAS_SEED));
+      L_V_ROUND + 5: word_o = lp(u_tree(TR_ROUND_SEED, TREG_SALT));
+      L_V_ROUND + 6: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_V_ROUND + 8));
+      L_V_ROUND + 7: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB3));
+      L_V_ROUND + 8: word_o = lp(u_wait(M_TREE));
+      L_V_ROUND + 9:
       word_o = lp(u_shake(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
-      L_V_ROUND + 9: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
-      L_V_ROUND + 10: word_o = lp(u_tree(TR_CAPTURE, TREG_CMT1));
-      L_V_ROUND + 11: word_o = lp(u_arith(AR_RESPONSE));
-      L_V_ROUND + 12: word_o = lp(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND));
-      L_V_ROUND + 13: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
-      L_V_ROUND + 14:
+      L_V_ROUND + 10: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
+      L_V_ROUND + 11: word_o = lp(u_tree(TR_CAPTURE, TREG_CMT1));
+      L_V_ROUND + 12: word_o = lp(u_arith(AR_RESPONSE));
+      L_V_ROUND + 13: word_o = lp(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND));
+      L_V_ROUND + 14: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+      L_V_ROUND + 15:
       word_o = lp(
         u_shake(
           ABS_TREE_FF, DSEL_CROUND, SQZ_FIFO_Z, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
       );
-      L_V_ROUND + 15: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
-      L_V_ROUND + 16: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_V_LEAF));
+      L_V_ROUND + 16: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
+      L_V_ROUND + 17: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_V_LEAF));
 
       // unrevealed round: y, v and cmt_1 from the body, then cmt_0
       L_V_HIDDEN + 0: word_o = lp(u_wait(M_PACK));
@@ -485,10 +496,12 @@ module cel_seq_rom
       L_V_FINAL + 12: word_o = u_wait(M_PACK);
       L_V_FINAL + 13: word_o = u_tree(TR_COMPARE, TREG_SALT);
       L_V_FINAL + 14: word_o = u_wait(M_TREE | M_READ);
-      L_V_FINAL + 15: word_o = u_jump(COND_INVALID, 1'b0, L_V_FINAL + 18);
-      L_V_FINAL + 16: word_o = u_jump(COND_EQUAL, 1'b1, L_V_FINAL + 18);
-      L_V_FINAL + 17: word_o = u_end(ST_OK);
-      L_V_FINAL + 18: word_o = u_end(ST_INVALID);
+      L_V_FINAL + 15: word_o = u_jump(COND_INVALID, 1'b0, L_V_FINAL + 19);
+      L_V_FINAL + 16: word_o = u_jump(COND_EQUAL, 1'b1, L_V_FINAL + 19);
+      L_V_FINAL + 17: word_o = u_jump(COND_SIGNING, 1'b0, L_S_ACCEPT);
+      L_V_FINAL + 18: word_o = u_end(ST_OK);
+      L_V_FINAL + 19: word_o = u_jump(COND_SIGNING, 1'b0, L_CLEAN);
+      L_V_FINAL + 20: word_o = u_end(ST_INVALID);
 
       // KEYGEN: seed_sk into the slot
       L_KEYGEN + 0: word_o = u_key(KEY_STORE_SK);
@@ -735,8 +748,9 @@ module cel_seq_rom
       // zero tail, then the seed half of every node pair
       L_S_TAIL + 0: word_o = u_jump(COND_TAIL_EMPTY, 1'b0, L_S_TAIL + 2);
       L_S_TAIL + 1: word_o = u_write_zero(ADDR_CURSOR, VAL_SIG_TAIL);
-      L_S_TAIL + 2: word_o = u_cursor(1'b1, VAL_LB6);
-      L_S_TAIL + 3: word_o = u_loop_start();
+      L_S_TAIL + 2: word_o = u_jump(COND_VERIFY_AFTER, 1'b0, L_S_VAS);
+      L_S_TAIL + 3: word_o = u_cursor(1'b1, VAL_LB6);
+      L_S_TAIL + 4: word_o = u_loop_start();
 
       L_S_PATH + 0: word_o = lp(u_jump(COND_REVEALED, 1'b0, L_S_PATH + 3));
       L_S_PATH + 1: word_o = lp(u_cursor(1'b0, VAL_RESP_BYTES));
@@ -770,6 +784,20 @@ module cel_seq_rom
 
       // PRESIGN parks with everything up to dig_cmt in place
       L_S_PARK + 0: word_o = u_end(ST_OK);
+
+      // Verify after sign reads the signature back once every write has its
+      // response, and re-expands the matrices. A rejection ends as a fault.
+      L_S_VAS + 0: word_o = u_wait(M_ALL);
+      L_S_VAS + 1: word_o = u_mat(MAT_TAG_CLEAR);
+      L_S_VAS + 2: word_o = u_jump(COND_ALWAYS, 1'b0, L_VERIFY);
+
+      // path seed of a cover node from the Sign-side seed tree
+      L_VAS_SEED + 0: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_VAS_SEED + 4));
+      L_VAS_SEED + 1: word_o = lp(u_tree_path(TR_EMIT_BODY, TREG_SEED));
+      L_VAS_SEED + 2: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_DROP, 1'b0, VAL_LB));
+      L_VAS_SEED + 3: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2));
+      L_VAS_SEED + 4: word_o = lp(u_tree(TR_ROUND_SEED, TREG_SALT));
+      L_VAS_SEED + 5: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_V_ROUND + 8));
 
       default: begin
         word_o = '0;
