@@ -49,6 +49,8 @@ module cel_dma
     output logic                            wr_idle_o,
     // no transfer outstanding on any channel
     output logic                            idle_o,
+    // a data transfer waits on the bus, with no read beat waiting for its consumer
+    output logic                            bus_wait_o,
     // an R beat or B response that no data command of the job can take
     output logic                            bus_error_o,
     // AXI4 manager
@@ -362,6 +364,10 @@ module cel_dma
   assign wr_idle_o = data_wr_idle && wr_data_idle;
   assign idle_o = desc_idle && data_rd_idle && rd_track_idle && cpl_idle && data_wr_idle &&
       wr_track_idle;
+
+  // A read beat held for its consumer, or a write waiting for its bytes, is
+  // a wait on a unit, so the sequencer's watchdog counts through it.
+  assign bus_wait_o = (data_rd_busy && !data_valid) || !wr_data_idle;
 
   // ASSERTIONS
   `CEL_ASSERT(

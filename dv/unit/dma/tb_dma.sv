@@ -74,6 +74,7 @@ module tb;
       .wr_error_o      (wr_error),
       .wr_idle_o       (wr_idle),
       .idle_o          (idle),
+      .bus_wait_o      (),
       .bus_error_o     (bus_error),
       .m_axi_awid_o    (awid),
       .m_axi_awaddr_o  (awaddr),
