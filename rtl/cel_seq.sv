@@ -80,6 +80,9 @@ module cel_seq
     input  logic                            wr_done_i,
     input  logic                            wr_error_i,
     input  logic                            wr_idle_i,
+    // the watchdog pauses only while the DMA waits on the bus or random bytes are awaited
+    input  logic                            dma_bus_wait_i,
+    input  logic                            rng_wait_i,
     // faults
     input  fault_t                          unit_fault_i,
     output logic                            fault_valid_o,
@@ -642,9 +645,10 @@ module cel_seq
       start_count_q <= in_start ? start_count_q + 1'b1 : '0;
       abort_count_q  <= (in_abort && (abort_count_q != 2'd3)) ? abort_count_q + 1'b1 :
                         (in_abort ? abort_count_q : '0);
-      // the watchdog is held while a data transfer is outstanding
+      // A slow bus or a TRNG that stops must not end the job, so the
+      // watchdog holds while the DMA waits on the bus or random bytes are due.
       if (!executing || advance || (state_d != state_q)) watchdog_q <= '0;
-      else if (empty[UNIT_READ] && empty[UNIT_WRITE]) watchdog_q <= watchdog_q + 1'b1;
+      else if (!dma_bus_wait_i && !rng_wait_i) watchdog_q <= watchdog_q + 1'b1;
     end
   end
 

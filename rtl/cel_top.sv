@@ -306,6 +306,8 @@ module cel_top
   logic                                                                v_show_buffer;
   logic                                                                s_keygen;
   logic                                                                drop_syndrome;
+  logic                                                                dma_bus_wait;
+  logic                                                                rng_wait;
   logic                                                                arith_s_any_valid;
   logic                                                                arith_s_any_ready;
   logic                                                                keys_s_in_ready;
@@ -342,6 +344,10 @@ module cel_top
     unit_fault.sram_ded = arith_fault | mat_fault | keys_fault;
     unit_fault.parity = tree_fault;  // reference-tree parity
   end
+
+  // a request or a unit waiting for random bytes
+  assign rng_wait = (rng_req_valid & ~rng_req_ready) | (rng_tree_ready & ~rng_tree_valid) |
+      (rng_keys_ready & ~rng_keys_valid);
 
   // KeyGen's syndrome goes to the key slot, every other s output to the
   // packer. Sign recomputes e the same way and drops the syndrome.
@@ -517,6 +523,7 @@ module cel_top
       .wr_idle_o       (wr_idle),
       .bus_error_o     (dma_bus_error),
       .idle_o          (dma_idle),
+      .bus_wait_o      (dma_bus_wait),
       .m_axi_awid_o    (m_axi_awid_o),
       .m_axi_awaddr_o  (m_axi_awaddr_o),
       .m_axi_awlen_o   (m_axi_awlen_o),
@@ -615,6 +622,8 @@ module cel_top
       .wr_done_i         (wr_done),
       .wr_error_i        (wr_error),
       .wr_idle_i         (wr_idle),
+      .dma_bus_wait_i    (dma_bus_wait),
+      .rng_wait_i        (rng_wait),
       .unit_fault_i      (unit_fault),
       .fault_valid_o     (seq_fault_valid),
       .fault_o           (seq_fault),
