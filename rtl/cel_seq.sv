@@ -117,7 +117,6 @@ module cel_seq
   logic                       held_d;
   job_t                       job_q;
   job_const_t                 const_q;
-  job_const_t                 const_d;
   logic        [    D3_W-1:0] status_code_q;  // status as a distance-three code
   job_status_e                status_q;
   job_status_e                status_d;
@@ -129,13 +128,6 @@ module cel_seq
   logic        [         2:0] written_q;  // a signature write was issued, three copies
   logic                       written;
   logic        [        15:0] watchdog_q;
-  logic        [         2:0] result_q;  // tag hit, equal, invalid
-  logic        [         2:0] result_n_q;  // complement copy
-  logic                       job_parity_q;
-  logic                       const_parity_q;
-  logic                       arm_mat_q;
-  logic                       arm_tree_q;
-  logic                       arm_pack_q;
   fault_t                     fault_q;
   logic                       fault_valid_q;
 
@@ -360,22 +352,49 @@ module cel_seq
       .set_o         (presign_set_o)
   );
 
-  always_comb begin
-    logic [8:0] lambda_bytes;
-    lambda_bytes = 9'(cfg_i.lambda_bytes);
-    const_d.lb2 = 8'(lambda_bytes << 1);
-    const_d.lb3 = 8'(lambda_bytes + (lambda_bytes << 1));
-    const_d.lb6 = 9'((lambda_bytes + (lambda_bytes << 1)) << 1);
-    const_d.v_elems = 15'(cfg_i.desc.k) * 15'(cfg_i.n_minus_k);
-    const_d.w_elems = 15'(cfg_i.desc.m) * 15'(cfg_i.n_minus_m);
-    const_d.ds_round_base = DS_W'({cfg_i.desc.t, 1'b0}) - 1'b1;
-    const_d.ds_c3t = DS_W'({cfg_i.desc.t, 1'b0}) + DS_W'(cfg_i.desc.t);
-    const_d.round_before_last = ROUND_W'(cfg_i.desc.t - 2'd2);
-    const_d.sig_body_addr = job_q.sig_addr + AXI_ADDR_W'(const_d.lb6);
-    // VERIFY starts only when sig_len equals sig_bytes, and verify after sign
-    // reads back exactly sig_bytes
-    const_d.sig_body_len = cfg_i.sig_bytes - LEN_W'(const_d.lb6);
-  end
+  logic job_parity_error;
+  logic const_parity_error;
+
+  cel_seq_job u_job (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .load_i              ((state_q == JOB_IDLE) && job_valid_i),
+      .job_i               (job_i),
+      .start_i             (in_start),
+      .start_end_i         (in_start && (start_count_q == 2'd2)),
+      .cfg_i               (cfg_i),
+      .job_o               (job_q),
+      .const_o             (const_q),
+      .job_parity_error_o  (job_parity_error),
+      .const_parity_error_o(const_parity_error)
+  );
+
+  // query results
+  logic result_tag_hit;
+  logic result_equal;
+  logic result_invalid;
+  logic result_armed;
+  logic result_illegal;
+
+  cel_seq_result u_result (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .executing_i   (executing),
+      .issue_i       (issue),
+      .unit_i        (word.unit),
+      .op_i          (word.op),
+      .mat_done_i    (done[UNIT_MAT]),
+      .tree_done_i   (done[UNIT_TREE]),
+      .pack_done_i   (done[UNIT_PACK]),
+      .mat_tag_hit_i (mat_tag_hit_i),
+      .tree_equal_i  (tree_equal_i),
+      .pack_invalid_i(pack_invalid_i),
+      .tag_hit_o     (result_tag_hit),
+      .equal_o       (result_equal),
+      .invalid_o     (result_invalid),
+      .armed_o       (result_armed),
+      .illegal_o     (result_illegal)
+  );
 
   // ---------------------------------------------------------------------------
   // BRANCH CONDITIONS
@@ -384,10 +403,10 @@ module cel_seq
 
   always_comb begin
     unique case (word.cond)
-      COND_TAG_HIT:      condition = result_q[0];
+      COND_TAG_HIT:      condition = result_tag_hit;
       COND_REVEALED:     condition = chall2_i[round_q];
-      COND_EQUAL:        condition = result_q[1];
-      COND_INVALID:      condition = result_q[2];
+      COND_EQUAL:        condition = result_equal;
+      COND_INVALID:      condition = result_invalid;
       COND_VARIANT_G:    condition = (cfg_i.desc.variant == VARIANT_RSDPG);
       COND_MSG_EMPTY:    condition = (job_q.msg_len == '0);
       COND_FAULT:        condition = (status_q == ST_FAULT);
@@ -422,14 +441,13 @@ module cel_seq
       (pc_illegal || loop_illegal || (word.kind == UOP_TRAP) ||
        (word.in_loop != (loop_q != LOOP_OFF)));
   assign own_illegal = state_illegal || exec_illegal || (executing && board_count_error) ||
-                       (held && status_illegal) || (executing && ((result_q & result_n_q) != '0)) ||
-                       (executing && ((result_q | result_n_q) != '1));
+                       (held && status_illegal) || result_illegal;
   assign own_parity = board_parity_error || cmd_parity_error ||
                       ((in_start || executing) && presign_parity_error) ||
                       (executing && ((^round_q) != round_parity_q)) ||
                       (executing && ((^cursor_q) != cursor_parity_q)) ||
-                      ((in_start || executing) && ((^job_q) != job_parity_q)) ||
-                      (executing && ((^const_q) != const_parity_q));
+                      ((in_start || executing) && job_parity_error) ||
+                      (executing && const_parity_error);
   assign own_watchdog = executing && (watchdog_q == '1);
   assign own_fault = own_illegal || own_parity || own_watchdog;
   assign any_fault = own_fault || (unit_fault_i != '0);
@@ -652,75 +670,7 @@ module cel_seq
     end
   end
 
-  // job descriptor and constants
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_q          <= '0;
-      job_parity_q   <= 1'b0;
-      const_q        <= '0;
-      const_parity_q <= 1'b0;
-    end else begin
-      if (state_q == JOB_IDLE && job_valid_i) begin
-        job_q        <= job_i;
-        job_parity_q <= ^job_i;
-      end
-      // The parity is taken from const_q one cycle behind it. The start lasts
-      // three cycles on steady inputs, so both settle before the first check.
-      if (in_start) begin
-        const_q        <= const_d;
-        const_parity_q <= ^const_q;
-      end
-    end
-  end
 
-  // results of MAT_TAG_CHECK, TR_COVER_QUERY, TR_COMPARE and PK_PARSE_END
-  logic arm_mat;
-  logic arm_tree;
-  logic arm_pack;
-
-  assign arm_mat = issue && (word.unit == UNIT_MAT) && (word.op == 4'(MAT_TAG_CHECK));
-  assign arm_tree = issue && (word.unit == UNIT_TREE) &&
-                    ((word.op == 4'(TR_COVER_QUERY)) || (word.op == 4'(TR_COMPARE)));
-  assign arm_pack = issue && (word.unit == UNIT_PACK) && (word.op == 4'(PK_PARSE_END));
-
-  // Arming sets the safe answer (miss, not equal, invalid), so a lost capture
-  // can never accept a signature.
-  logic [2:0] result_d;
-
-  always_comb begin
-    result_d = result_q;
-    if (arm_mat) result_d[0] = 1'b0;
-    if (arm_tree) result_d[1] = 1'b0;
-    if (arm_pack) result_d[2] = 1'b1;
-    if (arm_mat_q && done[UNIT_MAT]) result_d[0] = mat_tag_hit_i;
-    if (arm_tree_q && done[UNIT_TREE]) result_d[1] = tree_equal_i;
-    if (arm_pack_q && done[UNIT_PACK]) result_d[2] = pack_invalid_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_q   <= 3'b100;
-      result_n_q <= 3'b011;
-      arm_mat_q  <= 1'b0;
-      arm_tree_q <= 1'b0;
-      arm_pack_q <= 1'b0;
-    end else if (!executing) begin
-      result_q   <= 3'b100;
-      result_n_q <= 3'b011;
-      arm_mat_q  <= 1'b0;
-      arm_tree_q <= 1'b0;
-      arm_pack_q <= 1'b0;
-    end else begin
-      result_q   <= result_d;
-      result_n_q <= ~result_d;
-      if (arm_mat) arm_mat_q <= 1'b1;
-      else if (done[UNIT_MAT]) arm_mat_q <= 1'b0;
-      if (arm_tree) arm_tree_q <= 1'b1;
-      else if (done[UNIT_TREE]) arm_tree_q <= 1'b0;
-      if (arm_pack) arm_pack_q <= 1'b1;
-      else if (done[UNIT_PACK]) arm_pack_q <= 1'b0;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -735,25 +685,17 @@ module cel_seq
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
+  logic [LEN_W-1:0] out_bytes;
+
   assign job_ready_o = (state_q == JOB_IDLE);
   assign result_valid_o = in_result;
-  assign result_o = '{
-          status: status_q,
-          out_bytes:
-          (
-          status_q != ST_OK
-          ) ?
-          '0
-          :
-          op_keygen
-          ?
-          LEN_W'(cfg_i.pk_bytes)
-          :
-          op_sign
-          ?
-          cfg_i.sig_bytes
-          : '0
-      };
+  always_comb begin
+    out_bytes = '0;
+    if (status_q == ST_OK && op_keygen) out_bytes = LEN_W'(cfg_i.pk_bytes);
+    if (status_q == ST_OK && op_sign) out_bytes = cfg_i.sig_bytes;
+  end
+
+  assign result_o = '{status: status_q, out_bytes: out_bytes};
   assign job_set_o = job_q.set[SET_W-1:0];
   assign job_active_o = (state_q != JOB_IDLE);
   assign unit_abort_o = in_abort;
@@ -779,7 +721,6 @@ module cel_seq
   end
 
   `CEL_ASSERT(SeqOneJobAtATime, jobs_open_q <= 2'd1)
-  `CEL_ASSERT(SeqConstSteady, (in_start && start_count_q == 2'd2) |-> (const_d == const_q))
   `CEL_ASSERT(SeqOneResultPerJob, (result_valid_o && result_ready_i) |-> (jobs_open_q == 2'd1))
   `CEL_ASSERT(SeqAcceptOnlyIdle, (job_valid_i && job_ready_o) |-> (jobs_open_q == 2'd0))
   `CEL_ASSERT(SeqAbortFourCycles, $rose(unit_abort_o) |-> unit_abort_o [* 4])
@@ -787,7 +728,7 @@ module cel_seq
       SeqIdleNoCommand,
       idle_o |-> !(key_cmd_valid_o || shake_cmd_valid_o || sample_cmd_valid_o || arith_cmd_valid_o || mat_cmd_valid_o || tree_cmd_valid_o || pack_cmd_valid_o || rd_cmd_valid_o || wr_cmd_valid_o || rng_req_valid_o))
   `CEL_ASSERT(SeqResultAfterEmpty, (in_run && (state_d == JOB_RESULT)) |-> (empty == '1))
-  `CEL_ASSERT(SeqResultCommandAlone, (arm_mat || arm_tree || arm_pack) |-> empty[word.unit])
+  `CEL_ASSERT(SeqResultCommandAlone, result_armed |-> empty[word.unit])
   `CEL_ASSERT_HANDSHAKE(SeqResultHold, result_valid_o, result_ready_i, result_o, 1'b0)
   `CEL_ASSERT_KNOWN(SeqResultValidKnown, result_valid_o)
   `CEL_ASSERT_KNOWN(SeqAbortKnown, unit_abort_o)
