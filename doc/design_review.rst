@@ -47,7 +47,7 @@ so.
      - Verify-after-sign checked a signature already in host memory, so an upset could publish (y, v) of a revealed round.
      - high
      - The path is written last, after the check accepts, from the on-chip seed tree. Round counters and reference-tree bits carry parity.
-     - ``tree_parity``, ``tree_sign_faults`` (reference-tree upsets during the build, unit); path order not built yet (Sign program)
+     - ``tree_parity``, ``tree_sign_faults`` (reference-tree upsets during the build, unit); ``top_sign`` checks the signature bytes with verify after sign, but no test checks the order of the writes
    * - R7
      - A lifecycle change wiped only the slots; a running SIGN kept e and could switch seed source; a presign survived; slot policy was random after power-up.
      - high
@@ -62,12 +62,12 @@ so.
      - A SIGN with use-presign that ends in BUS_ERROR keeps the presign bound, so a retry gives two challenges on one commitment.
      - high
      - A SIGN with use-presign consumes the presign whatever its outcome.
-     - not built yet (presign)
+     - ``top_r10_presign_parked`` (a second SIGN with use presign ends with NO_PRESIGN); no test ends one with BUS_ERROR
    * - R10
      - Any VERIFY between PRESIGN and SIGN destroyed the presign, because Verify wrote the tree memories.
      - medium
      - Verify rebuilds leaves and the root depth first with stacks and its own registers, and touches neither tree memory nor the e' store.
-     - ``tree_sign_small`` (Verify cases between the Sign-side build, the root and the path release, unit); ``top_r10_presign_parked`` (listed known issue until PRESIGN exists)
+     - ``tree_sign_small`` (Verify cases between the Sign-side build, the root and the path release, unit); ``top_r10_presign_parked``
    * - R11
      - IMPORT_PK reads a buffer that the previous KEYGEN wrote while those writes are still unacknowledged.
      - medium

@@ -539,6 +539,12 @@ The signature is exactly sig_bytes long:
 
 #. zero bytes up to sig_bytes (3 LB for each node pair below nodes_max).
 
+A SIGN writes only the first sig_bytes bytes of its buffer. It writes the
+header, the body without the seed halves of the node pairs, and the zero
+tail first, and the seed halves last. With verify after sign, the seed
+halves are written only after the check has accepted, so until then the
+buffer holds its old bytes there.
+
 Verify
 ~~~~~~
 
@@ -731,12 +737,18 @@ Presign
 ~~~~~~~
 
 PRESIGN runs Sign up to dig_cmt and parks it in the single presign slot, bound
-to (slot, set, set generation). A SIGN with use presign takes the parked
-commitments when the binding matches, and ends with NO_PRESIGN otherwise.
-That SIGN consumes the presign whatever its outcome. VERIFY, IMPORT_PK and
-ZEROIZE_SLOT of another slot leave a parked presign in place. KEYGEN, PRESIGN
-and SIGN without use presign discard it, and so does every job that ends with
-FAULT or ABORTED, before working memory is cleared.
+to (slot, set, set generation). A PRESIGN ends with OK and zero output bytes.
+A SIGN with use presign takes the parked commitments when the binding
+matches, and ends with NO_PRESIGN otherwise. With the same seed and salt its
+signature equals that of a plain SIGN. That SIGN consumes the presign
+whatever its outcome. VERIFY, IMPORT_PK and ZEROIZE_SLOT of another slot
+leave a parked presign in place. KEYGEN, PRESIGN and SIGN without use presign
+discard it, and so does every job that ends with FAULT or ABORTED, before
+working memory is cleared. KEYGEN, PRESIGN and SIGN discard it when they
+start, even if they then end with BAD_JOB or KEY_POLICY. ZEROIZE_SLOT of the
+bound slot, a load of the bound set (from the moment the load starts,
+whatever its result) and a lifecycle change discard it too. The PRESIGN
+register shows the binding.
 
 Faults and abort
 ~~~~~~~~~~~~~~~~
@@ -765,8 +777,13 @@ in ALARM_CAUSE. A fault outside a job does the same. The seed source is
 latched when a job starts.
 
 Signing may run Verify on its own signature before completing (flag verify
-after sign). The path seeds are written only when that check accepts; if it
-rejects, the job ends with FAULT.
+after sign). The check reads the signature back from host memory once every
+write has its response, expands V^T and W again whatever the matrix cache
+holds, and takes the path seeds from the engine's own seed tree. The path
+seeds are written only when that check accepts; if it rejects, the job ends
+with FAULT like any other fault of a signing job: the bytes written are
+overwritten with zeros, zero output bytes are reported and the job's slot is
+zeroized.
 
 Entropy
 -------
@@ -774,7 +791,9 @@ Entropy
 The TRNG port delivers 32-bit words, used low byte first in the order they
 arrive. KEYGEN takes 2 LB bytes, SIGN and PRESIGN take LB bytes for the seed
 and then 2 LB bytes for the salt. With CTRL.TEST_SEEDS set while the lifecycle
-is TEST, the test registers are used instead and the TRNG is not read.
+is TEST, the test registers are used instead and the TRNG is not read. A job
+that waits for TRNG words waits for as long as they take; it never ends with
+FAULT for that, and an abort still ends it.
 
 Timing figures
 --------------

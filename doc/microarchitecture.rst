@@ -63,16 +63,35 @@ cel_seq
 cel_seq takes a job from cel_jobq, validates it (the order of checks is in
 the interface specification), runs its microcode program and returns one
 result. A microcode word issues one command to one unit, or waits, or
-branches. The scoreboard counts the commands issued to each unit and not yet
-done; a wait names the units that must reach zero. Every wait on a unit has a
-watchdog of 65,536 cycles; a wait on the DMA has none. The program counter,
-the job state and the loop state are encoded at distance three
-(``D3_CODE``); the round counter and the scoreboard counts carry parity checked
-on use. Any of these faults, or a unit fault, ends the job with FAULT.
+branches, or moves the signature write cursor. The scoreboard counts the
+commands issued to each unit and not yet done; a wait names the units that
+must reach zero. A word whose ``prev`` bit is set issues its command for round
+``round - 1``, which is how both Sign loops finish one round while the next
+one starts.
+
+The program counter is three base-15 digits, each held as a ``D3_CODE`` word,
+so the ROM has room for 3,375 words (about 320 are used). The job state and
+the loop state are encoded at distance three as well. The round counter, the
+write cursor, the scoreboard counts, the command holding registers, the job
+descriptor and its derived constants, and the presign binding carry parity
+checked on use. The query results (tag hit, equal, invalid) are kept with a
+complement copy.
+
+Every wait, and every command that its unit does not take, has a watchdog of
+65,536 cycles. The count pauses only while the DMA waits on the bus
+(``bus_wait_o`` of cel_dma: a data read with no beat held for its consumer, or
+a data write burst waiting for its address, data or response) or while random
+bytes are due, so a slow bus or a TRNG that stops never ends a job, while a
+unit that stops consuming a read is caught. Any of these faults, or a unit
+fault, ends the job with FAULT.
 
 On a fault, a firmware abort or a bus error, cel_seq raises ``unit_abort_o``
 for four cycles, waits for ``wr_idle_i`` and the DMA to drain, clears working
-memory where the job held secrets, and returns the status.
+memory where the job held secrets, and returns the status. For KEYGEN, SIGN
+and PRESIGN the clean-up runs after a bus error too. For SIGN and PRESIGN it
+also zeroes the chall1 memory and result buffers (AR_CLEAR), zeroizes the
+job's slot, and, if the job issued any signature write, writes ``sig_bytes``
+zero bytes over the signature buffer with a zero-fill DMA write.
 
 VERIFY program
 ~~~~~~~~~~~~~~
@@ -129,6 +148,94 @@ LB is ``cfg.lambda_bytes``, ``nv`` is ``cfg.v_count``, ``H(i)`` is
 cel_tree issues its own sponge commands while it runs TR_ROUND_SEED, TR_LEAF
 and TR_ROOT (and on the Sign side TR_SEED_LEAVES and TR_TREE_ROOT). To avoid a deadlock at the sponge, cel_seq issues no sponge
 command while one of these is queued or running in cel_tree.
+
+SIGN program
+~~~~~~~~~~~~
+
+Shake commands use ``secret = 1`` except for the message digest. The DMA
+writes of the signature are issued at ``sig_addr`` plus the write cursor.
+
+#. Validate. The slot must hold a key with policy sign and verify for the
+   job's set and generation (KEY_POLICY), and ``sig_len`` must be at least
+   ``sig_bytes`` (BAD_JOB).
+#. KEY_SELECT and the matrix cache as in VERIFY.
+#. seed_e: TR_CAPTURE(SEED_E), KEY_READ_SK, shake ``src = ABS_KEY_SECRET``,
+   ``ds = C(3t+1)``, 2 LB bytes to the tree. e: AR_KEYGEN_SYN with SMP_FZ(nv)
+   from ``CSPRNG C(3t+3)`` of seed_e. The syndrome it produces is dropped
+   (``drop_syndrome_o``), so the slot is not written.
+#. Root seed and salt: TR_LOAD(SEED) and TR_LOAD(SALT) with random-byte
+   requests of LB and 2 LB bytes to the tree. TR_SEED_LEAVES.
+#. First loop for i from 0 to t - 1: AR_COMMIT(i), SMP_FZ(nv, EROUND) and
+   SMP_FP(n, UROUND) to the arithmetic, TR_ROUND_SEED(i), shake
+   ``ds = C(2t-1+i)`` to FIFO Z then FIFO P from TR_EMIT_SEED_SALT, cmt_1
+   (shake ``ds = H(2t-1+i)`` from TR_EMIT_SEED_SALT into TR_CAPTURE(CMT1)),
+   and cmt_1 into context 0 (TR_EMIT(CMT1)). From round 1 on the same
+   iteration then finishes round i - 1: TR_LEAF(i-1), shake ``src = ABS_PACK``,
+   ``ds = H(2t-2+i)``, and PK_EMIT of ``ARITH_S (n-k), MAT_V (nv), SALT (2 LB)``.
+   After the loop the same three words finish round t - 1.
+#. TR_TREE_ROOT; dig_cmt1 from context 0 into TR_CAPTURE(DIG_CMT1);
+   TR_EMIT_CMT_IN, shake ``ds = H(0)`` into TR_CAPTURE(DIG_CMT). A PRESIGN
+   ends here with OK.
+#. dig_msg as in VERIFY into the Sign side, dig_chall1 from
+   TR_EMIT_CHALL1_IN, then AR_CHALL1_LOAD with SMP_FP_STAR(t) from
+   ``CSPRNG C(3t-1)`` of dig_chall1.
+#. Second loop: AR_RESPONSE_STORED(i), SMP_FP(n, UROUND), TR_ROUND_SEED(i),
+   shake ``ds = C(2t-1+i)`` squeezing the EROUND bytes to ``SQZ_DISCARD`` and
+   the UROUND bytes to FIFO P. From round 1 on, y of round i - 1 goes into
+   context 1 (PK_EMIT of ``ARITH_Y (n)``), and after the loop y of round t - 1.
+#. dig_chall2: resume context 1, absorb TR_EMIT(DIG_CHALL1), ``ds = H(0)``,
+   TR_CAPTURE(DIG_CHALL2). chall2: SMP_CHALL2 from ``CSPRNG C(3t)``. Wait for
+   every unit, then TR_REF_BUILD on the Sign side.
+#. Header: DMA write of 6 LB bytes at ``sig_addr``, PK_EMIT to the DMA of
+   ``SALT, TREE, TREE`` with TR_EMIT(DIG_CMT) and TR_EMIT(DIG_CHALL2) to the
+   packer. The cursor restarts at 6 LB.
+#. Body loop. A hidden round regenerates y and v (AR_RESPONSE_STORED, the
+   round's sponge as in the second loop) and cmt_1 (as in the first loop),
+   writes ``resp_bytes`` at the cursor from PK_EMIT of
+   ``ARITH_Y (n), MAT_V (nv), TREE (2 LB)`` with TR_EMIT(CMT1) to the packer,
+   and advances the cursor by ``resp_bytes``. A revealed round runs
+   TR_COVER_QUERY; if it starts a cover node, the node's Merkle value is
+   written at cursor + LB (TR_EMIT_BODY to the packer) and the cursor
+   advances by 3 LB. The seed half of the pair is left unwritten.
+#. If the cursor is below ``sig_bytes``, a zero-fill write covers the rest.
+#. With verify after sign: wait for every unit (so every write has its
+   response), MAT_TAG_CLEAR, and run the VERIFY program from its start on the
+   signature in host memory. In a revealed round that starts a cover node,
+   the Sign side's TR_EMIT_BODY(i) with ``to_path`` puts the node's seed into
+   cel_tree's path buffer, the parser drops the LB seed bytes from memory and
+   forwards the 2 LB Merkle bytes, and the Verify side's TR_ROUND_SEED reads
+   both in that order. If the Verify program would end with INVALID, the job
+   runs the clean-up above and ends with FAULT.
+#. Path loop: the cursor restarts at 6 LB and the rounds are walked again.
+   A revealed round that starts a cover node gets a write of LB bytes at the
+   cursor from TR_EMIT_BODY(i) with ``reg_sel = SEED``.
+#. MAT_CLEAR, Sign-side TR_CLEAR and AR_CLEAR, then OK with ``sig_bytes``
+   output bytes.
+
+In both loops the sequencer issues round i + 1's sampler, arithmetic and
+sponge commands as soon as the units take them, so SHAKE squeezes round
+i + 1 while cel_arith computes round i. No wait stands in either loop.
+
+PRESIGN and the binding
+~~~~~~~~~~~~~~~~~~~~~~~
+
+PRESIGN runs the SIGN program up to dig_cmt and ends with OK, which binds
+the parked state to (slot, set, generation) in ``cel_seq_presign``. The
+parked state is the Sign side of cel_tree (registers and both tree
+memories), the e' store and e in cel_mat. A SIGN with use presign whose
+binding matches starts at the message digest step. The binding is
+discarded:
+
+* when a KEYGEN, PRESIGN or SIGN starts, whatever its checks find (a SIGN
+  with use presign compares the binding in the same cycle);
+* when a ZEROIZE_SLOT of the bound slot starts;
+* when a job ends with FAULT or ABORTED, before its clean-up;
+* on a lifecycle change;
+* when the bound set leaves the loaded sets, which every reload does;
+* on a parity error of the binding.
+
+The binding is valid in three copies voted two of three, and slot, set and
+generation carry one parity bit.
 
 IMPORT_PK program
 ~~~~~~~~~~~~~~~~~
@@ -334,8 +441,10 @@ Sign-side commands:
   The node is held for one cycle after its read. If the read failed its
   memory check, or a seed's node is not marked revealed in the reference
   tree, nothing is emitted and ``fault_o`` rises.
-  The sequencer writes the Merkle values with the proof and asks for the seeds
-  only after verify-after-sign has accepted.
+  With ``to_path`` the seed goes into cel_tree's path buffer (LB bytes)
+  instead, which the Verify side reads ahead of its parser input, for verify
+  after sign. The sequencer writes the Merkle values with the body and asks
+  for the seeds only after verify after sign has accepted.
 * TR_CLEAR: registers, reference tree, both memories and the fault flag.
 * TR_ROOT and TR_COMPARE are Verify-side commands. On the Sign side they
   complete at once and raise ``fault_o``.
@@ -382,6 +491,8 @@ cel_dma
 The data read client delivers ``len`` bytes from ``addr`` as a contiguous
 byte stream to the destination in the command. The write client writes the
 bytes of ``wr_i`` to ``[addr, addr + len)``, with strobes for unaligned ends.
+A write command with ``zero`` set writes ``len`` zero bytes and takes nothing
+from ``wr_i``.
 ``rd_done_o`` and ``wr_done_o`` pulse when a command has finished, a write
 only once every B response has arrived. The data read buffer holds 128 beats
 in a two-port RAM with SECDED, so eight 16-beat bursts can be outstanding

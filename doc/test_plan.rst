@@ -40,8 +40,8 @@ Top-level tests
    * - ``top_r1`` to ``top_r13`` rows
      - the design-review cases named in ``design_review.rst``
    * - ``top_sign``, ``top_r10_presign_parked``
-     - SIGN and PRESIGN against the model; listed known issues until their
-       programs exist
+     - SIGN from test seeds and from the TRNG, with verify after sign, from a
+       parked PRESIGN, a short buffer, NO_PRESIGN, against the model
 
 Unit tests
 ----------
