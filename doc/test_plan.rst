@@ -90,8 +90,8 @@ Top-level tests
    * - ``top_r1`` to ``top_r13`` rows
      - the design-review cases named in ``design_review.rst``
    * - ``top_sign``, ``top_r10_presign_parked``
-     - SIGN and PRESIGN against the model; listed known issues until their
-       programs exist
+     - SIGN from test seeds and from the TRNG, with verify after sign, from a
+       parked PRESIGN, a short buffer, NO_PRESIGN, against the model
    * - ``top_presign``, ``top_presign_binding``
      - PRESIGN then SIGN with use presign byte for byte against a plain SIGN
        with the PRESIGN's seed and salt, the PRESIGN register, NO_PRESIGN
