@@ -224,20 +224,64 @@ own g^x table pair and reduction constants, built through the load port
 * AR_RESPONSE_STORED(i): as AR_RESPONSE with e' read back from the e' store.
 * AR_CLEAR: zero the chall1 memory and the result buffers.
 
+Two pass controllers share the lanes. Pass A runs the F_z products on
+group A alone (e'_G W, v_G W and e_G W for RSDP(G)). Pass B runs the F_p
+product with H^T, on group B alone for RSDP(G) and on both groups for RSDP.
+The accumulators of a group rotate by one slot per row chunk, so the chunk
+being accumulated always sits in slot 0 and the add reads no slot select.
+
+The front end has two stages. The take stage accepts a command, claims its
+result slot, reads chall1[i], takes y or e' and runs pass A. It then hands
+the command to the issue stage, which sends the elements through the g^x
+pipeline into pass B or into the y sums. For RSDP(G) the take stage accepts
+the next command while the issue stage and pass B still work on the current
+one, so round i+1's W product runs beside round i's H^T product. Each slot
+has its own zvec (e or e' expanded by W) for this. RSDP commands have no
+W product and run one at a time. Pass B starts once the previous pass B is
+done, and the rows of the next command may already wait in the u FIFO. A
+command is accepted only when its result slot is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - AR_COMMIT, steady state, LANES = 8
+     - e' and u' per cycle
+     - cycles per round
+     - make target
+   * - large-r
+     - 4 / 2
+     - 162 / 178
+     - ``make test-arith_large_sign_l8``
+   * - large-g
+     - 4 / 2
+     - 177 / 177
+     - ``make test-arith_large_sign_l8``
+
+The test fails at eight lanes or more when a round takes more than the
+190 SHAKE cycles of a round of the largest sets (throughput budget). At
+LANES = 4 each row has two chunks per group and a large-g round takes 322
+cycles, so the loop is arithmetic-bound there.
+
 Every command that takes e' (or e'_G, e or e_G) takes the whole vector at up
 to one beat per cycle, whatever the state of ``fp_i``, because the shake
 squeezes all e' bytes of a round before the first u' byte and FIFO Z cannot
 hold all of them at n = 256. The response commands buffer e' and its W
 expansion and then pair u'[j] with it, so u' element j is taken only once
-e'[j] has arrived. The e' of the next command is taken once the front end of
-the current one has finished, which is after its last u' element.
+e'[j] has arrived. The e' of the next command is taken once its command is
+accepted. For RSDP that is after the last u' element of the current command.
+For RSDP(G) it may be earlier, and AR_RESPONSE_STORED may read the next e'
+from the store before the current u' has arrived. The u' of AR_COMMIT is
+taken by the take stage right after its e' once the issue stage has all of
+its own u'.
 
 Results are double-buffered, so ``done_o`` pulses when a result is complete
 in its buffer and the next command may start while cel_pack drains it.
 cel_arith learns that a v buffer is complete from cel_mat's ``v_loaded_o``
 pulse, because cel_pack delivers y before v. A v buffer must have been packed
 by cel_pack before the second command after the one that wrote it starts to
-write again, which the sequencer's order of commands ensures.
+write again, which the sequencer's order of commands ensures. For RSDP(G) that
+write starts as soon as the command is accepted, which may be while the
+previous command's product still runs.
 
 The row interface addresses one word per half and chunk: ``row_addr_o[h]``
 is the word address in half h and advances once per chunk of a row. With

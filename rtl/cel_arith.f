@@ -12,6 +12,7 @@ ${CEL_ROOT}/rtl/cel_arith_elem_in.sv
 ${CEL_ROOT}/rtl/cel_arith_load.sv
 ${CEL_ROOT}/rtl/cel_arith_elem.sv
 ${CEL_ROOT}/rtl/cel_arith_lane.sv
+${CEL_ROOT}/rtl/cel_arith_pass.sv
 ${CEL_ROOT}/rtl/cel_arith_mac.sv
 ${CEL_ROOT}/rtl/cel_arith_tables.sv
 ${CEL_ROOT}/rtl/cel_arith_chall1.sv

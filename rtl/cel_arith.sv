@@ -189,15 +189,16 @@ module cel_arith
   elem_t [1:0][MAX_N-1:0] ybank_q;
   elem_t [1:0][MAX_N-1:0] sbank_q;
   elem_t [MAX_N-1:0] id_row_q;
-  elem_t [MAX_N-1:0] zvec_q;
+  elem_t [1:0][MAX_N-1:0] zvec_q;
 
   arith_op_e op;
   logic [SET_W-1:0] set;
-  red_const_t cst;
-  logic op_built;
-  logic fe_done;
+  red_const_t cst, take_const;
+  elem_t issue_chal;
+  logic  op_built;
+  logic  fe_done;
   logic slot_free, slot_claim_ptr, slots_idle, slots_settled, slots_done;
-  logic claim, fe_slot, fe_complete;
+  logic claim, take_slot, issue_slot, fe_complete;
   logic ch1_start, ch1_load, ch1_load_end, ch1_read, ch1_capture, ch1_check;
   logic [EPB_W-1:0] ch1_take;
   logic [ROUND_W-1:0] ch1_round;
@@ -205,7 +206,8 @@ module cel_arith
   logic clear, clear_vectors;
   logic [CHALL1_ADDR_W-1:0] clear_addr;
   logic y_in;
-  logic [N_W-1:0] y_in_pos;
+  logic [N_W-1:0] y_in_pos, u_pos;
+  logic u_slot;
   logic [EPB_W-1:0] u_take, zin_take;
   logic [N_W-1:0] zin_index, zin_pos;
   elem_t [ELEMS_PER_BEAT-1:0] zin_elem;
@@ -226,8 +228,8 @@ module cel_arith
   logic [UFIFO_W-1:0] ufifo_wdata, ufifo_rdata;
   logic [$clog2(UFIFO_DEPTH+1)-1:0] ufifo_level;
 
-  logic mac_start, mac_busy, mac_done;
-  pass_cfg_t mac_cfg;
+  logic a_start, a_busy, a_done, b_start, b_busy, b_done, b_dual;
+  pass_cfg_t a_cfg, b_cfg;
   logic id_ready;
 
   cel_arith_front #(
@@ -245,15 +247,18 @@ module cel_arith
       .op_built_o      (op_built),
       .cmd_const_i     (cmd_const),
       .op_o            (op),
+      .a_const_o       (take_const),
       .set_o           (set),
       .const_o         (cst),
+      .chal_o          (issue_chal),
       .done_o          (fe_done),
       .slot_free_i     (slot_free),
       .slot_claim_ptr_i(slot_claim_ptr),
       .slots_idle_i    (slots_idle),
       .slots_settled_i (slots_settled),
       .claim_o         (claim),
-      .fe_slot_o       (fe_slot),
+      .take_slot_o     (take_slot),
+      .issue_slot_o    (issue_slot),
       .fe_complete_o   (fe_complete),
       .ch1_start_o     (ch1_start),
       .ch1_load_o      (ch1_load),
@@ -288,6 +293,8 @@ module cel_arith
       .y_in_o          (y_in),
       .y_in_pos_o      (y_in_pos),
       .u_take_o        (u_take),
+      .u_pos_o         (u_pos),
+      .u_slot_o        (u_slot),
       .zin_take_o      (zin_take),
       .zin_index_o     (zin_index),
       .zin_pos_o       (zin_pos),
@@ -302,10 +309,14 @@ module cel_arith
       .out_valid_i     (out_valid),
       .ufifo_level_i   (ufifo_level),
       .ufifo_push_i    (ufifo_push),
-      .mac_busy_i      (mac_busy),
-      .mac_done_i      (mac_done),
-      .mac_start_o     (mac_start),
-      .mac_cfg_o       (mac_cfg),
+      .a_busy_i        (a_busy),
+      .a_done_i        (a_done),
+      .a_start_o       (a_start),
+      .a_cfg_o         (a_cfg),
+      .b_busy_i        (b_busy),
+      .b_dual_i        (b_dual),
+      .b_start_o       (b_start),
+      .b_cfg_o         (b_cfg),
       .id_ready_o      (id_ready),
       .e_we_o          (e_we_o),
       .e_write_o       (e_write_o),
@@ -396,43 +407,37 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // MATRIX PASSES
   // ---------------------------------------------------------------------------
-  logic mac_w_pass_q;
-  logic mac_slot_q;
-  red_const_t mac_const_q;
-  elem_t mac_s_elem_q;
-  logic mac_elem_valid, mac_elem_take;
-  elem_t mac_elem;
-  logic [N_W-1:0] mac_row_index;
-  logic mac_wb_valid;
-  logic [MAX_N-1:0] mac_wb_en;
-  elem_t [MAX_N-1:0] mac_wb_data;
-  logic mac_complete;
+  logic a_slot_q, b_slot_q;
+  elem_t b_s_elem_q;
+  logic a_elem_valid, a_elem_take, b_elem_valid, b_elem_take;
+  elem_t a_elem, b_elem;
+  logic [N_W-1:0] a_row_index;
+  logic [MAX_N-1:0] a_wb_en, b_wb_en;
+  elem_t [MAX_N-1:0] a_wb_data, b_wb_data;
   logic [UFIFO_W-1:0] upair_q;
   logic upair_valid_q, upair_second_q;
 
+  // pass A: x_G of the take stage's command, x_G W into its zvec
   always_comb begin
-    mac_elem_valid = 1'b0;
-    mac_elem = '0;
-    ufifo_pop = 1'b0;
-    if (mac_w_pass_q) begin
-      if (op == AR_VERIFY_ZERO) begin
-        mac_elem_valid = 1'b1;
-        mac_elem = pick(v_i, 32'(mac_row_index));
-      end else if (op == AR_COMMIT) begin
-        mac_elem_valid = (mac_row_index < v_written_i);
-        mac_elem = pick(v_buf_i[fe_slot], 32'(mac_row_index));
-      end else begin
-        mac_elem_valid = (mac_row_index < zin_pos);
-        mac_elem = pick(zvec_q, 32'(n_minus_m) + 32'(mac_row_index));
-      end
+    if (op == AR_VERIFY_ZERO) begin
+      a_elem_valid = 1'b1;
+      a_elem = pick(v_i, 32'(a_row_index));
+    end else if (op == AR_COMMIT) begin
+      a_elem_valid = (a_row_index < v_written_i);
+      a_elem = pick(v_buf_i[a_slot_q], 32'(a_row_index));
     end else begin
-      mac_elem_valid = upair_valid_q;
-      mac_elem = upair_second_q ? upair_q[UFIFO_W-2-:ELEM_W] : upair_q[ELEM_W-1:0];
+      a_elem_valid = (a_row_index < zin_pos);
+      a_elem = pick(zvec_q[a_slot_q], 32'(n_minus_m) + 32'(a_row_index));
     end
+  end
+
+  // pass B: u of the issue stage's command, two per FIFO entry
+  always_comb begin
+    b_elem_valid = upair_valid_q;
+    b_elem = upair_second_q ? upair_q[UFIFO_W-2-:ELEM_W] : upair_q[ELEM_W-1:0];
+    ufifo_pop = 1'b0;
     if (!upair_valid_q) ufifo_pop = 1'b1;
-    else if (!mac_w_pass_q && mac_elem_take && (upair_second_q || !upair_q[UFIFO_W-1])) begin
-      ufifo_pop = 1'b1;
-    end
+    else if (b_elem_take && (upair_second_q || !upair_q[UFIFO_W-1])) ufifo_pop = 1'b1;
     if (kill) ufifo_pop = 1'b1;
   end
 
@@ -440,22 +445,20 @@ module cel_arith
     if (!rst_ni) begin
       upair_valid_q <= 1'b0;
       upair_second_q <= 1'b0;
-      mac_w_pass_q <= 1'b0;
-      mac_slot_q <= 1'b0;
-      mac_const_q <= '0;
-      mac_s_elem_q <= '0;
+      a_slot_q <= 1'b0;
+      b_slot_q <= 1'b0;
+      b_s_elem_q <= '0;
     end else begin
       if (ufifo_pop) begin
         upair_valid_q  <= ufifo_valid && !kill;
         upair_second_q <= 1'b0;
-      end else if (!mac_w_pass_q && mac_elem_take) begin
+      end else if (b_elem_take) begin
         upair_second_q <= 1'b1;
       end
-      if (mac_start) begin
-        mac_w_pass_q <= mac_cfg.reduce_z;
-        mac_slot_q   <= fe_slot;
-        mac_const_q  <= cst;
-        mac_s_elem_q <= cst.p - chal;
+      if (a_start) a_slot_q <= take_slot;
+      if (b_start) begin
+        b_slot_q   <= issue_slot;
+        b_s_elem_q <= cst.p - issue_chal;
       end
     end
   end
@@ -467,45 +470,53 @@ module cel_arith
   cel_arith_mac #(
       .LANES(LANES)
   ) u_mac (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .kill_i      (kill),
-      .start_i     (mac_start),
-      .cfg_i       (mac_cfg),
-      .const_i     (mac_const_q),
-      .busy_o      (mac_busy),
-      .done_o      (mac_done),
-      .elem_valid_i(mac_elem_valid),
-      .elem_i      (mac_elem),
-      .elem_take_o (mac_elem_take),
-      .row_index_o (mac_row_index),
-      .s_elem_i    (mac_s_elem_q),
-      .id_ready_i  (id_ready),
-      .id_row_i    (id_row_q),
-      .row_req_o   (row_req_o),
-      .row_addr_o  (row_addr_o),
-      .row_s_o     (row_s_o),
-      .row_valid_i (row_valid_i),
-      .row_i       (row_i),
-      .wb_valid_o  (mac_wb_valid),
-      .wb_en_o     (mac_wb_en),
-      .wb_data_o   (mac_wb_data)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .kill_i        (kill),
+      .a_start_i     (a_start),
+      .a_cfg_i       (a_cfg),
+      .a_red_i       (pass_red(take_const, a_cfg.reduce_z)),
+      .a_busy_o      (a_busy),
+      .a_done_o      (a_done),
+      .a_elem_valid_i(a_elem_valid),
+      .a_elem_i      (a_elem),
+      .a_elem_take_o (a_elem_take),
+      .a_row_index_o (a_row_index),
+      .b_start_i     (b_start),
+      .b_cfg_i       (b_cfg),
+      .b_red_i       (pass_red(cst, 1'b0)),
+      .b_busy_o      (b_busy),
+      .b_done_o      (b_done),
+      .b_dual_o      (b_dual),
+      .b_elem_valid_i(b_elem_valid),
+      .b_elem_i      (b_elem),
+      .b_elem_take_o (b_elem_take),
+      .s_elem_i      (b_s_elem_q),
+      .id_ready_i    (id_ready),
+      .id_row_i      (id_row_q),
+      .row_req_o     (row_req_o),
+      .row_addr_o    (row_addr_o),
+      .row_s_o       (row_s_o),
+      .row_valid_i   (row_valid_i),
+      .row_i         (row_i),
+      .a_wb_en_o     (a_wb_en),
+      .a_wb_data_o   (a_wb_data),
+      .b_wb_en_o     (b_wb_en),
+      .b_wb_data_o   (b_wb_data)
   );
-
-  assign mac_complete = mac_done && !mac_w_pass_q;
 
   // ---------------------------------------------------------------------------
   // VECTOR REGISTERS
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < MAX_N; c++) begin
-      // y from the parser, u' of a commit, or the response sums
+      // y from the parser, or the response sums
       if (y_in && (c >= 32'(y_in_pos)) && (c < 32'(y_in_pos) + 32'(y_i.count))) begin
-        ybank_q[fe_slot][c] <= y_i.elem[c-32'(y_in_pos)];
+        ybank_q[take_slot][c] <= y_i.elem[c-32'(y_in_pos)];
       end
       for (int unsigned e = 0; e < 2; e++) begin
         if (out_valid && out_pair[e] && (c == 32'(out_index) + e)) begin
-          if (out_dest == DEST_Y) ybank_q[fe_slot][c] <= out_result[e];
+          if (out_dest == DEST_Y) ybank_q[issue_slot][c] <= out_result[e];
         end
         if (out_valid && out_pair[e] && (out_dest == DEST_ID_ROW) &&
             (c + 32'(k) == 32'(out_index) + e)) begin
@@ -514,18 +525,14 @@ module cel_arith
       end
 
       // W pass: the x_G part of x M, then the reduced x_G W columns
-      if (mac_w_pass_q && mac_elem_take && (c == 32'(n_minus_m) + 32'(mac_row_index))) begin
-        zvec_q[c] <= mac_elem;
-      end
-      if (mac_wb_en[c]) begin
-        if (mac_w_pass_q) zvec_q[c] <= mac_wb_data[c];
-        else sbank_q[mac_slot_q][c] <= mac_wb_data[c];
-      end
+      if (a_elem_take && (c == 32'(n_minus_m) + 32'(a_row_index))) zvec_q[a_slot_q][c] <= a_elem;
+      if (a_wb_en[c]) zvec_q[a_slot_q][c] <= a_wb_data[c];
+      if (b_wb_en[c]) sbank_q[b_slot_q][c] <= b_wb_data[c];
     end
     // u' of a commit, and e or e' as it arrives, at most one beat a cycle
     for (int unsigned i = 0; i < ELEMS_PER_BEAT; i++) begin
-      if (i < 32'(u_take)) ybank_q[fe_slot][8'(32'(y_in_pos)+i)] <= fp_elem[i];
-      if (i < 32'(zin_take)) zvec_q[8'(32'(zin_index)+i)] <= zin_elem[i];
+      if (i < 32'(u_take)) ybank_q[u_slot][8'(32'(u_pos)+i)] <= fp_elem[i];
+      if (i < 32'(zin_take)) zvec_q[take_slot][8'(32'(zin_index)+i)] <= zin_elem[i];
     end
     if (clear_vectors) begin
       ybank_q  <= '0;
@@ -549,9 +556,9 @@ module cel_arith
       .free_o         (slot_free),
       .claim_ptr_o    (slot_claim_ptr),
       .fe_complete_i  (fe_complete),
-      .fe_slot_i      (fe_slot),
-      .mac_complete_i (mac_complete),
-      .mac_slot_i     (mac_slot_q),
+      .fe_slot_i      (issue_slot),
+      .mac_complete_i (b_done),
+      .mac_slot_i     (b_slot_q),
       .done_o         (slots_done),
       .idle_o         (slots_idle),
       .settled_o      (slots_settled),
@@ -598,7 +605,8 @@ module cel_arith
   `CEL_ASSERT(ArithNoCmdBeforeSweep, cmd_ready_o |-> sweep_done)
   `CEL_ASSERT_DIS(ArithUFifoSpace, ufifo_push |-> ufifo_ready, kill)
   `CEL_ASSERT_DIS(ArithOneDone, !(slots_done && fe_done), kill)
-  `CEL_ASSERT(ArithWriteBackValid, (mac_wb_en != '0) |-> mac_wb_valid)
+  `CEL_ASSERT_DIS(ArithZvecOwner, ((a_wb_en != '0) || a_elem_take) |-> (a_slot_q == take_slot),
+                  kill)
   `CEL_ASSERT_DIS(ArithUPairFirst, upair_valid_q |-> upair_q[ELEM_W], kill)
   `CEL_ASSERT_DIS(
       ArithYBeatFits,

@@ -1,4 +1,4 @@
-// Front end of the arithmetic unit: command sequence, element intake and element issue.
+// Front end of the arithmetic unit: command intake and W products, then element issue.
 module cel_arith_front
   import cel_pkg::*;
   import cel_arith_pkg::*;
@@ -18,8 +18,10 @@ module cel_arith_front
     output logic                                              op_built_o,
     input  red_const_t                                        cmd_const_i,
     output arith_op_e                                         op_o,
+    output red_const_t                                        a_const_o,
     output logic       [                SET_W-1:0]            set_o,
     output red_const_t                                        const_o,
+    output elem_t                                             chal_o,
     output logic                                              done_o,
     // result slots
     input  logic                                              slot_free_i,
@@ -27,7 +29,8 @@ module cel_arith_front
     input  logic                                              slots_idle_i,
     input  logic                                              slots_settled_i,
     output logic                                              claim_o,
-    output logic                                              fe_slot_o,
+    output logic                                              take_slot_o,
+    output logic                                              issue_slot_o,
     output logic                                              fe_complete_o,
     // chall1 memory
     output logic                                              ch1_start_o,
@@ -62,10 +65,12 @@ module cel_arith_front
     input  logic       [                  N_W-1:0]            v_written_i,
     // vector registers and their writes by the front end
     input  elem_t      [                      1:0][MAX_N-1:0] ybank_i,
-    input  elem_t      [                MAX_N-1:0]            zvec_i,
+    input  elem_t      [                      1:0][MAX_N-1:0] zvec_i,
     output logic                                              y_in_o,
     output logic       [                  N_W-1:0]            y_in_pos_o,
     output logic       [                EPB_W-1:0]            u_take_o,
+    output logic       [                  N_W-1:0]            u_pos_o,
+    output logic                                              u_slot_o,
     output logic       [                EPB_W-1:0]            zin_take_o,
     output logic       [                  N_W-1:0]            zin_index_o,
     output logic       [                  N_W-1:0]            zin_pos_o,
@@ -82,10 +87,14 @@ module cel_arith_front
     input  logic       [$clog2(UFIFO_DEPTH+1)-1:0]            ufifo_level_i,
     input  logic                                              ufifo_push_i,
     // matrix passes
-    input  logic                                              mac_busy_i,
-    input  logic                                              mac_done_i,
-    output logic                                              mac_start_o,
-    output pass_cfg_t                                         mac_cfg_o,
+    input  logic                                              a_busy_i,
+    input  logic                                              a_done_i,
+    output logic                                              a_start_o,
+    output pass_cfg_t                                         a_cfg_o,
+    input  logic                                              b_busy_i,
+    input  logic                                              b_dual_i,
+    output logic                                              b_start_o,
+    output pass_cfg_t                                         b_cfg_o,
     output logic                                              id_ready_o,
     // e-bar and e' towards cel_mat
     output logic                                              e_we_o,
@@ -101,22 +110,31 @@ module cel_arith_front
   localparam int unsigned HALF_SHIFT = $clog2(HALF_COLS);
   localparam int unsigned INFLIGHT_W = 5;
 
+  // The take stage claims a slot, reads chall1, takes y or e' and runs the W pass on half A.
+  // It then hands the command to the issue stage, which sends the elements through the g^x
+  // pipeline and runs the H^T pass on half B. For RSDP(G) the take stage of the next command
+  // runs while the issue stage still works on this one.
   typedef enum logic [3:0] {
-    FeIdle,
-    FeChall1Wait,
-    FeChall1,
-    FeSlot,
-    FeChallenge,
-    FeYIn,
-    FeVWait,
-    FeWPass,
-    FeWWait,
-    FeElemStart,
-    FeElem,
-    FeFlush,
-    FeClearWait,
-    FeClear
-  } fe_state_e;
+    TakeIdle,
+    TakeChall1Wait,
+    TakeChall1,
+    TakeSlot,
+    TakeChallenge,
+    TakeYIn,
+    TakeVWait,
+    TakeWPass,
+    TakeWWait,
+    TakeHand,
+    TakeClearWait,
+    TakeClear
+  } take_state_e;
+
+  typedef enum logic [1:0] {
+    IssueIdle,
+    IssueStart,
+    IssueElem,
+    IssueFlush
+  } issue_state_e;
 
   function automatic elem_t pick(input elem_t [MAX_N-1:0] vector, input int unsigned index);
     return (index < MAX_N) ? vector[index[7:0]] : '0;
@@ -130,25 +148,34 @@ module cel_arith_front
   // ---------------------------------------------------------------------------
   // COMMAND
   // ---------------------------------------------------------------------------
-  fe_state_e fe_q, fe_d;
-  arith_op_e op_q;
-  logic [SET_W-1:0] set_q;
+  take_state_e take_q, take_d;
+  issue_state_e issue_q, issue_d;
+  arith_op_e op_q, op2_q;
+  logic [SET_W-1:0] set_q, set2_q;
   logic [ROUND_W-1:0] round_q;
-  red_const_t cst_q;
+  red_const_t cst_q, cst2_q;
+  elem_t chal2_q;
+  logic take_slot_q, issue_slot_q;
   logic rsdpg;
   logic cmd_fire;
+  logic hand;
   logic op_built;
-  logic op_mac, op_resp;
+  logic op2_mac, op2_resp;
   logic src_store;
 
+  // Without a W pass the issue stage needs the take stage's intake counters, so RSDP commands
+  // run one at a time.
   assign rsdpg = (cfg_i.desc.variant == VARIANT_RSDPG);
-  assign cmd_ready_o = sweep_done_i && (fe_q == FeIdle) && !kill_i;
+  // A command is taken only when its slot is free, so its e' is never held up by a claim.
+  assign cmd_ready_o = sweep_done_i && (take_q == TakeIdle) && (rsdpg || (issue_q == IssueIdle))
+      && slot_free_i && !kill_i;
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
   assign op_built = cmd_i.op inside {AR_CHALL1_LOAD, AR_VERIFY_ZERO, AR_RESPONSE,
                                      AR_KEYGEN_SYN, AR_COMMIT, AR_CLEAR, AR_RESPONSE_STORED};
-  assign op_mac = op_q inside {AR_VERIFY_ZERO, AR_KEYGEN_SYN, AR_COMMIT};
-  assign op_resp = op_q inside {AR_RESPONSE, AR_RESPONSE_STORED};
+  assign op2_mac = op2_q inside {AR_VERIFY_ZERO, AR_KEYGEN_SYN, AR_COMMIT};
+  assign op2_resp = op2_q inside {AR_RESPONSE, AR_RESPONSE_STORED};
   assign src_store = (op_q == AR_RESPONSE_STORED);
+  assign hand = (take_q == TakeHand) && (issue_q == IssueIdle) && !kill_i;
 
   // ---------------------------------------------------------------------------
   // SET SHAPE
@@ -169,21 +196,27 @@ module cel_arith_front
   // INTAKE
   // ---------------------------------------------------------------------------
   // e' of AR_COMMIT goes to cel_mat and u' of AR_COMMIT to the slot. e, e' or e_G, e'_G of
-  // the other Sign and response commands go into zvec.
-  logic [N_W-1:0] y_in_pos_q;
+  // the other Sign and response commands go into the slot's zvec.
+  logic [N_W-1:0] y_in_pos_q, u_pos_q, u_pos2_q;
   logic [N_W-1:0] ep_pos_q, zin_pos_q;
-  logic [EPB_W-1:0] ep_take, u_take, zin_take;
+  logic [EPB_W-1:0] ep_take, u_take, u_take2, zin_take;
   logic [EPB_W-1:0] fz_avail;
   elem_t [ELEMS_PER_BEAT-1:0] fz_elem;
   logic [N_W-1:0] zin_base;
-  logic intake_on, zin_on;
-  logic fe_slot_q;
+  logic intake_on, zin_on, u_on, u2_on;
 
   // The whole e' vector is taken as fast as it arrives, whatever u' does, because the shake
   // squeezes every e' byte of a round before the first u' byte and FIFO Z cannot hold them all.
-  assign intake_on = (fe_q inside {FeChallenge, FeWPass, FeWWait, FeElemStart, FeElem}) && !kill_i;
-  assign zin_on = (intake_on || (fe_q == FeSlot)) &&
+  assign intake_on = ((take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) ||
+                      (!rsdpg && (issue_q inside {IssueStart, IssueElem}))) && !kill_i;
+  assign zin_on = (intake_on || (take_q == TakeSlot)) &&
       (op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED});
+  // u' of AR_COMMIT follows its e' in the take stage once the issue stage has all of its own
+  // u', and the issue stage takes the rest.
+  assign u_on = (take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) &&
+      (op_q == AR_COMMIT) && ((issue_q == IssueIdle) || ((op2_q == AR_COMMIT) && (u_pos2_q == n)))
+      && !kill_i;
+  assign u2_on = (issue_q inside {IssueStart, IssueElem}) && (op2_q == AR_COMMIT) && !kill_i;
   assign zin_base = rsdpg ? n_minus_m : '0;
 
   // stored e' of AR_RESPONSE_STORED stands in for the F_z stream
@@ -195,11 +228,13 @@ module cel_arith_front
     room = EPB_W'(EST_ELEMS) - EPB_W'(ep_pos_q[1:0]);
     ep_take = '0;
     u_take = '0;
+    u_take2 = '0;
     zin_take = '0;
     if (intake_on && (op_q == AR_COMMIT)) begin
       ep_take = min_take((fzin_avail_i < room) ? fzin_avail_i : room, nv - ep_pos_q);
-      u_take  = min_take(fp_avail_i, n - y_in_pos_q);
     end
+    if (u_on) u_take = min_take(fp_avail_i, n - u_pos_q);
+    if (u2_on) u_take2 = min_take(fp_avail_i, n - u_pos2_q);
     if (zin_on && !kill_i) zin_take = min_take(fz_avail, nv - zin_pos_q);
   end
 
@@ -218,7 +253,7 @@ module cel_arith_front
   // ELEMENT ISSUE
   // ---------------------------------------------------------------------------
   logic [1:0] v_avail_q;
-  logic v_consume;
+  logic v_consume, v_consume_issue;
   logic [N_W-1:0] low_q, high_q;
   logic [INFLIGHT_W-1:0] inflight_q, fifo_credit_q;
   logic id_ready_q;
@@ -230,11 +265,12 @@ module cel_arith_front
   logic [1:0] resp_count;
   logic elem_done;
 
+  logic b_started_q;
   logic claim;
   logic ch1_re;
   logic fe_complete;
-  logic mac_start;
-  pass_cfg_t mac_cfg;
+  logic a_start, b_start;
+  pass_cfg_t a_cfg, b_cfg;
   logic elem_valid;
   logic [N_W-1:0] elem_index;
   logic [1:0] elem_pair;
@@ -245,10 +281,10 @@ module cel_arith_front
   // elements of the matrix product whose inputs have arrived
   always_comb begin
     ready_limit = n;
-    if (op_q == AR_COMMIT) begin
-      ready_limit = y_in_pos_q;
+    if (op2_q == AR_COMMIT) begin
+      ready_limit = u_pos2_q;
       if (!rsdpg && (v_written_i < ready_limit)) ready_limit = v_written_i;
-    end else if (!rsdpg && (op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED})) begin
+    end else if (!rsdpg && (op2_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED})) begin
       ready_limit = zin_pos_q;
     end
     need_low  = ((low_q + 1'b1) < k) ? low_q + N_W'(2) : low_q + 1'b1;
@@ -257,9 +293,11 @@ module cel_arith_front
 
   assign pair_low_ok = (low_q < k) && ((INFLIGHT_W'(ufifo_level_i) + fifo_credit_q) <
       INFLIGHT_W'(UFIFO_DEPTH)) && (need_low <= ready_limit);
-  assign pair_high_ok = (high_q < n) && (need_high <= ready_limit);
-  assign elem_done = op_mac ? ((low_q >= k) && (high_q >= n) &&
-                               ((op_q != AR_COMMIT) || (ep_pos_q == nv))) : (low_q >= n);
+  // The identity part waits for the pass of this command, since the previous pass reads it.
+  assign pair_high_ok = (high_q < n) && (need_high <= ready_limit) && b_started_q;
+  assign elem_done = op2_mac ? ((low_q >= k) && (high_q >= n) &&
+                                ((op2_q != AR_COMMIT) || rsdpg || (ep_pos_q == nv))) :
+      (low_q >= n);
 
   always_comb begin
     logic [EPB_W-1:0] avail;
@@ -270,16 +308,89 @@ module cel_arith_front
   end
 
   // ---------------------------------------------------------------------------
-  // SEQUENCE
+  // TAKE STAGE
   // ---------------------------------------------------------------------------
   always_comb begin
-    fe_d = fe_q;
+    take_d = take_q;
     claim = 1'b0;
     ch1_re = 1'b0;
-    fe_complete = 1'b0;
+    a_start = 1'b0;
+    a_cfg = '0;
+    y_ready_o = kill_i;
     v_consume = 1'b0;
-    mac_start = 1'b0;
-    mac_cfg = '0;
+    unique case (take_q)
+      TakeIdle: begin
+        if (cmd_fire && op_built) begin
+          unique case (cmd_i.op)
+            AR_CHALL1_LOAD: take_d = TakeChall1Wait;
+            AR_CLEAR: take_d = TakeClearWait;
+            default: take_d = TakeSlot;
+          endcase
+        end
+      end
+      TakeClearWait: begin
+        if (slots_idle_i && (issue_q == IssueIdle) && !a_busy_i && !b_busy_i) take_d = TakeClear;
+      end
+      TakeClear: if (clear_q == (CHALL1_ADDR_W + 1)'(CHALL1_DEPTH - 1)) take_d = TakeIdle;
+      TakeChall1Wait: if (slots_settled_i && (issue_q == IssueIdle)) take_d = TakeChall1;
+      TakeChall1: if (ch1_load_end_i) take_d = TakeIdle;
+      TakeSlot: begin
+        if (slot_free_i) begin
+          claim  = 1'b1;
+          ch1_re = 1'b1;
+          take_d = TakeChallenge;
+        end
+      end
+      TakeChallenge: begin
+        if (chal_wait_q == 3'd3) begin
+          if (op_q == AR_VERIFY_ZERO) take_d = TakeYIn;
+          else take_d = rsdpg ? TakeWPass : TakeHand;
+        end
+      end
+      TakeYIn: begin
+        y_ready_o = 1'b1;
+        if (y_valid_i && (y_in_pos_q + N_W'(y_count_i) >= n)) take_d = TakeVWait;
+      end
+      TakeVWait: if (v_avail_q != '0) take_d = rsdpg ? TakeWPass : TakeHand;
+      TakeWPass: begin
+        if (!a_busy_i && !b_dual_i) begin
+          a_start = 1'b1;
+          a_cfg.reduce_z = 1'b1;
+          a_cfg.rows = cfg_i.desc.m;
+          a_cfg.chunks = chunks_w;
+          a_cfg.cols = n_minus_m;
+          take_d = TakeWWait;
+        end
+      end
+      TakeWWait: begin
+        if (a_done_i) begin
+          take_d = TakeHand;
+          // v of AR_VERIFY_ZERO is read by the W pass alone
+          if (op_q == AR_VERIFY_ZERO) v_consume = 1'b1;
+        end
+      end
+      TakeHand: if (hand) take_d = TakeIdle;
+      default: take_d = TakeIdle;
+    endcase
+
+    if (kill_i) begin
+      take_d = TakeIdle;
+      claim = 1'b0;
+      ch1_re = 1'b0;
+      a_start = 1'b0;
+      v_consume = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ISSUE STAGE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    issue_d = issue_q;
+    fe_complete = 1'b0;
+    v_consume_issue = 1'b0;
+    b_start = 1'b0;
+    b_cfg = '0;
     elem_valid = 1'b0;
     elem_index = '0;
     elem_pair = '0;
@@ -288,73 +399,11 @@ module cel_arith_front
     elem_b = '0;
     elem_add = '0;
     fp_take = '0;
-    y_ready_o = kill_i;
-    unique case (fe_q)
-      FeIdle: begin
-        if (cmd_fire && op_built) begin
-          unique case (cmd_i.op)
-            AR_CHALL1_LOAD: fe_d = FeChall1Wait;
-            AR_CLEAR: fe_d = FeClearWait;
-            default: fe_d = FeSlot;
-          endcase
-        end
-      end
-      FeClearWait: if (slots_idle_i && !mac_busy_i) fe_d = FeClear;
-      FeClear: if (clear_q == (CHALL1_ADDR_W + 1)'(CHALL1_DEPTH - 1)) fe_d = FeIdle;
-      FeChall1Wait: if (slots_settled_i) fe_d = FeChall1;
-      FeChall1: begin
-        fp_take = ch1_take_i;
-        if (ch1_load_end_i) fe_d = FeIdle;
-      end
-      FeSlot: begin
-        if (slot_free_i) begin
-          claim  = 1'b1;
-          ch1_re = 1'b1;
-          fe_d   = FeChallenge;
-        end
-      end
-      FeChallenge: begin
-        if (chal_wait_q == 3'd3) begin
-          if (op_q == AR_VERIFY_ZERO) fe_d = FeYIn;
-          else fe_d = rsdpg ? FeWPass : FeElemStart;
-        end
-      end
-      FeYIn: begin
-        y_ready_o = 1'b1;
-        if (y_valid_i && (y_in_pos_q + N_W'(y_count_i) >= n)) fe_d = FeVWait;
-      end
-      FeVWait: if (v_avail_q != '0) fe_d = rsdpg ? FeWPass : FeElemStart;
-      FeWPass: begin
-        if (!mac_busy_i) begin
-          mac_start = 1'b1;
-          mac_cfg.half = 2'b01;
-          mac_cfg.reduce_z = 1'b1;
-          mac_cfg.rows = cfg_i.desc.m;
-          mac_cfg.chunks = chunks_w;
-          mac_cfg.cols = n_minus_m;
-          fe_d = FeWWait;
-        end
-      end
-      FeWWait: if (mac_done_i) fe_d = FeElemStart;
-      FeElemStart: begin
-        if (op_mac) begin
-          if (!mac_busy_i) begin
-            mac_start = 1'b1;
-            mac_cfg.half = rsdpg ? 2'b10 : 2'b11;
-            mac_cfg.dual = !rsdpg;
-            mac_cfg.rows = k;
-            mac_cfg.chunks = chunks_v;
-            mac_cfg.s_row = (op_q == AR_VERIFY_ZERO);
-            mac_cfg.id_row = 1'b1;
-            mac_cfg.cols = n_minus_k;
-            fe_d = FeElem;
-          end
-        end else begin
-          fe_d = FeElem;
-        end
-      end
-      FeElem: begin
-        if (op_mac) begin
+    unique case (issue_q)
+      IssueIdle: if (hand) issue_d = IssueStart;
+      IssueStart: issue_d = IssueElem;
+      IssueElem: begin
+        if (op2_mac) begin
           if (pair_low_ok || pair_high_ok) begin
             elem_valid = 1'b1;
             if (pair_low_ok) begin
@@ -367,11 +416,15 @@ module cel_arith_front
               elem_dest  = DEST_ID_ROW;
             end
             for (int unsigned e = 0; e < 2; e++) begin
-              if (rsdpg || (op_q == AR_KEYGEN_SYN)) elem_x[e] = pick(zvec_i, 32'(elem_index) + e);
-              else if (op_q == AR_COMMIT) elem_x[e] = pick(v_buf_i[fe_slot_q], 32'(elem_index) + e);
-              else elem_x[e] = pick(v_i, 32'(elem_index) + e);
-              elem_b[e] = (op_q == AR_KEYGEN_SYN) ? ELEM_W'(1) :
-                  pick(ybank_i[fe_slot_q], 32'(elem_index) + e);
+              if (rsdpg || (op2_q == AR_KEYGEN_SYN)) begin
+                elem_x[e] = pick(zvec_i[issue_slot_q], 32'(elem_index) + e);
+              end else if (op2_q == AR_COMMIT) begin
+                elem_x[e] = pick(v_buf_i[issue_slot_q], 32'(elem_index) + e);
+              end else begin
+                elem_x[e] = pick(v_i, 32'(elem_index) + e);
+              end
+              elem_b[e] = (op2_q == AR_KEYGEN_SYN) ? ELEM_W'(1) :
+                  pick(ybank_i[issue_slot_q], 32'(elem_index) + e);
             end
           end
         end else if (resp_count != '0) begin
@@ -380,8 +433,8 @@ module cel_arith_front
           elem_pair = {resp_count == 2'd2, 1'b1};
           fp_take = EPB_W'(resp_count);
           for (int unsigned e = 0; e < 2; e++) begin
-            elem_x[e]   = pick(zvec_i, 32'(elem_index) + e);
-            elem_b[e]   = chal_i;
+            elem_x[e]   = pick(zvec_i[issue_slot_q], 32'(elem_index) + e);
+            elem_b[e]   = chal2_q;
             elem_add[e] = fp_elem_i[e];
           end
         end
@@ -392,27 +445,40 @@ module cel_arith_front
             elem_add[e] = '0;
           end
         end
-        if (elem_done) fe_d = FeFlush;
+        if (elem_done) issue_d = IssueFlush;
       end
-      FeFlush: begin
+      IssueFlush: begin
         if (inflight_q == '0) begin
-          fe_d = FeIdle;
-          if (op_q == AR_VERIFY_ZERO) v_consume = 1'b1;
-          if (op_resp) fe_complete = 1'b1;
+          issue_d = IssueIdle;
+          if ((op2_q == AR_VERIFY_ZERO) && !rsdpg) v_consume_issue = 1'b1;
+          if (op2_resp) fe_complete = 1'b1;
         end
       end
-      default: fe_d = FeIdle;
+      default: issue_d = IssueIdle;
     endcase
 
-    if (op_q == AR_COMMIT) fp_take = u_take;
+    // The pass starts once the previous one is done. The rows of this command may already
+    // wait in the u FIFO behind the previous rows.
+    if (op2_mac && !b_started_q && (issue_q != IssueIdle) && !b_busy_i && (rsdpg || !a_busy_i))
+    begin
+      b_start = 1'b1;
+      b_cfg.dual = !rsdpg;
+      b_cfg.rows = k;
+      b_cfg.chunks = chunks_v;
+      b_cfg.s_row = (op2_q == AR_VERIFY_ZERO);
+      b_cfg.id_row = 1'b1;
+      b_cfg.cols = n_minus_k;
+    end
+
+    if (op2_q == AR_COMMIT) fp_take = u_take2;
+    if (u_take != '0) fp_take = u_take;
+    if (take_q == TakeChall1) fp_take = ch1_take_i;
 
     if (kill_i) begin
-      fe_d = FeIdle;
-      claim = 1'b0;
-      ch1_re = 1'b0;
+      issue_d = IssueIdle;
       fe_complete = 1'b0;
-      v_consume = 1'b0;
-      mac_start = 1'b0;
+      v_consume_issue = 1'b0;
+      b_start = 1'b0;
       elem_valid = 1'b0;
       fp_take = '0;
     end
@@ -420,57 +486,81 @@ module cel_arith_front
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fe_q <= FeIdle;
+      take_q <= TakeIdle;
+      issue_q <= IssueIdle;
       op_q <= AR_CHALL1_LOAD;
+      op2_q <= AR_CHALL1_LOAD;
       set_q <= '0;
+      set2_q <= '0;
       round_q <= '0;
       cst_q <= '0;
+      cst2_q <= '0;
+      chal2_q <= '0;
       chal_wait_q <= '0;
       y_in_pos_q <= '0;
+      u_pos_q <= '0;
+      u_pos2_q <= '0;
+      b_started_q <= 1'b0;
       v_avail_q <= '0;
       low_q <= '0;
       high_q <= '0;
       inflight_q <= '0;
       fifo_credit_q <= '0;
       id_ready_q <= 1'b0;
-      fe_slot_q <= 1'b0;
+      take_slot_q <= 1'b0;
+      issue_slot_q <= 1'b0;
       ep_pos_q <= '0;
       zin_pos_q <= '0;
       clear_q <= '0;
     end else begin
-      fe_q <= fe_d;
+      take_q  <= take_d;
+      issue_q <= issue_d;
+      // the slot that the command will claim, since only the take stage claims
       if (cmd_fire) begin
         op_q <= cmd_i.op;
         set_q <= cmd_i.set;
         round_q <= cmd_i.round;
         cst_q <= cmd_const_i;
+        take_slot_q <= slot_claim_ptr_i;
         y_in_pos_q <= '0;
-        low_q <= '0;
-        high_q <= k;
+        u_pos_q <= '0;
         ep_pos_q <= '0;
         zin_pos_q <= '0;
       end else begin
+        u_pos_q   <= u_pos_q + N_W'(u_take);
         ep_pos_q  <= ep_pos_q + N_W'(ep_take);
         zin_pos_q <= zin_pos_q + N_W'(zin_take);
-        if (op_q == AR_COMMIT) y_in_pos_q <= y_in_pos_q + N_W'(u_take);
       end
-      clear_q <= (fe_q == FeClear) ? clear_q + 1'b1 : '0;
-      chal_wait_q <= (fe_q == FeChallenge) ? chal_wait_q + 3'd1 : '0;
-      if (claim) fe_slot_q <= slot_claim_ptr_i;
-      if ((fe_q == FeYIn) && y_valid_i) y_in_pos_q <= y_in_pos_q + N_W'(y_count_i);
+      if (hand) begin
+        op2_q <= op_q;
+        set2_q <= set_q;
+        cst2_q <= cst_q;
+        chal2_q <= chal_i;
+        issue_slot_q <= take_slot_q;
+        u_pos2_q <= u_pos_q + N_W'(u_take);
+        b_started_q <= 1'b0;
+        low_q <= '0;
+        high_q <= k;
+      end else begin
+        u_pos2_q <= u_pos2_q + N_W'(u_take2);
+        if (b_start) b_started_q <= 1'b1;
+      end
+      clear_q <= (take_q == TakeClear) ? clear_q + 1'b1 : '0;
+      chal_wait_q <= (take_q == TakeChallenge) ? chal_wait_q + 3'd1 : '0;
+      if ((take_q == TakeYIn) && y_valid_i) y_in_pos_q <= y_in_pos_q + N_W'(y_count_i);
 
       // v buffers loaded by cel_mat and not yet used
-      v_avail_q <= v_avail_q + 2'(v_loaded_i) - 2'(v_consume);
+      v_avail_q <= v_avail_q + 2'(v_loaded_i) - 2'(v_consume) - 2'(v_consume_issue);
 
       if (elem_valid) begin
         if (elem_dest == DEST_ID_ROW) high_q <= high_q + N_W'(2);
-        else low_q <= low_q + (op_mac ? N_W'(2) : N_W'(resp_count));
+        else low_q <= low_q + (op2_mac ? N_W'(2) : N_W'(resp_count));
       end
       inflight_q <= inflight_q + INFLIGHT_W'(elem_valid) - INFLIGHT_W'(out_valid_i);
       fifo_credit_q <= fifo_credit_q + INFLIGHT_W'(elem_valid && (elem_dest == DEST_FIFO)) -
           INFLIGHT_W'(ufifo_push_i);
-      if (mac_start && !mac_cfg.reduce_z) id_ready_q <= 1'b0;
-      if ((fe_q == FeFlush) && (fe_d == FeIdle) && op_mac) id_ready_q <= 1'b1;
+      if (b_start) id_ready_q <= 1'b0;
+      if ((issue_q == IssueFlush) && (issue_d == IssueIdle) && op2_mac) id_ready_q <= 1'b1;
 
       if (kill_i) begin
         v_avail_q <= '0;
@@ -494,7 +584,7 @@ module cel_arith_front
       e_we_q <= 1'b0;
       e_write_q <= '0;
     end else begin
-      e_we_q <= elem_valid && (fe_q == FeElem) && (op_q == AR_KEYGEN_SYN) && !kill_i;
+      e_we_q <= elem_valid && (issue_q == IssueElem) && (op2_q == AR_KEYGEN_SYN) && !kill_i;
       if (elem_valid) e_write_q <= '{index: elem_index, valid: elem_pair, elem: elem_x};
     end
   end
@@ -504,28 +594,34 @@ module cel_arith_front
   // ---------------------------------------------------------------------------
   assign op_built_o = op_built;
   assign op_o = op_q;
-  assign set_o = set_q;
-  assign const_o = cst_q;
-  assign done_o = (((fe_q == FeChall1) || (fe_q == FeClear)) && (fe_d == FeIdle) && !kill_i);
+  assign a_const_o = cst_q;
+  assign set_o = set2_q;
+  assign const_o = cst2_q;
+  assign chal_o = chal2_q;
+  assign done_o = (((take_q == TakeChall1) || (take_q == TakeClear)) && (take_d == TakeIdle) &&
+                   !kill_i);
 
   assign claim_o = claim;
-  assign fe_slot_o = fe_slot_q;
+  assign take_slot_o = take_slot_q;
+  assign issue_slot_o = issue_slot_q;
   assign fe_complete_o = fe_complete;
 
   assign ch1_start_o = cmd_fire;
-  assign ch1_load_o = (fe_q == FeChall1) && !kill_i;
+  assign ch1_load_o = (take_q == TakeChall1) && !kill_i;
   assign ch1_read_o = ch1_re;
   assign ch1_round_o = round_q;
   assign ch1_capture_o = (chal_wait_q == 3'd2);
-  assign ch1_check_o = (chal_wait_q == 3'd2) && (fe_q == FeChallenge);
-  assign clear_o = (fe_q == FeClear);
+  assign ch1_check_o = (chal_wait_q == 3'd2) && (take_q == TakeChallenge);
+  assign clear_o = (take_q == TakeClear);
   assign clear_addr_o = CHALL1_ADDR_W'(clear_q);
-  assign clear_vectors_o = (fe_q == FeClear) && (clear_q == '0);
+  assign clear_vectors_o = (take_q == TakeClear) && (clear_q == '0);
 
   assign fp_take_o = fp_take;
-  assign y_in_o = (fe_q == FeYIn) && y_valid_i;
+  assign y_in_o = (take_q == TakeYIn) && y_valid_i;
   assign y_in_pos_o = y_in_pos_q;
-  assign u_take_o = u_take;
+  assign u_take_o = u_take | u_take2;
+  assign u_pos_o = (u_take != '0) ? u_pos_q : u_pos2_q;
+  assign u_slot_o = (u_take != '0) ? take_slot_q : issue_slot_q;
   assign zin_take_o = zin_take;
   assign zin_index_o = zin_base + zin_pos_q;
   assign zin_pos_o = zin_pos_q;
@@ -539,8 +635,10 @@ module cel_arith_front
   assign elem_b_o = elem_b;
   assign elem_add_o = elem_add;
 
-  assign mac_start_o = mac_start;
-  assign mac_cfg_o = mac_cfg;
+  assign a_start_o = a_start;
+  assign a_cfg_o = a_cfg;
+  assign b_start_o = b_start;
+  assign b_cfg_o = b_cfg;
   assign id_ready_o = id_ready_q;
 
   assign ep_start_o = claim && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
@@ -557,4 +655,17 @@ module cel_arith_front
                   kill_i)
   `CEL_ASSERT_DIS(FrontVAvailRange, !(v_loaded_i && (v_avail_q == 2'd3)), kill_i)
   `CEL_ASSERT(FrontClaimFree, claim |-> slot_free_i)
+  `CEL_ASSERT(FrontOneUTaker, !((u_take != '0) && (u_take2 != '0)))
+  `CEL_ASSERT_DIS(FrontPassBeforeFlush, ((issue_q == IssueFlush) && op2_mac) |-> b_started_q,
+                  kill_i)
+  `CEL_ASSERT(FrontClaimSlot, claim |-> (slot_claim_ptr_i == take_slot_q))
+  `CEL_ASSERT_DIS(FrontOverlapRsdpg,
+                  (take_q != TakeIdle && issue_q != IssueIdle) |-> (rsdpg || take_q == TakeHand),
+                  kill_i)
+  `CEL_ASSERT_DIS(FrontEpWhole, hand |-> ((op_q != AR_COMMIT) || !rsdpg || (ep_pos_q == nv)),
+                  kill_i)
+  `CEL_ASSERT_DIS(
+      FrontZinWhole,
+      hand |-> (!(op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED}) || !rsdpg || (zin_pos_q == nv)),
+      kill_i)
 endmodule

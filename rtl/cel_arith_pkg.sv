@@ -21,17 +21,42 @@ package cel_arith_pkg;
     logic [ELEM_W-1:0]   fold_z;  // 2^20 mod z
   } red_const_t;
 
+  // reduction constants of one pass
+  typedef struct packed {
+    logic [ELEM_W-1:0] modulus;
+    logic [RED_MU_W-1:0] mu;
+    logic [ELEM_W-1:0] fold;  // 2^20 mod q
+  } pass_red_t;
+
+  function automatic pass_red_t pass_red(input red_const_t constants, input logic reduce_z);
+    pass_red_t red;
+    red.modulus = reduce_z ? constants.z : constants.p;
+    red.mu = reduce_z ? constants.mu_z : constants.mu_p;
+    red.fold = reduce_z ? constants.fold_z : constants.fold_p;
+    return red;
+  endfunction
+
   // one pass of row broadcasts through the lanes, then a drain
   typedef struct packed {
-    logic [1:0] half;  // halves taking part, bit 0 is half A
     logic dual;  // row columns split over both halves
-    logic reduce_z;  // half A reduces modulo z
+    logic reduce_z;  // reduces modulo z
     logic [N_W-1:0] rows;  // matrix rows
     logic [2:0] chunks;  // bank words per row and half, 1 to 4
     logic s_row;  // one more row: s times the s-row element
     logic id_row;  // one more row: the identity part, times 1
     logic [N_W-1:0] cols;  // result columns
   } pass_cfg_t;
+
+  // row issued by a pass, as it meets the bank data
+  typedef struct packed {
+    logic valid;
+    logic id_row;
+    logic first;
+    logic [2:0] slot;
+    elem_t elem;
+  } pass_meta_t;
+
+  localparam int unsigned RED_DELAY = 5;  // drain to reduced column: drain register, reducer
 
   // where the element pipeline sends a result pair
   localparam logic [1:0] DEST_FIFO = 2'd0;  // u of a matrix row, to the row broadcast
@@ -57,6 +82,7 @@ package cel_arith_pkg;
   localparam int unsigned BANK_WORD_W = BANK_DATA_W + BANK_CHECK_W;
   localparam int unsigned BANK_ADDR_W = 9;
   localparam int unsigned COL_W = $clog2(COLS_PER_GROUP);
+  localparam int unsigned DRAIN_W = COL_W + 3;  // {slot, column} of a drain
 
   // Rows of up to 255 columns need up to four chunks of one half at four
   // lanes, so the bank is twice as deep there.

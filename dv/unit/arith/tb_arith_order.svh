@@ -4,6 +4,7 @@
 int ep_vectors = 0;  // e' vectors fully taken by cel_arith, from the stream or the store
 int ar_cmds_taken = 0;
 int ep_vector_first, ep_vector_last;
+int ep_vector_cycles[$];  // cycles from first to last beat of each e' vector
 bit ep_in_vector = 1'b0;
 
 always @(posedge clk) begin
@@ -19,21 +20,25 @@ always @(posedge clk) begin
     if (last) begin
       ep_vector_last = cycle;
       ep_in_vector   = 1'b0;
+      ep_vector_cycles.push_back(ep_vector_last - ep_vector_first + 1);
       ep_vectors++;
     end
   end
 end
 
 // Rounds of one command with e' delivered whole before u'. u' of a round is withheld until
-// cel_arith has taken the last e' element, or until a time-out that counts as an error.
-// With full_rate, e' of a round starts once its command is taken and must then go in at one
-// beat a cycle; otherwise it follows the previous u' at once, as the shake squeezes them.
+// cel_arith has taken the last e' element of that round, or until a time-out that counts as
+// an error. With full_rate, e' of a round starts once its command is taken and must then go
+// in at one beat a cycle; otherwise it follows the previous u' at once, as the shake squeezes
+// them. A stored e' may be read ahead of the previous round's u', so vectors are counted
+// from the start of the rounds.
 task automatic ordered_rounds(tset_t s, int set, arith_op_e op, int rounds[$], bit full_rate);
   vec_t eprime[$];
   vec_t uprime[$];
   int target;
   int nv;
   int commands_before;
+  int vectors_base;
   string name;
   nv   = nv_of(s);
   name = $sformatf("%s %s e' first", s.name, op.name());
@@ -55,28 +60,26 @@ task automatic ordered_rounds(tset_t s, int set, arith_op_e op, int rounds[$], b
   end
   target = ar_done_count + rounds.size();
   commands_before = ar_cmds_taken;
+  vectors_base = ep_vectors;
   fork
     foreach (rounds[i]) ar_command(op, set, rounds[i]);
     foreach (rounds[i]) begin
-      int vectors_before;
       if (full_rate) while (ar_cmds_taken <= commands_before + i) @(posedge clk);
-      vectors_before = ep_vectors;
       fork
         if (op != AR_RESPONSE_STORED) drive_ar_fz(eprime[i]);
         begin
           int waited = 0;
-          while ((ep_vectors == vectors_before) && (waited < 4000)) begin
+          while ((ep_vectors <= vectors_base + i) && (waited < 4000)) begin
             @(posedge clk);
             waited++;
           end
-          if (ep_vectors == vectors_before) begin
+          if (ep_vectors <= vectors_base + i) begin
             $error("%s round %0d: e' not taken while u' is withheld", name, rounds[i]);
             errors++;
-          end else if (full_rate &&
-                       (ep_vector_last - ep_vector_first + 1 > (nv + ELEMS_PER_BEAT - 1) /
-                        ELEMS_PER_BEAT + 4)) begin
+          end else if (full_rate && (ep_vector_cycles[vectors_base+i] > (nv + ELEMS_PER_BEAT - 1) /
+                                     ELEMS_PER_BEAT + 4)) begin
             $error("%s round %0d: %0d elements of e' took %0d cycles", name, rounds[i], nv,
-                   ep_vector_last - ep_vector_first + 1);
+                   ep_vector_cycles[vectors_base+i]);
             errors++;
           end
           drive_ar_fp(uprime[i]);

@@ -288,9 +288,11 @@ task automatic test_clears(tset_t s, int set);
   wait_outputs("AR_CLEAR", target);
   nonzero = 0;
   for (int c = 0; c < MAX_N; c++) begin
-    if (u_arith.zvec_q[c] != 0 || u_arith.id_row_q[c] != 0) nonzero++;
+    if (u_arith.id_row_q[c] != 0) nonzero++;
     for (int b = 0; b < 2; b++) begin
-      if (u_arith.ybank_q[b][c] != 0 || u_arith.sbank_q[b][c] != 0) nonzero++;
+      if (u_arith.ybank_q[b][c] != 0 || u_arith.sbank_q[b][c] != 0 || u_arith.zvec_q[b][c] != 0) begin
+        nonzero++;
+      end
     end
   end
   // chall1 reads as zero, so y = u'
@@ -315,9 +317,14 @@ task automatic test_clears(tset_t s, int set);
   end
 endtask
 
-// AR_COMMIT back to back with e' and u' at a fixed rate and no backpressure
+// SHAKE cycles of one Sign round of the largest sets, from the throughput budget
+localparam int unsigned SHAKE_ROUND_CYCLES = 190;
+
+// AR_COMMIT back to back with e' and u' at a fixed rate and no backpressure. From eight lanes
+// on, a round in steady state must fit in the SHAKE time of a round.
 task automatic measure_commit(tset_t s, int set, int per_cycle);
   int rounds[$];
+  int per_round;
   int saved_gap = gap_pct;
   int saved_ready = ready_pct;
   gap_pct = 0;
@@ -329,10 +336,21 @@ task automatic measure_commit(tset_t s, int set, int per_cycle);
   pick_rounds(s, 6, rounds);
   repeat (10) @(posedge clk);
   commit_rounds(s, set, rounds);
-  $display(
-      "CYCLES %s LANES=%0d: AR_COMMIT with %0d e' and %0d u' per cycle, %0d cycles from command to the first done, %0d per round back to back",
-      s.name, LANES, per_cycle, per_cycle, sign_done_cycles[0] - commit_start,
-      (sign_done_cycles[5] - sign_done_cycles[0]) / 5);
+  if (sign_done_cycles.size() < 6) begin
+    $error("%s: %0d AR_COMMIT done pulses, expected 6", s.name, sign_done_cycles.size());
+    errors++;
+  end else begin
+    per_round = (sign_done_cycles[5] - sign_done_cycles[0]) / 5;
+    $display(
+        "CYCLES %s LANES=%0d: AR_COMMIT with %0d e' and %0d u' per cycle, %0d cycles from command to the first done, %0d per round back to back (SHAKE round %0d)",
+        s.name, LANES, per_cycle, per_cycle, sign_done_cycles[0] - commit_start, per_round,
+        SHAKE_ROUND_CYCLES);
+    if ((LANES >= 8) && (per_round > SHAKE_ROUND_CYCLES)) begin
+      $error("%s LANES=%0d: %0d cycles per AR_COMMIT round, more than the SHAKE round of %0d",
+             s.name, LANES, per_round, SHAKE_ROUND_CYCLES);
+      errors++;
+    end
+  end
   gap_pct = saved_gap;
   ready_pct = saved_ready;
   full_beats = 1'b0;
