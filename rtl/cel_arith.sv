@@ -74,6 +74,7 @@ module cel_arith
   localparam int unsigned KILL_CYCLES = 15;
   localparam int unsigned UFIFO_DEPTH = 8;
   localparam int unsigned UFIFO_W = 2 * (ELEM_W + 1);
+  localparam int unsigned BEAT_INDEX_W = $clog2(ELEMS_PER_BEAT);
 
   function automatic elem_t pick(input elem_t [MAX_N-1:0] vector, input int unsigned index);
     return (index < MAX_N) ? vector[index[7:0]] : '0;
@@ -512,7 +513,7 @@ module cel_arith
     for (int unsigned c = 0; c < MAX_N; c++) begin
       // y from the parser, or the response sums
       if (y_in && (c >= 32'(y_in_pos)) && (c < 32'(y_in_pos) + 32'(y_i.count))) begin
-        ybank_q[take_slot][c] <= y_i.elem[c-32'(y_in_pos)];
+        ybank_q[take_slot][c] <= y_i.elem[BEAT_INDEX_W'(c-32'(y_in_pos))];
       end
       for (int unsigned e = 0; e < 2; e++) begin
         if (out_valid && out_pair[e] && (c == 32'(out_index) + e)) begin

@@ -65,6 +65,7 @@ module cel_mat
   localparam int unsigned DEPTH = bank_depth(LANES);
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned BEAT_INDEX_W = $clog2(ELEMS_PER_BEAT);
 
   typedef enum logic [2:0] {
     MatIdle,
@@ -182,8 +183,22 @@ module cel_mat
   assign chunks_w = 3'((32'(cfg_i.n_minus_m) + HALF_COLS - 1) >> HALF_SHIFT);
   assign s_base = ADDR_W'(cfg_i.desc.k * chunks_v);
 
-  assign src_avail = avail[src_q];
-  assign src_elem = elems[src_q];
+  always_comb begin
+    unique case (src_q)
+      SrcZ: begin
+        src_avail = avail[SrcZ];
+        src_elem  = elems[SrcZ];
+      end
+      SrcS: begin
+        src_avail = avail[SrcS];
+        src_elem  = elems[SrcS];
+      end
+      default: begin
+        src_avail = avail[SrcP];
+        src_elem  = elems[SrcP];
+      end
+    endcase
+  end
 
   function automatic logic [COL_W:0] beat_room(input logic [COL_W:0] pos,
                                                input logic [N_W-1:0] left);
@@ -583,7 +598,7 @@ module cel_mat
     for (int unsigned c = 0; c < MAX_N; c++) begin
       if ((state_q == MatLoadV) && v_valid_i && !kill && (c >= 32'(v_pos_q)) &&
           (c < 32'(v_pos_q) + 32'(v_i.count))) begin
-        vbuf_q[v_buffer_q][c] <= v_i.elem[c-32'(v_pos_q)];
+        vbuf_q[v_buffer_q][c] <= v_i.elem[BEAT_INDEX_W'(c-32'(v_pos_q))];
       end
     end
     for (int unsigned i = 0; i < EST_ELEMS; i++) begin
