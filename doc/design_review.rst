@@ -87,7 +87,7 @@ so.
      - A lost seed-tree write leaves a zero word with valid check bits, so seed[i] = 0; with chall2[i] = 0 Verify accepts, and cmt_1[i] reveals e'[i] and then e.
      - high
      - Seed-tree, Merkle and e' store words carry a written flag and address-covering check bits; reading an unwritten or misaddressed word is a fault.
-     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); ``arith_sign_l8`` (unwritten and misaddressed e' store words, unit)
+     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); ``arith_sign_l8`` (unwritten e' store words, and words copied between every pair of 16 rounds and between the words of a round, unit)
    * - R15
      - Verify with the fast tree and t = 1024 must keep an open middle Merkle node while dig_cmt1 and dig_chall2 occupy both sponge contexts.
      - high

@@ -295,9 +295,13 @@ returns data two cycles after the request (macro output registered, then
 SECDED decoded). MAT_EXPAND_V and MAT_EXPAND_W clear the cache tag when they
 start. MAT_TAG_SET sets it to (seed_pk, set, generation). MAT_LOAD_V fills
 the named v buffer, and ``v_o`` shows the buffer last loaded. The e' store
-holds four exponents per word with a written flag, and its check bits cover
-the word's address, so a read of an unwritten or misaddressed word is a
-fault. MAT_CLEAR zeroes it, e and both v buffers.
+holds four exponents per word with a written flag and the address the word
+was written at, all under one SECDED code in a 64-bit macro word. After
+correction the stored address is compared with the read address, so a read
+of an unwritten word, or of a word written at any other address, is a fault.
+The store cannot tell a request for the wrong round from a right one. That
+case is left to the parity of the sequencer's round counters and to
+verify-after-sign. MAT_CLEAR zeroes the store, e and both v buffers.
 
 cel_tree
 --------

@@ -98,15 +98,15 @@ package cel_arith_pkg;
   // ---------------------------------------------------------------------------
   // E' STORE
   // ---------------------------------------------------------------------------
-  // Word address {round, word}; the address is folded into the check bits and
-  // the top address bits pick one of the macros.
+  // Word address {round, word}; each word keeps its own address under the check
+  // bits, and the top address bits pick one of the macros.
   localparam int unsigned EST_ELEMS = 4;  // elements per word
   localparam int unsigned EST_DATA_W = EST_ELEMS * ELEM_W;
   localparam int unsigned EST_WORD_IDX_W = $clog2(MAX_N / EST_ELEMS);
   localparam int unsigned EST_ADDR_W = ROUND_W + EST_WORD_IDX_W;
   localparam int unsigned EST_CODE_W = EST_ADDR_W + 1 + EST_DATA_W;  // address, flag, data
   localparam int unsigned EST_CHECK_W = cel_secded_pkg::hamming_bits(EST_CODE_W) + 1;
-  localparam int unsigned EST_WORD_W = EST_CHECK_W + 1 + EST_DATA_W;
+  localparam int unsigned EST_WORD_W = EST_CHECK_W + EST_CODE_W;  // one 64-bit macro word
   localparam int unsigned EST_MACRO_DEPTH = 2048;
   localparam int unsigned EST_LOCAL_W = $clog2(EST_MACRO_DEPTH);
   localparam int unsigned EST_MACROS = 1 << (EST_ADDR_W - EST_LOCAL_W);

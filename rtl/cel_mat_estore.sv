@@ -29,13 +29,13 @@ module cel_mat_estore
   `include "cel_assert.svh"
 
   localparam int unsigned SEL_W = EST_ADDR_W - EST_LOCAL_W;
-  localparam int unsigned HAMMING_W = EST_CHECK_W - 1;
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_W = EST_DATA_W + EPB_W + 1;
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
 
   typedef struct packed {
     logic [EST_CHECK_W-1:0] check;  // overall parity, then Hamming bits
+    logic [EST_ADDR_W-1:0] addr;  // where the word was written
     logic flag;
     logic [EST_DATA_W-1:0] data;
   } word_t;
@@ -118,13 +118,14 @@ module cel_mat_estore
     end
   end
 
-  // Overall parity leaves the address out, so a word read at another address
-  // shows a syndrome with even parity and is flagged, never corrected.
+  // The written address is stored with the word and compared with the read
+  // address after correction, so a word read at any other address is a fault.
   function automatic word_t encode(input logic [EST_CHECK_W-1:0] check,
                                    input logic [EST_ADDR_W-1:0] addr, input logic flag,
                                    input logic [EST_DATA_W-1:0] data);
     word_t word;
-    word.check = {check[HAMMING_W] ^ (^addr), check[HAMMING_W-1:0]};
+    word.check = check;
+    word.addr  = addr;
     word.flag  = flag;
     word.data  = data;
     return word;
@@ -251,8 +252,8 @@ module cel_mat_estore
   cel_secded_dec #(
       .DATA_W(EST_CODE_W)
   ) u_dec (
-      .data_i  ({rd_addr_q[1], stored.flag, stored.data}),
-      .check_i ({stored.check[HAMMING_W] ^ (^rd_addr_q[1]), stored.check[HAMMING_W-1:0]}),
+      .data_i  ({stored.addr, stored.flag, stored.data}),
+      .check_i (stored.check),
       .data_o  (decoded),
       .single_o(single),
       .double_o(double)

@@ -200,6 +200,38 @@ task automatic est_copy(int from_round, int to_round);
   )];
 endtask
 
+`define TB_EST_MEM \
+  u_mat.u_estore.g_macro[0].u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_2048.u_macro.mem
+
+// one word of macro 0 written over another, as a misaddressed macro access would leave it
+task automatic est_copy_word(int from_round, int from_word, int to_round, int to_word);
+  `TB_EST_MEM[est_local(to_round, to_word)] = `TB_EST_MEM[est_local(from_round, from_word)];
+endtask
+
+logic [EST_WORD_W-1:0] saved_words[MAX_N/EST_ELEMS];
+
+// one stored response of round, then an abort; faulted when it raised the fault
+task automatic store_read_faults(tset_t s, int set, int round, output bit faulted);
+  int fault_before = fault_count;
+  fork
+    begin
+      fork
+        ar_command(AR_RESPONSE_STORED, set, round);
+        drive_ar_fp(random_vec(s.n, s.p));
+      join
+    end
+    begin
+      while (fault_count == fault_before) @(posedge clk);
+    end
+    begin
+      repeat (2000) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  faulted = (fault_count != fault_before);
+  pulse_abort();
+endtask
+
 // a stored response of round that must raise the fault
 task automatic expect_store_fault(tset_t s, int set, int round, string what);
   int fault_before = fault_count;
@@ -275,6 +307,63 @@ task automatic test_store_faults(tset_t s, int set);
   // the clear resets every written flag
   mat_command(MAT_CLEAR);
   expect_store_fault(s, set, rounds[0], "read after MAT_CLEAR");
+endtask
+
+// A stored response of a round whose word was written at another address must fault for
+// every pair of addresses, not only for addresses a bit or two apart: whole rounds copied
+// over each other, and words of one round copied over each other.
+task automatic test_store_misaddress(tset_t s, int set);
+  int rounds[$];
+  int words;
+  int tried = 0;
+  int missed = 0;
+  bit faulted;
+  words = (nv_of(s) + EST_ELEMS - 1) / EST_ELEMS;
+  mat_command(MAT_CLEAR);
+  ref_estore.delete();
+  keygen_syn(s, set);
+  for (int r = 0; r < s.t && r < 32; r++) rounds.push_back(r);
+  commit_rounds(s, set, rounds);
+  load_chall1(s, set);
+  check_results = 1'b0;
+  foreach (rounds[from]) begin
+    foreach (rounds[to]) begin
+      if (from == to) continue;
+      for (int w = 0; w < words; w++) begin
+        saved_words[w] = `TB_EST_MEM[est_local(rounds[to], w)];
+        est_copy_word(rounds[from], w, rounds[to], w);
+      end
+      tried++;
+      store_read_faults(s, set, rounds[to], faulted);
+      if (!faulted) begin
+        $error("round %0d copied over round %0d: no fault", rounds[from], rounds[to]);
+        missed++;
+      end
+      for (int w = 0; w < words; w++) `TB_EST_MEM[est_local(rounds[to], w)] = saved_words[w];
+    end
+  end
+  for (int r = 0; r < 4; r++) begin
+    for (int from = 0; from < words; from ++) begin
+      for (int to = 0; to < words; to++) begin
+        if (from == to) continue;
+        saved_words[0] = `TB_EST_MEM[est_local(rounds[r], to)];
+        est_copy_word(rounds[r], from, rounds[r], to);
+        tried++;
+        store_read_faults(s, set, rounds[r], faulted);
+        if (!faulted) begin
+          $error("round %0d word %0d copied over word %0d: no fault", rounds[r], from, to);
+          missed++;
+        end
+        `TB_EST_MEM[est_local(rounds[r], to)] = saved_words[0];
+      end
+    end
+  end
+  check_results = 1'b1;
+  errors += missed;
+  $display("%s: %0d of %0d misaddressed e' store reads raised the fault", s.name, tried - missed,
+           tried);
+  // the restored store reads back as before
+  respond_stored(s, set, rounds[0:3]);
 endtask
 
 // AR_CLEAR and MAT_CLEAR leave no secret behind
@@ -372,6 +461,7 @@ task automatic test_sign();
   end
   expand_bank(TINY_R, 0);
   test_store_faults(TINY_R, 0);
+  test_store_misaddress(TINY_R, 0);
   expand_bank(TINY_G, 1);
   test_clears(TINY_G, 1);
 endtask
