@@ -101,12 +101,20 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // SET SHAPE
   // ---------------------------------------------------------------------------
+  // The set is registered here, since it only changes between jobs and its decode feeds the
+  // element picks.
+  set_cfg_t cfg_q;
   logic [N_W-1:0] n, k, n_minus_k, n_minus_m;
 
-  assign n = cfg_i.desc.n;
-  assign k = cfg_i.desc.k;
-  assign n_minus_k = cfg_i.n_minus_k;
-  assign n_minus_m = cfg_i.n_minus_m;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cfg_q <= '0;
+    else cfg_q <= cfg_i;
+  end
+
+  assign n = cfg_q.desc.n;
+  assign k = cfg_q.desc.k;
+  assign n_minus_k = cfg_q.n_minus_k;
+  assign n_minus_m = cfg_q.n_minus_m;
 
   // ---------------------------------------------------------------------------
   // CONSTANTS AND G^X TABLES
@@ -241,7 +249,7 @@ module cel_arith
       .rst_ni          (rst_ni),
       .kill_i          (kill),
       .sweep_done_i    (sweep_done),
-      .cfg_i           (cfg_i),
+      .cfg_i           (cfg_q),
       .cmd_valid_i     (cmd_valid_i),
       .cmd_ready_o     (cmd_ready_o),
       .cmd_i           (cmd_i),
@@ -337,7 +345,7 @@ module cel_arith
   cel_arith_chall1 u_chall1 (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .t_i         (cfg_i.desc.t),
+      .t_i         (cfg_q.desc.t),
       .sweep_i     (!sweep_done),
       .sweep_addr_i(sweep_addr),
       .clear_i     (clear),
@@ -604,6 +612,7 @@ module cel_arith
   // ---------------------------------------------------------------------------
   `CEL_ASSERT(ArithBuiltOp, (cmd_valid_i && cmd_ready_o) |-> op_built)
   `CEL_ASSERT(ArithNoCmdBeforeSweep, cmd_ready_o |-> sweep_done)
+  `CEL_ASSERT(ArithSetSettled, (cmd_valid_i && cmd_ready_o) |-> (cfg_q == cfg_i))
   `CEL_ASSERT_DIS(ArithUFifoSpace, ufifo_push |-> ufifo_ready, kill)
   `CEL_ASSERT_DIS(ArithOneDone, !(slots_done && fe_done), kill)
   `CEL_ASSERT_DIS(ArithZvecOwner, ((a_wb_en != '0) || a_elem_take) |-> (a_slot_q == take_slot),

@@ -18,8 +18,8 @@ module cel_arith_barrett
 );
   `include "cel_assert.svh"
 
-  localparam int unsigned MU_LO_W = 11;
-  localparam int unsigned MU_HI_W = RED_MU_W - MU_LO_W;
+  localparam int unsigned MU_PART_W = 7;  // mu in three parts, which keeps each multiplier short
+  localparam int unsigned MU_PARTS = RED_MU_W / MU_PART_W;
   localparam int unsigned QUOT_W = RED_IN_W - 1;  // x / q for q >= 3
   localparam int unsigned REM_W = ELEM_W + 2;  // x - qe q < 2q
 
@@ -27,8 +27,7 @@ module cel_arith_barrett
   logic [3:0][TAG_W-1:0] tag_q;
   logic [2:0][ELEM_W-1:0] modulus_q;
   logic [1:0][REM_W-1:0] low_q;
-  logic [RED_IN_W+MU_HI_W-1:0] prod_hi_q;
-  logic [RED_IN_W+MU_LO_W-1:0] prod_lo_q;
+  logic [MU_PARTS-1:0][RED_IN_W+MU_PART_W-1:0] prod_q;
   logic [QUOT_W-1:0] quot_q;
   logic [REM_W-1:0] rem_q;
   logic [ELEM_W-1:0] result_q;
@@ -52,14 +51,20 @@ module cel_arith_barrett
     low_q <= {low_q[0], value_i[REM_W-1:0]};
   end
 
-  // STAGE 1: x mu in two halves
+  // STAGE 1: x mu in three parts
   always_ff @(posedge clk_i) begin
-    prod_hi_q <= value_i * mu_i[RED_MU_W-1:MU_LO_W];
-    prod_lo_q <= value_i * mu_i[MU_LO_W-1:0];
+    for (int unsigned i = 0; i < MU_PARTS; i++) begin
+      prod_q[i] <= value_i * mu_i[i*MU_PART_W+:MU_PART_W];
+    end
   end
 
   // STAGE 2: quotient estimate, at most one below floor(x / q)
-  assign prod_sum = {prod_hi_q, {MU_LO_W{1'b0}}} + (RED_IN_W + RED_MU_W)'(prod_lo_q);
+  always_comb begin
+    prod_sum = '0;
+    for (int unsigned i = 0; i < MU_PARTS; i++) begin
+      prod_sum = prod_sum + ((RED_IN_W + RED_MU_W)'(prod_q[i]) << (i * MU_PART_W));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     quot_q <= prod_sum[RED_SHIFT+:QUOT_W];

@@ -123,12 +123,15 @@ module cel_mat
   logic [2:0] in_valid, in_ready;
   es_beat_t [2:0] in_beat;
   mat_src_e src_q;
+  logic [2:0] src_on_q;  // one-hot source of the running write command
 
-  assign in_valid = {s_valid_i, fz_valid_i, fp_valid_i};
+  // Only the running command's source takes beats, so the other inputs stay empty and the
+  // row writer ORs the three instead of selecting one by the source.
+  assign in_valid = {s_valid_i, fz_valid_i, fp_valid_i} & src_on_q;
   assign in_beat = {s_i, fz_i, fp_i};
-  assign fp_ready_o = in_ready[SrcP];
-  assign fz_ready_o = in_ready[SrcZ];
-  assign s_ready_o = in_ready[SrcS];
+  assign fp_ready_o = in_ready[SrcP] && (src_on_q[SrcP] || kill);
+  assign fz_ready_o = in_ready[SrcZ] && (src_on_q[SrcZ] || kill);
+  assign s_ready_o = in_ready[SrcS] && (src_on_q[SrcS] || kill);
 
   for (genvar i = 0; i < 3; i++) begin : g_in
     cel_arith_elem_in u_in (
@@ -184,20 +187,14 @@ module cel_mat
   assign s_base = ADDR_W'(cfg_i.desc.k * chunks_v);
 
   always_comb begin
-    unique case (src_q)
-      SrcZ: begin
-        src_avail = avail[SrcZ];
-        src_elem  = elems[SrcZ];
+    src_avail = '0;
+    src_elem  = '0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      src_avail = src_avail | avail[i];
+      for (int unsigned j = 0; j < ELEMS_PER_BEAT; j++) begin
+        if (j < 32'(avail[i])) src_elem[j] = src_elem[j] | elems[i][j];
       end
-      SrcS: begin
-        src_avail = avail[SrcS];
-        src_elem  = elems[SrcS];
-      end
-      default: begin
-        src_avail = avail[SrcP];
-        src_elem  = elems[SrcP];
-      end
-    endcase
+    end
   end
 
   function automatic logic [COL_W:0] beat_room(input logic [COL_W:0] pos,
@@ -214,8 +211,7 @@ module cel_mat
   always_comb begin
     wr_take = (state_q != MatWrite) ? '0 :
         ((COL_W + 1)'(src_avail) < room_q) ? src_avail : EPB_W'(room_q);
-    take = '0;
-    take[src_q] = wr_take;
+    for (int unsigned i = 0; i < 3; i++) take[i] = src_on_q[i] ? wr_take : '0;
     word_d = word_q;
     for (int unsigned c = 0; c < COLS_PER_GROUP; c++) begin
       for (int unsigned i = 0; i < ELEMS_PER_BEAT; i++) begin
@@ -234,6 +230,7 @@ module cel_mat
       dual_q <= 1'b0;
       home_half_q <= 1'b0;
       src_q <= SrcP;
+      src_on_q <= '0;
       row_q <= '0;
       left_q <= '0;
       pos_q <= '0;
@@ -245,7 +242,14 @@ module cel_mat
       wr_valid_q <= 1'b0;
     end else begin
       wr_valid_q <= flush && !kill;
+      if (state_d == MatWriteEnd) src_on_q <= '0;
       if (cmd_fire) begin
+        unique case (cmd_i.op)
+          MAT_EXPAND_V: src_on_q <= 3'b001 << SrcP;
+          MAT_EXPAND_W: src_on_q <= 3'b001 << SrcZ;
+          MAT_LOAD_S: src_on_q <= 3'b001 << SrcS;
+          default: src_on_q <= '0;
+        endcase
         row_q   <= '0;
         left_q  <= cmd_cols;
         pos_q   <= '0;
@@ -310,7 +314,10 @@ module cel_mat
           end
         end
       end
-      if (kill) wr_valid_q <= 1'b0;
+      if (kill) begin
+        wr_valid_q <= 1'b0;
+        src_on_q   <= '0;
+      end
     end
   end
 
@@ -620,6 +627,8 @@ module cel_mat
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `CEL_ASSERT(MatBuiltOp, cmd_fire |-> op_built)
+  `CEL_ASSERT(MatOneSourceFull, $onehot0({avail[2] != '0, avail[1] != '0, avail[0] != '0}))
+  `CEL_ASSERT(MatSourceOn, (src_on_q != '0) |-> (src_on_q == (3'b001 << src_q)))
   `CEL_ASSERT(MatOneEpSource, !(ep_wr_valid_i && ep_rd_valid_o && ep_rd_ready_i))
   `CEL_ASSERT(MatNoEpDuringClear, (ep_start_i || ep_wr_valid_i) |-> (state_q != MatClear))
   `CEL_ASSERT_DIS(MatEIndex, ep_beat |-> (e_index_q == e_offset + ep_pos_q), kill)
