@@ -239,22 +239,32 @@ one, so round i+1's W product runs beside round i's H^T product. Each slot
 has its own zvec (e or e' expanded by W) for this. RSDP commands have no
 W product and run one at a time. Pass B starts once the previous pass B is
 done, and the rows of the next command may already wait in the u FIFO. A
-command is accepted only when its result slot is free.
+command is accepted only when its result slot is free. cel_arith registers
+``cfg_i``, so the set of a job must be on ``cfg_i`` a cycle before the job's
+first command.
 
 .. list-table::
    :header-rows: 1
 
-   * - AR_COMMIT, steady state, LANES = 8
+   * - Back-to-back rounds, LANES = 8
      - e' and u' per cycle
      - cycles per round
      - make target
-   * - large-r
+   * - AR_COMMIT, large-r
      - 4 / 2
      - 162 / 178
      - ``make test-arith_large_sign_l8``
-   * - large-g
+   * - AR_COMMIT, large-g
      - 4 / 2
-     - 177 / 177
+     - 177 / 177 (322 without the overlap)
+     - ``make test-arith_large_sign_l8``
+   * - AR_RESPONSE_STORED, large-r
+     - u' at 4
+     - 146
+     - ``make test-arith_large_sign_l8``
+   * - AR_RESPONSE_STORED, large-g
+     - u' at 4
+     - 179 (300 without the overlap)
      - ``make test-arith_large_sign_l8``
 
 The test fails at eight lanes or more when a round takes more than the

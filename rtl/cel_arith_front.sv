@@ -150,17 +150,17 @@ module cel_arith_front
   // ---------------------------------------------------------------------------
   take_state_e take_q, take_d;
   issue_state_e issue_q, issue_d;
-  arith_op_e op_q, op2_q;
-  logic [SET_W-1:0] set_q, set2_q;
+  arith_op_e op_q, issue_op_q;
+  logic [SET_W-1:0] set_q, issue_set_q;
   logic [ROUND_W-1:0] round_q;
-  red_const_t cst_q, cst2_q;
-  elem_t chal2_q;
+  red_const_t cst_q, issue_const_q;
+  elem_t issue_chal_q;
   logic take_slot_q, issue_slot_q;
   logic rsdpg;
   logic cmd_fire;
   logic hand;
   logic op_built;
-  logic op2_mac, op2_resp;
+  logic issue_mac, issue_resp;
   logic src_store;
 
   // Without a W pass the issue stage needs the take stage's intake counters, so RSDP commands
@@ -172,8 +172,8 @@ module cel_arith_front
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
   assign op_built = cmd_i.op inside {AR_CHALL1_LOAD, AR_VERIFY_ZERO, AR_RESPONSE,
                                      AR_KEYGEN_SYN, AR_COMMIT, AR_CLEAR, AR_RESPONSE_STORED};
-  assign op2_mac = op2_q inside {AR_VERIFY_ZERO, AR_KEYGEN_SYN, AR_COMMIT};
-  assign op2_resp = op2_q inside {AR_RESPONSE, AR_RESPONSE_STORED};
+  assign issue_mac = issue_op_q inside {AR_VERIFY_ZERO, AR_KEYGEN_SYN, AR_COMMIT};
+  assign issue_resp = issue_op_q inside {AR_RESPONSE, AR_RESPONSE_STORED};
   assign src_store = (op_q == AR_RESPONSE_STORED);
   assign hand = (take_q == TakeHand) && (issue_q == IssueIdle) && !kill_i;
 
@@ -197,13 +197,13 @@ module cel_arith_front
   // ---------------------------------------------------------------------------
   // e' of AR_COMMIT goes to cel_mat and u' of AR_COMMIT to the slot. e, e' or e_G, e'_G of
   // the other Sign and response commands go into the slot's zvec.
-  logic [N_W-1:0] y_in_pos_q, u_pos_q, u_pos2_q;
+  logic [N_W-1:0] y_in_pos_q, u_pos_q, issue_u_pos_q;
   logic [N_W-1:0] ep_pos_q, zin_pos_q;
-  logic [EPB_W-1:0] ep_take, u_take, u_take2, zin_take;
+  logic [EPB_W-1:0] ep_take, u_take, issue_u_take, zin_take;
   logic [EPB_W-1:0] fz_avail;
   elem_t [ELEMS_PER_BEAT-1:0] fz_elem;
   logic [N_W-1:0] zin_base;
-  logic intake_on, zin_on, u_on, u2_on;
+  logic intake_on, zin_on, u_on, issue_u_on;
 
   // The whole e' vector is taken as fast as it arrives, whatever u' does, because the shake
   // squeezes every e' byte of a round before the first u' byte and FIFO Z cannot hold them all.
@@ -214,9 +214,9 @@ module cel_arith_front
   // u' of AR_COMMIT follows its e' in the take stage once the issue stage has all of its own
   // u', and the issue stage takes the rest.
   assign u_on = (take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) &&
-      (op_q == AR_COMMIT) && ((issue_q == IssueIdle) || ((op2_q == AR_COMMIT) && (u_pos2_q == n)))
+      (op_q == AR_COMMIT) && ((issue_q == IssueIdle) || ((issue_op_q == AR_COMMIT) && (issue_u_pos_q == n)))
       && !kill_i;
-  assign u2_on = (issue_q inside {IssueStart, IssueElem}) && (op2_q == AR_COMMIT) && !kill_i;
+  assign issue_u_on = (issue_q inside {IssueStart, IssueElem}) && (issue_op_q == AR_COMMIT) && !kill_i;
   assign zin_base = rsdpg ? n_minus_m : '0;
 
   // stored e' of AR_RESPONSE_STORED stands in for the F_z stream
@@ -228,13 +228,13 @@ module cel_arith_front
     room = EPB_W'(EST_ELEMS) - EPB_W'(ep_pos_q[1:0]);
     ep_take = '0;
     u_take = '0;
-    u_take2 = '0;
+    issue_u_take = '0;
     zin_take = '0;
     if (intake_on && (op_q == AR_COMMIT)) begin
       ep_take = min_take((fzin_avail_i < room) ? fzin_avail_i : room, nv - ep_pos_q);
     end
     if (u_on) u_take = min_take(fp_avail_i, n - u_pos_q);
-    if (u2_on) u_take2 = min_take(fp_avail_i, n - u_pos2_q);
+    if (issue_u_on) issue_u_take = min_take(fp_avail_i, n - issue_u_pos_q);
     if (zin_on && !kill_i) zin_take = min_take(fz_avail, nv - zin_pos_q);
   end
 
@@ -281,10 +281,10 @@ module cel_arith_front
   // elements of the matrix product whose inputs have arrived
   always_comb begin
     ready_limit = n;
-    if (op2_q == AR_COMMIT) begin
-      ready_limit = u_pos2_q;
+    if (issue_op_q == AR_COMMIT) begin
+      ready_limit = issue_u_pos_q;
       if (!rsdpg && (v_written_i < ready_limit)) ready_limit = v_written_i;
-    end else if (!rsdpg && (op2_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED})) begin
+    end else if (!rsdpg && (issue_op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED})) begin
       ready_limit = zin_pos_q;
     end
     need_low  = ((low_q + 1'b1) < k) ? low_q + N_W'(2) : low_q + 1'b1;
@@ -295,8 +295,8 @@ module cel_arith_front
       INFLIGHT_W'(UFIFO_DEPTH)) && (need_low <= ready_limit);
   // The identity part waits for the pass of this command, since the previous pass reads it.
   assign pair_high_ok = (high_q < n) && (need_high <= ready_limit) && b_started_q;
-  assign elem_done = op2_mac ? ((low_q >= k) && (high_q >= n) &&
-                                ((op2_q != AR_COMMIT) || rsdpg || (ep_pos_q == nv))) :
+  assign elem_done = issue_mac ? ((low_q >= k) && (high_q >= n) &&
+                                ((issue_op_q != AR_COMMIT) || rsdpg || (ep_pos_q == nv))) :
       (low_q >= n);
 
   always_comb begin
@@ -403,7 +403,7 @@ module cel_arith_front
       IssueIdle: if (hand) issue_d = IssueStart;
       IssueStart: issue_d = IssueElem;
       IssueElem: begin
-        if (op2_mac) begin
+        if (issue_mac) begin
           if (pair_low_ok || pair_high_ok) begin
             elem_valid = 1'b1;
             if (pair_low_ok) begin
@@ -416,14 +416,14 @@ module cel_arith_front
               elem_dest  = DEST_ID_ROW;
             end
             for (int unsigned e = 0; e < 2; e++) begin
-              if (rsdpg || (op2_q == AR_KEYGEN_SYN)) begin
+              if (rsdpg || (issue_op_q == AR_KEYGEN_SYN)) begin
                 elem_x[e] = pick(zvec_i[issue_slot_q], 32'(elem_index) + e);
-              end else if (op2_q == AR_COMMIT) begin
+              end else if (issue_op_q == AR_COMMIT) begin
                 elem_x[e] = pick(v_buf_i[issue_slot_q], 32'(elem_index) + e);
               end else begin
                 elem_x[e] = pick(v_i, 32'(elem_index) + e);
               end
-              elem_b[e] = (op2_q == AR_KEYGEN_SYN) ? ELEM_W'(1) :
+              elem_b[e] = (issue_op_q == AR_KEYGEN_SYN) ? ELEM_W'(1) :
                   pick(ybank_i[issue_slot_q], 32'(elem_index) + e);
             end
           end
@@ -434,7 +434,7 @@ module cel_arith_front
           fp_take = EPB_W'(resp_count);
           for (int unsigned e = 0; e < 2; e++) begin
             elem_x[e]   = pick(zvec_i[issue_slot_q], 32'(elem_index) + e);
-            elem_b[e]   = chal2_q;
+            elem_b[e]   = issue_chal_q;
             elem_add[e] = fp_elem_i[e];
           end
         end
@@ -450,8 +450,8 @@ module cel_arith_front
       IssueFlush: begin
         if (inflight_q == '0) begin
           issue_d = IssueIdle;
-          if ((op2_q == AR_VERIFY_ZERO) && !rsdpg) v_consume_issue = 1'b1;
-          if (op2_resp) fe_complete = 1'b1;
+          if ((issue_op_q == AR_VERIFY_ZERO) && !rsdpg) v_consume_issue = 1'b1;
+          if (issue_resp) fe_complete = 1'b1;
         end
       end
       default: issue_d = IssueIdle;
@@ -459,18 +459,18 @@ module cel_arith_front
 
     // The pass starts once the previous one is done. The rows of this command may already
     // wait in the u FIFO behind the previous rows.
-    if (op2_mac && !b_started_q && (issue_q != IssueIdle) && !b_busy_i && (rsdpg || !a_busy_i))
+    if (issue_mac && !b_started_q && (issue_q != IssueIdle) && !b_busy_i && (rsdpg || !a_busy_i))
     begin
       b_start = 1'b1;
       b_cfg.dual = !rsdpg;
       b_cfg.rows = k;
       b_cfg.chunks = chunks_v;
-      b_cfg.s_row = (op2_q == AR_VERIFY_ZERO);
+      b_cfg.s_row = (issue_op_q == AR_VERIFY_ZERO);
       b_cfg.id_row = 1'b1;
       b_cfg.cols = n_minus_k;
     end
 
-    if (op2_q == AR_COMMIT) fp_take = u_take2;
+    if (issue_op_q == AR_COMMIT) fp_take = issue_u_take;
     if (u_take != '0) fp_take = u_take;
     if (take_q == TakeChall1) fp_take = ch1_take_i;
 
@@ -489,17 +489,17 @@ module cel_arith_front
       take_q <= TakeIdle;
       issue_q <= IssueIdle;
       op_q <= AR_CHALL1_LOAD;
-      op2_q <= AR_CHALL1_LOAD;
+      issue_op_q <= AR_CHALL1_LOAD;
       set_q <= '0;
-      set2_q <= '0;
+      issue_set_q <= '0;
       round_q <= '0;
       cst_q <= '0;
-      cst2_q <= '0;
-      chal2_q <= '0;
+      issue_const_q <= '0;
+      issue_chal_q <= '0;
       chal_wait_q <= '0;
       y_in_pos_q <= '0;
       u_pos_q <= '0;
-      u_pos2_q <= '0;
+      issue_u_pos_q <= '0;
       b_started_q <= 1'b0;
       v_avail_q <= '0;
       low_q <= '0;
@@ -532,17 +532,17 @@ module cel_arith_front
         zin_pos_q <= zin_pos_q + N_W'(zin_take);
       end
       if (hand) begin
-        op2_q <= op_q;
-        set2_q <= set_q;
-        cst2_q <= cst_q;
-        chal2_q <= chal_i;
+        issue_op_q <= op_q;
+        issue_set_q <= set_q;
+        issue_const_q <= cst_q;
+        issue_chal_q <= chal_i;
         issue_slot_q <= take_slot_q;
-        u_pos2_q <= u_pos_q + N_W'(u_take);
+        issue_u_pos_q <= u_pos_q + N_W'(u_take);
         b_started_q <= 1'b0;
         low_q <= '0;
         high_q <= k;
       end else begin
-        u_pos2_q <= u_pos2_q + N_W'(u_take2);
+        issue_u_pos_q <= issue_u_pos_q + N_W'(issue_u_take);
         if (b_start) b_started_q <= 1'b1;
       end
       clear_q <= (take_q == TakeClear) ? clear_q + 1'b1 : '0;
@@ -554,13 +554,13 @@ module cel_arith_front
 
       if (elem_valid) begin
         if (elem_dest == DEST_ID_ROW) high_q <= high_q + N_W'(2);
-        else low_q <= low_q + (op2_mac ? N_W'(2) : N_W'(resp_count));
+        else low_q <= low_q + (issue_mac ? N_W'(2) : N_W'(resp_count));
       end
       inflight_q <= inflight_q + INFLIGHT_W'(elem_valid) - INFLIGHT_W'(out_valid_i);
       fifo_credit_q <= fifo_credit_q + INFLIGHT_W'(elem_valid && (elem_dest == DEST_FIFO)) -
           INFLIGHT_W'(ufifo_push_i);
       if (b_start) id_ready_q <= 1'b0;
-      if ((issue_q == IssueFlush) && (issue_d == IssueIdle) && op2_mac) id_ready_q <= 1'b1;
+      if ((issue_q == IssueFlush) && (issue_d == IssueIdle) && issue_mac) id_ready_q <= 1'b1;
 
       if (kill_i) begin
         v_avail_q <= '0;
@@ -584,7 +584,7 @@ module cel_arith_front
       e_we_q <= 1'b0;
       e_write_q <= '0;
     end else begin
-      e_we_q <= elem_valid && (issue_q == IssueElem) && (op2_q == AR_KEYGEN_SYN) && !kill_i;
+      e_we_q <= elem_valid && (issue_q == IssueElem) && (issue_op_q == AR_KEYGEN_SYN) && !kill_i;
       if (elem_valid) e_write_q <= '{index: elem_index, valid: elem_pair, elem: elem_x};
     end
   end
@@ -595,9 +595,9 @@ module cel_arith_front
   assign op_built_o = op_built;
   assign op_o = op_q;
   assign a_const_o = cst_q;
-  assign set_o = set2_q;
-  assign const_o = cst2_q;
-  assign chal_o = chal2_q;
+  assign set_o = issue_set_q;
+  assign const_o = issue_const_q;
+  assign chal_o = issue_chal_q;
   assign done_o = (((take_q == TakeChall1) || (take_q == TakeClear)) && (take_d == TakeIdle) &&
                    !kill_i);
 
@@ -619,8 +619,8 @@ module cel_arith_front
   assign fp_take_o = fp_take;
   assign y_in_o = (take_q == TakeYIn) && y_valid_i;
   assign y_in_pos_o = y_in_pos_q;
-  assign u_take_o = u_take | u_take2;
-  assign u_pos_o = (u_take != '0) ? u_pos_q : u_pos2_q;
+  assign u_take_o = u_take | issue_u_take;
+  assign u_pos_o = (u_take != '0) ? u_pos_q : issue_u_pos_q;
   assign u_slot_o = (u_take != '0) ? take_slot_q : issue_slot_q;
   assign zin_take_o = zin_take;
   assign zin_index_o = zin_base + zin_pos_q;
@@ -655,8 +655,8 @@ module cel_arith_front
                   kill_i)
   `CEL_ASSERT_DIS(FrontVAvailRange, !(v_loaded_i && (v_avail_q == 2'd3)), kill_i)
   `CEL_ASSERT(FrontClaimFree, claim |-> slot_free_i)
-  `CEL_ASSERT(FrontOneUTaker, !((u_take != '0) && (u_take2 != '0)))
-  `CEL_ASSERT_DIS(FrontPassBeforeFlush, ((issue_q == IssueFlush) && op2_mac) |-> b_started_q,
+  `CEL_ASSERT(FrontOneUTaker, !((u_take != '0) && (issue_u_take != '0)))
+  `CEL_ASSERT_DIS(FrontPassBeforeFlush, ((issue_q == IssueFlush) && issue_mac) |-> b_started_q,
                   kill_i)
   `CEL_ASSERT(FrontClaimSlot, claim |-> (slot_claim_ptr_i == take_slot_q))
   `CEL_ASSERT_DIS(FrontOverlapRsdpg,

@@ -466,6 +466,38 @@ task automatic test_sign();
   test_clears(TINY_G, 1);
 endtask
 
+// AR_RESPONSE_STORED back to back with u' at four per cycle and no backpressure
+task automatic measure_stored(tset_t s, int set);
+  int rounds[$];
+  int saved_gap = gap_pct;
+  int saved_ready = ready_pct;
+  mat_command(MAT_CLEAR);
+  ref_estore.delete();
+  keygen_syn(s, set);
+  pick_rounds(s, 6, rounds);
+  commit_rounds(s, set, rounds);
+  load_chall1(s, set);
+  gap_pct = 0;
+  ready_pct = 100;
+  full_beats = 1'b1;
+  repeat (10) @(posedge clk);
+  sign_done_cycles.delete();
+  commit_start = cycle;
+  respond_stored(s, set, rounds);
+  if (sign_done_cycles.size() < 6) begin
+    $error("%s: %0d AR_RESPONSE_STORED done pulses, expected 6", s.name, sign_done_cycles.size());
+    errors++;
+  end else begin
+    $display(
+        "CYCLES %s LANES=%0d: AR_RESPONSE_STORED with 4 u' per cycle, %0d cycles from command to the first done, %0d per round back to back",
+        s.name, LANES, sign_done_cycles[0] - commit_start,
+        (sign_done_cycles[5] - sign_done_cycles[0]) / 5);
+  end
+  gap_pct = saved_gap;
+  ready_pct = saved_ready;
+  full_beats = 1'b0;
+endtask
+
 task automatic test_sign_large();
   tset_t sets[2] = '{LARGE_R, LARGE_G};
   load_and_check(2, LARGE_R);
@@ -473,6 +505,7 @@ task automatic test_sign_large();
     expand_bank(sets[i], 2);
     sign_flow(sets[i], 2, 3);
     for (int rate = 4; rate >= 2; rate -= 2) measure_commit(sets[i], 2, rate);
+    measure_stored(sets[i], 2);
   end
   test_store_faults(LARGE_G, 2);
 endtask
