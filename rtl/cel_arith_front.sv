@@ -203,20 +203,23 @@ module cel_arith_front
   logic [EPB_W-1:0] fz_avail;
   elem_t [ELEMS_PER_BEAT-1:0] fz_elem;
   logic [N_W-1:0] zin_base;
-  logic intake_on, zin_on, u_on, issue_u_on;
+  logic intake_on, zin_op, issue_zin_op, zin_on, u_on, issue_u_on, issue_u_done;
 
   // The whole e' vector is taken as fast as it arrives, whatever u' does, because the shake
   // squeezes every e' byte of a round before the first u' byte and FIFO Z cannot hold them all.
   assign intake_on = ((take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) ||
                       (!rsdpg && (issue_q inside {IssueStart, IssueElem}))) && !kill_i;
-  assign zin_on = (intake_on || (take_q == TakeSlot)) &&
-      (op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED});
+  assign zin_op = op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED};
+  assign issue_zin_op = issue_op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED};
+  assign zin_on = (intake_on || (take_q == TakeSlot)) && zin_op;
   // u' of AR_COMMIT follows its e' in the take stage once the issue stage has all of its own
   // u', and the issue stage takes the rest.
+  assign issue_u_done = (issue_q == IssueIdle) ||
+      ((issue_op_q == AR_COMMIT) && (issue_u_pos_q == n));
   assign u_on = (take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) &&
-      (op_q == AR_COMMIT) && ((issue_q == IssueIdle) || ((issue_op_q == AR_COMMIT) && (issue_u_pos_q == n)))
-      && !kill_i;
-  assign issue_u_on = (issue_q inside {IssueStart, IssueElem}) && (issue_op_q == AR_COMMIT) && !kill_i;
+      (op_q == AR_COMMIT) && issue_u_done && !kill_i;
+  assign issue_u_on = (issue_q inside {IssueStart, IssueElem}) && (issue_op_q == AR_COMMIT) &&
+      !kill_i;
   assign zin_base = rsdpg ? n_minus_m : '0;
 
   // stored e' of AR_RESPONSE_STORED stands in for the F_z stream
@@ -284,7 +287,7 @@ module cel_arith_front
     if (issue_op_q == AR_COMMIT) begin
       ready_limit = issue_u_pos_q;
       if (!rsdpg && (v_written_i < ready_limit)) ready_limit = v_written_i;
-    end else if (!rsdpg && (issue_op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED})) begin
+    end else if (!rsdpg && issue_zin_op) begin
       ready_limit = zin_pos_q;
     end
     need_low  = ((low_q + 1'b1) < k) ? low_q + N_W'(2) : low_q + 1'b1;
@@ -664,8 +667,5 @@ module cel_arith_front
                   kill_i)
   `CEL_ASSERT_DIS(FrontEpWhole, hand |-> ((op_q != AR_COMMIT) || !rsdpg || (ep_pos_q == nv)),
                   kill_i)
-  `CEL_ASSERT_DIS(
-      FrontZinWhole,
-      hand |-> (!(op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED}) || !rsdpg || (zin_pos_q == nv)),
-      kill_i)
+  `CEL_ASSERT_DIS(FrontZinWhole, hand |-> (!zin_op || !rsdpg || (zin_pos_q == nv)), kill_i)
 endmodule

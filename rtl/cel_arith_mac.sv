@@ -264,17 +264,20 @@ module cel_arith_mac
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `CEL_ASSERT(MacRowLatencyA, (a_meta.valid && !a_meta.id_row) |-> row_valid_i)
-  `CEL_ASSERT(MacRowLatencyB, (b_meta.valid && !b_meta.id_row) |-> row_valid_i)
-  `CEL_ASSERT(
-      MacRowUnexpected,
-      row_valid_i |-> (a_meta.valid && !a_meta.id_row) || (b_meta.valid && !b_meta.id_row) || kill_i || $past
-      (kill_i) || $past(kill_i, 2))
+  logic a_reads, b_reads, lanes_in_step;
+
+  assign a_reads = a_meta.valid && !a_meta.id_row;
+  assign b_reads = b_meta.valid && !b_meta.id_row;
+  assign lanes_in_step = (red_valid == '0) || (red_valid == {LANES{2'b01}}) ||
+      (red_valid == {LANES{2'b10}}) || (red_valid == '1);
+
+  `CEL_ASSERT(MacRowLatencyA, a_reads |-> row_valid_i)
+  `CEL_ASSERT(MacRowLatencyB, b_reads |-> row_valid_i)
+  `CEL_ASSERT(MacRowUnexpected, row_valid_i |-> a_reads || b_reads || kill_i || $past(kill_i)
+                                || $past(kill_i, 2))
   `CEL_ASSERT(MacReduceAlignedA, a_wb_valid |-> red_valid[0][0])
   `CEL_ASSERT(MacReduceAlignedB, b_wb_valid |-> red_valid[0][1] && (!b_dual || red_valid[0][0]))
-  `CEL_ASSERT(
-      MacLanesInStep,
-      (red_valid == '0) || (red_valid == {LANES{2'b01}}) || (red_valid == {LANES{2'b10}}) || (red_valid == '1))
+  `CEL_ASSERT(MacLanesInStep, lanes_in_step)
   `CEL_ASSERT(MacHalfAOwner, !(a_busy_o && half0_b))
   `CEL_ASSERT(MacStartA, a_start_i |-> !half0_b && !a_cfg_i.dual && a_cfg_i.reduce_z)
   `CEL_ASSERT(MacStartB, b_start_i |-> !b_cfg_i.reduce_z)
