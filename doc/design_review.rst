@@ -42,7 +42,7 @@ so.
      - The 85% SHAKE-busy target fails for large RSDP(G) and for n - k = 129 with one 128-column array.
      - high
      - Two groups of 16 columns per lane; for RSDP(G) half A computes e'_G W while half B computes u H^T.
-     - two groups per lane: ``arith_large_l8`` (unit); ``top_r5_shake_busy_large_g`` misses 85% on large-g (a listed known issue)
+     - ``arith_large_sign_l8`` (unit): back-to-back AR_COMMIT rounds at LANES = 8 take 177 cycles on large-g and 162 to 178 on large-r against 190 SHAKE cycles, and the test fails above that; two groups per lane: ``arith_large_l8`` (unit); ``top_r5_shake_busy_large_g`` at the top level
    * - R6
      - Verify-after-sign checked a signature already in host memory, so an upset could publish (y, v) of a revealed round.
      - high
@@ -87,7 +87,7 @@ so.
      - A lost seed-tree write leaves a zero word with valid check bits, so seed[i] = 0; with chall2[i] = 0 Verify accepts, and cmt_1[i] reveals e'[i] and then e.
      - high
      - Seed-tree, Merkle and e' store words carry a written flag and address-covering check bits; reading an unwritten or misaddressed word is a fault.
-     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); ``arith_sign_l8`` (unwritten and misaddressed e' store words, unit)
+     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); ``arith_sign_l8`` (unwritten e' store words, and words copied between every pair of 16 rounds and between the words of a round, unit)
    * - R15
      - Verify with the fast tree and t = 1024 must keep an open middle Merkle node while dig_cmt1 and dig_chall2 occupy both sponge contexts.
      - high

@@ -200,6 +200,38 @@ task automatic est_copy(int from_round, int to_round);
   )];
 endtask
 
+`define TB_EST_MEM \
+  u_mat.u_estore.g_macro[0].u_ram.g_macro.g_bank[0].g_tile[0].u_tile.g_2048.u_macro.mem
+
+// one word of macro 0 written over another, as a misaddressed macro access would leave it
+task automatic est_copy_word(int from_round, int from_word, int to_round, int to_word);
+  `TB_EST_MEM[est_local(to_round, to_word)] = `TB_EST_MEM[est_local(from_round, from_word)];
+endtask
+
+logic [EST_WORD_W-1:0] saved_words[MAX_N/EST_ELEMS];
+
+// one stored response of round, then an abort; faulted when it raised the fault
+task automatic store_read_faults(tset_t s, int set, int round, output bit faulted);
+  int fault_before = fault_count;
+  fork
+    begin
+      fork
+        ar_command(AR_RESPONSE_STORED, set, round);
+        drive_ar_fp(random_vec(s.n, s.p));
+      join
+    end
+    begin
+      while (fault_count == fault_before) @(posedge clk);
+    end
+    begin
+      repeat (2000) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  faulted = (fault_count != fault_before);
+  pulse_abort();
+endtask
+
 // a stored response of round that must raise the fault
 task automatic expect_store_fault(tset_t s, int set, int round, string what);
   int fault_before = fault_count;
@@ -277,6 +309,63 @@ task automatic test_store_faults(tset_t s, int set);
   expect_store_fault(s, set, rounds[0], "read after MAT_CLEAR");
 endtask
 
+// A stored response of a round whose word was written at another address must fault for
+// every pair of addresses, not only for addresses a bit or two apart: whole rounds copied
+// over each other, and words of one round copied over each other.
+task automatic test_store_misaddress(tset_t s, int set);
+  int rounds[$];
+  int words;
+  int tried = 0;
+  int missed = 0;
+  bit faulted;
+  words = (nv_of(s) + EST_ELEMS - 1) / EST_ELEMS;
+  mat_command(MAT_CLEAR);
+  ref_estore.delete();
+  keygen_syn(s, set);
+  for (int r = 0; r < s.t && r < 32; r++) rounds.push_back(r);
+  commit_rounds(s, set, rounds);
+  load_chall1(s, set);
+  check_results = 1'b0;
+  foreach (rounds[from]) begin
+    foreach (rounds[to]) begin
+      if (from == to) continue;
+      for (int w = 0; w < words; w++) begin
+        saved_words[w] = `TB_EST_MEM[est_local(rounds[to], w)];
+        est_copy_word(rounds[from], w, rounds[to], w);
+      end
+      tried++;
+      store_read_faults(s, set, rounds[to], faulted);
+      if (!faulted) begin
+        $error("round %0d copied over round %0d: no fault", rounds[from], rounds[to]);
+        missed++;
+      end
+      for (int w = 0; w < words; w++) `TB_EST_MEM[est_local(rounds[to], w)] = saved_words[w];
+    end
+  end
+  for (int r = 0; r < 4; r++) begin
+    for (int from = 0; from < words; from ++) begin
+      for (int to = 0; to < words; to++) begin
+        if (from == to) continue;
+        saved_words[0] = `TB_EST_MEM[est_local(rounds[r], to)];
+        est_copy_word(rounds[r], from, rounds[r], to);
+        tried++;
+        store_read_faults(s, set, rounds[r], faulted);
+        if (!faulted) begin
+          $error("round %0d word %0d copied over word %0d: no fault", rounds[r], from, to);
+          missed++;
+        end
+        `TB_EST_MEM[est_local(rounds[r], to)] = saved_words[0];
+      end
+    end
+  end
+  check_results = 1'b1;
+  errors += missed;
+  $display("%s: %0d of %0d misaddressed e' store reads raised the fault", s.name, tried - missed,
+           tried);
+  // the restored store reads back as before
+  respond_stored(s, set, rounds[0:3]);
+endtask
+
 // AR_CLEAR and MAT_CLEAR leave no secret behind
 task automatic test_clears(tset_t s, int set);
   int   target;
@@ -288,9 +377,11 @@ task automatic test_clears(tset_t s, int set);
   wait_outputs("AR_CLEAR", target);
   nonzero = 0;
   for (int c = 0; c < MAX_N; c++) begin
-    if (u_arith.zvec_q[c] != 0 || u_arith.id_row_q[c] != 0) nonzero++;
+    if (u_arith.id_row_q[c] != 0) nonzero++;
     for (int b = 0; b < 2; b++) begin
-      if (u_arith.ybank_q[b][c] != 0 || u_arith.sbank_q[b][c] != 0) nonzero++;
+      if (u_arith.ybank_q[b][c] != 0 || u_arith.sbank_q[b][c] != 0 || u_arith.zvec_q[b][c] != 0) begin
+        nonzero++;
+      end
     end
   end
   // chall1 reads as zero, so y = u'
@@ -315,9 +406,14 @@ task automatic test_clears(tset_t s, int set);
   end
 endtask
 
-// AR_COMMIT back to back with e' and u' at a fixed rate and no backpressure
+// SHAKE cycles of one Sign round of the largest sets, from the throughput budget
+localparam int unsigned SHAKE_ROUND_CYCLES = 190;
+
+// AR_COMMIT back to back with e' and u' at a fixed rate and no backpressure. From eight lanes
+// on, a round in steady state must fit in the SHAKE time of a round.
 task automatic measure_commit(tset_t s, int set, int per_cycle);
   int rounds[$];
+  int per_round;
   int saved_gap = gap_pct;
   int saved_ready = ready_pct;
   gap_pct = 0;
@@ -329,10 +425,21 @@ task automatic measure_commit(tset_t s, int set, int per_cycle);
   pick_rounds(s, 6, rounds);
   repeat (10) @(posedge clk);
   commit_rounds(s, set, rounds);
-  $display(
-      "CYCLES %s LANES=%0d: AR_COMMIT with %0d e' and %0d u' per cycle, %0d cycles from command to the first done, %0d per round back to back",
-      s.name, LANES, per_cycle, per_cycle, sign_done_cycles[0] - commit_start,
-      (sign_done_cycles[5] - sign_done_cycles[0]) / 5);
+  if (sign_done_cycles.size() < 6) begin
+    $error("%s: %0d AR_COMMIT done pulses, expected 6", s.name, sign_done_cycles.size());
+    errors++;
+  end else begin
+    per_round = (sign_done_cycles[5] - sign_done_cycles[0]) / 5;
+    $display(
+        "CYCLES %s LANES=%0d: AR_COMMIT with %0d e' and %0d u' per cycle, %0d cycles from command to the first done, %0d per round back to back (SHAKE round %0d)",
+        s.name, LANES, per_cycle, per_cycle, sign_done_cycles[0] - commit_start, per_round,
+        SHAKE_ROUND_CYCLES);
+    if ((LANES >= 8) && (per_round > SHAKE_ROUND_CYCLES)) begin
+      $error("%s LANES=%0d: %0d cycles per AR_COMMIT round, more than the SHAKE round of %0d",
+             s.name, LANES, per_round, SHAKE_ROUND_CYCLES);
+      errors++;
+    end
+  end
   gap_pct = saved_gap;
   ready_pct = saved_ready;
   full_beats = 1'b0;
@@ -354,8 +461,41 @@ task automatic test_sign();
   end
   expand_bank(TINY_R, 0);
   test_store_faults(TINY_R, 0);
+  test_store_misaddress(TINY_R, 0);
   expand_bank(TINY_G, 1);
   test_clears(TINY_G, 1);
+endtask
+
+// AR_RESPONSE_STORED back to back with u' at four per cycle and no backpressure
+task automatic measure_stored(tset_t s, int set);
+  int rounds[$];
+  int saved_gap = gap_pct;
+  int saved_ready = ready_pct;
+  mat_command(MAT_CLEAR);
+  ref_estore.delete();
+  keygen_syn(s, set);
+  pick_rounds(s, 6, rounds);
+  commit_rounds(s, set, rounds);
+  load_chall1(s, set);
+  gap_pct = 0;
+  ready_pct = 100;
+  full_beats = 1'b1;
+  repeat (10) @(posedge clk);
+  sign_done_cycles.delete();
+  commit_start = cycle;
+  respond_stored(s, set, rounds);
+  if (sign_done_cycles.size() < 6) begin
+    $error("%s: %0d AR_RESPONSE_STORED done pulses, expected 6", s.name, sign_done_cycles.size());
+    errors++;
+  end else begin
+    $display(
+        "CYCLES %s LANES=%0d: AR_RESPONSE_STORED with 4 u' per cycle, %0d cycles from command to the first done, %0d per round back to back",
+        s.name, LANES, sign_done_cycles[0] - commit_start,
+        (sign_done_cycles[5] - sign_done_cycles[0]) / 5);
+  end
+  gap_pct = saved_gap;
+  ready_pct = saved_ready;
+  full_beats = 1'b0;
 endtask
 
 task automatic test_sign_large();
@@ -365,6 +505,7 @@ task automatic test_sign_large();
     expand_bank(sets[i], 2);
     sign_flow(sets[i], 2, 3);
     for (int rate = 4; rate >= 2; rate -= 2) measure_commit(sets[i], 2, rate);
+    measure_stored(sets[i], 2);
   end
   test_store_faults(LARGE_G, 2);
 endtask
