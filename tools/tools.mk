@@ -3,6 +3,8 @@
 # simulator: compile and run a SystemVerilog testbench in one step
 SIM_RUN       ?= poppy sim
 SIM_FLAGS     ?= --timescale 1ns/1ps -Wno-fatal
+# simulator: compile only, to tell a design that does not build from a failing test
+SIM_LINT      ?= poppy sim --lint-only
 # simulator: load a DPI-C shared library, $(call SIM_DPI_LIB,path without the .so suffix)
 SIM_DPI_LIB    = -sv_lib $(1)
 # simulator: build a C++ harness around the design, Verilator options
