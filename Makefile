@@ -74,6 +74,7 @@ MUTANT_UNITS ?= cel_shake cel_sample cel_arith cel_mat cel_tree cel_pack cel_seq
 mutants:
 	python3 $(CEL_ROOT)/dv/mutants/run.py --jobs $(JOBS) --work $(BUILD)/mutants $(addprefix --unit ,$(MUTANT_UNITS))
 
-# lint of one unit, used to tell a mutant that does not build
+# lint of one unit in Verilator and the simulator, used to tell a mutant that does not build
 lint-unit:
 	$(VERILATOR) --lint-only -Wno-fatal $(CEL_ROOT)/rtl/lint.vlt -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top-module $(UNIT)
+	$(SIM_LINT) $(SIM_FLAGS) -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top $(UNIT)
