@@ -1,5 +1,5 @@
 # Synthesis at the slow corner of IHP SG13G2 with gatesyn.
-#   make synth                    whole design (cel_top)
+#   make synth                    whole design (cel_top) and each unit alone, with a table of both
 #   make synth-unit UNIT=cel_dma  one unit from rtl/<unit>.f
 #   make elab-unit UNIT=cel_dma   structural checks of one unit
 # Results and reports go to build/synth/<top>/.
@@ -50,13 +50,26 @@ define synth_run
 	status=$$?; \
 	grep -E 'ERROR|FLOW-04[0-9]' $(SYNTH_DIR)/$(1)/synth.log; \
 	test $$status -eq 0 || exit $$status; \
+	test $$(grep -c . $(SYNTH_DIR)/$(1)/units.rpt 2>/dev/null || echo 0) -gt 2 || \
+	  { echo "$(1): no per-unit report"; exit 1; }; \
+	grep -E '^(cells|area|worst slack) ' $(SYNTH_DIR)/$(1)/results.rpt; \
 	grep -q 'FLOW-040.* is met with' $(SYNTH_DIR)/$(1)/synth.log || \
 	  { echo "$(1): setup timing not met at the slow corner"; exit 1; }
 endef
 
-.PHONY: synth synth-unit elab-unit
+SYNTH_UNITS ?= cel_shake cel_sample cel_arith cel_mat cel_tree cel_pack cel_seq cel_jobq cel_dma cel_keys cel_csr
+
+# every run goes ahead when another fails, and the table fails on a missing or missed result
+.PHONY: synth synth-unit elab-unit synth-top $(addprefix synth-unit-,$(SYNTH_UNITS))
 synth:
+	-@$(MAKE) --no-print-directory -k synth-top $(addprefix synth-unit-,$(SYNTH_UNITS))
+	@python3 $(CEL_ROOT)/tools/synth_table.py --dir $(SYNTH_DIR) --top cel_top $(SYNTH_UNITS)
+
+synth-top:
 	$(call synth_run,cel_top,$(CEL_ROOT)/rtl/cel_top.f)
+
+$(addprefix synth-unit-,$(SYNTH_UNITS)): synth-unit-%:
+	$(call synth_run,$*,$(CEL_ROOT)/rtl/$*.f)
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; exit 1; }

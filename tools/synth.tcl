@@ -93,3 +93,60 @@ report_checks -path_count $path_count -format end > $out_dir/endpoints.rpt
 report_checks -path_count $path_count > $out_dir/paths.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
+
+# PER UNIT
+# The design is flat, so only registers and macros keep the name of their instance. Each first-level instance
+# gets its register count and the plain timing of its worst register or macro input, before layout adds
+# buffers.
+proc unit_of {name} {
+  if {![regexp {^([^./]+)[./]} $name match unit]} {
+    return (top)
+  }
+  return $unit
+}
+
+proc worst_pin {table unit pin} {
+  upvar $table worst
+  set slack [get_property $pin slack_max]
+  if {$slack >= 1e29} {
+    return
+  }
+  if {![info exists worst($unit)] || $slack < [lindex $worst($unit) 0]} {
+    set worst($unit) [list $slack $pin]
+  }
+}
+
+set registers {}
+foreach cell [all_registers -cells] {
+  dict incr registers [unit_of [get_full_name $cell]]
+}
+foreach pin [all_registers -data_pins] {
+  worst_pin worst [unit_of [file dirname [get_full_name $pin]]] $pin
+}
+foreach cell [get_cells -hierarchical -filter "is_macro == true" *] {
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    worst_pin worst [unit_of [get_full_name $cell]] $pin
+  }
+}
+foreach port [all_outputs] {
+  worst_pin worst (outputs) $port
+}
+
+set report [open $out_dir/units.rpt w]
+close [open $out_dir/unit_paths.rpt w]
+puts $report [format "%-16s %10s %10s  %s" instance registers slack endpoint]
+foreach unit [lsort [concat [dict keys $registers] (outputs)]] {
+  set count [expr {[dict exists $registers $unit] ? [dict get $registers $unit] : "-"}]
+  lassign {none -} slack endpoint
+  if {[info exists worst($unit)]} {
+    lassign $worst($unit) slack pin
+    set slack [format %.3f $slack]
+    set endpoint [get_full_name $pin]
+    set paths [open $out_dir/unit_paths.rpt a]
+    puts $paths "== $unit"
+    close $paths
+    report_checks -to $pin -path_count 1 >> $out_dir/unit_paths.rpt
+  }
+  puts $report [format "%-16s %10s %10s  %s" $unit $count $slack $endpoint]
+}
+close $report
