@@ -188,6 +188,26 @@ moves a word into or out of the state. With ``secret`` set, the shadow
 state runs in lockstep and the two next states are compared every cycle; a
 mismatch raises ``fault_o``.
 
+Everything else that both cores share carries parity, so an upset there
+raises ``parity_fault_o`` (ALARM_CAUSE.PARITY) instead of a wrong digest:
+
+* each suspended context keeps one parity bit per lane and one over its
+  absorb position and rate, written at the suspend and compared when the
+  context is resumed, before its first permutation ends;
+* the context valid bits, every byte of the absorb and squeeze buffers, the
+  absorb position, the command, phase and handshake flags, the round counter
+  and the squeeze counters carry parity compared in every cycle, whatever
+  the command, so an upset while idle is flagged too;
+* each beat in the two-entry output queue carries a parity bit, checked while
+  it is at the head.
+
+An upset in a queued beat behind the head is seen only as it leaves, so the
+sink may already have taken it when the flag rises one cycle later. The job
+still ends with FAULT. Both flags stay high until ``abort_i``. The parity
+registers sit in separate instances (``cel_par_check``) kept apart in
+synthesis, as the shadow core is. ``make test-shake_upsets`` plants one upset
+of each kind and sees the flag.
+
 cel_sample
 ----------
 
@@ -364,7 +384,11 @@ cel_keys
 --------
 
 Slot valid, policy, set and generation are reset flops. seed_sk, seed_pk and
-s are stored in SECDED-protected RAM. seed_sk leaves only on ``secret_o``
+s are stored in SECDED-protected RAM, behind ``cel_keys_mem``, and
+``cel_keys_gather`` packs the s elements of a store into words of four.
+``zeroize_all_i`` (a lifecycle change, or a fault outside a job) clears every
+slot's flags at once, drops the running command and its queued read words,
+and sweeps both RAMs to zero, whether a job runs or not. seed_sk leaves only on ``secret_o``
 towards cel_shake. KEY_IMPORT stores seed_pk bytes and s elements from the
 parser without making the slot valid; KEY_COMMIT makes it valid with policy
 verify.
@@ -386,7 +410,13 @@ bytes of ``wr_i`` to ``[addr, addr + len)``, with strobes for unaligned ends.
 only once every B response has arrived. The data read buffer holds 128 beats
 in a two-port RAM with SECDED, so eight 16-beat bursts can be outstanding
 while the consumer keeps up, and credits keep a stalled consumer from
-blocking descriptor reads. A stray response that no data command takes, or
+blocking descriptor reads. A word is checked as it leaves the RAM. A corrected
+word pulses ``sec_o``, which SEC_COUNT counts like the other memories. A word
+with a double-bit error is delivered as a failed beat and pulses ``fault_o``
+at least one cycle before the ``rd_done_o`` of its command, so cel_seq stops
+the job with FAULT (cause SRAM_DED) before it can see a bus error. With no job
+running the same pulse is a fault outside a job, and cel_csr zeroizes every
+slot. The descriptor buffer (16 beats) is in flops and has no check. A stray response that no data command takes, or
 one during an abort, is reported on ``bus_error_o``; cel_jobq then stops the
 ring, or ends the running job with BUS_ERROR. On a bus error the read client still
 delivers the rest of the command's bytes as zeros and pulses ``rd_error_o``

@@ -305,6 +305,7 @@ module cel_top
   logic                                                                v_show;
   logic                                                                v_show_buffer;
   logic                                                                s_keygen;
+  logic                                                                drop_syndrome;
   logic                                                                arith_s_any_valid;
   logic                                                                arith_s_any_ready;
   logic                                                                keys_s_in_ready;
@@ -316,6 +317,7 @@ module cel_top
   // ---------------------------------------------------------------------------
   logic                                                                shake_busy;
   logic                                                                shake_fault;
+  logic                                                                shake_parity_fault;
   logic                                                                sample_fault;
   logic                                                                arith_fault;
   logic                                                                mat_fault;
@@ -329,6 +331,8 @@ module cel_top
   logic                                                                mat_sec;
   logic                                                                tree_sec;
   logic                                                                keys_sec;
+  logic                                                                dma_sec;
+  logic                                                                dma_fault;
   logic                                                                sweep_done;
 
   // no descriptor is fetched before every memory has been swept
@@ -338,13 +342,14 @@ module cel_top
     unit_fault = '0;
     unit_fault.keccak_mismatch = shake_fault;
     unit_fault.budget = sample_fault;
-    unit_fault.sram_ded = arith_fault | mat_fault | keys_fault;
-    unit_fault.parity = tree_fault;  // reference-tree parity
+    unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault;
+    unit_fault.parity = tree_fault | shake_parity_fault;  // reference-tree and sponge parity
   end
 
-  // KeyGen's syndrome goes to the key slot, every other s output to the packer
+  // KeyGen's syndrome goes to the key slot, every other s output to the
+  // packer. Sign recomputes e the same way and drops the syndrome.
   assign arith_s_valid = arith_s_any_valid & ~s_keygen;
-  assign arith_s_any_ready = s_keygen ? keys_s_in_ready : arith_s_ready;
+  assign arith_s_any_ready = s_keygen ? (drop_syndrome | keys_s_in_ready) : arith_s_ready;
 
   // ---------------------------------------------------------------------------
   // UNITS
@@ -413,7 +418,7 @@ module cel_top
       .fault_i(seq_fault),
       .fault_valid_i(seq_fault_valid),
       .shake_busy_i(shake_busy),
-      .sec_i(arith_sec | mat_sec | tree_sec | keys_sec),
+      .sec_i({dma_sec, keys_sec, tree_sec, mat_sec, arith_sec}),
       .lc_change_o(lc_change),
       .zeroize_all_o(zeroize_all),
       .quiesce_o(quiesce),
@@ -514,6 +519,8 @@ module cel_top
       .wr_error_o      (wr_error),
       .wr_idle_o       (wr_idle),
       .bus_error_o     (dma_bus_error),
+      .sec_o           (dma_sec),
+      .fault_o         (dma_fault),
       .idle_o          (dma_idle),
       .m_axi_awid_o    (m_axi_awid_o),
       .m_axi_awaddr_o  (m_axi_awaddr_o),
@@ -617,6 +624,7 @@ module cel_top
       .fault_valid_o     (seq_fault_valid),
       .fault_o           (seq_fault),
       .idle_o            (seq_idle),
+      .drop_syndrome_o   (drop_syndrome),
       .presign_valid_o   (presign_valid),
       .presign_slot_o    (presign_slot),
       .presign_set_o     (presign_set)
@@ -647,7 +655,7 @@ module cel_top
       .sqz_valid_i      (keys_sqz_valid),
       .sqz_ready_o      (keys_sqz_ready),
       .sqz_i            (keys_sqz),
-      .s_valid_i        (arith_s_any_valid & s_keygen),
+      .s_valid_i        (arith_s_any_valid & s_keygen & ~drop_syndrome),
       .s_ready_o        (keys_s_in_ready),
       .s_i              (arith_s),
       .secret_valid_o   (key_secret_valid),
@@ -719,7 +727,8 @@ module cel_top
       .keys_sqz_ready_i  (keys_sqz_ready),
       .keys_sqz_o        (keys_sqz),
       .busy_o            (shake_busy),
-      .fault_o           (shake_fault)
+      .fault_o           (shake_fault),
+      .parity_fault_o    (shake_parity_fault)
   );
 
   cel_sample u_sample (
