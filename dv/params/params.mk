@@ -1,7 +1,7 @@
 PARAM_BUILD := $(BUILD)/params
 
-# the smoke test of the parameter builds, or two earlier tests until it is written
-PARAM_TESTS := $(if $(filter top_build_smoke,$(TOP_TESTS)),top_build_smoke,top_keygen top_verify_tiny_r_t128)
+# the smoke test of the parameter builds, and two tests that ran there before it was written
+PARAM_TESTS := $(filter top_build_smoke,$(TOP_TESTS)) top_keygen top_verify_tiny_r_t128
 
 # the harness is told the sizes it cannot read from the design
 param_value = $(or $(patsubst $(1)=%,%,$(filter $(1)=%,$(PARAM_$(2)))),$(shell sed -n \
