@@ -1,0 +1,551 @@
+// Only the fault build (simulator VPI on every variable) defines CEL_FAULT_BUILD.
+#ifdef CEL_FAULT_BUILD
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstring>
+#include <memory>
+
+#include "cel_fault.h"
+#include "tb_util.h"
+
+namespace tb {
+namespace {
+
+using cel::Derived;
+using cel::Key;
+using cel::ParamSet;
+using cel::Status;
+
+const std::string kDut = "cel_top_tb.u_dut";
+
+// TARGETS
+
+std::vector<fault::Target> macros(const std::string& scope, const std::string& within = "") {
+  return fault::find(kDut + scope, [&](const std::string& leaf, const std::string& full) {
+    return leaf == "mem" && full.find(within) != std::string::npos;
+  });
+}
+
+std::vector<fault::Target> matrix_bank() { return macros(".u_mat", ".g_half["); }
+std::vector<fault::Target> e_store() { return macros(".u_mat.u_estore"); }
+std::vector<fault::Target> seed_tree() { return macros(".u_tree.u_sign.u_seed_mem"); }
+std::vector<fault::Target> merkle_tree() { return macros(".u_tree.u_sign.u_merkle_mem"); }
+std::vector<fault::Target> key_seeds() { return macros(".u_keys.u_seed_ram"); }
+std::vector<fault::Target> key_syndromes() { return macros(".u_keys.u_s_ram"); }
+std::vector<fault::Target> gx_tables() { return macros(".u_arith.u_tables"); }
+std::vector<fault::Target> dma_buffer() { return macros(".u_dma.u_data_rd"); }
+
+std::vector<fault::Target> first_of(const std::vector<fault::Target>& all, const std::string& within) {
+  std::vector<fault::Target> out;
+  for (const fault::Target& t : all)
+    if (t.name.find(within) != std::string::npos) out.push_back(t);
+  if (out.empty()) throw Fatal("no macro of the group matches " + within);
+  return out;
+}
+
+std::string bits_text(const std::vector<unsigned>& bits) {
+  std::string s;
+  for (unsigned b : bits) s += (s.empty() ? "" : ",") + std::to_string(b);
+  return s;
+}
+
+// INJECTION
+
+// Flips bits of the first macro word written after arm(), before any later
+// clock edge, so the next read of that word sees the error.
+class WriteTrap {
+ public:
+  WriteTrap(Env& env, const std::vector<fault::Target>& arrays, std::vector<unsigned> bits)
+      : env_(env), snapshot_(arrays), bits_(std::move(bits)) {}
+  void arm() {
+    snapshot_.take();
+    armed_ = true;
+  }
+  void poll() {
+    if (!armed_ || fired_) return;
+    auto hit = snapshot_.changed();
+    if (hit.first < 0) return;
+    fault::Signal word(snapshot_.arrays()[hit.first].name, hit.second);
+    for (unsigned b : bits_) word.flip(b);
+    env_.dut()->eval();
+    fired_ = true;
+    where_ = word.name();
+    std::printf("[%" PRIu64 "] flipped bits %s of %s\n", env_.cycle, bits_text(bits_).c_str(), where_.c_str());
+  }
+  bool fired() const { return fired_; }
+
+ private:
+  Env& env_;
+  fault::Snapshot snapshot_;
+  std::vector<unsigned> bits_;
+  bool armed_ = false, fired_ = false;
+  std::string where_;
+};
+
+// Flips bits of a flop the first time cond() holds.
+class FlopUpset {
+ public:
+  FlopUpset(Env& env, const std::string& name, std::function<std::vector<unsigned>(const fault::Signal&)> bits,
+            std::function<bool()> cond)
+      : env_(env), signal_(name), bits_(std::move(bits)), cond_(std::move(cond)) {}
+  void poll() {
+    if (fired_ || !cond_()) return;
+    std::vector<unsigned> bits = bits_(signal_);
+    std::string before = signal_.width() <= 64 ? fault::hex(signal_.get()) : "wide";
+    for (unsigned b : bits) signal_.flip(b);
+    env_.dut()->eval();
+    fired_ = true;
+    std::printf("[%" PRIu64 "] flipped bits %s of %s (was %s)\n", env_.cycle, bits_text(bits).c_str(),
+                signal_.name().c_str(), before.c_str());
+  }
+  bool fired() const { return fired_; }
+
+ private:
+  Env& env_;
+  fault::Signal signal_;
+  std::function<std::vector<unsigned>(const fault::Signal&)> bits_;
+  std::function<bool()> cond_;
+  bool fired_ = false;
+};
+
+std::function<std::vector<unsigned>(const fault::Signal&)> fixed(std::vector<unsigned> bits) {
+  return [bits](const fault::Signal&) { return bits; };
+}
+
+// Rings the doorbell for the posted jobs and polls the injector every cycle until they complete.
+void run_with(Env& env, const std::function<void()>& poll, uint64_t timeout = 1500000) {
+  env.hooks.push_back(poll);
+  env.doorbell();
+  try {
+    env.drain(timeout);
+  } catch (...) {
+    env.hooks.pop_back();
+    throw;
+  }
+  env.hooks.pop_back();
+}
+
+// BENCH
+
+void set_test_seeds(Env& env, const Bytes& seed, const Bytes& salt) {
+  for (unsigned j = 0; j < CEL_TEST_WORDS; ++j) {
+    uint32_t ws = 0, wt = 0;
+    for (unsigned b = 0; b < 4; ++b) {
+      ws |= static_cast<uint32_t>(seed[4 * j + b]) << (8 * b);
+      wt |= static_cast<uint32_t>(salt[4 * j + b]) << (8 * b);
+    }
+    env.check(!env.write(CEL_REG_TEST_SEED(j), ws), "TEST_SEED write in TEST");
+    env.check(!env.write(CEL_REG_TEST_SALT(j), wt), "TEST_SALT write in TEST");
+  }
+  env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) | CEL_CTRL_TEST_SEEDS);
+}
+
+struct Bench {
+  Env& env;
+  ParamSet ps;
+  Derived d;
+  Bytes seed, salt;
+  Key key;  // the key every KEYGEN from the test seeds makes
+  std::unique_ptr<fault::Snapshot> working;  // e' store and tree memories after the sweep
+
+  Bench(Env& e, const std::string& set) : env(e), ps(cel::test_set(set)), d(cel::derive(ps)) {
+    // an upset breaks the invariants the design's assertions check, on purpose
+    env.dut()->contextp()->assertOn(false);
+    env.boot();
+    env.check(env.load_set(0, ps) == cel::LoadResult::kOk, "load of " + ps.name + " into set 0");
+    env.ring_setup(16);
+    env.write(CEL_REG_IRQ_ENABLE, CEL_IRQ_ALARM);
+    seed = cel::test_bytes(env.seed * 100 + 1, 64);
+    salt = cel::test_bytes(env.seed * 100 + 2, 64);
+    set_test_seeds(env, seed, salt);
+    key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
+    std::vector<fault::Target> memories = e_store();
+    for (auto group : {seed_tree(), merkle_tree()}) memories.insert(memories.end(), group.begin(), group.end());
+    working = std::make_unique<fault::Snapshot>(memories);
+  }
+
+  unsigned keygen(unsigned set, unsigned slot, Status want, const std::string& what) {
+    Job job = plain_job(env, CEL_OP_KEYGEN, set, slot);
+    job.pk_addr = env.alloc(d.pk_bytes);
+    job.pk_len = d.pk_bytes;
+    Expect e = expect_status(want, what, want == Status::kOk ? d.pk_bytes : 0);
+    if (want == Status::kOk) {
+      Bytes pk = key.pk;
+      uint64_t addr = job.pk_addr;
+      Env* envp = &env;
+      e.check = [envp, pk, addr, what] {
+        envp->check(envp->mem.read(addr, pk.size()) == pk, what + ": public key differs from the model");
+      };
+    }
+    return env.post(job, e);
+  }
+
+  SignedMsg message(uint64_t s, size_t len) const { return sign_for(ps, key, s, len); }
+};
+
+// FAULT ENDINGS
+
+void expect_alarm(Env& env, uint32_t cause, const std::string& what) {
+  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
+  env.check((got & cause) == cause, what + ": ALARM_CAUSE " + hex32(got) + ", expected bit " + hex32(cause));
+  env.check(env.dut()->alarm_o, what + ": alarm_o low after the fault");
+  env.check(env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_ALARM, what + ": IRQ_STATUS.ALARM clear after the fault");
+  env.write(CEL_REG_ALARM_CAUSE, got);
+  env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
+  env.check(env.read(CEL_REG_ALARM_CAUSE) == 0 && !env.dut()->alarm_o, what + ": the alarm does not clear");
+}
+
+void expect_no_alarm(Env& env, const std::string& what) {
+  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
+  env.check(got == 0 && !env.dut()->alarm_o, what + ": ALARM_CAUSE " + hex32(got) + " without a fault");
+}
+
+// e, both v buffers, the e' store and both tree memories hold nothing of the job
+void expect_cleared(Bench& b, const std::string& what) {
+  Env& env = b.env;
+  env.check(fault::Signal(kDut + ".u_mat.e_q").zero(), what + ": e not cleared");
+  env.check(fault::Signal(kDut + ".u_mat.v_buf_o").zero(), what + ": v buffers not cleared");
+  auto left = b.working->changes();
+  if (!left.empty())
+    env.error(what + ": " + std::to_string(left.size()) + " words of the e' store and tree memories differ from their " +
+              "swept state, first " + b.working->arrays()[left[0].first].name + "[" + std::to_string(left[0].second) +
+              "]");
+}
+
+void expect_slots(Env& env, uint32_t mask, const std::string& what) {
+  uint32_t valid = env.read(CEL_REG_SLOT_VALID);
+  env.check(valid == mask, what + ": SLOT_VALID " + hex32(valid) + ", expected " + hex32(mask));
+}
+
+// the ring runs on: a KEYGEN and a VERIFY under the new key, both against the model
+void expect_next_jobs(Bench& b, unsigned slot, const std::string& what) {
+  b.keygen(0, slot, Status::kOk, what + ": next KEYGEN");
+  SignedMsg s = b.message(b.env.seed * 10 + 7, 45);
+  b.env.verify_job(0, slot, s.msg, s.sig, Status::kOk, what + ": next VERIFY");
+  ring_and_drain(b.env);
+  expect_no_alarm(b.env, what + ": next jobs");
+}
+
+// KECCAK MISMATCH
+
+void keccak_keygen(Env& env, const std::string& state) {
+  Bench b(env, "tiny-r-t128");
+  fault::Signal lockstep(kDut + ".u_shake.lockstep_q");
+  unsigned seen = 0;
+  FlopUpset upset(env, kDut + ".u_shake." + state + ".state_q", fixed({777}), [&] { return lockstep.bit(0) && ++seen == 5; });
+  b.keygen(0, 0, Status::kFault, "KEYGEN with a flipped " + state + " bit");
+  run_with(env, [&] { upset.poll(); });
+  env.check(upset.fired(), "the shadow state ran in lockstep during KEYGEN");
+  expect_alarm(env, CEL_ALARM_KECCAK, "Keccak " + state);
+  expect_slots(env, 0, "KEYGEN fault");
+  expect_cleared(b, "KEYGEN fault");
+  expect_next_jobs(b, 1, "after the Keccak fault");
+}
+Register r_keccak_shadow("fault_keccak_keygen", [](Env& env) { keccak_keygen(env, "u_shadow"); });
+Register r_keccak_main("fault_keccak_main_keygen", [](Env& env) { keccak_keygen(env, "u_main"); });
+
+// SRAM ERRORS IN KEYGEN
+
+// A KEYGEN with bits flipped in the first word written to the arrays. Two bits must end
+// in FAULT, one bit in the model's public key with SEC_COUNT counting it.
+void sram_keygen(Env& env, std::vector<fault::Target> (*group)(), const std::string& within, const std::string& what,
+                 std::vector<unsigned> bits) {
+  Bench b(env, "tiny-r-t128");
+  WriteTrap trap(env, first_of(group(), within), bits);
+  env.write(CEL_REG_SEC_COUNT, 0);
+  bool ded = bits.size() == 2;
+  b.keygen(0, 0, ded ? Status::kFault : Status::kOk, "KEYGEN with bits " + bits_text(bits) + " flipped in " + what);
+  trap.arm();
+  run_with(env, [&] { trap.poll(); });
+  env.check(trap.fired(), what + ": no word written during KEYGEN");
+  uint32_t sec = env.read(CEL_REG_SEC_COUNT);
+  if (ded) {
+    expect_alarm(env, CEL_ALARM_SRAM_DED, what);
+    expect_slots(env, 0, what);
+    expect_cleared(b, what);
+  } else {
+    env.check(sec >= 1, what + ": SEC_COUNT " + std::to_string(sec) + " after a corrected error");
+    expect_no_alarm(env, what);
+    expect_slots(env, 1, what);
+  }
+  expect_next_jobs(b, 1, what);
+}
+Register r_ded_matrix_kg("fault_ded_matrix_keygen", [](Env& env) {
+  sram_keygen(env, matrix_bank, ".g_half[0].g_lane[0].", "the matrix bank", {0, 1});
+});
+Register r_sec_matrix_kg("fault_sec_matrix_keygen", [](Env& env) {
+  sram_keygen(env, matrix_bank, ".g_half[0].g_lane[0].", "the matrix bank", {5});
+});
+Register r_ded_seed_kg("fault_ded_key_seed_keygen", [](Env& env) {
+  sram_keygen(env, key_seeds, ".u_macro", "the key slot seed memory", {0, 1});
+});
+Register r_ded_s_kg("fault_ded_key_s_keygen", [](Env& env) {
+  sram_keygen(env, key_syndromes, ".u_macro", "the key slot syndrome memory", {0, 1});
+});
+
+// SRAM ERRORS IN VERIFY
+
+enum class Phase { kImport, kVerify };
+
+// A VERIFY of a valid signature with bits flipped in the first word written to
+// the arrays while the IMPORT_PK before it or the VERIFY itself runs.
+void sram_verify(Env& env, std::vector<fault::Target> (*group)(), const std::string& within, const std::string& what,
+                 std::vector<unsigned> bits, Phase phase) {
+  Bench b(env, "tiny-r-t128");
+  Key other = key_for(b.ps, env.seed * 10 + 3);
+  SignedMsg s = sign_for(b.ps, other, env.seed * 10 + 4, 150);
+  WriteTrap trap(env, first_of(group(), within), bits);
+  bool ded = bits.size() == 2;
+  env.import_pk(0, 2, other.pk, Status::kOk, "IMPORT_PK");
+  if (phase == Phase::kImport) {
+    trap.arm();
+    run_with(env, [&] { trap.poll(); });
+  } else {
+    ring_and_drain(env);
+  }
+  env.write(CEL_REG_SEC_COUNT, 0);
+  env.verify_job(0, 2, s.msg, s.sig, ded ? Status::kFault : Status::kOk,
+                 "VERIFY with bits " + bits_text(bits) + " flipped in " + what);
+  if (phase == Phase::kVerify) trap.arm();
+  run_with(env, [&] { trap.poll(); });
+  env.check(trap.fired(), what + ": no word written");
+  uint32_t sec = env.read(CEL_REG_SEC_COUNT);
+  if (ded) {
+    expect_alarm(env, CEL_ALARM_SRAM_DED, what);
+    expect_cleared(b, what);
+  } else {
+    env.check(sec >= 1, what + ": SEC_COUNT " + std::to_string(sec) + " after a corrected error");
+    expect_no_alarm(env, what);
+  }
+  // a VERIFY's slot stays, as only signing jobs zeroize theirs
+  expect_slots(env, 1u << 2, what);
+  expect_next_jobs(b, 1, what);
+}
+Register r_ded_matrix_v("fault_ded_matrix_verify", [](Env& env) {
+  sram_verify(env, matrix_bank, ".g_half[0].g_lane[0].", "the matrix bank", {0, 1}, Phase::kVerify);
+});
+Register r_ded_s_v("fault_ded_key_s_verify", [](Env& env) {
+  sram_verify(env, key_syndromes, ".u_macro", "the key slot syndrome memory", {0, 1}, Phase::kImport);
+});
+Register r_sec_s_v("fault_sec_key_s_verify", [](Env& env) {
+  sram_verify(env, key_syndromes, ".u_macro", "the key slot syndrome memory", {3}, Phase::kImport);
+});
+Register r_ded_dma_v("fault_ded_dma_verify", [](Env& env) {
+  sram_verify(env, dma_buffer, ".g_tile[0].", "the DMA read buffer", {0, 1}, Phase::kVerify);
+});
+Register r_sec_dma_v("fault_sec_dma_verify", [](Env& env) {
+  sram_verify(env, dma_buffer, ".g_tile[0].", "the DMA read buffer", {2}, Phase::kVerify);
+});
+
+// g^x tables: bits flipped in every word the load of set 1 wrote, in both copies
+void gx_errors(Env& env, uint8_t op, std::vector<unsigned> bits) {
+  Bench b(env, "tiny-r-t128");
+  fault::Snapshot tables(gx_tables());
+  env.check(env.load_set(1, b.ps) == cel::LoadResult::kOk, "load of set 1");
+  auto written = tables.changes();
+  env.check(!written.empty(), "the load of set 1 wrote no g^x table word");
+  for (auto [array, word] : written) {
+    fault::Signal w(tables.arrays()[array].name, word);
+    for (unsigned bit : bits) w.flip(bit);
+  }
+  std::printf("flipped bits %s in %zu g^x table words\n", bits_text(bits).c_str(), written.size());
+  bool ded = bits.size() == 2;
+  env.write(CEL_REG_SEC_COUNT, 0);
+  std::string what = std::string(op == CEL_OP_KEYGEN ? "KEYGEN" : "VERIFY") + " on set 1 with bits " +
+                     bits_text(bits) + " flipped in its g^x table";
+  if (op == CEL_OP_KEYGEN) {
+    b.keygen(1, 0, ded ? Status::kFault : Status::kOk, what);
+  } else {
+    env.import_pk(1, 0, b.key.pk, Status::kOk, "IMPORT_PK on set 1");
+    SignedMsg s = b.message(env.seed * 10 + 5, 64);
+    env.verify_job(1, 0, s.msg, s.sig, ded ? Status::kFault : Status::kOk, what);
+  }
+  ring_and_drain(env);
+  uint32_t sec = env.read(CEL_REG_SEC_COUNT);
+  if (ded) {
+    expect_alarm(env, CEL_ALARM_SRAM_DED, what);
+    expect_slots(env, op == CEL_OP_KEYGEN ? 0 : 1, what);
+    expect_cleared(b, what);
+  } else {
+    env.check(sec >= 1, what + ": SEC_COUNT " + std::to_string(sec) + " after corrected errors");
+    expect_no_alarm(env, what);
+    expect_slots(env, 1, what);
+  }
+  expect_next_jobs(b, 1, what);
+}
+Register r_ded_gx_kg("fault_ded_gx_keygen", [](Env& env) { gx_errors(env, CEL_OP_KEYGEN, {0, 1}); });
+Register r_ded_gx_v("fault_ded_gx_verify", [](Env& env) { gx_errors(env, CEL_OP_VERIFY, {0, 1}); });
+Register r_sec_gx_v("fault_sec_gx_verify", [](Env& env) { gx_errors(env, CEL_OP_VERIFY, {4}); });
+
+// SEQUENCER STATE, COUNTERS AND WATCHDOG
+
+// Runs a job with an upset of a cel_seq flop. want FAULT and cause, or a time-out when hang is set.
+void seq_upset(Env& env, uint8_t op, const std::string& flop, std::function<std::vector<unsigned>(const fault::Signal&)> bits,
+               std::function<bool(Env&)> cond, uint32_t cause, const std::string& what, uint64_t timeout = 400000) {
+  Bench b(env, "tiny-r-t128");
+  SignedMsg s = b.message(env.seed * 10 + 6, 200);
+  if (op == CEL_OP_VERIFY) {
+    env.import_pk(0, 2, b.key.pk, Status::kOk, "IMPORT_PK");
+    ring_and_drain(env);
+  }
+  uint64_t start = env.cycle;
+  FlopUpset upset(env, kDut + ".u_seq." + flop, std::move(bits), [&] { return cond(env); });
+  if (op == CEL_OP_KEYGEN)
+    b.keygen(0, 0, Status::kFault, "KEYGEN with " + what);
+  else
+    env.verify_job(0, 2, s.msg, s.sig, Status::kFault, "VERIFY with " + what);
+  run_with(env, [&] { upset.poll(); }, timeout);
+  env.check(upset.fired(), what + ": the upset condition never held");
+  std::printf("job ended %" PRIu64 " cycles after its doorbell\n", env.cycle - start);
+  expect_alarm(env, cause, what);
+  expect_slots(env, op == CEL_OP_KEYGEN ? 0 : 1u << 2, what);
+  expect_cleared(b, what);
+  expect_next_jobs(b, 1, what);
+}
+
+// cycles after the doorbell, while the job runs
+std::function<bool(Env&)> after(uint64_t cycles) {
+  auto start = std::make_shared<uint64_t>(0);
+  return [start, cycles](Env& env) {
+    if (!*start) *start = env.cycle;
+    return env.cycle - *start >= cycles;
+  };
+}
+
+std::function<bool(Env&)> in_round(unsigned round) {
+  auto signal = std::make_shared<fault::Signal>(kDut + ".u_seq.round_q");
+  return [signal, round](Env&) { return signal->get()[0] == round; };
+}
+
+// a scoreboard count of four bits per unit, with one parity bit per unit
+const unsigned kCountBits = 4;
+
+// The lowest clear bit from `from` up of the first unit with commands outstanding, so its count rises.
+std::function<std::vector<unsigned>(const fault::Signal&)> busy_count(unsigned from, std::shared_ptr<int> unit) {
+  return [=](const fault::Signal& count) {
+    std::vector<uint32_t> v = count.get();
+    for (unsigned u = 0; u < count.width() / kCountBits; ++u) {
+      unsigned n = (v[u * kCountBits / 32] >> (u * kCountBits % 32)) & 0xFu;
+      if (!n) continue;
+      *unit = static_cast<int>(u);
+      for (unsigned b = from; b < kCountBits; ++b)
+        if (!((n >> b) & 1u)) return std::vector<unsigned>{u * kCountBits + b};
+      throw Fatal("the busy unit's count has no clear bit");
+    }
+    throw Fatal("no unit had a command outstanding");
+  };
+}
+
+std::function<bool(Env&)> unit_busy(std::function<bool(Env&)> when) {
+  auto count = std::make_shared<fault::Signal>(kDut + ".u_seq.u_board.count_q");
+  return [count, when](Env& env) {
+    if (!when(env)) return false;
+    for (uint32_t w : count->get())
+      if (w) return true;
+    return false;
+  };
+}
+
+Register r_state_kg("fault_state_keygen", [](Env& env) {
+  seq_upset(env, CEL_OP_KEYGEN, "state_q", fixed({1}), after(300), CEL_ALARM_ILLEGAL_STATE, "a job state bit flipped");
+});
+Register r_pc_kg("fault_pc_keygen", [](Env& env) {
+  seq_upset(env, CEL_OP_KEYGEN, "pc_q", fixed({0}), after(400), CEL_ALARM_ILLEGAL_STATE, "a PC bit flipped");
+});
+Register r_pc_v("fault_pc_verify", [](Env& env) {
+  seq_upset(env, CEL_OP_VERIFY, "pc_q", fixed({9}), in_round(2), CEL_ALARM_ILLEGAL_STATE, "a PC bit flipped in round 2");
+});
+Register r_loop_v("fault_loop_verify", [](Env& env) {
+  seq_upset(env, CEL_OP_VERIFY, "loop_q", fixed({2}), in_round(3), CEL_ALARM_ILLEGAL_STATE,
+            "a loop state bit flipped in round 3");
+});
+Register r_round_v("fault_parity_round_verify", [](Env& env) {
+  seq_upset(env, CEL_OP_VERIFY, "round_q", fixed({3}), in_round(1), CEL_ALARM_PARITY,
+            "a round counter bit flipped in round 1");
+});
+Register r_board_kg("fault_parity_board_keygen", [](Env& env) {
+  auto unit = std::make_shared<int>(-1);
+  seq_upset(env, CEL_OP_KEYGEN, "u_board.count_q", busy_count(0, unit), unit_busy(after(200)), CEL_ALARM_PARITY,
+            "a scoreboard count bit flipped");
+});
+
+// A count raised with its parity bit flipped too passes the parity check, so
+// the wait on that unit never ends and only the watchdog can end the job.
+void watchdog(Env& env, uint8_t op, std::function<bool(Env&)> when, const std::string& what) {
+  auto unit = std::make_shared<int>(-1);
+  auto pick = busy_count(1, unit);
+  auto both = [pick, unit](const fault::Signal& count) {
+    std::vector<unsigned> bits = pick(count);
+    fault::Signal parity(kDut + ".u_seq.u_board.parity_q");
+    parity.flip(static_cast<unsigned>(*unit));
+    return bits;
+  };
+  seq_upset(env, op, "u_board.count_q", both, unit_busy(when), CEL_ALARM_WATCHDOG, what, 400000);
+}
+Register r_wd_kg("fault_watchdog_keygen", [](Env& env) {
+  watchdog(env, CEL_OP_KEYGEN, after(200), "a unit's count raised with its parity");
+});
+Register r_wd_v("fault_watchdog_verify_round", [](Env& env) {
+  watchdog(env, CEL_OP_VERIFY, in_round(2), "a unit's count raised with its parity in round 2");
+});
+
+// A very slow bus alone never trips the watchdog.
+Register r_slow("fault_slow_bus_verify", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  SignedMsg s = b.message(env.seed * 10 + 8, 300);
+  env.import_pk(0, 2, b.key.pk, Status::kOk, "IMPORT_PK");
+  ring_and_drain(env);
+  env.mem.cfg.read_latency = 70000;
+  uint64_t start = env.cycle;
+  env.verify_job(0, 2, s.msg, s.sig, Status::kOk, "VERIFY with a read latency of 70,000 cycles");
+  ring_and_drain(env, 3000000);
+  env.check(env.cycle - start > 70000, "the VERIFY waited for the slow reads");
+  std::printf("VERIFY took %" PRIu64 " cycles\n", env.cycle - start);
+  expect_no_alarm(env, "slow bus");
+  env.mem.cfg.read_latency = 20;
+  expect_next_jobs(b, 1, "after the slow bus");
+});
+
+// SQUEEZE BUDGET
+
+// KEYGEN on a set whose e budget is one byte below what the model needs.
+Register r_budget_kg("fault_budget_keygen", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  Bytes seed_sk(b.seed.begin(), b.seed.begin() + 2 * b.d.lb);
+  auto faults = [&](unsigned budget) {
+    ParamSet ps = b.ps;
+    ps.budget.e = budget;
+    try {
+      cel::keygen(ps, seed_sk);
+      return false;
+    } catch (const cel::BudgetFault&) {
+      return true;
+    }
+  };
+  unsigned lo = 1, hi = b.ps.budget.e;
+  while (lo < hi) {
+    unsigned mid = (lo + hi) / 2;
+    if (faults(mid))
+      lo = mid + 1;
+    else
+      hi = mid;
+  }
+  env.check(lo > 1 && faults(lo - 1) && !faults(lo), "the model's least e budget");
+  ParamSet shorter = b.ps;
+  shorter.budget.e = lo - 1;
+  std::printf("e budget %u bytes, the model needs %u\n", b.ps.budget.e, lo);
+  env.check(env.load_set(1, shorter) == cel::LoadResult::kOk, "load of the set with a short e budget");
+  b.keygen(1, 0, Status::kFault, "KEYGEN with the e budget one byte short");
+  ring_and_drain(env);
+  expect_alarm(env, CEL_ALARM_BUDGET, "budget");
+  expect_slots(env, 0, "budget");
+  expect_cleared(b, "budget");
+  expect_next_jobs(b, 1, "after the budget fault");
+});
+
+}  // namespace
+}  // namespace tb
+
+#endif

@@ -1,0 +1,38 @@
+# FAULT HARNESS
+# The same harness built with every design variable visible to the simulator's
+# VPI, so a test can flip a flop or a macro word by its hierarchical name. It
+# leaves out the design's assertions, because an upset breaks the invariants
+# they check on purpose and the engine has to handle it without them.
+FAULT_BUILD := $(BUILD)/fault
+FAULT_SIM   := $(FAULT_BUILD)/sim/Vcel_top_tb
+FAULT_CPP   := $(CEL_ROOT)/dv/fault/cel_fault.cpp
+FAULT_DEPS  := $(TOP_DEPS) $(FAULT_CPP) $(CEL_ROOT)/dv/fault/cel_fault.h
+
+$(FAULT_SIM): $(FAULT_DEPS)
+	@mkdir -p $(FAULT_BUILD)/sim
+	$(SIM_VERILATE) $(filter-out --assert,$(TOP_VFLAGS)) --vpi --public-flat-rw -CFLAGS "-DCEL_FAULT_BUILD -I$(CEL_ROOT)/dv/fault" \
+	  $(FAULT_CPP) -Mdir $(FAULT_BUILD)/sim
+
+.PHONY: fault-build
+fault-build:
+	@mkdir -p $(FAULT_BUILD)
+	flock $(FAULT_BUILD)/build.lock $(MAKE) --no-print-directory -C $(CEL_ROOT) $(FAULT_SIM)
+
+# Directed fault tests run on the fault build only, so they stay out of
+# TOP_TESTS, whose tests the coverage build also runs.
+FAULT_TESTS := fault_keccak_keygen fault_keccak_main_keygen \
+               fault_ded_matrix_keygen fault_sec_matrix_keygen fault_ded_key_seed_keygen fault_ded_key_s_keygen \
+               fault_ded_matrix_verify fault_ded_key_s_verify fault_sec_key_s_verify \
+               fault_ded_dma_verify fault_sec_dma_verify \
+               fault_ded_gx_keygen fault_ded_gx_verify fault_sec_gx_verify \
+               fault_state_keygen fault_pc_keygen fault_pc_verify fault_loop_verify \
+               fault_parity_round_verify fault_parity_board_keygen \
+               fault_watchdog_keygen fault_watchdog_verify_round fault_slow_bus_verify fault_budget_keygen
+TESTS += $(FAULT_TESTS)
+
+define fault_test_rule
+.PHONY: test-$(1)
+test-$(1): fault-build
+	$(FAULT_SIM) +test=$(1) $$(TOP_RUN_ARGS)
+endef
+$(foreach t,$(FAULT_TESTS),$(eval $(call fault_test_rule,$(t))))
