@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstring>
 #include <memory>
+#include <set>
 
 #include "cel_fault.h"
 #include "tb_util.h"
@@ -544,6 +545,205 @@ Register r_budget_kg("fault_budget_keygen", [](Env& env) {
   expect_cleared(b, "budget");
   expect_next_jobs(b, 1, "after the budget fault");
 });
+
+// CAMPAIGN RUN
+
+std::string plusarg(Env& env, const std::string& name, const std::string& fallback) {
+  std::string key = name + "=";
+  std::string match = env.dut()->contextp()->commandArgsPlusMatch(key.c_str());
+  return match.empty() ? fallback : match.substr(key.size() + 1);
+}
+
+// groups of upset targets, as the campaign weights them
+struct Group {
+  std::string name;
+  std::vector<fault::Target> arrays;  // macro memories, only their live words count
+  std::vector<fault::Target> flops;   // whole vectors or small register arrays
+};
+
+std::vector<Group> groups() {
+  auto q_flop = [](const std::string& leaf, const std::string&) {
+    return leaf.size() > 2 && leaf.compare(leaf.size() - 2, 2, "_q") == 0;
+  };
+  Group keccak{"keccak", {}, {}};
+  for (const char* name : {".u_shake.u_main.state_q", ".u_shake.u_shadow.state_q"})
+    keccak.flops.push_back({kDut + name, 1600, 0});
+  auto contexts = fault::find(kDut + ".u_shake", [](const std::string& leaf, const std::string&) { return leaf == "ctx_state_q"; });
+  keccak.flops.insert(keccak.flops.end(), contexts.begin(), contexts.end());
+  Group matrix{"matrix", matrix_bank(), {}};
+  auto store = e_store();
+  matrix.arrays.insert(matrix.arrays.end(), store.begin(), store.end());
+  Group tree{"tree", seed_tree(), {}};
+  auto merkle = merkle_tree();
+  tree.arrays.insert(tree.arrays.end(), merkle.begin(), merkle.end());
+  Group seq{"seq", {}, fault::find(kDut + ".u_seq", q_flop)};
+  return {keccak, matrix, tree, seq};
+}
+
+// One upset during one job, classed against the model. The golden run
+// (+target=none) prints the job's length and every target instead.
+void upset_run(Env& env) {
+  std::string job_name = plusarg(env, "job", "sign");
+  Bench b(env, plusarg(env, "set", "tiny-r-t128"));
+  std::string target = plusarg(env, "target", "none");
+  int word = std::stoi(plusarg(env, "word", "-1"));
+  unsigned bit = static_cast<unsigned>(std::stoul(plusarg(env, "bit", "0")));
+  uint64_t offset = std::stoull(plusarg(env, "cycle", "0"));
+  bool golden = target == "none";
+  std::vector<Group> all = golden ? groups() : std::vector<Group>{};
+  fault::Snapshot swept([&] {
+    std::vector<fault::Target> arrays;
+    for (const Group& g : all) arrays.insert(arrays.end(), g.arrays.begin(), g.arrays.end());
+    return arrays;
+  }());
+
+  // the job before: a key in slot 0 for SIGN and VERIFY
+  SignedMsg s = b.message(env.seed * 10 + 9, 97);
+  if (job_name == "sign") b.keygen(0, 0, Status::kOk, "KEYGEN before the SIGN");
+  if (job_name == "verify") env.import_pk(0, 0, b.key.pk, Status::kOk, "IMPORT_PK before the VERIFY");
+  ring_and_drain(env);
+
+  // the job under test, every status accepted here and classed below
+  Job job = plain_job(env, CEL_OP_KEYGEN, 0, 0);
+  uint32_t out_ok = 0;
+  Bytes want;
+  Status verdict = Status::kOk;
+  if (job_name == "sign") {
+    job.op = CEL_OP_SIGN;
+    job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+    job.msg_addr = env.place(s.msg);
+    job.msg_len = static_cast<uint32_t>(s.msg.size());
+    job.sig_len = b.d.sig_bytes + 16;
+    job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
+    out_ok = b.d.sig_bytes;
+    want = cel::sign(b.ps, b.key, Bytes(b.seed.begin(), b.seed.begin() + b.d.lb),
+                     Bytes(b.salt.begin(), b.salt.begin() + 2 * b.d.lb), s.msg);
+  } else if (job_name == "verify") {
+    job.op = CEL_OP_VERIFY;
+    job.msg_addr = env.place(s.msg);
+    job.msg_len = static_cast<uint32_t>(s.msg.size());
+    // +sig=invalid verifies a mutated signature, so an accept is the escape to look for
+    if (plusarg(env, "sig", "valid") == "invalid") {
+      for (const cel::Mutant& mutant : cel::mutants(b.ps, s.sig, env.seed))
+        if (mutant.sig.size() == s.sig.size() && mutant.name.find("y") != std::string::npos) {
+          s.sig = mutant.sig;
+          std::printf("signature mutant: %s\n", mutant.name.c_str());
+          break;
+        }
+    }
+    job.sig_addr = env.place(s.sig);
+    job.sig_len = static_cast<uint32_t>(s.sig.size());
+    verdict = cel::verify(b.ps, b.key.pk, s.msg, s.sig);
+  } else if (job_name == "keygen") {
+    job.slot = 1;
+    job.pk_len = b.d.pk_bytes;
+    job.pk_addr = env.place(Bytes(job.pk_len, 0xEE));
+    out_ok = b.d.pk_bytes;
+    want = b.key.pk;
+  } else {
+    throw Fatal("unknown job " + job_name);
+  }
+  Expect any = expect_status(Status::kOk, job_name + " under test", out_ok);
+  any.status = {Status::kOk, Status::kInvalid, Status::kFault, Status::kAborted, Status::kBusError, Status::kBadJob,
+                Status::kKeyPolicy, Status::kNoPresign};
+  env.post(job, any);
+
+  unsigned errors_before = env.errors;
+  size_t completions_before = env.completions.size();
+  uint64_t start = 0;
+  std::set<std::pair<int, int>> live;
+  std::string outcome;
+  std::unique_ptr<fault::Signal> signal;
+  if (!golden) signal = std::make_unique<fault::Signal>(target, word);
+  auto poll = [&] {
+    if (!start) start = env.cycle;
+    uint64_t at = env.cycle - start;
+    if (golden && at % 64 == 0)
+      for (auto w : swept.changes()) live.insert(w);
+    if (!golden && at == offset) {
+      signal->flip(bit);
+      env.dut()->eval();
+    }
+  };
+  try {
+    run_with(env, poll, 600000);
+  } catch (const Fatal& f) {
+    outcome = "hang";
+    std::printf("%s\n", f.what());
+  }
+  uint64_t length = env.cycle - start;
+
+  if (outcome.empty()) {
+    const Completion& c = env.completions.at(completions_before);
+    auto status = static_cast<Status>(c.status);
+    // Env counted an output byte mismatch for a job that did not end OK
+    unsigned expected_errors = c.out_bytes != out_ok ? 1 : 0;
+    unsigned harness = env.errors - errors_before - std::min(env.errors - errors_before, expected_errors);
+    env.errors = errors_before + harness;
+    Bytes got;
+    if (job_name == "sign") got = env.mem.read(job.sig_addr, job.sig_len);
+    if (job_name == "keygen") got = env.mem.read(job.pk_addr, job.pk_len);
+    bool clean = std::all_of(got.begin(), got.end(), [](uint8_t x) { return x == 0 || x == 0xEE; });
+    bool exact = got.size() >= want.size() && std::equal(want.begin(), want.end(), got.begin());
+    if (harness) {
+      outcome = "harness-error";
+    } else if (status == Status::kFault) {
+      outcome = c.out_bytes == 0 && clean ? "fault" : "fault-with-output";
+    } else if (job_name == "verify") {
+      outcome = status == verdict ? "ok" : std::string("verdict-") + cel::status_name(status);
+    } else if (status == Status::kOk && c.out_bytes == out_ok && exact) {
+      outcome = "ok";
+    } else if (status == Status::kOk && job_name == "sign") {
+      Bytes sig(got.begin(), got.begin() + b.d.sig_bytes);
+      outcome = cel::verify(b.ps, b.key.pk, s.msg, sig) == Status::kOk ? "ok-other-signature-accepted"
+                                                                        : "ok-signature-rejected";
+    } else if (status == Status::kOk) {
+      outcome = "ok-other-key";
+    } else {
+      outcome = std::string("status-") + cel::status_name(status);
+    }
+  }
+
+  // the ring runs on: a VERIFY under a fresh key
+  if (outcome != "hang") {
+    try {
+      env.write(CEL_REG_ALARM_CAUSE, env.read(CEL_REG_ALARM_CAUSE));
+      env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
+      unsigned before = env.errors;
+      Key next = key_for(b.ps, env.seed * 10 + 11);
+      SignedMsg n = sign_for(b.ps, next, env.seed * 10 + 12, 33);
+      env.import_pk(0, 5, next.pk, Status::kOk, "IMPORT_PK after the upset");
+      env.verify_job(0, 5, n.msg, n.sig, Status::kOk, "VERIFY after the upset");
+      ring_and_drain(env, 300000);
+      if (env.errors != before) outcome += "+ring-broken";
+    } catch (const Fatal& f) {
+      outcome += "+ring-hang";
+      std::printf("%s\n", f.what());
+    }
+  }
+
+  bool handled = outcome == "ok" || outcome == "fault";
+  if (golden) {
+    env.check(handled, "the run without an upset ends " + outcome);
+    std::printf("GOLDEN job=%s cycles=%" PRIu64 " outcome=%s\n", job_name.c_str(), length, outcome.c_str());
+    for (const Group& g : all) {
+      for (const fault::Target& t : g.flops)
+        std::printf("TARGET %s %s %u %u\n", g.name.c_str(), t.name.c_str(), t.words, t.width);
+      for (auto [array, w] : live)
+        for (const Group& h : all)
+          if (&h == &g)
+            for (size_t a = 0; a < g.arrays.size(); ++a)
+              if (g.arrays[a].name == swept.arrays()[array].name)
+                std::printf("WORD %s %s %d %u\n", g.name.c_str(), g.arrays[a].name.c_str(), w, g.arrays[a].width);
+    }
+    return;
+  }
+  std::printf("UPSET job=%s target=%s word=%d bit=%u cycle=%" PRIu64 " outcome=%s class=%s\n", job_name.c_str(),
+              target.c_str(), word, bit, offset, outcome.c_str(), handled ? "handled" : "escape");
+  // an escape is the campaign's finding, not a harness failure
+  env.errors = std::min(env.errors, errors_before);
+}
+Register r_upset("fault_upset", upset_run);
 
 }  // namespace
 }  // namespace tb

@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import concurrent.futures
+import pathlib
+import random
+import re
+import subprocess
+import sys
+
+TARGET = 0.995
+UPSET_RE = re.compile(r"^UPSET .* outcome=(\S+) class=(handled|escape)$", re.M)
+
+
+def run(sim, plusargs, timeout):
+    cmd = [sim, "+test=fault_upset", "+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"] + plusargs
+    try:
+        proc = subprocess.run(cmd, capture_output=True, text=True, timeout=timeout)
+        return proc.stdout + proc.stderr
+    except subprocess.TimeoutExpired:
+        return "wall-clock limit reached\n"
+
+
+def golden(sim, common, timeout):
+    text = run(sim, common + ["+target=none"], timeout)
+    m = re.search(r"^GOLDEN job=\S+ cycles=(\d+) outcome=ok$", text, re.M)
+    if not m or not re.search(r"0 errors: PASS", text):
+        sys.exit("the run without an upset did not end ok:\n" + text[-2000:])
+    groups = collections.OrderedDict((g, []) for g in ("keccak", "matrix", "tree", "seq"))
+    for line in text.splitlines():
+        f = line.split()
+        if f and f[0] == "TARGET":
+            group, name, words, width = f[1], f[2], int(f[3]), int(f[4])
+            for w in range(max(words, 1)):
+                groups[group].append((name, w if words else -1, width))
+        elif f and f[0] == "WORD":
+            groups[f[1]].append((f[2], int(f[3]), int(f[4])))
+    return int(m.group(1)), groups
+
+
+# Groups take equal shares in turn; inside a group every bit is equally likely.
+def draw(groups, cycles, count, seed):
+    rng = random.Random(seed)
+    used = [g for g, targets in groups.items() if targets]
+    upsets = []
+    for k in range(count):
+        group = used[k % len(used)]
+        targets = groups[group]
+        total = sum(width for _, _, width in targets)
+        pick = rng.randrange(total)
+        for name, word, width in targets:
+            if pick < width:
+                break
+            pick -= width
+        upsets.append((group, name, word, pick, rng.randrange(cycles)))
+    return used, upsets
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--sim", required=True)
+    ap.add_argument("--job", default="sign")
+    ap.add_argument("--set", default="tiny-r-t128")
+    ap.add_argument("--sig", default="valid")
+    ap.add_argument("--count", type=int, default=2000)
+    ap.add_argument("--first", type=int, default=0, help="run only the first N upsets of the draw")
+    ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--jobs", type=int, default=8)
+    ap.add_argument("--timeout", type=int, default=900)
+    ap.add_argument("--out", type=pathlib.Path)
+    args = ap.parse_args()
+
+    common = [f"+job={args.job}", f"+set={args.set}", f"+sig={args.sig}"]
+    cycles, groups = golden(args.sim, common, args.timeout)
+    used, upsets = draw(groups, cycles, args.count, args.seed)
+    if args.first:
+        upsets = upsets[: args.first]
+    print(f"job {args.job} on {args.set}, {cycles} cycles; groups {', '.join(used)}; "
+          f"{len(upsets)} upsets of a draw of {args.count} from seed {args.seed}", flush=True)
+
+    def one(upset):
+        group, name, word, bit, cycle = upset
+        text = run(args.sim, common + [f"+target={name}", f"+word={word}", f"+bit={bit}", f"+cycle={cycle}"],
+                   args.timeout)
+        m = UPSET_RE.search(text)
+        # no result line is an escape too: a crash or a wall-clock limit proves nothing
+        return upset, (m.group(1), m.group(2)) if m else ("no-result", "escape")
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for n, res in enumerate(pool.map(one, upsets), 1):
+            results.append(res)
+            if n % 100 == 0:
+                print(f"{n} runs done", flush=True)
+
+    table = collections.Counter((u[0], r[0]) for u, r in results)
+    print(f"{'group':8s} {'outcome':32s} runs")
+    for (group, outcome), n in sorted(table.items()):
+        print(f"{group:8s} {outcome:32s} {n}")
+    escapes = [(u, r) for u, r in results if r[1] != "handled"]
+    for (group, name, word, bit, cycle), (outcome, _) in escapes:
+        where = name + (f"[{word}]" if word >= 0 else "")
+        print(f"ESCAPE {outcome} target={name} word={word} bit={bit} cycle={cycle} ({group}: {where})")
+    handled = len(results) - len(escapes)
+    share = handled / len(results) if results else 0.0
+    print(f"handled {handled} of {len(results)} upsets: {100 * share:.2f}% (target {100 * TARGET:.1f}%)")
+    if args.out:
+        args.out.parent.mkdir(parents=True, exist_ok=True)
+        with args.out.open("w") as f:
+            f.write("group,target,word,bit,cycle,outcome,class\n")
+            for (group, name, word, bit, cycle), (outcome, cls) in results:
+                f.write(f"{group},{name},{word},{bit},{cycle},{outcome},{cls}\n")
+    # a slice passes only with no escape; the whole campaign against the target
+    if args.first:
+        return 0 if not escapes else 1
+    return 0 if share >= TARGET else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
