@@ -3,10 +3,13 @@
 #include <openssl/evp.h>
 
 #include <algorithm>
+#include <cctype>
 #include <cstdio>
+#include <fstream>
 #include <map>
 #include <memory>
 #include <random>
+#include <sstream>
 
 namespace cel {
 
@@ -159,6 +162,19 @@ Secret expand_secret(const ParamSet& ps, const Matrices& mat, const Bytes& seed_
     sec.e_bar = sample_part(out, 0, ps.budget.e, ps.n, d.wz, 0, ps.z - 1, "budget E");
   }
   return sec;
+}
+
+// pack_z(e-bar), pack_p(e) and pack_z(e_G-bar)
+std::vector<Bytes> error_packings(const ParamSet& ps, const Secret& sec) {
+  Derived d = derive(ps);
+  std::vector<Bytes> out = {pack(sec.e_bar, d.wz), pack(g_pow(ps, sec.e_bar), d.wp)};
+  if (ps.variant == Variant::kRsdpG) out.push_back(pack(sec.e_g_bar, d.wz));
+  return out;
+}
+
+SecretListener& secret_listener() {
+  static SecretListener listener;
+  return listener;
 }
 
 // TREES
@@ -331,6 +347,8 @@ unsigned ceil_div(unsigned a, unsigned b) { return (a + b - 1) / b; }
 
 }  // namespace
 
+void set_secret_listener(SecretListener listener) { secret_listener() = std::move(listener); }
+
 // PARAMETERS
 
 unsigned bit_length(uint32_t x) {
@@ -396,18 +414,116 @@ ParamSet make_set(const std::string& name, Variant variant, TreeShape tree, unsi
   return ps;
 }
 
-const std::vector<ParamSet>& test_sets() {
-  static const std::vector<ParamSet> sets = {
-      make_set("tiny-r-t128", Variant::kRsdp, TreeShape::kTruncated, 128, 127, 7, 2, 16, 8, 0, 16, 10),
-      make_set("tiny-g-f128", Variant::kRsdpG, TreeShape::kFast, 128, 509, 127, 16, 16, 8, 6, 16, 10),
-      make_set("small-r-f192", Variant::kRsdp, TreeShape::kFast, 192, 127, 7, 2, 24, 12, 0, 20, 12),
-      make_set("small-g-t192", Variant::kRsdpG, TreeShape::kTruncated, 192, 509, 127, 16, 24, 12, 10, 21, 13),
-      make_set("small-r-t256", Variant::kRsdp, TreeShape::kTruncated, 256, 127, 7, 2, 32, 16, 0, 24, 15),
-      make_set("small-g-f256", Variant::kRsdpG, TreeShape::kFast, 256, 509, 127, 16, 32, 16, 12, 24, 15),
-      make_set("large-r", Variant::kRsdp, TreeShape::kTruncated, 256, 1019, 509, 4, 256, 128, 0, 1024, 900),
-      make_set("large-g", Variant::kRsdpG, TreeShape::kTruncated, 256, 1019, 509, 4, 256, 128, 128, 1024, 900),
-  };
+// TEST INPUTS
+
+#ifndef CEL_CASES_DIR
+#error "CEL_CASES_DIR must name the tests/cases folder of the repository"
+#endif
+
+std::string case_path(const std::string& file) { return std::string(CEL_CASES_DIR) + "/" + file; }
+
+namespace {
+
+struct CaseFile {
+  std::string path;
+  std::ifstream in;
+  unsigned line_number = 0;
+
+  explicit CaseFile(const std::string& file) : path(case_path(file)), in(path) {
+    if (!in) throw std::runtime_error("cannot open test input file " + path);
+  }
+  [[noreturn]] void fail(const std::string& what) const {
+    throw std::runtime_error(path + ":" + std::to_string(line_number) + ": " + what);
+  }
+  // next line without its comment, false at the end
+  bool next(std::string& line) {
+    if (!std::getline(in, line)) return false;
+    ++line_number;
+    size_t hash_mark = line.find('#');
+    if (hash_mark != std::string::npos) line.erase(hash_mark);
+    while (!line.empty() && std::isspace(static_cast<unsigned char>(line.back()))) line.pop_back();
+    return true;
+  }
+};
+
+unsigned parse_number(const CaseFile& file, const std::string& text) {
+  if (text.empty() || text.size() > 6 || text.find_first_not_of("0123456789") != std::string::npos)
+    file.fail("not a number: '" + text + "'");
+  return static_cast<unsigned>(std::stoul(text));
+}
+
+std::vector<ParamSet> read_sets() {
+  CaseFile file("param_sets.txt");
+  std::vector<ParamSet> sets;
+  std::string line;
+  while (file.next(line)) {
+    std::istringstream fields(line);
+    std::vector<std::string> f;
+    for (std::string word; fields >> word;) f.push_back(word);
+    if (f.empty()) continue;
+    if (f.size() != 12) file.fail("expected 12 columns, found " + std::to_string(f.size()));
+    Variant variant = f[1] == "rsdp" ? Variant::kRsdp : Variant::kRsdpG;
+    if (f[1] != "rsdp" && f[1] != "rsdp-g") file.fail("variant must be rsdp or rsdp-g");
+    TreeShape tree = f[2] == "truncated" ? TreeShape::kTruncated : TreeShape::kFast;
+    if (f[2] != "truncated" && f[2] != "fast") file.fail("tree must be truncated or fast");
+    if ((variant == Variant::kRsdp) != (f[9] == "-")) file.fail("m is '-' exactly for rsdp");
+    unsigned m = variant == Variant::kRsdp ? 0 : parse_number(file, f[9]);
+    for (const ParamSet& other : sets)
+      if (other.name == f[0]) file.fail("set " + f[0] + " listed twice");
+    sets.push_back(make_set(f[0], variant, tree, parse_number(file, f[3]), parse_number(file, f[4]),
+                            parse_number(file, f[5]), parse_number(file, f[6]), parse_number(file, f[7]),
+                            parse_number(file, f[8]), m, parse_number(file, f[10]), parse_number(file, f[11])));
+  }
+  if (sets.empty()) file.fail("no parameter set listed");
   return sets;
+}
+
+// name = value, where a value is hex digits or a double-quoted ASCII string and
+// indented lines continue the value above
+std::map<std::string, Bytes> read_inputs() {
+  CaseFile file("test_inputs.txt");
+  std::map<std::string, Bytes> inputs;
+  std::string line, current;
+  auto add = [&](const std::string& text) {
+    Bytes& value = inputs[current];
+    if (text.size() >= 2 && text.front() == '"' && text.back() == '"') {
+      value.insert(value.end(), text.begin() + 1, text.end() - 1);
+      return;
+    }
+    if (text.empty() || text.size() % 2 || text.find_first_not_of("0123456789abcdefABCDEF") != std::string::npos)
+      file.fail("value of " + current + " is neither hex bytes nor a quoted string");
+    Bytes bytes = from_hex(text);
+    value.insert(value.end(), bytes.begin(), bytes.end());
+  };
+  while (file.next(line)) {
+    if (line.empty()) continue;
+    if (std::isspace(static_cast<unsigned char>(line[0]))) {
+      if (current.empty()) file.fail("continuation line with no value above");
+      add(line.substr(line.find_first_not_of(" \t")));
+      continue;
+    }
+    size_t equals = line.find(" = ");
+    if (equals == std::string::npos) file.fail("expected 'name = value'");
+    current = line.substr(0, equals);
+    if (current.find_first_of(" \t") != std::string::npos) file.fail("name with a space: '" + current + "'");
+    if (inputs.count(current)) file.fail(current + " listed twice");
+    add(line.substr(equals + 3));
+  }
+  return inputs;
+}
+
+}  // namespace
+
+const std::vector<ParamSet>& test_sets() {
+  static const std::vector<ParamSet> sets = read_sets();
+  return sets;
+}
+
+const Bytes& test_input(const std::string& name) {
+  static const std::map<std::string, Bytes> inputs = read_inputs();
+  auto it = inputs.find(name);
+  if (it == inputs.end()) throw std::invalid_argument("no test input " + name + " in " + case_path("test_inputs.txt"));
+  return it->second;
 }
 
 const ParamSet& test_set(const std::string& name) {
@@ -510,7 +626,17 @@ Key keygen_expanded(const ParamSet& ps, const Bytes& seed_e, const Bytes& seed_p
   key.s = mul_ht(ps, mat, g_pow(ps, sec.e_bar));
   Bytes packed = pack(key.s, d.wp);
   key.pk = cat({&seed_pk, &packed});
+  if (secret_listener()) {
+    std::string tag = " of key " + hex(slice(seed_pk, 0, 4));
+    secret_listener()(SecretKind::kSeed, "seed_e" + tag, seed_e);
+    for (const Bytes& e : error_packings(ps, sec)) secret_listener()(SecretKind::kErrorVector, "packed e" + tag, e);
+  }
   return key;
+}
+
+std::vector<Bytes> packed_errors(const ParamSet& ps, const Key& key) {
+  Matrices mat = expand_public(ps, key.seed_pk);
+  return error_packings(ps, expand_secret(ps, mat, key.seed_e));
 }
 
 Key keygen(const ParamSet& ps, const Bytes& seed_sk) {
@@ -519,84 +645,152 @@ Key keygen(const ParamSet& ps, const Bytes& seed_sk) {
   Bytes expanded = csprng(ps.lambda, seed_sk, 3 * ps.t + 1, 4 * d.lb);
   Key key = keygen_expanded(ps, slice(expanded, 0, 2 * d.lb), slice(expanded, 2 * d.lb, 2 * d.lb));
   key.seed_sk = seed_sk;
+  if (secret_listener()) secret_listener()(SecretKind::kSeed, "seed_sk of key " + hex(slice(key.seed_pk, 0, 4)), seed_sk);
   return key;
 }
 
 // SIGN (reference paper Section 2.2, Algorithm 2)
 
-Bytes sign(const ParamSet& ps, const Key& key, const Bytes& seed, const Bytes& salt, const Bytes& msg) {
+struct Commitment {
+  Key key;
+  Bytes salt;
+  Matrices mat;
+  Secret sec;
+  SeedTree seeds;
+  std::vector<Vec> e_prime, u_prime, v;
+  std::vector<Bytes> cmt0, cmt1, merkle;
+  Bytes dig_cmt;
+};
+
+std::shared_ptr<const Commitment> sign_commit(const ParamSet& ps, const Key& key, const Bytes& seed,
+                                              const Bytes& salt) {
   Derived d = derive(ps);
   if (seed.size() != d.lb || salt.size() != 2 * d.lb) throw std::invalid_argument("seed or salt length");
   bool g_variant = ps.variant == Variant::kRsdpG;
-  Matrices mat = expand_public(ps, key.seed_pk);
-  Secret sec = expand_secret(ps, mat, key.seed_e);
-  SeedTree seeds = build_seed_tree(ps, seed, salt);
+  auto c = std::make_shared<Commitment>();
+  c->key = key;
+  c->salt = salt;
+  c->mat = expand_public(ps, key.seed_pk);
+  c->sec = expand_secret(ps, c->mat, key.seed_e);
+  c->seeds = build_seed_tree(ps, seed, salt);
+  if (ps.tree == TreeShape::kFast) {
+    // root and middle nodes ahead of the round seeds
+    Bytes mids = csprng(ps.lambda, cat({&seed, &salt}), 0, 4 * d.lb);
+    c->seeds.node = {seed};
+    for (unsigned g = 0; g < 4; ++g) c->seeds.node.push_back(slice(mids, g * d.lb, d.lb));
+    c->seeds.node.insert(c->seeds.node.end(), c->seeds.round.begin(), c->seeds.round.end());
+  }
 
   // commitments
-  std::vector<Vec> e_prime(ps.t), u_prime(ps.t), v(ps.t);
-  std::vector<Bytes> cmt0(ps.t), cmt1(ps.t);
+  c->e_prime.resize(ps.t);
+  c->u_prime.resize(ps.t);
+  c->v.resize(ps.t);
+  c->cmt0.resize(ps.t);
+  c->cmt1.resize(ps.t);
   for (unsigned i = 0; i < ps.t; ++i) {
-    round_randomness(ps, seeds.round[i], salt, i, e_prime[i], u_prime[i]);
-    Vec e_prime_full = g_variant ? mul_m(ps, mat, e_prime[i]) : e_prime[i];
+    round_randomness(ps, c->seeds.round[i], salt, i, c->e_prime[i], c->u_prime[i]);
+    Vec e_prime_full = g_variant ? mul_m(ps, c->mat, c->e_prime[i]) : c->e_prime[i];
     Vec v_bar(ps.n);
-    for (unsigned j = 0; j < ps.n; ++j) v_bar[j] = (sec.e_bar[j] + ps.z - e_prime_full[j]) % ps.z;
+    for (unsigned j = 0; j < ps.n; ++j) v_bar[j] = (c->sec.e_bar[j] + ps.z - e_prime_full[j]) % ps.z;
     if (g_variant) {
-      v[i].resize(ps.m);
-      for (unsigned j = 0; j < ps.m; ++j) v[i][j] = (sec.e_g_bar[j] + ps.z - e_prime[i][j]) % ps.z;
+      c->v[i].resize(ps.m);
+      for (unsigned j = 0; j < ps.m; ++j) c->v[i][j] = (c->sec.e_g_bar[j] + ps.z - c->e_prime[i][j]) % ps.z;
     } else {
-      v[i] = v_bar;
+      c->v[i] = v_bar;
     }
     Vec gv = g_pow(ps, v_bar);
     Vec u(ps.n);
-    for (unsigned j = 0; j < ps.n; ++j) u[j] = static_cast<uint32_t>(static_cast<uint64_t>(gv[j]) * u_prime[i][j] % ps.p);
-    Bytes s_packed = pack(mul_ht(ps, mat, u), d.wp);
-    Bytes v_packed = pack(v[i], d.wz);
-    cmt0[i] = hash(ps.lambda, cat({&s_packed, &v_packed, &salt}), 2 * ps.t - 1 + i);
-    cmt1[i] = hash(ps.lambda, cat({&seeds.round[i], &salt}), 2 * ps.t - 1 + i);
+    for (unsigned j = 0; j < ps.n; ++j)
+      u[j] = static_cast<uint32_t>(static_cast<uint64_t>(gv[j]) * c->u_prime[i][j] % ps.p);
+    Bytes s_packed = pack(mul_ht(ps, c->mat, u), d.wp);
+    Bytes v_packed = pack(c->v[i], d.wz);
+    c->cmt0[i] = hash(ps.lambda, cat({&s_packed, &v_packed, &salt}), 2 * ps.t - 1 + i);
+    c->cmt1[i] = hash(ps.lambda, cat({&c->seeds.round[i], &salt}), 2 * ps.t - 1 + i);
   }
 
-  std::vector<Bytes> merkle;
-  Bytes dig_cmt0 = ps.tree == TreeShape::kFast ? merkle_root_fast(ps, cmt0)
-                                                : merkle_root_truncated(ps, cmt0, {}, &merkle);
+  Bytes dig_cmt0 = ps.tree == TreeShape::kFast ? merkle_root_fast(ps, c->cmt0)
+                                                : merkle_root_truncated(ps, c->cmt0, {}, &c->merkle);
   Bytes all_cmt1;
-  for (const Bytes& c : cmt1) all_cmt1.insert(all_cmt1.end(), c.begin(), c.end());
+  for (const Bytes& cmt : c->cmt1) all_cmt1.insert(all_cmt1.end(), cmt.begin(), cmt.end());
   Bytes dig_cmt1 = hash(ps.lambda, all_cmt1, 0);
-  Bytes dig_cmt = hash(ps.lambda, cat({&dig_cmt0, &dig_cmt1}), 0);
+  c->dig_cmt = hash(ps.lambda, cat({&dig_cmt0, &dig_cmt1}), 0);
+  return c;
+}
+
+SignTrace sign_finish(const ParamSet& ps, const Commitment& c, const Bytes& msg, bool chall2_only) {
+  Derived d = derive(ps);
+  SignTrace trace;
+  trace.salt = c.salt;
+  trace.dig_cmt = c.dig_cmt;
 
   // first challenge and responses
-  Bytes dig_chall1 = chall1_digest(ps, msg, dig_cmt, salt);
-  Vec chall1 = chall1_vector(ps, dig_chall1);
+  trace.dig_chall1 = chall1_digest(ps, msg, c.dig_cmt, c.salt);
+  trace.chall1 = chall1_vector(ps, trace.dig_chall1);
   std::vector<Vec> y(ps.t);
   Bytes y_all;
   for (unsigned i = 0; i < ps.t; ++i) {
-    y[i] = response_y(ps, mat, u_prime[i], e_prime[i], chall1[i]);
+    y[i] = response_y(ps, c.mat, c.u_prime[i], c.e_prime[i], trace.chall1[i]);
     Bytes packed = pack(y[i], d.wp);
     y_all.insert(y_all.end(), packed.begin(), packed.end());
   }
-  Bytes dig_chall2 = hash(ps.lambda, cat({&y_all, &dig_chall1}), 0);
-  std::vector<uint8_t> chall2 = chall2_vector(ps, dig_chall2);
+  trace.dig_chall2 = hash(ps.lambda, cat({&y_all, &trace.dig_chall1}), 0);
+  trace.chall2 = chall2_vector(ps, trace.dig_chall2);
+  if (chall2_only) return trace;
 
   // signature
-  Bytes sig = cat({&salt, &dig_cmt, &dig_chall2});
-  std::vector<CoverNode> nodes = cover(ps, chall2);
+  Bytes sig = cat({&c.salt, &c.dig_cmt, &trace.dig_chall2});
+  std::vector<CoverNode> nodes = cover(ps, trace.chall2);
   size_t next_node = 0;
   for (unsigned i = 0; i < ps.t; ++i) {
-    if (!chall2[i]) {
+    if (!trace.chall2[i]) {
       Bytes py = pack(y[i], d.wp);
-      Bytes pv = pack(v[i], d.wz);
-      Bytes body = cat({&py, &pv, &cmt1[i]});
+      Bytes pv = pack(c.v[i], d.wz);
+      Bytes body = cat({&py, &pv, &c.cmt1[i]});
       sig.insert(sig.end(), body.begin(), body.end());
     } else if (next_node < nodes.size() && nodes[next_node].first_round == i) {
       const CoverNode& cn = nodes[next_node++];
-      const Bytes& seed_node = ps.tree == TreeShape::kFast ? seeds.round[cn.node] : seeds.node[cn.node];
-      const Bytes& merkle_node = ps.tree == TreeShape::kFast ? cmt0[cn.node] : merkle[cn.node];
+      const Bytes& seed_node = ps.tree == TreeShape::kFast ? c.seeds.round[cn.node] : c.seeds.node[cn.node];
+      const Bytes& merkle_node = ps.tree == TreeShape::kFast ? c.cmt0[cn.node] : c.merkle[cn.node];
       sig.insert(sig.end(), seed_node.begin(), seed_node.end());
       sig.insert(sig.end(), merkle_node.begin(), merkle_node.end());
     }
   }
   if (sig.size() > d.sig_bytes) throw std::logic_error("signature body past sig_bytes");
   sig.resize(d.sig_bytes, 0);
-  return sig;
+  trace.sig = sig;
+
+  // seed-tree nodes and the ones the path gives away
+  trace.seed_node = c.seeds.node;
+  trace.round_seed = c.seeds.round;
+  trace.cmt0 = c.cmt0;
+  trace.cmt1 = c.cmt1;
+  trace.revealed.assign(trace.seed_node.size(), 0);
+  if (ps.tree == TreeShape::kFast) {
+    for (unsigned i = 0; i < ps.t; ++i) trace.revealed[5 + i] = trace.chall2[i];
+  } else {
+    std::vector<int> rounds = round_of_node(ps, d.depth);
+    for (int j = static_cast<int>(trace.seed_node.size()) - 1; j >= 0; --j) {
+      if (static_cast<unsigned>(j) >= ps.t - 1)
+        trace.revealed[j] = trace.chall2[rounds[j]];
+      else
+        trace.revealed[j] = trace.revealed[2 * j + 1] && trace.revealed[2 * j + 2];
+    }
+  }
+  if (secret_listener()) {
+    std::string tag = hex(slice(c.salt, 0, 4));
+    for (size_t j = 0; j < trace.seed_node.size(); ++j)
+      secret_listener()(trace.revealed[j] ? SecretKind::kRevealedNode : SecretKind::kTreeNode,
+                        "seed-tree node " + std::to_string(j) + " of salt " + tag, trace.seed_node[j]);
+  }
+  return trace;
+}
+
+SignTrace sign_trace(const ParamSet& ps, const Key& key, const Bytes& seed, const Bytes& salt, const Bytes& msg) {
+  return sign_finish(ps, *sign_commit(ps, key, seed, salt), msg);
+}
+
+Bytes sign(const ParamSet& ps, const Key& key, const Bytes& seed, const Bytes& salt, const Bytes& msg) {
+  return sign_trace(ps, key, seed, salt, msg).sig;
 }
 
 // VERIFY (reference paper Section 2.2, Algorithm 3)
