@@ -453,10 +453,10 @@ Register r_state_kg("fault_state_keygen", [](Env& env) {
   seq_upset(env, CEL_OP_KEYGEN, "state_q", fixed({1}), after(300), CEL_ALARM_ILLEGAL_STATE, "a job state bit flipped");
 });
 Register r_pc_kg("fault_pc_keygen", [](Env& env) {
-  seq_upset(env, CEL_OP_KEYGEN, "pc_q", fixed({0}), after(400), CEL_ALARM_ILLEGAL_STATE, "a PC bit flipped");
+  seq_upset(env, CEL_OP_KEYGEN, "u_pc.pc_q", fixed({0}), after(400), CEL_ALARM_ILLEGAL_STATE, "a PC bit flipped");
 });
 Register r_pc_v("fault_pc_verify", [](Env& env) {
-  seq_upset(env, CEL_OP_VERIFY, "pc_q", fixed({9}), in_round(2), CEL_ALARM_ILLEGAL_STATE, "a PC bit flipped in round 2");
+  seq_upset(env, CEL_OP_VERIFY, "u_pc.pc_q", fixed({9}), in_round(2), CEL_ALARM_ILLEGAL_STATE, "a PC bit flipped in round 2");
 });
 Register r_loop_v("fault_loop_verify", [](Env& env) {
   seq_upset(env, CEL_OP_VERIFY, "loop_q", fixed({2}), in_round(3), CEL_ALARM_ILLEGAL_STATE,
