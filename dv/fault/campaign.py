@@ -68,6 +68,7 @@ def main():
     ap.add_argument("--jobs", type=int, default=8)
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--out", type=pathlib.Path)
+    ap.add_argument("--resume", action="store_true")
     args = ap.parse_args()
 
     common = [f"+job={args.job}", f"+set={args.set}", f"+sig={args.sig}"]
@@ -86,12 +87,35 @@ def main():
         # no result line is an escape too: a crash or a wall-clock limit proves nothing
         return upset, (m.group(1), m.group(2)) if m else ("no-result", "escape")
 
-    results = []
+    # results go to the CSV as they come, and --resume keeps the rows of an earlier run of the same draw
+    done = {}
+    if args.out and args.resume and args.out.exists():
+        for row in args.out.read_text().splitlines()[1:]:
+            group, name, word, bit, cycle, outcome, cls = row.split(",")
+            done[(group, name, int(word), int(bit), int(cycle))] = (outcome, cls)
+    results = [(u, done[u]) for u in upsets if u in done]
+    todo = [u for u in upsets if u not in done]
+    out = None
+    if args.out:
+        args.out.parent.mkdir(parents=True, exist_ok=True)
+        out = args.out.open("w")
+        out.write("group,target,word,bit,cycle,outcome,class\n")
+        for (group, name, word, bit, cycle), (outcome, cls) in results:
+            out.write(f"{group},{name},{word},{bit},{cycle},{outcome},{cls}\n")
+        out.flush()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for n, res in enumerate(pool.map(one, upsets), 1):
-            results.append(res)
+        for n, (upset, res) in enumerate(pool.map(one, todo), 1):
+            results.append((upset, res))
+            if out:
+                group, name, word, bit, cycle = upset
+                out.write(f"{group},{name},{word},{bit},{cycle},{res[0]},{res[1]}\n")
+                out.flush()
+            if res[1] != "handled":
+                print(f"escape: {res[0]} target={upset[1]} word={upset[2]} bit={upset[3]} cycle={upset[4]}", flush=True)
             if n % 100 == 0:
-                print(f"{n} runs done", flush=True)
+                print(f"{len(results)} runs done", flush=True)
+    if out:
+        out.close()
 
     table = collections.Counter((u[0], r[0]) for u, r in results)
     print(f"{'group':8s} {'outcome':32s} runs")
@@ -104,12 +128,6 @@ def main():
     handled = len(results) - len(escapes)
     share = handled / len(results) if results else 0.0
     print(f"handled {handled} of {len(results)} upsets: {100 * share:.2f}% (target {100 * TARGET:.1f}%)")
-    if args.out:
-        args.out.parent.mkdir(parents=True, exist_ok=True)
-        with args.out.open("w") as f:
-            f.write("group,target,word,bit,cycle,outcome,class\n")
-            for (group, name, word, bit, cycle), (outcome, cls) in results:
-                f.write(f"{group},{name},{word},{bit},{cycle},{outcome},{cls}\n")
     # a slice passes only with no escape; the whole campaign against the target
     if args.first:
         return 0 if not escapes else 1

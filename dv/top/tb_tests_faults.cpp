@@ -37,6 +37,7 @@ std::vector<fault::Target> key_seeds() { return macros(".u_keys.u_seed_ram"); }
 std::vector<fault::Target> key_syndromes() { return macros(".u_keys.u_s_ram"); }
 std::vector<fault::Target> gx_tables() { return macros(".u_arith.u_tables"); }
 std::vector<fault::Target> dma_buffer() { return macros(".u_dma.u_data_rd"); }
+std::vector<fault::Target> lane0() { return macros(".u_mat", ".g_half[0].g_lane[0]."); }
 
 std::vector<fault::Target> first_of(const std::vector<fault::Target>& all, const std::string& within) {
   std::vector<fault::Target> out;
@@ -544,6 +545,248 @@ Register r_budget_kg("fault_budget_keygen", [](Env& env) {
   expect_slots(env, 0, "budget");
   expect_cleared(b, "budget");
   expect_next_jobs(b, 1, "after the budget fault");
+});
+
+// FAULTS IN SIGN
+
+struct Injection {
+  std::function<void()> setup;   // after boot, before the KEYGEN
+  std::function<void()> before;  // after the KEYGEN, before the SIGN is posted
+  std::function<void()> poll;    // every cycle of the SIGN
+  std::function<bool()> fired;
+  unsigned set = 0;
+};
+
+// KEYGEN into slot 0 and a key imported into slot 3, then a SIGN with verify
+// after sign under the injection. cause 0 means a corrected error: the SIGN
+// must match the model and SEC_COUNT count it.
+void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::function<Injection(Bench&)>& make,
+                bool every_slot = false) {
+  Bench b(env, "tiny-r-t128");
+  Injection inj = make(b);
+  if (inj.setup) inj.setup();
+  b.keygen(inj.set, 0, Status::kOk, "KEYGEN");
+  Key other = key_for(b.ps, env.seed * 10 + 13);
+  env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+  ring_and_drain(env);
+  if (inj.before) inj.before();
+  env.write(CEL_REG_SEC_COUNT, 0);
+
+  SignedMsg s = b.message(env.seed * 10 + 14, 211);
+  Job job = plain_job(env, CEL_OP_SIGN, inj.set, 0);
+  job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+  job.msg_addr = env.place(s.msg);
+  job.msg_len = static_cast<uint32_t>(s.msg.size());
+  job.sig_len = b.d.sig_bytes + 16;
+  job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
+  Bytes want = cel::sign(b.ps, b.key, Bytes(b.seed.begin(), b.seed.begin() + b.d.lb),
+                         Bytes(b.salt.begin(), b.salt.begin() + 2 * b.d.lb), s.msg);
+  Expect e = expect_status(cause ? Status::kFault : Status::kOk, "SIGN with " + what, cause ? 0 : b.d.sig_bytes);
+  if (!cause) {
+    uint64_t addr = job.sig_addr;
+    Env* envp = &env;
+    e.check = [envp, addr, want, what] {
+      envp->check(envp->mem.read(addr, want.size()) == want, what + ": signature differs from the model");
+    };
+  }
+  env.post(job, e);
+  size_t ar_from = env.mem.ar_log.size();
+  run_with(env, inj.poll ? inj.poll : std::function<void()>([] {}));
+  std::printf("the SIGN read %s message and %s signature buffer bytes\n",
+              fully_read(env, ar_from, job.msg_addr, job.msg_len, nullptr) ? "all" : "not all",
+              any_read(env, ar_from, job.sig_addr, job.sig_len) ? "some" : "no");
+  env.check(!inj.fired || inj.fired(), what + ": the injection never happened");
+
+  uint32_t sec = env.read(CEL_REG_SEC_COUNT);
+  if (cause) {
+    Bytes got = env.mem.read(job.sig_addr, job.sig_len);
+    size_t left = std::count_if(got.begin(), got.end(), [](uint8_t x) { return x != 0 && x != 0xEE; });
+    env.check(left == 0, what + ": " + std::to_string(left) + " signature bytes left in the buffer");
+    expect_alarm(env, cause, what);
+    expect_slots(env, every_slot ? 0 : 1u << 3, what);
+    env.check(!(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED), what + ": a presign is still parked");
+    expect_cleared(b, what);
+  } else {
+    env.check(sec >= 1, what + ": SEC_COUNT " + std::to_string(sec) + " after a corrected error");
+    expect_no_alarm(env, what);
+    expect_slots(env, 1u | 1u << 3, what);
+  }
+  // back to TEST, which is one more lifecycle change, for the test seeds of the next jobs
+  if (env.lc_state != CEL_LC_TEST) {
+    env.lc_state = CEL_LC_TEST;
+    env.run(20);
+    expect_alarm(env, CEL_ALARM_LC_CHANGE, what + ": back to TEST");
+    set_test_seeds(env, b.seed, b.salt);
+  }
+  expect_next_jobs(b, 1, what);
+}
+
+// bits flipped in the first word written to the arrays during the SIGN
+std::function<Injection(Bench&)> on_write(std::vector<fault::Target> (*group)(), std::string within,
+                                          std::vector<unsigned> bits) {
+  return [=](Bench& b) {
+    auto trap = std::make_shared<WriteTrap>(b.env, first_of(group(), within), bits);
+    Injection inj;
+    inj.before = [trap] { trap->arm(); };
+    inj.poll = [trap] { trap->poll(); };
+    inj.fired = [trap] { return trap->fired(); };
+    return inj;
+  };
+}
+
+// bits flipped in every word the KEYGEN wrote to the arrays, before the SIGN reads them
+std::function<Injection(Bench&)> after_keygen(std::vector<fault::Target> (*group)(), std::vector<unsigned> bits,
+                                              bool load_set1 = false) {
+  return [=](Bench& b) {
+    auto snapshot = std::make_shared<std::unique_ptr<fault::Snapshot>>();
+    auto count = std::make_shared<size_t>(0);
+    Injection inj;
+    inj.set = load_set1 ? 1 : 0;
+    inj.setup = [=, &b] {
+      *snapshot = std::make_unique<fault::Snapshot>(group());
+      if (load_set1) b.env.check(b.env.load_set(1, b.ps) == cel::LoadResult::kOk, "load of set 1");
+    };
+    inj.before = [=] {
+      for (auto [array, word] : (*snapshot)->changes()) {
+        fault::Signal w((*snapshot)->arrays()[array].name, word);
+        for (unsigned bit : bits) w.flip(bit);
+        ++*count;
+      }
+      std::printf("flipped bits %s in %zu words\n", bits_text(bits).c_str(), *count);
+    };
+    inj.fired = [count] { return *count > 0; };
+    return inj;
+  };
+}
+
+// a flop upset once cond holds during the SIGN
+std::function<Injection(Bench&)> flop(std::string name, std::function<std::vector<unsigned>(const fault::Signal&)> bits,
+                                      std::function<bool(Env&)> cond) {
+  return [=](Bench& b) {
+    Env* envp = &b.env;
+    auto upset = std::make_shared<FlopUpset>(b.env, name, bits, [envp, cond] { return cond(*envp); });
+    Injection inj;
+    inj.poll = [upset] { upset->poll(); };
+    inj.fired = [upset] { return upset->fired(); };
+    return inj;
+  };
+}
+
+Register r_sign_keccak("fault_keccak_sign", [](Env& env) {
+  auto lockstep = std::make_shared<fault::Signal>(kDut + ".u_shake.lockstep_q");
+  auto seen = std::make_shared<unsigned>(0);
+  auto round2 = in_round(2);
+  sign_fault(env, "a shadow Keccak bit flipped in the round loop", CEL_ALARM_KECCAK,
+             flop(kDut + ".u_shake.u_shadow.state_q", fixed({1234}),
+                  [=](Env& e) { return round2(e) && lockstep->bit(0) && ++*seen == 3; }));
+});
+Register r_sign_ded_matrix("fault_ded_matrix_sign", [](Env& env) {
+  sign_fault(env, "double-bit errors in the matrix bank", CEL_ALARM_SRAM_DED, after_keygen(lane0, {0, 1}));
+});
+Register r_sign_ded_estore("fault_ded_estore_sign", [](Env& env) {
+  sign_fault(env, "a double-bit error in the e' store", CEL_ALARM_SRAM_DED, on_write(e_store, ".g_macro[0].", {0, 1}));
+});
+Register r_sign_sec_estore("fault_sec_estore_sign", [](Env& env) {
+  sign_fault(env, "a single-bit error in the e' store", 0, on_write(e_store, ".g_macro[0].", {9}));
+});
+Register r_sign_ded_seed("fault_ded_seed_tree_sign", [](Env& env) {
+  sign_fault(env, "a double-bit error in the seed tree", CEL_ALARM_SRAM_DED, on_write(seed_tree, ".g_tile[0].", {0, 1}));
+});
+Register r_sign_sec_seed("fault_sec_seed_tree_sign", [](Env& env) {
+  sign_fault(env, "a single-bit error in the seed tree", 0, on_write(seed_tree, ".g_tile[0].", {6}));
+});
+Register r_sign_ded_merkle("fault_ded_merkle_sign", [](Env& env) {
+  sign_fault(env, "a double-bit error in the Merkle tree", CEL_ALARM_SRAM_DED,
+             on_write(merkle_tree, ".g_tile[0].", {0, 1}));
+});
+Register r_sign_ded_keys("fault_ded_key_seed_sign", [](Env& env) {
+  sign_fault(env, "double-bit errors in the slot's seeds", CEL_ALARM_SRAM_DED, after_keygen(key_seeds, {0, 1}));
+});
+Register r_sign_ded_gx("fault_ded_gx_sign", [](Env& env) {
+  sign_fault(env, "double-bit errors in the g^x table", CEL_ALARM_SRAM_DED, after_keygen(gx_tables, {0, 1}, true));
+});
+Register r_sign_ded_dma("fault_ded_dma_sign", [](Env& env) {
+  sign_fault(env, "a double-bit error in the DMA read buffer", CEL_ALARM_SRAM_DED,
+             on_write(dma_buffer, ".u_macro", {0, 1}));
+});
+Register r_sign_pc("fault_pc_sign", [](Env& env) {
+  sign_fault(env, "a PC bit flipped in round 3", CEL_ALARM_ILLEGAL_STATE,
+             flop(kDut + ".u_seq.u_pc.pc_q", fixed({2}), in_round(3)));
+});
+Register r_sign_state("fault_state_sign", [](Env& env) {
+  sign_fault(env, "a job state bit flipped", CEL_ALARM_ILLEGAL_STATE, flop(kDut + ".u_seq.state_q", fixed({3}), after(2500)));
+});
+Register r_sign_round("fault_parity_round_sign", [](Env& env) {
+  sign_fault(env, "a round counter bit flipped in round 2", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.round_q", fixed({0}), in_round(2)));
+});
+Register r_sign_board("fault_parity_board_sign", [](Env& env) {
+  auto unit = std::make_shared<int>(-1);
+  sign_fault(env, "a scoreboard count bit flipped", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_board.count_q", busy_count(0, unit), unit_busy(in_round(4))));
+});
+Register r_sign_watchdog("fault_watchdog_sign", [](Env& env) {
+  auto unit = std::make_shared<int>(-1);
+  auto pick = busy_count(1, unit);
+  auto both = [pick, unit](const fault::Signal& count) {
+    std::vector<unsigned> bits = pick(count);
+    fault::Signal(kDut + ".u_seq.u_board.parity_q").flip(static_cast<unsigned>(*unit));
+    return bits;
+  };
+  sign_fault(env, "a unit's count raised with its parity in round 3", CEL_ALARM_WATCHDOG,
+             flop(kDut + ".u_seq.u_board.count_q", both, unit_busy(in_round(3))));
+});
+Register r_sign_budget("fault_budget_sign", [](Env& env) {
+  sign_fault(env, "the e' budget one byte short", CEL_ALARM_BUDGET, [](Bench& b) {
+    Injection inj;
+    inj.set = 1;
+    inj.setup = [&b] {
+      Bytes msg = cel::test_bytes(b.env.seed * 10 + 14, 211);
+      Bytes seed(b.seed.begin(), b.seed.begin() + b.d.lb), salt(b.salt.begin(), b.salt.begin() + 2 * b.d.lb);
+      auto faults = [&](unsigned budget) {
+        ParamSet ps = b.ps;
+        ps.budget.eround = budget;
+        try {
+          cel::sign(ps, b.key, seed, salt, msg);
+          return false;
+        } catch (const cel::BudgetFault&) {
+          return true;
+        }
+      };
+      unsigned lo = 1, hi = b.ps.budget.eround;
+      while (lo < hi) {
+        unsigned mid = (lo + hi) / 2;
+        if (faults(mid))
+          lo = mid + 1;
+        else
+          hi = mid;
+      }
+      b.env.check(lo > 1 && faults(lo - 1), "the model's least e' budget");
+      ParamSet shorter = b.ps;
+      shorter.budget.eround = lo - 1;
+      std::printf("e' budget %u bytes, the model needs %u\n", b.ps.budget.eround, lo);
+      b.env.check(b.env.load_set(1, shorter) == cel::LoadResult::kOk, "load of the set with a short e' budget");
+    };
+    return inj;
+  });
+});
+Register r_sign_lc("fault_lifecycle_sign", [](Env& env) {
+  sign_fault(
+      env, "a lifecycle change in the round loop", CEL_ALARM_LC_CHANGE,
+      [](Bench& b) {
+        auto done = std::make_shared<bool>(false);
+        auto round2 = in_round(2);
+        Env* envp = &b.env;
+        Injection inj;
+        inj.poll = [=] {
+          if (*done || !round2(*envp)) return;
+          envp->lc_state = CEL_LC_PROD;
+          *done = true;
+        };
+        inj.fired = [done] { return *done; };
+        return inj;
+      },
+      true);
 });
 
 // CAMPAIGN RUN
