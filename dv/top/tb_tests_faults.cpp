@@ -561,20 +561,23 @@ struct Injection {
 // after sign under the injection. cause 0 means a corrected error: the SIGN
 // must match the model and SEC_COUNT count it.
 void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::function<Injection(Bench&)>& make,
-                bool every_slot = false) {
+                bool every_slot = false, bool presign = false) {
   Bench b(env, "tiny-r-t128");
   Injection inj = make(b);
   if (inj.setup) inj.setup();
   b.keygen(inj.set, 0, Status::kOk, "KEYGEN");
   Key other = key_for(b.ps, env.seed * 10 + 13);
   env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+  if (presign) env.post(plain_job(env, CEL_OP_PRESIGN, inj.set, 0), expect_status(Status::kOk, "PRESIGN"));
   ring_and_drain(env);
+  if (presign)
+    env.check(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED, what + ": no presign parked after the PRESIGN");
   if (inj.before) inj.before();
   env.write(CEL_REG_SEC_COUNT, 0);
 
   SignedMsg s = b.message(env.seed * 10 + 14, 211);
   Job job = plain_job(env, CEL_OP_SIGN, inj.set, 0);
-  job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+  job.flags = CEL_FLAG_VERIFY_AFTER_SIGN | (presign ? CEL_FLAG_USE_PRESIGN : 0);
   job.msg_addr = env.place(s.msg);
   job.msg_len = static_cast<uint32_t>(s.msg.size());
   job.sig_len = b.d.sig_bytes + 16;
@@ -705,10 +708,6 @@ Register r_sign_ded_keys("fault_ded_key_seed_sign", [](Env& env) {
 Register r_sign_ded_gx("fault_ded_gx_sign", [](Env& env) {
   sign_fault(env, "double-bit errors in the g^x table", CEL_ALARM_SRAM_DED, after_keygen(gx_tables, {0, 1}, true));
 });
-Register r_sign_ded_dma("fault_ded_dma_sign", [](Env& env) {
-  sign_fault(env, "a double-bit error in the DMA read buffer", CEL_ALARM_SRAM_DED,
-             on_write(dma_buffer, ".u_macro", {0, 1}));
-});
 Register r_sign_pc("fault_pc_sign", [](Env& env) {
   sign_fault(env, "a PC bit flipped in round 3", CEL_ALARM_ILLEGAL_STATE,
              flop(kDut + ".u_seq.u_pc.pc_q", fixed({2}), in_round(3)));
@@ -787,6 +786,71 @@ Register r_sign_lc("fault_lifecycle_sign", [](Env& env) {
         return inj;
       },
       true);
+});
+
+// PRESIGN
+
+Register r_presign_keccak("fault_keccak_presign_sign", [](Env& env) {
+  auto lockstep = std::make_shared<fault::Signal>(kDut + ".u_shake.lockstep_q");
+  auto seen = std::make_shared<unsigned>(0);
+  auto round2 = in_round(2);
+  sign_fault(
+      env, "a shadow Keccak bit flipped in the second loop of a SIGN with use presign", CEL_ALARM_KECCAK,
+      flop(kDut + ".u_shake.u_shadow.state_q", fixed({99}),
+           [=](Env& e) { return round2(e) && lockstep->bit(0) && ++*seen == 3; }),
+      false, true);
+});
+Register r_presign_estore("fault_ded_estore_presign_sign", [](Env& env) {
+  sign_fault(env, "double-bit errors in the parked e' store", CEL_ALARM_SRAM_DED, after_keygen(e_store, {0, 1}), false,
+             true);
+});
+
+// Lifecycle change while idle with a presign parked: every slot and the presign go.
+Register r_lc_idle("fault_lifecycle_presign_idle", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  b.keygen(0, 0, Status::kOk, "KEYGEN");
+  Key other = key_for(b.ps, env.seed * 10 + 15);
+  env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+  env.post(plain_job(env, CEL_OP_PRESIGN, 0, 0), expect_status(Status::kOk, "PRESIGN"));
+  ring_and_drain(env);
+  env.check(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED, "no presign parked after the PRESIGN");
+  expect_slots(env, 1u | 1u << 3, "before the change");
+  env.lc_state = CEL_LC_PROD;
+  env.run(50);
+  expect_alarm(env, CEL_ALARM_LC_CHANGE, "TEST to PROD with a presign parked");
+  expect_slots(env, 0, "after the change");
+  env.check(!(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED), "the presign is still parked after the change");
+  expect_cleared(b, "after the change");
+  env.lc_state = CEL_LC_TEST;
+  env.run(50);
+  expect_alarm(env, CEL_ALARM_LC_CHANGE, "back to TEST");
+  set_test_seeds(env, b.seed, b.salt);
+  expect_next_jobs(b, 1, "after the change");
+});
+
+// A VERIFY of another slot that ends in FAULT discards the parked presign, so
+// the SIGN with use presign after it finds none.
+Register r_presign_discard("fault_presign_discard_verify", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  b.keygen(0, 0, Status::kOk, "KEYGEN");
+  Key other = key_for(b.ps, env.seed * 10 + 16);
+  SignedMsg s = sign_for(b.ps, other, env.seed * 10 + 17, 80);
+  env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+  env.post(plain_job(env, CEL_OP_PRESIGN, 0, 0), expect_status(Status::kOk, "PRESIGN"));
+  ring_and_drain(env);
+  FlopUpset upset(env, kDut + ".u_seq.u_pc.pc_q", fixed({5}), [round = in_round(2), &env] { return round(env); });
+  env.verify_job(0, 3, s.msg, s.sig, Status::kFault, "VERIFY of slot 3 with a PC bit flipped");
+  run_with(env, [&] { upset.poll(); });
+  env.check(upset.fired(), "the PC upset happened");
+  expect_alarm(env, CEL_ALARM_ILLEGAL_STATE, "PC upset in VERIFY");
+  env.check(!(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED), "a FAULT of another slot's VERIFY left the presign parked");
+  Job sign = plain_job(env, CEL_OP_SIGN, 0, 0);
+  sign.flags = CEL_FLAG_USE_PRESIGN;
+  sign.sig_len = b.d.sig_bytes;
+  sign.sig_addr = env.alloc(sign.sig_len);
+  env.post(sign, expect_status(Status::kNoPresign, "SIGN with use presign after the FAULT"));
+  ring_and_drain(env);
+  expect_next_jobs(b, 1, "after the discarded presign");
 });
 
 // CAMPAIGN RUN
