@@ -33,8 +33,8 @@ std::vector<fault::Target> matrix_bank() { return macros(".u_mat", ".g_half["); 
 std::vector<fault::Target> e_store() { return macros(".u_mat.u_estore"); }
 std::vector<fault::Target> seed_tree() { return macros(".u_tree.u_sign.u_seed_mem"); }
 std::vector<fault::Target> merkle_tree() { return macros(".u_tree.u_sign.u_merkle_mem"); }
-std::vector<fault::Target> key_seeds() { return macros(".u_keys.u_seed_ram"); }
-std::vector<fault::Target> key_syndromes() { return macros(".u_keys.u_s_ram"); }
+std::vector<fault::Target> key_seeds() { return macros(".u_keys", ".u_seed_ram."); }
+std::vector<fault::Target> key_syndromes() { return macros(".u_keys", ".u_s_ram."); }
 std::vector<fault::Target> gx_tables() { return macros(".u_arith.u_tables"); }
 std::vector<fault::Target> dma_buffer() { return macros(".u_dma.u_data_rd"); }
 std::vector<fault::Target> lane0() { return macros(".u_mat", ".g_half[0].g_lane[0]."); }
@@ -851,6 +851,20 @@ Register r_presign_discard("fault_presign_discard_verify", [](Env& env) {
   env.post(sign, expect_status(Status::kNoPresign, "SIGN with use presign after the FAULT"));
   ring_and_drain(env);
   expect_next_jobs(b, 1, "after the discarded presign");
+});
+
+// HIERARCHY
+
+// Lists the macro memories and flops below +scope (default the whole design), to name targets.
+Register r_list("fault_list", [](Env& env) {
+  std::string scope = kDut;
+  std::string match = env.dut()->contextp()->commandArgsPlusMatch("scope=");
+  if (!match.empty()) scope = match.substr(7);
+  auto all = fault::find(scope, [](const std::string& leaf, const std::string&) {
+    return leaf == "mem" || (leaf.size() > 2 && leaf.compare(leaf.size() - 2, 2, "_q") == 0);
+  });
+  for (const fault::Target& t : all) std::printf("%s words %u width %u\n", t.name.c_str(), t.words, t.width);
+  env.check(!all.empty(), "no target below " + scope);
 });
 
 // CAMPAIGN RUN
