@@ -971,6 +971,7 @@ void upset_run(Env& env) {
 
   unsigned errors_before = env.errors;
   size_t completions_before = env.completions.size();
+  size_t writes_before = env.mem.write_log.size();
   uint64_t start = 0;
   std::set<std::pair<int, int>> live;
   std::string outcome;
@@ -1005,9 +1006,24 @@ void upset_run(Env& env) {
     if (job_name == "sign") got = env.mem.read(job.sig_addr, job.sig_len);
     if (job_name == "keygen") got = env.mem.read(job.pk_addr, job.pk_len);
     bool clean = std::all_of(got.begin(), got.end(), [](uint8_t x) { return x == 0 || x == 0xEE; });
+    size_t left = std::count_if(got.begin(), got.end(), [](uint8_t x) { return x != 0 && x != 0xEE; });
+    if (left) std::printf("%zu output bytes left in the buffer\n", left);
+    // data bytes written outside the job's output buffer
+    size_t stray = 0;
+    uint64_t lo = job_name == "sign" ? job.sig_addr : job.pk_addr;
+    uint64_t hi = lo + (job_name == "sign" ? job.sig_len : job.pk_len);
+    for (size_t j = writes_before; j < env.mem.write_log.size(); ++j) {
+      const WriteBurst& wb = env.mem.write_log[j];
+      if (wb.id != 1) continue;
+      for (size_t k = 0; k < wb.strobe.size(); ++k)
+        if (wb.strobe[k] && (wb.addr + k < lo || wb.addr + k >= hi)) ++stray;
+    }
     bool exact = got.size() >= want.size() && std::equal(want.begin(), want.end(), got.begin());
     if (harness) {
       outcome = "harness-error";
+    } else if (stray) {
+      outcome = std::string(cel::status_name(status)) + "-stray-write";
+      std::printf("%zu bytes written outside the output buffer\n", stray);
     } else if (status == Status::kFault) {
       outcome = c.out_bytes == 0 && clean ? "fault" : "fault-with-output";
     } else if (job_name == "verify") {
