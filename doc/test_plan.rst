@@ -55,6 +55,62 @@ Top-level tests
      - SIGN and PRESIGN against the model; listed known issues until their
        programs exist
 
+Fault tests
+-----------
+
+The fault tests run on a second build of the same harness in which the
+simulator gives VPI access to every variable, so a test flips a flop or a
+macro word by its hierarchical name at a chosen cycle. The design has no
+injection port. ``fault_list`` prints the memories and flops below a scope.
+Every test that expects FAULT checks the completion (FAULT, zero output
+bytes), that the signature buffer holds no signature byte, the ALARM_CAUSE
+bit with ``alarm_o`` and IRQ_STATUS.ALARM, SLOT_VALID (a signing or KEYGEN
+job's slot erased, every slot after a lifecycle change), that no presign
+stays parked, that e, both v buffers, the e' store and both tree memories are
+back to their swept state, and that a KEYGEN and a VERIFY after it match the
+model. A corrected error must leave the output byte-identical to the model's
+and raise SEC_COUNT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``fault_keccak_keygen``, ``fault_keccak_main_keygen``, ``fault_keccak_sign``, ``fault_keccak_presign_sign``
+     - a shadow or main Keccak state bit flipped while the two run in lockstep
+       ends in FAULT with KECCAK
+   * - ``fault_ded_<memory>_<job>``
+     - two bits flipped in one word of the matrix bank, e' store, seed tree,
+       Merkle tree, key slot seeds and syndromes, g^x table or DMA read
+       buffer, between its write and its read, end in FAULT with SRAM_DED
+   * - ``fault_sec_<memory>_<job>``
+     - one bit flipped in the same places gives the model's output and a
+       SEC_COUNT of one or more
+   * - ``fault_state_*``, ``fault_pc_*``, ``fault_loop_verify``
+     - one bit of the job state, the PC or the loop state ends in FAULT with
+       ILLEGAL_STATE
+   * - ``fault_parity_round_*``, ``fault_parity_job_sign``, ``fault_parity_board_*``
+     - one bit of the round counter, the job register or a scoreboard count
+       ends in FAULT with PARITY
+   * - ``fault_watchdog_*``, ``fault_slow_bus_verify``
+     - a scoreboard count raised together with its parity bit, so a wait never
+       ends, ends in FAULT with WATCHDOG, also in Verify's round loop with the
+       signature read open; a read latency of 70,000 cycles alone does not
+   * - ``fault_budget_keygen``, ``fault_budget_sign``
+     - an e or e' budget one byte below what the model needs ends in FAULT
+       with BUDGET
+   * - ``fault_lifecycle_sign``, ``fault_lifecycle_presign_idle``
+     - TEST to PROD in Sign's round loop, and while idle with a presign parked
+   * - ``fault_presign_discard_verify``
+     - a VERIFY of another slot that ends in FAULT discards the parked
+       presign, so SIGN with use presign ends NO_PRESIGN (row R16)
+   * - ``fault_slice_sign``, ``fault_slice_keygen``, ``fault_slice_verify``
+     - the first 40 upsets of the campaign's fixed draw for each job
+       (``doc/fault_campaign.rst``), passing only with no escape
+
+The DMA read buffer has no SIGN test. SIGN's message read leaves every word of
+the buffer memory unchanged, so no word there can carry an error into a SIGN.
+
 Unit tests
 ----------
 
@@ -87,7 +143,5 @@ These wait for the Sign program and presign:
 * the SHAKE-busy figure in Sign's round loop on large-r;
 * a lost seed-tree write in SIGN with verify after sign ends in FAULT, not OK
   (row R14, shown today at unit level by ``tree_sign_faults``);
-* a parked presign survives VERIFY and a FAULT or ABORTED job of another slot
-  discards it, so SIGN with use presign ends NO_PRESIGN (rows R10 and R16);
-* the fault campaign of 2,000 single-bit upsets in Keccak state, matrix and
-  tree words and sequencer flops, printing every escape (row R8).
+* a parked presign survives VERIFY and an ABORTED job of another slot
+  discards it, so SIGN with use presign ends NO_PRESIGN (rows R10 and R16).

@@ -719,6 +719,10 @@ Register r_sign_round("fault_parity_round_sign", [](Env& env) {
   sign_fault(env, "a round counter bit flipped in round 2", CEL_ALARM_PARITY,
              flop(kDut + ".u_seq.round_q", fixed({0}), in_round(2)));
 });
+Register r_sign_job("fault_parity_job_sign", [](Env& env) {
+  sign_fault(env, "a job register bit flipped in round 2", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.job_q", fixed({171}), in_round(2)));
+});
 Register r_sign_board("fault_parity_board_sign", [](Env& env) {
   auto unit = std::make_shared<int>(-1);
   sign_fault(env, "a scoreboard count bit flipped", CEL_ALARM_PARITY,
