@@ -438,7 +438,9 @@ module cel_keys
       state_q       <= state_d;
       count_q       <= count_d;
       zeroize_all_q <= zeroize_all_i;
-      pending_q     <= read_req && !abort_i;
+      // a read issued as a zeroize of every slot starts must not land in the
+      // cleared queue, or the next read would return it first
+      pending_q     <= read_req && !abort_i && !zeroize_all_q;
       if ((state_q == KS_SWEEP) && (state_d == KS_IDLE)) sweep_done_q <= 1'b1;
 
       if (take_cmd) begin
@@ -557,11 +559,33 @@ module cel_keys
       KeysSeedBeatFull,
       seed_take |-> ((seed_in.nbytes == 4'd8) || ((count_q == SWEEP_W'(seed_total - 1'b1)) && seed_in.last)),
       abort_i)
-  `CEL_ASSERT_HANDSHAKE(KeysSecretHold, secret_valid_o, secret_ready_i, secret_o, abort_i)
-  `CEL_ASSERT_HANDSHAKE(KeysPkHold, pk_valid_o, pk_ready_i, pk_o, abort_i)
-  `CEL_ASSERT_HANDSHAKE(KeysPkSHold, pk_s_valid_o, pk_s_ready_i, pk_s_o, abort_i)
+`ifndef SYNTHESIS
+  // beats offered and not taken; a zeroize of every slot may cut them
+  logic [4:0] out_held;
+  assign out_held = {
+    secret_valid_o && !secret_ready_i,
+    pk_valid_o && !pk_ready_i,
+    pk_s_valid_o && !pk_s_ready_i,
+    public_valid_o && !public_ready_i,
+    s_valid_o && !s_ready_i
+  } & {5{!zeroize_all_q}};
+`endif
+  `CEL_ASSERT_DIS(KeysSecretHold, out_held[4] |=> $stable({secret_valid_o, secret_o}), abort_i)
+  `CEL_ASSERT_DIS(KeysPkHold, out_held[3] |=> $stable({pk_valid_o, pk_o}), abort_i)
+  `CEL_ASSERT_DIS(KeysPkSHold, out_held[2] |=> $stable({pk_s_valid_o, pk_s_o}), abort_i)
+  `CEL_ASSERT_DIS(KeysPublicHold, out_held[1] |=> $stable({public_valid_o, public_o}), abort_i)
+  `CEL_ASSERT_DIS(KeysSHold, out_held[0] |=> $stable({s_valid_o, s_o}), abort_i)
   `CEL_ASSERT_DIS(KeysOutNoOverflow, out_push |-> out_ready, abort_i)
-  `CEL_ASSERT_HANDSHAKE(KeysPublicHold, public_valid_o, public_ready_i, public_o, abort_i)
-  `CEL_ASSERT_HANDSHAKE(KeysSHold, s_valid_o, s_ready_i, s_o, abort_i)
   `CEL_ASSERT(KeysCmdOnlyIdle, take_cmd |-> (state_q == KS_IDLE))
+
+  // read counters and output queue
+  `CEL_ASSERT(KeysQuietOutsideRead, (state_q != KS_READ) |-> ((out_level == '0) && !pending_q))
+  `CEL_ASSERT(KeysSelectNoQueue, (kind_q == READ_SELECT) |-> (out_level == '0))
+  `CEL_ASSERT(KeysReadCount,
+              (state_q == KS_READ) |-> (32'(count_q) == 32'(recv_q) + 32'(pending_q)))
+  `CEL_ASSERT(KeysReadBound, (state_q == KS_READ) |-> (count_q <= SWEEP_W'(total_q)))
+  `CEL_ASSERT(KeysQueueBound, (state_q == KS_READ) |-> (32'(out_level) <= 32'(recv_q)))
+  `CEL_ASSERT(
+      KeysLastAtEnd,
+      (out_valid && out_head[64]) |-> ((out_level == 1) && !pending_q && (recv_q == total_q)))
 endmodule

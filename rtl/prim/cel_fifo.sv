@@ -3,16 +3,16 @@ module cel_fifo #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 4
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           clear_i,
-    input  logic                           in_valid_i,
-    output logic                           in_ready_o,
-    input  logic [WIDTH-1:0]               in_data_i,
-    output logic                           out_valid_o,
-    input  logic                           out_ready_i,
-    output logic [WIDTH-1:0]               out_data_o,
-    output logic [$clog2(DEPTH+1)-1:0]     level_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
+    input  logic                       in_valid_i,
+    output logic                       in_ready_o,
+    input  logic [          WIDTH-1:0] in_data_i,
+    output logic                       out_valid_o,
+    input  logic                       out_ready_i,
+    output logic [          WIDTH-1:0] out_data_o,
+    output logic [$clog2(DEPTH+1)-1:0] level_o
 );
   `include "cel_assert.svh"
 
@@ -41,11 +41,11 @@ module cel_fifo #(
   always_comb begin
     wr_ptr_d = push ? next_ptr(wr_ptr_q) : wr_ptr_q;
     rd_ptr_d = pop ? next_ptr(rd_ptr_q) : rd_ptr_q;
-    level_d = level_q + LVL_W'(push) - LVL_W'(pop);
+    level_d  = level_q + LVL_W'(push) - LVL_W'(pop);
     if (clear_i) begin
       wr_ptr_d = '0;
       rd_ptr_d = '0;
-      level_d = '0;
+      level_d  = '0;
     end
   end
 
@@ -53,11 +53,11 @@ module cel_fifo #(
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      level_q <= '0;
+      level_q  <= '0;
     end else begin
       wr_ptr_q <= wr_ptr_d;
       rd_ptr_q <= rd_ptr_d;
-      level_q <= level_d;
+      level_q  <= level_d;
     end
   end
 
@@ -68,5 +68,10 @@ module cel_fifo #(
 
   `CEL_ASSERT(FifoNoOverflow, in_valid_i |-> (in_ready_o || !push))
   `CEL_ASSERT(FifoLevelRange, level_q <= LVL_W'(DEPTH))
-  `CEL_ASSERT_HANDSHAKE(FifoOutHold, out_valid_o, out_ready_i, out_data_o, clear_i)
+  `CEL_ASSERT(FifoPtrLevel, 32'(wr_ptr_q) == (32'(rd_ptr_q) + 32'(level_q)) % DEPTH)
+`ifndef SYNTHESIS
+  logic out_held;  // a word offered and not taken, with no clear
+  assign out_held = out_valid_o && !out_ready_i && !clear_i;
+`endif
+  `CEL_ASSERT(FifoOutHold, out_held |=> $stable({out_valid_o, out_data_o}))
 endmodule

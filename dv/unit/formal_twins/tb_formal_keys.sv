@@ -107,6 +107,7 @@ module tb;
   int unsigned aborts = 0;
   int unsigned stores = 0;
   int unsigned secret_beats = 0;
+  int unsigned read_zeroizes = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.obs_a.public_valid && public_ready) public_beats++;
@@ -170,7 +171,8 @@ module tb;
     end
   endtask
 
-  // an abort in the middle of a read, held for four cycles
+  // an abort in the middle of a read, held for four cycles, or a one-cycle
+  // zeroize of every slot
   task automatic read_maybe_aborted();
     if (chance(200)) begin
       repeat (below(6)) @(negedge clk);
@@ -178,6 +180,13 @@ module tb;
       repeat (4) @(negedge clk);
       abort = 1'b0;
       aborts++;
+      wait_ready();
+    end else if (chance(100)) begin
+      repeat (below(6)) @(negedge clk);
+      zeroize_all = 1'b1;
+      @(negedge clk);
+      zeroize_all = 1'b0;
+      read_zeroizes++;
       wait_ready();
     end else begin
       wait_done();
@@ -257,9 +266,9 @@ module tb;
 
     $display("imports %0d, seed_sk stores %0d, public beats %0d, s beats %0d, secret beats %0d",
              imports, stores, public_beats, s_beats, secret_beats);
-    $display("aborted reads %0d", aborts);
+    $display("aborted reads %0d, reads cut by a zeroize %0d", aborts, read_zeroizes);
     if (imports == 0 || stores == 0 || public_beats == 0 || s_beats == 0 || secret_beats == 0 ||
-        aborts == 0) begin
+        aborts == 0 || read_zeroizes == 0) begin
       $error("a command kind was never run");
     end
     $finish;
