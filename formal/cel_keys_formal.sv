@@ -206,20 +206,14 @@ module cel_keys_formal
   assign differ_o = (obs_a != obs_b);
 
   // ---------------------------------------------------------------------------
-  // PROPERTIES
+  // SECRET WORDS
   // ---------------------------------------------------------------------------
-`ifdef FORMAL
-  // Both copies start in the same state, power-up contents of the output
-  // queue and the RAM read registers included, and must keep the same
-  // control and public state. The comparison of every flop pair is written
-  // by keys_state.py from the netlist. It also makes the checks inductive.
-  logic first_q = 1'b1;
-  logic state_same;
-
-  // Words that may hold seed_sk differ between the copies and are left out
-  // of the state comparison: the RAM read register after a read of the
-  // seed_sk half, and output queue entries written during a KEY_READ_SK.
-  localparam logic [2:0] READ_SECRET = 3'd3;  // read kind of KEY_READ_SK in cel_keys
+  // Words that may hold seed_sk differ between the copies: the seed RAM read
+  // register after a read of the seed_sk half, and the data bits of output
+  // queue entries pushed during a KEY_READ_SK. Copy A's traffic marks them.
+  localparam logic [2:0] READ_SELECT = 3'd0;  // read kinds in cel_keys
+  localparam logic [2:0] READ_SECRET = 3'd3;
+  localparam logic [3:0] KS_READ = 4'd4;  // read state of cel_keys
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam logic [1:0] BYTES_RNG = 2'd1;  // byte source of KEY_STORE_SK in cel_keys
   localparam logic HALF_SK = 1'b0;
@@ -236,6 +230,69 @@ module cel_keys_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // QUEUE AND READ INVARIANTS
+  // ---------------------------------------------------------------------------
+  // An occupied queue entry is word (recv - level + j) of the running read,
+  // where j counts from the head. It carries the last flag exactly when it is
+  // the final word, and it holds seed_sk only while KEY_READ_SK runs.
+  logic       queue_last_ok;
+  logic       queue_secret_ok;
+  logic       pending_secret_ok;
+  logic       secret_clean;
+  logic       quiet_outside_read;
+  logic       read_count_ok;
+  logic       fifo_ptr_ok;
+  logic [6:0] word_index;
+  logic [1:0] entry;
+
+  always_comb begin
+    queue_last_ok   = 1'b1;
+    queue_secret_ok = 1'b1;
+    word_index      = '0;
+    entry           = '0;
+    for (int unsigned j = 0; j < QUEUE_DEPTH; j++) begin
+      if (3'(j) < u_keys_a.out_level) begin
+        entry = u_keys_a.u_out.rd_ptr_q + 2'(j);
+        word_index = u_keys_a.recv_q - 7'(u_keys_a.out_level) + 7'(j);
+        if (u_keys_a.u_out.mem_q[entry][64] != (word_index == u_keys_a.total_q - 1'b1)) begin
+          queue_last_ok = 1'b0;
+        end
+        if (queue_secret_q[entry] && (u_keys_a.kind_q != READ_SECRET)) queue_secret_ok = 1'b0;
+      end
+    end
+  end
+
+  // a seed word in flight comes from the seed_sk half exactly for KEY_READ_SK
+  assign pending_secret_ok = !u_keys_a.pending_q || u_keys_a.read_s_ram ||
+                             (rword_secret_q == (u_keys_a.kind_q == READ_SECRET));
+  // the RAM model returns seed_sk as a codeword, so its flags depend on no secret
+  assign secret_clean = !rword_secret_q ||
+                        (!u_keys_a.seed_single && !u_keys_a.seed_double &&
+                         !u_keys_b.seed_single && !u_keys_b.seed_double);
+  // the same statements as KeysQuietOutsideRead, KeysSelectNoQueue,
+  // KeysReadCount, KeysReadBound, KeysQueueBound, FifoLevelRange and FifoPtrLevel
+  assign quiet_outside_read = ((u_keys_a.state_q == KS_READ) ||
+                               ((u_keys_a.out_level == '0) && !u_keys_a.pending_q)) &&
+                              ((u_keys_a.kind_q != READ_SELECT) || (u_keys_a.out_level == '0));
+  assign read_count_ok = (u_keys_a.state_q != KS_READ) ||
+                         ((32'(u_keys_a.count_q) == 32'(u_keys_a.recv_q) + 32'(u_keys_a.pending_q)) &&
+                          (32'(u_keys_a.count_q) <= 32'(u_keys_a.total_q)) &&
+                          (32'(u_keys_a.out_level) <= 32'(u_keys_a.recv_q)));
+  assign fifo_ptr_ok = (u_keys_a.out_level <= 3'(QUEUE_DEPTH)) &&
+                       (u_keys_a.u_out.wr_ptr_q == u_keys_a.u_out.rd_ptr_q + 2'(u_keys_a.out_level));
+
+  // ---------------------------------------------------------------------------
+  // PROPERTIES
+  // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  // Both copies start in the same state, power-up contents of the output
+  // queue and the RAM read registers included, and must keep the same
+  // control and public state. The comparison of every flop pair is written
+  // by keys_state.py from the netlist. It also makes the checks inductive.
+  logic first_q = 1'b1;
+  logic state_same;
+
 `ifdef KEYS_STATE_SKIP
   assign state_same = 1'b1;
 `else
@@ -249,16 +306,19 @@ module cel_keys_formal
       assume (!rst_ni);
       assume (state_same);
     end
-    // KEY_READ_SK is left out, so no word of seed_sk is ever read
-    assume (!(cmd_valid_i && cmd_i.op == KEY_READ_SK));
   end
 
   always_comb begin
     if (!first_q) LemStateSame : assert (state_same);
     // random bytes go to the seed_sk half and nothing else does
     LemSeedSource : assert ((u_keys_a.byte_src_q == BYTES_RNG) == (u_keys_a.half_q == HALF_SK));
-    LemNoSecretRead :
-    assert (!rword_secret_q && (queue_secret_q == '0) && (u_keys_a.kind_q != READ_SECRET));
+    LemSecretPending : assert (pending_secret_ok);
+    LemSecretQueue : assert (queue_secret_ok);
+    LemSecretClean : assert (secret_clean);
+    LemQueueLast : assert (queue_last_ok);
+    LemQuietOutsideRead : assert (quiet_outside_read);
+    LemReadCount : assert (read_count_ok);
+    LemFifoPtr : assert (fifo_ptr_ok);
     if (rst_ni) begin
       OutputsSame : assert (obs_a == obs_b);
       SeedReqSame : assert (seed_req_same);
@@ -286,6 +346,18 @@ module cel_keys_formal
   SWriteSameSva :
   assert property (u_keys_a.u_mem.u_s_ram.req_i && u_keys_a.u_mem.u_s_ram.we_i |->
                    u_keys_a.u_mem.u_s_ram.wdata_i == u_keys_b.u_mem.u_s_ram.wdata_i);
+  LemSeedSourceSva :
+  assert property ((u_keys_a.byte_src_q == BYTES_RNG) == (u_keys_a.half_q == HALF_SK));
+  LemSecretPendingSva :
+  assert property (pending_secret_ok);
+  LemSecretQueueSva :
+  assert property (queue_secret_ok);
+  LemSecretCleanSva :
+  assert property (secret_clean);
+  LemQueueLastSva :
+  assert property (queue_last_ok);
+  // LemQuietOutsideRead, LemReadCount and LemFifoPtr run in simulation as
+  // the assertions of cel_keys and cel_fifo named above
 `endif
 
 endmodule

@@ -9,10 +9,12 @@ import sys
 
 # flops that may hold seed_sk, with the miter signal that marks when they do
 SECRET_WHEN = {
-    "u_keys_a.seed_rword": "rword_secret_q",
+    "u_keys_a.u_mem.seed_rword": "rword_secret_q",
 }
+# memories whose words may hold seed_sk in their low data bits, with the
+# marking signal and the data width; the bits above stay compared
 SECRET_WORDS_WHEN = {
-    "u_keys_a.u_out.mem_q": "queue_secret_q",
+    "u_keys_a.u_out.mem_q": ("queue_secret_q", 64),
 }
 
 FF_TYPES = {"$dff", "$adff", "$sdff", "$dffe", "$adffe", "$sdffe", "$sdffce", "$aldff",
@@ -46,7 +48,12 @@ def main():
         elif cell["type"] in ("$mem", "$mem_v2"):
             memid = cell["parameters"]["MEMID"].lstrip("\\")
             if memid.startswith("u_keys_a."):
-                memories[memid] = int(cell["parameters"]["SIZE"], 2)
+                memories[memid] = (int(cell["parameters"]["SIZE"], 2),
+                                   int(cell["parameters"]["WIDTH"], 2))
+
+    for name in list(SECRET_WHEN) + list(SECRET_WORDS_WHEN):
+        if name not in wires and name not in memories:
+            sys.exit(f"{name} is marked as holding seed_sk but was not found")
 
     terms = []
     for wire in sorted(wires):
@@ -56,12 +63,18 @@ def main():
         exempt = SECRET_WHEN.get(wire)
         compare = f"{wire} == {twin}"
         terms.append(f"({exempt} || {compare})" if exempt else f"({compare})")
-    for memid, size in sorted(memories.items()):
+    for memid, (size, width) in sorted(memories.items()):
         twin = "u_keys_b." + memid[len("u_keys_a."):]
         exempt = SECRET_WORDS_WHEN.get(memid)
         for word in range(size):
-            compare = f"{memid}[{word}] == {twin}[{word}]"
-            terms.append(f"({exempt}[{word}] || {compare})" if exempt else f"({compare})")
+            if exempt:
+                mark, data_w = exempt
+                terms.append(f"({memid}[{word}][{width - 1}:{data_w}] == "
+                             f"{twin}[{word}][{width - 1}:{data_w}])")
+                terms.append(f"({mark}[{word}] || "
+                             f"{memid}[{word}][{data_w - 1}:0] == {twin}[{word}][{data_w - 1}:0])")
+            else:
+                terms.append(f"({memid}[{word}] == {twin}[{word}])")
     if not terms:
         sys.exit("no state found")
 
