@@ -27,4 +27,4 @@ dffunmap
 ../rtl/cel_keys.sv
 cel_ram_1p_formal.sv
 cel_keys_formal.sv
-../build/formal/cel_keys_state.svh
+cel_keys_state.svh ${CEL_KEYS_STATE}

@@ -1,10 +1,11 @@
 FORMAL_DIR   := $(CEL_ROOT)/formal
-FORMAL_BUILD := $(BUILD)/formal
+FORMAL_BUILD := $(abspath $(BUILD))/formal
 SBY          ?= sby
 YOSYS        ?= yosys
 FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys
 
-# the keys miter reads the same sources as its proof
+# the keys miter reads the same sources as its proof; the proof takes the
+# generated state lemma from the build folder named in CEL_KEYS_STATE
 KEYS_FORMAL_SRC := $(CEL_ROOT)/rtl/cel_pkg.sv $(CEL_ROOT)/rtl/prim/cel_secded_pkg.sv \
   $(CEL_ROOT)/rtl/prim/cel_fifo.sv $(CEL_ROOT)/rtl/prim/cel_secded_enc.sv \
   $(CEL_ROOT)/rtl/prim/cel_secded_dec.sv $(FORMAL_DIR)/cel_ram_1p_formal.sv \
@@ -36,4 +37,5 @@ formal-keys:
 	  $(KEYS_FORMAL_SRC) --top cel_keys_formal -G KEY_SLOTS=4; prep -top cel_keys_formal; \
 	  write_json $(FORMAL_BUILD)/keys_netlist.json"
 	python3 $(FORMAL_DIR)/keys_state.py $(FORMAL_BUILD)/keys_netlist.json $(FORMAL_BUILD)/cel_keys_state.svh
-	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/keys cel_keys.sby > $(FORMAL_BUILD)/keys.log
+	cd $(FORMAL_DIR) && CEL_KEYS_STATE=$(FORMAL_BUILD)/cel_keys_state.svh \
+	  $(SBY) -f -d $(FORMAL_BUILD)/keys cel_keys.sby > $(FORMAL_BUILD)/keys.log
