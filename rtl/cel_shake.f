@@ -8,4 +8,5 @@ ${CEL_ROOT}/rtl/cel_shake_core.sv
 ${CEL_ROOT}/rtl/cel_shake_absorb.sv
 ${CEL_ROOT}/rtl/cel_shake_squeeze.sv
 ${CEL_ROOT}/rtl/cel_shake_ctx.sv
+${CEL_ROOT}/rtl/cel_shake_ctrl.sv
 ${CEL_ROOT}/rtl/cel_shake.sv

@@ -1,4 +1,4 @@
-// Keccak-f[1600] sizes and round constants shared by the cel_shake submodules.
+// Keccak-f[1600] sizes, sponge phases and round constants shared by the cel_shake submodules.
 package cel_shake_pkg;
 
   // ---------------------------------------------------------------------------
@@ -23,6 +23,18 @@ package cel_shake_pkg;
   localparam int unsigned ABSORB_WORDS = RATE_MAX_WORDS + 1;  // one word of overflow
   localparam int unsigned POS_W = 8;  // byte position 0..ABSORB_WORDS*8-1
   localparam int unsigned SQUEEZE_LEN_W = 17;  // len0 + len1
+
+  // ---------------------------------------------------------------------------
+  // SPONGE PHASES
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    PH_IDLE    = 3'd0,
+    PH_ABSORB  = 3'd1,
+    PH_TAIL    = 3'd2,  // domain value and first pad byte
+    PH_FINAL   = 3'd3,  // last block waits for the core
+    PH_SQUEEZE = 3'd4,
+    PH_SAVE    = 3'd5   // suspend into a context
+  } sponge_phase_e;
 
   // ---------------------------------------------------------------------------
   // PADDING

@@ -997,7 +997,7 @@ module tb_shake;
           else `SHAKE_FLIP(dut.u_squeeze.u_out.mem_q[0], $urandom_range(70))
           sink_stall = 0;
         end
-        default: `SHAKE_FLIP(dut.squeeze_left_q, $urandom_range(10))
+        default: `SHAKE_FLIP(dut.u_ctrl.squeeze_left_q, $urandom_range(10))
       endcase
       expect_parity($sformatf("squeeze store %0d", trial), (trial == 2) ? 6 : 2,
                     (trial == 2) ? 2 : 0);
@@ -1010,9 +1010,9 @@ module tb_shake;
       wait_for("a permutation", dut.perm_q);
       parity_expected = 1'b1;
       case (trial)
-        0: `SHAKE_FLIP(dut.cmd_q, $urandom_range($bits(dut.cmd_q) - 1))
-        1: `SHAKE_FLIP(dut.lockstep_q, 0)
-        default: `SHAKE_FLIP(dut.cycle_q, $urandom_range(3))
+        0: `SHAKE_FLIP(dut.u_ctrl.cmd_q, $urandom_range($bits(dut.u_ctrl.cmd_q) - 1))
+        1: `SHAKE_FLIP(dut.u_ctrl.lockstep_q, 0)
+        default: `SHAKE_FLIP(dut.u_ctrl.cycle_q, $urandom_range(3))
       endcase
       expect_parity($sformatf("control register %0d", trial), 2);
     end

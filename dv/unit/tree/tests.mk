@@ -37,7 +37,7 @@ test-tree_verilator:
 # Sign-side builds against the SHAKE core, with cycle counts
 TREE_SHAKE_SRCS := -f $(CEL_ROOT)/rtl/cel_tree.f $(CEL_ROOT)/dv/sram/cel_sram_models.sv \
   $(addprefix $(CEL_ROOT)/rtl/,prim/cel_par_check.sv cel_shake_pkg.sv cel_shake_round.sv \
-  cel_shake_core.sv cel_shake_absorb.sv cel_shake_squeeze.sv cel_shake_ctx.sv cel_shake.sv) \
+  cel_shake_core.sv cel_shake_absorb.sv cel_shake_squeeze.sv cel_shake_ctx.sv cel_shake_ctrl.sv cel_shake.sv) \
   $(TREE_DIR)/tb_tree_shake.sv $(TREE_DIR)/tree_ref.c
 
 TESTS += tree_shake
