@@ -28,6 +28,12 @@
 `define CEL_COVER(name, prop) \
   name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
+// Deferred check of a combinational block, skipped while its inputs are unknown.
+`define CEL_ASSERT_COMB(name, inputs, prop) \
+  always_comb if (!$isunknown(inputs)) begin \
+    name : assert final (prop) else $error("%m: assertion %s failed", `"name`"); \
+  end
+
 `else
 
 `define CEL_ASSERT(name, prop)
@@ -35,6 +41,7 @@
 `define CEL_ASSERT_HANDSHAKE(name, valid, ready, payload, dis)
 `define CEL_ASSERT_KNOWN(name, sig)
 `define CEL_COVER(name, prop)
+`define CEL_ASSERT_COMB(name, inputs, prop)
 
 `endif
 

@@ -11,6 +11,7 @@ module cel_ram_1p #(
     input  logic [ WIDTH-1:0] wdata_i,
     output logic [ WIDTH-1:0] rdata_o
 );
+  `include "cel_assert.svh"
   localparam bit USE_MACRO = (WIDTH * DEPTH) > 4096;
   localparam int unsigned TILE_DEPTH = (DEPTH <= 256) ? 256 :
                                        (DEPTH <= 512) ? 512 :
@@ -77,4 +78,18 @@ module cel_ram_1p #(
 
     assign rdata_o = rdata_q;
   end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The wrapper has no reset port. This flag stands in for the reset that the
+  // assertion macros expect, so the checks start after the first clock edge,
+  // once the callers' own reset has taken effect.
+  logic rst_ni;
+  always_ff @(posedge clk_i) rst_ni <= 1'b1;
+`endif
+
+  `CEL_ASSERT(RamCtrlKnown, req_i |-> !$isunknown({we_i, addr_i}))
+  `CEL_ASSERT(RamAddrRange, req_i |-> (32'(addr_i) < DEPTH))
 endmodule

@@ -12,6 +12,7 @@ module cel_ram_2p #(
     input  logic [ADDR_W-1:0] raddr_i,
     output logic [ WIDTH-1:0] rdata_o
 );
+  `include "cel_assert.svh"
   localparam bit USE_MACRO = (WIDTH * DEPTH) > 4096;
   localparam int unsigned TILE_W = (WIDTH <= 16) ? 16 : 32;
   localparam int unsigned TILE_DEPTH = (DEPTH <= 256) ? 256 : (DEPTH <= 512) ? 512 : 1024;
@@ -79,4 +80,23 @@ module cel_ram_2p #(
 
     assign rdata_o = rdata_q;
   end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The wrapper has no reset port. This flag stands in for the reset that the
+  // assertion macros expect, so the checks start after the first clock edge,
+  // once the callers' own reset has taken effect.
+  logic rst_ni;
+  always_ff @(posedge clk_i) rst_ni <= 1'b1;
+`endif
+
+  `CEL_ASSERT(RamWriteKnown, we_i |-> !$isunknown(waddr_i))
+  `CEL_ASSERT(RamReadKnown, re_i |-> !$isunknown(raddr_i))
+  `CEL_ASSERT(RamWriteRange, we_i |-> (32'(waddr_i) < DEPTH))
+  `CEL_ASSERT(RamReadRange, re_i |-> (32'(raddr_i) < DEPTH))
+  // The macros have no conflict handling, so a read of the word written in
+  // the same cycle would return undefined data there.
+  `CEL_ASSERT(RamNoCollision, !(we_i && re_i && (waddr_i == raddr_i)))
 endmodule

@@ -10,6 +10,8 @@ module cel_secded_dec #(
     output logic               single_o,
     output logic               double_o
 );
+  `include "cel_assert.svh"
+
   localparam logic [cel_secded_pkg::MAX_HAMMING_W-1:0][cel_secded_pkg::MAX_DATA_W-1:0] MASK =
       cel_secded_pkg::parity_masks(DATA_W);
 
@@ -36,4 +38,14 @@ module cel_secded_dec #(
 
   assign single_o = parity_error;
   assign double_o = !parity_error && (syndrome != '0);
+
+  // flags and correction agree
+`ifndef SYNTHESIS
+  logic [DATA_W-1:0] flipped;
+  assign flipped = data_o ^ data_i;
+`endif
+  `CEL_ASSERT_COMB(SecdedFlagsExclusive, {data_i, check_i}, !(single_o && double_o))
+  `CEL_ASSERT_COMB(SecdedCleanPasses, {data_i, check_i}, single_o || double_o || (flipped == '0))
+  `CEL_ASSERT_COMB(SecdedDoubleKeeps, {data_i, check_i}, !double_o || (flipped == '0))
+  `CEL_ASSERT_COMB(SecdedSingleFlipsOne, {data_i, check_i}, !single_o || ($countones(flipped) <= 1))
 endmodule

@@ -7,6 +7,8 @@ module cel_secded_enc #(
     input  logic [DATA_W-1:0]  data_i,
     output logic [CHECK_W-1:0] check_o
 );
+  `include "cel_assert.svh"
+
   localparam logic [cel_secded_pkg::MAX_HAMMING_W-1:0][cel_secded_pkg::MAX_DATA_W-1:0] MASK =
       cel_secded_pkg::parity_masks(DATA_W);
 
@@ -20,4 +22,6 @@ module cel_secded_enc #(
 
   // overall parity over data and Hamming bits
   assign check_o = {(^data_i) ^ (^hamming), hamming};
+
+  `CEL_ASSERT_COMB(SecdedEvenWeight, data_i, (^{check_o, data_i}) == 1'b0)
 endmodule

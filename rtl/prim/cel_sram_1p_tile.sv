@@ -1,15 +1,17 @@
 // One SG13G2 single-port SRAM macro of 64-bit words, picked by depth.
 module cel_sram_1p_tile #(
-    parameter int unsigned DEPTH = 256,
+    parameter int unsigned DEPTH  = 256,
     parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
     input  logic              req_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,
-    input  logic [63:0]       wdata_i,
-    output logic [63:0]       rdata_o
+    input  logic [      63:0] wdata_i,
+    output logic [      63:0] rdata_o
 );
+  `include "cel_assert.svh"
+
   // MACRO SELECTION
   if (DEPTH == 256) begin : g_256
     RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
@@ -92,4 +94,17 @@ module cel_sram_1p_tile #(
         .A_BIST_BM  ('0)
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The tile has no reset port. This flag stands in for the reset that the
+  // assertion macros expect, so the checks start after the first clock edge,
+  // once the callers' own reset has taken effect.
+  logic rst_ni;
+  always_ff @(posedge clk_i) rst_ni <= 1'b1;
+`endif
+
+  `CEL_ASSERT(TileCtrlKnown, req_i |-> !$isunknown({we_i, addr_i}))
 endmodule

@@ -1,17 +1,19 @@
 // One SG13G2 two-port SRAM macro (port A writes, port B reads), picked by size.
 module cel_sram_2p_tile #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned DEPTH  = 256,
     parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] waddr_i,
-    input  logic [WIDTH-1:0]  wdata_i,
+    input  logic [ WIDTH-1:0] wdata_i,
     input  logic              re_i,
     input  logic [ADDR_W-1:0] raddr_i,
-    output logic [WIDTH-1:0]  rdata_o
+    output logic [ WIDTH-1:0] rdata_o
 );
+  `include "cel_assert.svh"
+
   // MACRO SELECTION
   if ((WIDTH == 16) && (DEPTH == 256)) begin : g_16x256
     RM_IHPSG13_2P_256x16_c2_bm_bist u_macro (
@@ -236,4 +238,18 @@ module cel_sram_2p_tile #(
         .B_BIST_BM  ('0)
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The tile has no reset port. This flag stands in for the reset that the
+  // assertion macros expect, so the checks start after the first clock edge,
+  // once the callers' own reset has taken effect.
+  logic rst_ni;
+  always_ff @(posedge clk_i) rst_ni <= 1'b1;
+`endif
+
+  `CEL_ASSERT(TileWriteKnown, we_i |-> !$isunknown(waddr_i))
+  `CEL_ASSERT(TileReadKnown, re_i |-> !$isunknown(raddr_i))
 endmodule

@@ -113,6 +113,11 @@ module tb_ram2p_inst #(
   logic re = 1'b0;
   logic [ADDR_W-1:0] raddr = '0;
   logic [WIDTH-1:0] rdata;
+  logic next_we;
+  logic [ADDR_W-1:0] next_waddr;
+  logic next_re;
+  logic [ADDR_W-1:0] next_raddr;
+  int unsigned collisions = 0;  // reads dropped because they met the write
 
   cel_ram_2p #(
       .WIDTH(WIDTH),
@@ -165,17 +170,24 @@ module tb_ram2p_inst #(
           );
         errors++;
       end
-      we <= (cycle < DEPTH) || ($urandom_range(1) == 0);
-      waddr <= (cycle < DEPTH) ? ADDR_W'(cycle) : random_addr();
+      next_we = (cycle < DEPTH) || ($urandom_range(1) == 0);
+      next_waddr = (cycle < DEPTH) ? ADDR_W'(cycle) : random_addr();
+      next_re = (cycle >= DEPTH / 2) && ($urandom_range(2) != 0);
+      next_raddr = random_addr();
+      // the wrapper forbids a read of the word written in the same cycle
+      if (next_we && next_re && (next_raddr == next_waddr)) begin
+        next_re = 1'b0;
+        collisions++;
+      end
+      we <= next_we;
+      waddr <= next_waddr;
       wdata <= random_word();
-      re <= (cycle >= DEPTH / 2) && ($urandom_range(2) != 0);
-      raddr <= random_addr();
+      re <= next_re;
+      raddr <= next_raddr;
       @(posedge clk_i);
       #1;
-      // a read of the word written in the same cycle is left unchecked, the
-      // macros do not define it
       if (re) begin
-        expect_known = written[raddr] && !(we && waddr == raddr);
+        expect_known = written[raddr];
         expected = model[raddr];
         reads++;
       end
@@ -188,8 +200,9 @@ module tb_ram2p_inst #(
       $error("2p %0dx%0d: only %0d cycles compared", DEPTH, WIDTH, compared);
       errors++;
     end
-    $display("2p %0dx%0d (macro %0b): %0d reads, %0d cycles compared, %0d failures", DEPTH, WIDTH,
-             MACRO, reads, compared, errors);
+    $display(
+        "2p %0dx%0d (macro %0b): %0d reads, %0d dropped at the write address, %0d cycles compared, %0d failures",
+        DEPTH, WIDTH, MACRO, reads, collisions, compared, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end

@@ -2,10 +2,10 @@ PRIM_DIR   := $(CEL_ROOT)/dv/unit/prim
 PRIM_BUILD := $(BUILD)/prim
 PRIM_RTL   := $(CEL_ROOT)/rtl/prim
 
-PRIM_SECDED_FILES := $(PRIM_RTL)/cel_secded_pkg.sv $(PRIM_RTL)/cel_secded_enc.sv \
+PRIM_SECDED_FILES := +incdir+$(CEL_ROOT)/rtl $(PRIM_RTL)/cel_secded_pkg.sv $(PRIM_RTL)/cel_secded_enc.sv \
                      $(PRIM_RTL)/cel_secded_dec.sv $(PRIM_DIR)/tb_secded.sv
 PRIM_FIFO_FILES   := +incdir+$(CEL_ROOT)/rtl $(PRIM_RTL)/cel_fifo.sv $(PRIM_DIR)/tb_fifo.sv
-PRIM_RAM_FILES    := $(SRAM_MODELS) $(PRIM_RTL)/cel_sram_1p_tile.sv $(PRIM_RTL)/cel_sram_2p_tile.sv \
+PRIM_RAM_FILES    := +incdir+$(CEL_ROOT)/rtl $(SRAM_MODELS) $(PRIM_RTL)/cel_sram_1p_tile.sv $(PRIM_RTL)/cel_sram_2p_tile.sv \
                      $(PRIM_RTL)/cel_ram_1p.sv $(PRIM_RTL)/cel_ram_2p.sv $(PRIM_DIR)/tb_ram.sv
 PRIM_BENCHES      := secded fifo ram
 
