@@ -150,6 +150,7 @@ module cel_csr
   logic [15:0] coal_timer_q;
   alarm_cause_t alarm_cause_q;
   logic [31:0] sec_count_q;
+  logic [SEC_SOURCES-1:0] sec_q;
   logic [SEC_SUM_W-1:0] sec_sum;
   logic [32:0] sec_next;
   logic count_enable_q;
@@ -551,10 +552,11 @@ module cel_csr
   assign cycles_step = count_enable_q;
   assign shake_busy_step = count_enable_q && busy_q;
 
-  // corrected errors, saturating
+  // Corrected-error pulses arrive late in the cycle from every unit, so they
+  // are registered before the count and its saturating add.
   always_comb begin
     sec_sum = '0;
-    for (int unsigned i = 0; i < SEC_SOURCES; i++) sec_sum += SEC_SUM_W'(sec_i[i]);
+    for (int unsigned i = 0; i < SEC_SOURCES; i++) sec_sum += SEC_SUM_W'(sec_q[i]);
   end
 
   assign sec_next = {1'b0, sec_count_q} + 33'(sec_sum);
@@ -568,6 +570,7 @@ module cel_csr
       cycles_carry_q <= 1'b0;
       shake_busy_q <= '0;
       shake_busy_carry_q <= 1'b0;
+      sec_q <= '0;
       sec_count_q <= '0;
     end else begin
       if (wr && index == REG_CNT_CTRL) count_enable_q <= pwdata_i[0];
@@ -588,6 +591,8 @@ module cel_csr
         shake_busy_carry_q <= shake_busy_step && (shake_busy_q[31:0] == '1);
         if (shake_busy_carry_q) shake_busy_q[63:32] <= shake_busy_q[63:32] + 32'd1;
       end
+
+      sec_q <= sec_i;
 
       // an error counted in the clearing cycle is kept
       if (sec_write) sec_count_q <= 32'(sec_sum);
