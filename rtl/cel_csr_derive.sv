@@ -178,16 +178,18 @@ module cel_csr_derive
         if (rem_shifted >= {1'b0, desc_i.z}) rem_shifted = rem_shifted - {1'b0, desc_i.z};
         rem_d = rem_shifted[ELEM_W-1:0];
         div_step_d = div_step_q - DIV_STEP_W'(1);
+        // The accumulator clears whatever the remainder, so its enable does
+        // not wait for the last divide step.
         if (div_step_q == '0) begin
+          mul_acc_d = '0;
           if (rem_d != '0) begin
             range_ok_d = 1'b0;
             done_d = 1'b1;
             state_d = DV_IDLE;
           end else begin
-            mul_a_d   = MUL_A_W'(desc_i.n);
-            mul_b_d   = MUL_B_W'(cfg_q.width_p);
-            mul_acc_d = '0;
-            state_d   = DV_Y;
+            mul_a_d = MUL_A_W'(desc_i.n);
+            mul_b_d = MUL_B_W'(cfg_q.width_p);
+            state_d = DV_Y;
           end
         end
       end
