@@ -56,6 +56,10 @@ Conventions
 * Producers and consumers of a transfer get their commands from cel_seq. The
   sequencer issues the consumer's command no later than the producer's, so a
   stream never waits on a command that is not yet issued.
+* A RAM wrapper (``cel_ram_1p``, ``cel_ram_2p``) takes addresses below its
+  depth only. The two-port wrapper must not read the word it writes in the
+  same cycle, because the SG13G2 two-port macros have no conflict handling
+  and return undefined data there. Assertions in the wrappers check both.
 
 cel_seq
 -------
@@ -387,11 +391,11 @@ Slot valid, policy, set and generation are reset flops. seed_sk, seed_pk and
 s are stored in SECDED-protected RAM, behind ``cel_keys_mem``, and
 ``cel_keys_gather`` packs the s elements of a store into words of four.
 ``zeroize_all_i`` (a lifecycle change, or a fault outside a job) clears every
-slot's flags at once, drops the running command and its queued read words,
-and sweeps both RAMs to zero, whether a job runs or not. seed_sk leaves only on ``secret_o``
-towards cel_shake. KEY_IMPORT stores seed_pk bytes and s elements from the
-parser without making the slot valid; KEY_COMMIT makes it valid with policy
-verify.
+slot's flags at once, drops the running command, its queued read words and
+the word still in flight from the RAM, and sweeps both RAMs to zero, whether a
+job runs or not. seed_sk leaves only on ``secret_o`` towards cel_shake.
+KEY_IMPORT stores seed_pk bytes and s elements from the parser without making
+the slot valid; KEY_COMMIT makes it valid with policy verify.
 
 For KEYGEN, KEY_STORE_SK takes seed_sk from the random bytes, KEY_STORE_SEEDPK
 takes seed_pk from the squeeze stream and KEY_STORE_S takes s from cel_arith.
