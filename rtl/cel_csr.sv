@@ -148,18 +148,11 @@ module cel_csr
   irq_t irq_enable_q;
   logic [7:0] coal_count_q;
   logic [15:0] coal_timer_q;
+  logic count_enable;
+  logic [63:0] cycles;
+  logic [63:0] shake_busy;
+  logic [31:0] sec_count;
   alarm_cause_t alarm_cause_q;
-  logic [31:0] sec_count_q;
-  logic [SEC_SOURCES-1:0] sec_q;
-  logic [SEC_SUM_W-1:0] sec_sum;
-  logic [32:0] sec_next;
-  logic count_enable_q;
-  logic [63:0] cycles_q;
-  logic [63:0] shake_busy_q;
-  logic cycles_carry_q;  // into bit 32, one cycle late
-  logic shake_busy_carry_q;
-  logic busy_q;
-  logic count_clear_q;
   set_desc_t stage_q;
   logic [SET_W-1:0] ps_sel_q;
   logic [SLOT_W-1:0] slot_sel_q;
@@ -243,12 +236,12 @@ module cel_csr
       REG_COAL_TIMER: rdata = {16'b0, coal_timer_q};
       REG_ALARM_CAUSE: rdata = {24'b0, alarm_cause_q};
       REG_LC_STATE: rdata = {24'b0, lc_q};
-      REG_SEC_COUNT: rdata = sec_count_q;
-      REG_CYCLES_LO: rdata = cycles_q[31:0];
-      REG_CYCLES_HI: rdata = cycles_q[63:32];
-      REG_SHAKE_BUSY_LO: rdata = shake_busy_q[31:0];
-      REG_SHAKE_BUSY_HI: rdata = shake_busy_q[63:32];
-      REG_CNT_CTRL: rdata = {31'b0, count_enable_q};
+      REG_SEC_COUNT: rdata = sec_count;
+      REG_CYCLES_LO: rdata = cycles[31:0];
+      REG_CYCLES_HI: rdata = cycles[63:32];
+      REG_SHAKE_BUSY_LO: rdata = shake_busy[31:0];
+      REG_SHAKE_BUSY_HI: rdata = shake_busy[63:32];
+      REG_CNT_CTRL: rdata = {31'b0, count_enable};
       REG_PS_MODE: rdata = {28'b0, stage_q.lambda, stage_q.tree, stage_q.variant};
       REG_PS_P: rdata = {22'b0, stage_q.p};
       REG_PS_Z: rdata = {22'b0, stage_q.z};
@@ -537,68 +530,20 @@ module cel_csr
   // ---------------------------------------------------------------------------
   // COUNTERS
   // ---------------------------------------------------------------------------
-  logic count_clear;
-  logic sec_write;
-
-  assign count_clear = wr && (index == REG_CNT_CTRL) && pwdata_i[1];
-  assign sec_write   = wr && (index == REG_SEC_COUNT);
-
-  // Each counter is two 32-bit halves. The carry out of the low half is
-  // registered and reaches the high half one cycle later, so for one cycle
-  // after the low half wraps the high half still holds its old value.
-  logic cycles_step;
-  logic shake_busy_step;
-
-  assign cycles_step = count_enable_q;
-  assign shake_busy_step = count_enable_q && busy_q;
-
-  // Corrected-error pulses arrive late in the cycle from every unit, so they
-  // are registered before the count and its saturating add.
-  always_comb begin
-    sec_sum = '0;
-    for (int unsigned i = 0; i < SEC_SOURCES; i++) sec_sum += SEC_SUM_W'(sec_q[i]);
-  end
-
-  assign sec_next = {1'b0, sec_count_q} + 33'(sec_sum);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_enable_q <= 1'b0;
-      count_clear_q <= 1'b0;
-      busy_q <= 1'b0;
-      cycles_q <= '0;
-      cycles_carry_q <= 1'b0;
-      shake_busy_q <= '0;
-      shake_busy_carry_q <= 1'b0;
-      sec_q <= '0;
-      sec_count_q <= '0;
-    end else begin
-      if (wr && index == REG_CNT_CTRL) count_enable_q <= pwdata_i[0];
-      count_clear_q <= count_clear;
-      busy_q <= shake_busy_i;
-
-      if (count_clear_q) begin
-        cycles_q <= '0;
-        cycles_carry_q <= 1'b0;
-        shake_busy_q <= '0;
-        shake_busy_carry_q <= 1'b0;
-      end else begin
-        if (cycles_step) cycles_q[31:0] <= cycles_q[31:0] + 32'd1;
-        cycles_carry_q <= cycles_step && (cycles_q[31:0] == '1);
-        if (cycles_carry_q) cycles_q[63:32] <= cycles_q[63:32] + 32'd1;
-
-        if (shake_busy_step) shake_busy_q[31:0] <= shake_busy_q[31:0] + 32'd1;
-        shake_busy_carry_q <= shake_busy_step && (shake_busy_q[31:0] == '1);
-        if (shake_busy_carry_q) shake_busy_q[63:32] <= shake_busy_q[63:32] + 32'd1;
-      end
-
-      sec_q <= sec_i;
-
-      // an error counted in the clearing cycle is kept
-      if (sec_write) sec_count_q <= 32'(sec_sum);
-      else if (sec_sum != '0) sec_count_q <= sec_next[32] ? '1 : sec_next[31:0];
-    end
-  end
+  cel_csr_count u_count (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_write_i(wr && (index == REG_CNT_CTRL)),
+      .enable_i      (pwdata_i[0]),
+      .clear_i       (wr && (index == REG_CNT_CTRL) && pwdata_i[1]),
+      .sec_write_i   (wr && (index == REG_SEC_COUNT)),
+      .shake_busy_i  (shake_busy_i),
+      .sec_i         (sec_i),
+      .enable_o      (count_enable),
+      .cycles_o      (cycles),
+      .shake_busy_o  (shake_busy),
+      .sec_count_o   (sec_count)
+  );
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -62,6 +62,7 @@ ${CEL_ROOT}/rtl/cel_jobq_fetch.sv
 ${CEL_ROOT}/rtl/cel_jobq.sv
 ${CEL_ROOT}/rtl/cel_csr_pkg.sv
 ${CEL_ROOT}/rtl/cel_csr_derive.sv
+${CEL_ROOT}/rtl/cel_csr_count.sv
 ${CEL_ROOT}/rtl/cel_csr_sets.sv
 ${CEL_ROOT}/rtl/cel_csr_entropy.sv
 ${CEL_ROOT}/rtl/cel_csr.sv
