@@ -206,7 +206,9 @@ cel_arith and cel_mat
 cel_arith has LANES lanes. Each lane has two groups (A and B) of 16
 multiply-accumulate columns, so one row chunk of ``2 x LANES x 16`` columns
 is multiplied by one broadcast element per cycle. Multiply, accumulate and
-Barrett reduction are separate pipeline stages. Each parameter set has its
+Barrett reduction are separate pipeline stages, and the reducer itself takes
+five (products of 11-bit parts of x and 7-bit parts of mu, x mu, quotient,
+remainder, correction). Each parameter set has its
 own g^x table pair and reduction constants, built through the load port
 (``load_ok_o`` low when g does not have order z).
 
@@ -252,19 +254,19 @@ first command.
      - make target
    * - AR_COMMIT, large-r
      - 4 / 2
-     - 162 / 178
+     - 164 / 179
      - ``make test-arith_large_sign_l8``
    * - AR_COMMIT, large-g
      - 4 / 2
-     - 177 / 177 (322 without the overlap)
+     - 179 / 179 (322 without the overlap)
      - ``make test-arith_large_sign_l8``
    * - AR_RESPONSE_STORED, large-r
      - u' at 4
-     - 146
+     - 147
      - ``make test-arith_large_sign_l8``
    * - AR_RESPONSE_STORED, large-g
      - u' at 4
-     - 179 (300 without the overlap)
+     - 180 (300 without the overlap)
      - ``make test-arith_large_sign_l8``
 
 The test fails at eight lanes or more when a round takes more than the
@@ -283,6 +285,11 @@ For RSDP(G) it may be earlier, and AR_RESPONSE_STORED may read the next e'
 from the store before the current u' has arrived. The u' of AR_COMMIT is
 taken by the take stage right after its e' once the issue stage has all of
 its own u'.
+
+Each element input of cel_arith and cel_mat holds up to two beats and is
+ready while it holds at most one, so its ready does not wait on what the unit
+takes in the same cycle. cel_mat takes beats only on the input of its running
+write command.
 
 Results are double-buffered, so ``done_o`` pulses when a result is complete
 in its buffer and the next command may start while cel_pack drains it.

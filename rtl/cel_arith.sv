@@ -111,6 +111,15 @@ module cel_arith
     else cfg_q <= cfg_i;
   end
 
+  // The count of v elements written is registered too. It lags cel_mat by a cycle, which is
+  // safe because the count is cleared at a claim and first read at least four cycles later.
+  logic [N_W-1:0] v_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) v_written_q <= '0;
+    else v_written_q <= v_written_i;
+  end
+
   assign n = cfg_q.desc.n;
   assign k = cfg_q.desc.k;
   assign n_minus_k = cfg_q.n_minus_k;
@@ -161,7 +170,6 @@ module cel_arith
       .in_i      (fp_i),
       .avail_o   (fp_avail),
       .elem_o    (fp_elem),
-      .last_o    (),
       .take_i    (fp_take)
   );
 
@@ -174,7 +182,6 @@ module cel_arith
       .in_i      (fz_i),
       .avail_o   (fzin_avail),
       .elem_o    (fzin_elem),
-      .last_o    (),
       .take_i    (fzin_take)
   );
 
@@ -188,7 +195,6 @@ module cel_arith
       .in_i      (ep_rd_i),
       .avail_o   (epin_avail),
       .elem_o    (epin_elem),
-      .last_o    (),
       .take_i    (epin_take)
   );
 
@@ -296,7 +302,7 @@ module cel_arith
       .v_i             (v_i),
       .v_loaded_i      (v_loaded_i),
       .v_buf_i         (v_buf_i),
-      .v_written_i     (v_written_i),
+      .v_written_i     (v_written_q),
       .ybank_i         (ybank_q),
       .zvec_i          (zvec_q),
       .y_in_o          (y_in),
@@ -432,7 +438,7 @@ module cel_arith
       a_elem_valid = 1'b1;
       a_elem = pick(v_i, 32'(a_row_index));
     end else if (op == AR_COMMIT) begin
-      a_elem_valid = (a_row_index < v_written_i);
+      a_elem_valid = (a_row_index < v_written_q);
       a_elem = pick(v_buf_i[a_slot_q], 32'(a_row_index));
     end else begin
       a_elem_valid = (a_row_index < zin_pos);
@@ -613,6 +619,9 @@ module cel_arith
   `CEL_ASSERT(ArithBuiltOp, (cmd_valid_i && cmd_ready_o) |-> op_built)
   `CEL_ASSERT(ArithNoCmdBeforeSweep, cmd_ready_o |-> sweep_done)
   `CEL_ASSERT(ArithSetSettled, (cmd_valid_i && cmd_ready_o) |-> (cfg_q == cfg_i))
+  `CEL_ASSERT(ArithVWrittenLagA, ep_start |=> !a_start [* 4])
+  `CEL_ASSERT(ArithVWrittenLagB,
+              (ep_start && (cfg_q.desc.variant == VARIANT_RSDP)) |=> !b_start [* 4])
   `CEL_ASSERT_DIS(ArithUFifoSpace, ufifo_push |-> ufifo_ready, kill)
   `CEL_ASSERT_DIS(ArithOneDone, !(slots_done && fe_done), kill)
   `CEL_ASSERT_DIS(ArithZvecOwner, ((a_wb_en != '0) || a_elem_take) |-> (a_slot_q == take_slot),

@@ -302,12 +302,32 @@ module cel_arith_front
                                 ((issue_op_q != AR_COMMIT) || rsdpg || (ep_pos_q == nv))) :
       (low_q >= n);
 
+  // response pairs: e' elements arrived, and u' as it comes
   always_comb begin
     logic [EPB_W-1:0] avail;
+    logic [  N_W-1:0] resp_limit;
+    resp_limit = rsdpg ? n : zin_pos_q;
     avail = fp_avail_i;
     if (avail > EPB_W'(2)) avail = EPB_W'(2);
-    if (32'(avail) > 32'(ready_limit - low_q)) avail = EPB_W'(ready_limit - low_q);
+    if (32'(avail) > 32'(resp_limit - low_q)) avail = EPB_W'(resp_limit - low_q);
     resp_count = 2'(avail);
+  end
+
+  // Both candidate pairs are picked straight from the index registers, and the issue decision
+  // selects between them last, since the picks are 256-way multiplexers.
+  elem_t [MAX_N-1:0] x_vector;
+  elem_t [1:0] x_low, x_high, b_low, b_high;
+
+  always_comb begin
+    if (!rsdpg && (issue_op_q == AR_COMMIT)) x_vector = v_buf_i[issue_slot_q];
+    else if (!rsdpg && (issue_op_q == AR_VERIFY_ZERO)) x_vector = v_i;
+    else x_vector = zvec_i[issue_slot_q];
+    for (int unsigned e = 0; e < 2; e++) begin
+      x_low[e]  = pick(x_vector, 32'(low_q) + e);
+      x_high[e] = pick(x_vector, 32'(high_q) + e);
+      b_low[e]  = pick(ybank_i[issue_slot_q], 32'(low_q) + e);
+      b_high[e] = pick(ybank_i[issue_slot_q], 32'(high_q) + e);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -419,15 +439,9 @@ module cel_arith_front
               elem_dest  = DEST_ID_ROW;
             end
             for (int unsigned e = 0; e < 2; e++) begin
-              if (rsdpg || (issue_op_q == AR_KEYGEN_SYN)) begin
-                elem_x[e] = pick(zvec_i[issue_slot_q], 32'(elem_index) + e);
-              end else if (issue_op_q == AR_COMMIT) begin
-                elem_x[e] = pick(v_buf_i[issue_slot_q], 32'(elem_index) + e);
-              end else begin
-                elem_x[e] = pick(v_i, 32'(elem_index) + e);
-              end
+              elem_x[e] = pair_low_ok ? x_low[e] : x_high[e];
               elem_b[e] = (issue_op_q == AR_KEYGEN_SYN) ? ELEM_W'(1) :
-                  pick(ybank_i[issue_slot_q], 32'(elem_index) + e);
+                  pair_low_ok ? b_low[e] : b_high[e];
             end
           end
         end else if (resp_count != '0) begin
@@ -436,7 +450,7 @@ module cel_arith_front
           elem_pair = {resp_count == 2'd2, 1'b1};
           fp_take = EPB_W'(resp_count);
           for (int unsigned e = 0; e < 2; e++) begin
-            elem_x[e]   = pick(zvec_i[issue_slot_q], 32'(elem_index) + e);
+            elem_x[e]   = x_low[e];
             elem_b[e]   = issue_chal_q;
             elem_add[e] = fp_elem_i[e];
           end

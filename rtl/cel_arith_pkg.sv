@@ -56,7 +56,8 @@ package cel_arith_pkg;
     elem_t elem;
   } pass_meta_t;
 
-  localparam int unsigned RED_DELAY = 5;  // drain to reduced column: drain register, reducer
+  localparam int unsigned RED_STAGES = 5;  // Barrett reducer
+  localparam int unsigned RED_DELAY = RED_STAGES + 1;  // drain to reduced column
 
   // where the element pipeline sends a result pair
   localparam logic [1:0] DEST_FIFO = 2'd0;  // u of a matrix row, to the row broadcast

@@ -143,7 +143,6 @@ module cel_mat
         .in_i      (in_beat[i]),
         .avail_o   (avail[i]),
         .elem_o    (elems[i]),
-        .last_o    (),
         .take_i    (take[i])
     );
   end
