@@ -136,10 +136,6 @@ module cel_arith_front
     IssueFlush
   } issue_state_e;
 
-  function automatic elem_t pick(input elem_t [MAX_N-1:0] vector, input int unsigned index);
-    return (index < MAX_N) ? vector[index[7:0]] : '0;
-  endfunction
-
   function automatic logic [EPB_W-1:0] min_take(input logic [EPB_W-1:0] avail,
                                                 input logic [N_W-1:0] left);
     return (N_W'(avail) < left) ? avail : EPB_W'(left);
@@ -313,20 +309,32 @@ module cel_arith_front
     resp_count = 2'(avail);
   end
 
-  // Both candidate pairs are picked straight from the index registers, and the issue decision
-  // selects between them last, since the picks are 256-way multiplexers.
+  // Both candidate pairs are picked with one-hot copies of the index registers, which keeps
+  // the select fan-out of the 256-way picks small, and the issue decision selects between
+  // them last.
+  logic [MAX_N-1:0] low_hot_q, high_hot_q;
   elem_t [MAX_N-1:0] x_vector;
   elem_t [1:0] x_low, x_high, b_low, b_high;
+
+  function automatic elem_t pick_hot(input elem_t [MAX_N-1:0] vector, input logic [MAX_N-1:0] hot,
+                                     input int unsigned offset);
+    elem_t value;
+    value = '0;
+    for (int unsigned j = 0; j + offset < MAX_N; j++) begin
+      value = value | (vector[j+offset] & {ELEM_W{hot[j]}});
+    end
+    return value;
+  endfunction
 
   always_comb begin
     if (!rsdpg && (issue_op_q == AR_COMMIT)) x_vector = v_buf_i[issue_slot_q];
     else if (!rsdpg && (issue_op_q == AR_VERIFY_ZERO)) x_vector = v_i;
     else x_vector = zvec_i[issue_slot_q];
     for (int unsigned e = 0; e < 2; e++) begin
-      x_low[e]  = pick(x_vector, 32'(low_q) + e);
-      x_high[e] = pick(x_vector, 32'(high_q) + e);
-      b_low[e]  = pick(ybank_i[issue_slot_q], 32'(low_q) + e);
-      b_high[e] = pick(ybank_i[issue_slot_q], 32'(high_q) + e);
+      x_low[e]  = pick_hot(x_vector, low_hot_q, e);
+      x_high[e] = pick_hot(x_vector, high_hot_q, e);
+      b_low[e]  = pick_hot(ybank_i[issue_slot_q], low_hot_q, e);
+      b_high[e] = pick_hot(ybank_i[issue_slot_q], high_hot_q, e);
     end
   end
 
@@ -521,6 +529,8 @@ module cel_arith_front
       v_avail_q <= '0;
       low_q <= '0;
       high_q <= '0;
+      low_hot_q <= MAX_N'(1);
+      high_hot_q <= MAX_N'(1);
       inflight_q <= '0;
       fifo_credit_q <= '0;
       id_ready_q <= 1'b0;
@@ -558,6 +568,8 @@ module cel_arith_front
         b_started_q <= 1'b0;
         low_q <= '0;
         high_q <= k;
+        low_hot_q <= MAX_N'(1);
+        high_hot_q <= MAX_N'(1) << k;
       end else begin
         issue_u_pos_q <= issue_u_pos_q + N_W'(issue_u_take);
         if (b_start) b_started_q <= 1'b1;
@@ -570,8 +582,13 @@ module cel_arith_front
       v_avail_q <= v_avail_q + 2'(v_loaded_i) - 2'(v_consume) - 2'(v_consume_issue);
 
       if (elem_valid) begin
-        if (elem_dest == DEST_ID_ROW) high_q <= high_q + N_W'(2);
-        else low_q <= low_q + (issue_mac ? N_W'(2) : N_W'(resp_count));
+        if (elem_dest == DEST_ID_ROW) begin
+          high_q <= high_q + N_W'(2);
+          high_hot_q <= high_hot_q << 2;
+        end else begin
+          low_q <= low_q + (issue_mac ? N_W'(2) : N_W'(resp_count));
+          low_hot_q <= low_hot_q << (issue_mac ? 2 : resp_count);
+        end
       end
       inflight_q <= inflight_q + INFLIGHT_W'(elem_valid) - INFLIGHT_W'(out_valid_i);
       fifo_credit_q <= fifo_credit_q + INFLIGHT_W'(elem_valid && (elem_dest == DEST_FIFO)) -
@@ -675,6 +692,8 @@ module cel_arith_front
   `CEL_ASSERT(FrontOneUTaker, !((u_take != '0) && (issue_u_take != '0)))
   `CEL_ASSERT_DIS(FrontPassBeforeFlush, ((issue_q == IssueFlush) && issue_mac) |-> b_started_q,
                   kill_i)
+  `CEL_ASSERT(FrontLowHot, low_hot_q == ((low_q < N_W'(MAX_N)) ? MAX_N'(1) << low_q : '0))
+  `CEL_ASSERT(FrontHighHot, high_hot_q == ((high_q < N_W'(MAX_N)) ? MAX_N'(1) << high_q : '0))
   `CEL_ASSERT(FrontClaimSlot, claim |-> (slot_claim_ptr_i == take_slot_q))
   `CEL_ASSERT_DIS(FrontOverlapRsdpg,
                   (take_q != TakeIdle && issue_q != IssueIdle) |-> (rsdpg || take_q == TakeHand),
