@@ -208,9 +208,9 @@ multiply-accumulate columns, so one row chunk of ``2 x LANES x 16`` columns
 is multiplied by one broadcast element per cycle. Multiply, accumulate and
 Barrett reduction are separate pipeline stages, and the reducer itself takes
 five (products of 11-bit parts of x and 7-bit parts of mu, x mu, quotient,
-remainder, correction). Each parameter set has its
-own g^x table pair and reduction constants, built through the load port
-(``load_ok_o`` low when g does not have order z).
+remainder, correction). Each parameter set has its own g^x table pair and
+reduction constants, built through the load port (``load_ok_o`` low when g
+does not have order z).
 
 * AR_CHALL1_LOAD: t elements from ``fp_i`` into the chall1 memory.
 * AR_VERIFY_ZERO(i): n elements y from ``y_i``; v from ``v_i`` (RSDP(G):
@@ -271,8 +271,9 @@ first command.
 
 The test fails at eight lanes or more when a round takes more than the
 190 SHAKE cycles of a round of the largest sets (throughput budget). At
-LANES = 4 each row has two chunks per group and a large-g round takes 322
-cycles, so the loop is arithmetic-bound there.
+LANES = 4 each row has two chunks per group and a large-g AR_COMMIT round
+takes 323 cycles (``make test-arith_large_sign_l4``), so the loop is
+arithmetic-bound there.
 
 Every command that takes e' (or e'_G, e or e_G) takes the whole vector at up
 to one beat per cycle, whatever the state of ``fp_i``, because the shake
@@ -303,8 +304,9 @@ previous command's product still runs.
 The row interface addresses one word per half and chunk: ``row_addr_o[h]``
 is the word address in half h and advances once per chunk of a row. With
 ``row_s_o`` high the address is the chunk index within the s row, which
-cel_mat places after the k rows of V^T. The bank is 512 words deep at
-LANES = 4 and 256 words deep otherwise.
+cel_mat places after the k rows of V^T. Since that offset applies to both
+halves, pass A waits while pass B reads the s row. The bank is 512 words deep
+at LANES = 4 and 256 words deep otherwise.
 
 cel_mat holds the matrix bank (V^T, W and the s row) behind RAM wrappers with
 SECDED on every word, the e' store, e, and two v buffers in flops. A row read
