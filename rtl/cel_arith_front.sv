@@ -203,8 +203,8 @@ module cel_arith_front
 
   // The whole e' vector is taken as fast as it arrives, whatever u' does, because the shake
   // squeezes every e' byte of a round before the first u' byte and FIFO Z cannot hold them all.
-  assign intake_on = ((take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) ||
-                      (!rsdpg && (issue_q inside {IssueStart, IssueElem}))) && !kill_i;
+  assign intake_on = (take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) ||
+      (!rsdpg && (issue_q inside {IssueStart, IssueElem}));
   assign zin_op = op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED};
   assign issue_zin_op = issue_op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED};
   assign zin_on = (intake_on || (take_q == TakeSlot)) && zin_op;
@@ -213,9 +213,8 @@ module cel_arith_front
   assign issue_u_done = (issue_q == IssueIdle) ||
       ((issue_op_q == AR_COMMIT) && (issue_u_pos_q == n));
   assign u_on = (take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) &&
-      (op_q == AR_COMMIT) && issue_u_done && !kill_i;
-  assign issue_u_on = (issue_q inside {IssueStart, IssueElem}) && (issue_op_q == AR_COMMIT) &&
-      !kill_i;
+      (op_q == AR_COMMIT) && issue_u_done;
+  assign issue_u_on = (issue_q inside {IssueStart, IssueElem}) && (issue_op_q == AR_COMMIT);
   assign zin_base = rsdpg ? n_minus_m : '0;
 
   // stored e' of AR_RESPONSE_STORED stands in for the F_z stream
@@ -234,7 +233,14 @@ module cel_arith_front
     end
     if (u_on) u_take = min_take(fp_avail_i, n - u_pos_q);
     if (issue_u_on) issue_u_take = min_take(fp_avail_i, n - issue_u_pos_q);
-    if (zin_on && !kill_i) zin_take = min_take(fz_avail, nv - zin_pos_q);
+    if (zin_on) zin_take = min_take(fz_avail, nv - zin_pos_q);
+    // the abort gates the takes last, which keeps it off the take arithmetic
+    if (kill_i) begin
+      ep_take = '0;
+      u_take = '0;
+      issue_u_take = '0;
+      zin_take = '0;
+    end
   end
 
   assign fzin_take_o   = src_store ? '0 : (ep_take | zin_take);
