@@ -48,8 +48,8 @@ module cel_arith_lane
   (* keep *)logic  [1:0][               2:0]                                   chunks_q;
 
   // The accumulators of a half rotate by one slot at every row chunk, so the chunk being
-  // accumulated is always in slot 0 and the add reads no slot select. A row has as many
-  // chunks as the rotation has slots, so every pass ends with chunk c in slot c.
+  // accumulated is always in slot 0 and the add reads no slot select. The rotation runs over
+  // the chunks of a row alone, so every pass ends with chunk c back in slot c for the drain.
   logic  [1:0][         SLOTS-1:0][COLS_PER_GROUP-1:0][RED_IN_W-1:0] acc_q;
 
   logic  [1:0]                                                       drain_valid_q;
