@@ -337,9 +337,11 @@ cel_arith and cel_mat
 cel_arith has LANES lanes. Each lane has two groups (A and B) of 16
 multiply-accumulate columns, so one row chunk of ``2 x LANES x 16`` columns
 is multiplied by one broadcast element per cycle. Multiply, accumulate and
-Barrett reduction are separate pipeline stages. Each parameter set has its
-own g^x table pair and reduction constants, built through the load port
-(``load_ok_o`` low when g does not have order z).
+Barrett reduction are separate pipeline stages, and the reducer itself takes
+five (products of 11-bit parts of x and 7-bit parts of mu, x mu, quotient,
+remainder, correction). Each parameter set has its own g^x table pair and
+reduction constants, built through the load port (``load_ok_o`` low when g
+does not have order z).
 
 * AR_CHALL1_LOAD: t elements from ``fp_i`` into the chall1 memory.
 * AR_VERIFY_ZERO(i): n elements y from ``y_i``; v from ``v_i`` (RSDP(G):
@@ -383,25 +385,26 @@ first command.
      - make target
    * - AR_COMMIT, large-r
      - 4 / 2
-     - 162 / 178
+     - 164 / 179
      - ``make test-arith_large_sign_l8``
    * - AR_COMMIT, large-g
      - 4 / 2
-     - 177 / 177 (322 without the overlap)
+     - 179 / 179 (322 without the overlap)
      - ``make test-arith_large_sign_l8``
    * - AR_RESPONSE_STORED, large-r
      - u' at 4
-     - 146
+     - 147
      - ``make test-arith_large_sign_l8``
    * - AR_RESPONSE_STORED, large-g
      - u' at 4
-     - 179 (300 without the overlap)
+     - 180 (300 without the overlap)
      - ``make test-arith_large_sign_l8``
 
 The test fails at eight lanes or more when a round takes more than the
 190 SHAKE cycles of a round of the largest sets (throughput budget). At
-LANES = 4 each row has two chunks per group and a large-g round takes 322
-cycles, so the loop is arithmetic-bound there.
+LANES = 4 each row has two chunks per group and a large-g AR_COMMIT round
+takes 323 cycles (``make test-arith_large_sign_l4``), so the loop is
+arithmetic-bound there.
 
 Every command that takes e' (or e'_G, e or e_G) takes the whole vector at up
 to one beat per cycle, whatever the state of ``fp_i``, because the shake
@@ -415,6 +418,11 @@ from the store before the current u' has arrived. The u' of AR_COMMIT is
 taken by the take stage right after its e' once the issue stage has all of
 its own u'.
 
+Each element input of cel_arith and cel_mat holds up to two beats and is
+ready while it holds at most one, so its ready does not wait on what the unit
+takes in the same cycle. cel_mat takes beats only on the input of its running
+write command.
+
 Results are double-buffered, so ``done_o`` pulses when a result is complete
 in its buffer and the next command may start while cel_pack drains it.
 cel_arith learns that a v buffer is complete from cel_mat's ``v_loaded_o``
@@ -427,8 +435,9 @@ previous command's product still runs.
 The row interface addresses one word per half and chunk: ``row_addr_o[h]``
 is the word address in half h and advances once per chunk of a row. With
 ``row_s_o`` high the address is the chunk index within the s row, which
-cel_mat places after the k rows of V^T. The bank is 512 words deep at
-LANES = 4 and 256 words deep otherwise.
+cel_mat places after the k rows of V^T. Since that offset applies to both
+halves, pass A waits while pass B reads the s row. The bank is 512 words deep
+at LANES = 4 and 256 words deep otherwise.
 
 cel_mat holds the matrix bank (V^T, W and the s row) behind RAM wrappers with
 SECDED on every word, the e' store, e, and two v buffers in flops. A row read

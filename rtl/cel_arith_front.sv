@@ -136,10 +136,6 @@ module cel_arith_front
     IssueFlush
   } issue_state_e;
 
-  function automatic elem_t pick(input elem_t [MAX_N-1:0] vector, input int unsigned index);
-    return (index < MAX_N) ? vector[index[7:0]] : '0;
-  endfunction
-
   function automatic logic [EPB_W-1:0] min_take(input logic [EPB_W-1:0] avail,
                                                 input logic [N_W-1:0] left);
     return (N_W'(avail) < left) ? avail : EPB_W'(left);
@@ -207,8 +203,8 @@ module cel_arith_front
 
   // The whole e' vector is taken as fast as it arrives, whatever u' does, because the shake
   // squeezes every e' byte of a round before the first u' byte and FIFO Z cannot hold them all.
-  assign intake_on = ((take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) ||
-                      (!rsdpg && (issue_q inside {IssueStart, IssueElem}))) && !kill_i;
+  assign intake_on = (take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) ||
+      (!rsdpg && (issue_q inside {IssueStart, IssueElem}));
   assign zin_op = op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED};
   assign issue_zin_op = issue_op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED};
   assign zin_on = (intake_on || (take_q == TakeSlot)) && zin_op;
@@ -217,9 +213,8 @@ module cel_arith_front
   assign issue_u_done = (issue_q == IssueIdle) ||
       ((issue_op_q == AR_COMMIT) && (issue_u_pos_q == n));
   assign u_on = (take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) &&
-      (op_q == AR_COMMIT) && issue_u_done && !kill_i;
-  assign issue_u_on = (issue_q inside {IssueStart, IssueElem}) && (issue_op_q == AR_COMMIT) &&
-      !kill_i;
+      (op_q == AR_COMMIT) && issue_u_done;
+  assign issue_u_on = (issue_q inside {IssueStart, IssueElem}) && (issue_op_q == AR_COMMIT);
   assign zin_base = rsdpg ? n_minus_m : '0;
 
   // stored e' of AR_RESPONSE_STORED stands in for the F_z stream
@@ -238,7 +233,14 @@ module cel_arith_front
     end
     if (u_on) u_take = min_take(fp_avail_i, n - u_pos_q);
     if (issue_u_on) issue_u_take = min_take(fp_avail_i, n - issue_u_pos_q);
-    if (zin_on && !kill_i) zin_take = min_take(fz_avail, nv - zin_pos_q);
+    if (zin_on) zin_take = min_take(fz_avail, nv - zin_pos_q);
+    // the abort gates the takes last, which keeps it off the take arithmetic
+    if (kill_i) begin
+      ep_take = '0;
+      u_take = '0;
+      issue_u_take = '0;
+      zin_take = '0;
+    end
   end
 
   assign fzin_take_o   = src_store ? '0 : (ep_take | zin_take);
@@ -302,12 +304,44 @@ module cel_arith_front
                                 ((issue_op_q != AR_COMMIT) || rsdpg || (ep_pos_q == nv))) :
       (low_q >= n);
 
+  // response pairs: e' elements arrived, and u' as it comes
   always_comb begin
     logic [EPB_W-1:0] avail;
+    logic [  N_W-1:0] resp_limit;
+    resp_limit = rsdpg ? n : zin_pos_q;
     avail = fp_avail_i;
     if (avail > EPB_W'(2)) avail = EPB_W'(2);
-    if (32'(avail) > 32'(ready_limit - low_q)) avail = EPB_W'(ready_limit - low_q);
+    if (32'(avail) > 32'(resp_limit - low_q)) avail = EPB_W'(resp_limit - low_q);
     resp_count = 2'(avail);
+  end
+
+  // Both candidate pairs are picked with one-hot copies of the index registers, which keeps
+  // the select fan-out of the 256-way picks small, and the issue decision selects between
+  // them last.
+  logic [MAX_N-1:0] low_hot_q, high_hot_q;
+  elem_t [MAX_N-1:0] x_vector;
+  elem_t [1:0] x_low, x_high, b_low, b_high;
+
+  function automatic elem_t pick_hot(input elem_t [MAX_N-1:0] vector, input logic [MAX_N-1:0] hot,
+                                     input int unsigned offset);
+    elem_t value;
+    value = '0;
+    for (int unsigned j = 0; j + offset < MAX_N; j++) begin
+      value = value | (vector[j+offset] & {ELEM_W{hot[j]}});
+    end
+    return value;
+  endfunction
+
+  always_comb begin
+    if (!rsdpg && (issue_op_q == AR_COMMIT)) x_vector = v_buf_i[issue_slot_q];
+    else if (!rsdpg && (issue_op_q == AR_VERIFY_ZERO)) x_vector = v_i;
+    else x_vector = zvec_i[issue_slot_q];
+    for (int unsigned e = 0; e < 2; e++) begin
+      x_low[e]  = pick_hot(x_vector, low_hot_q, e);
+      x_high[e] = pick_hot(x_vector, high_hot_q, e);
+      b_low[e]  = pick_hot(ybank_i[issue_slot_q], low_hot_q, e);
+      b_high[e] = pick_hot(ybank_i[issue_slot_q], high_hot_q, e);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -419,15 +453,9 @@ module cel_arith_front
               elem_dest  = DEST_ID_ROW;
             end
             for (int unsigned e = 0; e < 2; e++) begin
-              if (rsdpg || (issue_op_q == AR_KEYGEN_SYN)) begin
-                elem_x[e] = pick(zvec_i[issue_slot_q], 32'(elem_index) + e);
-              end else if (issue_op_q == AR_COMMIT) begin
-                elem_x[e] = pick(v_buf_i[issue_slot_q], 32'(elem_index) + e);
-              end else begin
-                elem_x[e] = pick(v_i, 32'(elem_index) + e);
-              end
+              elem_x[e] = pair_low_ok ? x_low[e] : x_high[e];
               elem_b[e] = (issue_op_q == AR_KEYGEN_SYN) ? ELEM_W'(1) :
-                  pick(ybank_i[issue_slot_q], 32'(elem_index) + e);
+                  pair_low_ok ? b_low[e] : b_high[e];
             end
           end
         end else if (resp_count != '0) begin
@@ -436,7 +464,7 @@ module cel_arith_front
           elem_pair = {resp_count == 2'd2, 1'b1};
           fp_take = EPB_W'(resp_count);
           for (int unsigned e = 0; e < 2; e++) begin
-            elem_x[e]   = pick(zvec_i[issue_slot_q], 32'(elem_index) + e);
+            elem_x[e]   = x_low[e];
             elem_b[e]   = issue_chal_q;
             elem_add[e] = fp_elem_i[e];
           end
@@ -507,6 +535,8 @@ module cel_arith_front
       v_avail_q <= '0;
       low_q <= '0;
       high_q <= '0;
+      low_hot_q <= MAX_N'(1);
+      high_hot_q <= MAX_N'(1);
       inflight_q <= '0;
       fifo_credit_q <= '0;
       id_ready_q <= 1'b0;
@@ -544,6 +574,8 @@ module cel_arith_front
         b_started_q <= 1'b0;
         low_q <= '0;
         high_q <= k;
+        low_hot_q <= MAX_N'(1);
+        high_hot_q <= MAX_N'(1) << k;
       end else begin
         issue_u_pos_q <= issue_u_pos_q + N_W'(issue_u_take);
         if (b_start) b_started_q <= 1'b1;
@@ -556,8 +588,13 @@ module cel_arith_front
       v_avail_q <= v_avail_q + 2'(v_loaded_i) - 2'(v_consume) - 2'(v_consume_issue);
 
       if (elem_valid) begin
-        if (elem_dest == DEST_ID_ROW) high_q <= high_q + N_W'(2);
-        else low_q <= low_q + (issue_mac ? N_W'(2) : N_W'(resp_count));
+        if (elem_dest == DEST_ID_ROW) begin
+          high_q <= high_q + N_W'(2);
+          high_hot_q <= high_hot_q << 2;
+        end else begin
+          low_q <= low_q + (issue_mac ? N_W'(2) : N_W'(resp_count));
+          low_hot_q <= low_hot_q << (issue_mac ? 2 : resp_count);
+        end
       end
       inflight_q <= inflight_q + INFLIGHT_W'(elem_valid) - INFLIGHT_W'(out_valid_i);
       fifo_credit_q <= fifo_credit_q + INFLIGHT_W'(elem_valid && (elem_dest == DEST_FIFO)) -
@@ -661,6 +698,8 @@ module cel_arith_front
   `CEL_ASSERT(FrontOneUTaker, !((u_take != '0) && (issue_u_take != '0)))
   `CEL_ASSERT_DIS(FrontPassBeforeFlush, ((issue_q == IssueFlush) && issue_mac) |-> b_started_q,
                   kill_i)
+  `CEL_ASSERT(FrontLowHot, low_hot_q == ((low_q < N_W'(MAX_N)) ? MAX_N'(1) << low_q : '0))
+  `CEL_ASSERT(FrontHighHot, high_hot_q == ((high_q < N_W'(MAX_N)) ? MAX_N'(1) << high_q : '0))
   `CEL_ASSERT(FrontClaimSlot, claim |-> (slot_claim_ptr_i == take_slot_q))
   `CEL_ASSERT_DIS(FrontOverlapRsdpg,
                   (take_q != TakeIdle && issue_q != IssueIdle) |-> (rsdpg || take_q == TakeHand),
