@@ -903,6 +903,37 @@ module tb;
   // interleave: 1 runs Verify cases after the leaves, after the root and
   // after the reference tree, as a VERIFY between PRESIGN and SIGN and a
   // verify-after-sign would
+  // A path seed for verify after sign reaches the Verify side ahead of the
+  // parser bytes and never the packer stream.
+  int path_round;
+  byte unsigned path_seed[];
+
+  task automatic check_path_seed(input int i, input byte unsigned seed_node[]);
+    logic eq;
+    byte unsigned tail[], got[];
+    tree_cmd_t c;
+    c = sign_cmd(TR_EMIT_BODY, TREG_SEED, i);
+    c.to_path = 1'b1;
+    run(c, eq);
+    checks++;
+    if (!eq) fail($sformatf("round %0d: path seed not released", i));
+    if (out_bytes.size() != 0) fail("path seed appeared on the packer stream");
+    tail = new[lb];
+    foreach (tail[k]) tail[k] = 8'($urandom);
+    push_pack(tail, lb);
+    run(make_cmd(TR_LOAD, TREG_SALT), eq);
+    run(make_cmd(TR_EMIT, TREG_SALT), eq);
+    pop_abs(2 * lb, got);
+    checks++;
+    for (int k = 0; k < 2 * lb; k++) begin
+      if (got[k] != ((k < lb) ? seed_node[k] : tail[k-lb])) begin
+        fail($sformatf(
+             "round %0d: Verify side read byte %0d of seed and parser as %02x", i, k, got[k]));
+        break;
+      end
+    end
+  endtask
+
   task automatic run_sign_case(input int fast, input int lambda_bytes, input int t, input int w,
                                input int mode, input int seed, input int interleave);
     logic eq;
@@ -968,6 +999,7 @@ module tb;
     end
 
     // PATH AND PROOF
+    path_round = -1;
     run(sign_cmd(TR_REF_BUILD), eq);
     if (interleave != 0) begin
       verify_between(seed + 2);
@@ -989,7 +1021,12 @@ module tb;
       if (!e.chall2[i] && eq_seed) fail($sformatf("unrevealed round %0d released a node", i));
       foreach (seed_node[k]) body.push_back(seed_node[k]);
       foreach (merkle_node[k]) body.push_back(merkle_node[k]);
+      if (eq_seed && (path_round < 0)) begin
+        path_round = i;
+        path_seed  = seed_node;
+      end
     end
+    if (path_round >= 0) check_path_seed(path_round, path_seed);
     while (body.size() < e.body.size()) body.push_back(8'h00);
     checks++;
     if (body.size() != e.body.size()) begin
