@@ -369,6 +369,7 @@ package cel_pkg;
     tree_reg_e reg_sel;
     logic to_pack;  // emit towards cel_pack instead of cel_shake
     logic to_path;  // Sign-side seed towards the Verify side, for verify after sign
+    logic hidden;  // Sign-side TR_COVER_QUERY of a round taken as unrevealed
     logic [ROUND_W-1:0] round;
   } tree_cmd_t;
 

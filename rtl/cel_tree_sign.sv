@@ -384,12 +384,17 @@ module cel_tree_sign
   logic illegal_op;
   logic refused;
   logic release_bad;
+  logic hidden_bad;
 
   assign reg_words = (cmd_i.reg_sel == TREG_SEED) ? seed_words : dig_words;
   assign illegal_op = accept && ((cmd_i.op inside {TR_ROOT, TR_COMPARE}) ||
                                  (32'(cmd_i.reg_sel) >= SIGN_REGS &&
                                   (cmd_i.op inside {TR_LOAD, TR_CAPTURE, TR_EMIT})));
   assign refused = accept && (cmd_i.op == TR_EMIT) && cmd_i.to_pack && secret_reg;
+  // the sequencer writes y and v of a round only once the reference tree
+  // has confirmed that the round is not revealed
+  assign hidden_bad = (state_q == S_WALK) && ref_query_done && (cmd_q.op == TR_COVER_QUERY) &&
+      cmd_q.hidden && ref_revealed;
   assign release_bad = (state_q == S_HOLD) &&
       (seed_fault || merkle_fault || fault_q || ref_fault || (!read_merkle_q && !ref_probe));
 
@@ -557,7 +562,9 @@ module cel_tree_sign
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fault_q <= 1'b0;
     else if (side_clear) fault_q <= 1'b0;
-    else if (seed_fault || merkle_fault || illegal_op || refused || release_bad) fault_q <= 1'b1;
+    else if (seed_fault || merkle_fault || illegal_op || refused || release_bad || hidden_bad) begin
+      fault_q <= 1'b1;
+    end
   end
 
   // DATAPATH REGISTERS

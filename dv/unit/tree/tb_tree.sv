@@ -934,6 +934,22 @@ module tb;
     end
   endtask
 
+  // A cover query for a round taken as unrevealed faults on a revealed one.
+  task automatic check_hidden_query(input sign_expect_t e, input int t, input bit revealed);
+    logic eq;
+    tree_cmd_t c;
+    for (int i = 0; i < t; i++) begin
+      if (e.chall2[i] == revealed) begin
+        c = sign_cmd(TR_COVER_QUERY, TREG_SALT, i);
+        c.hidden = 1'b1;
+        run(c, eq);
+        expect_fault($sformatf("cover query of round %0d taken as unrevealed", i), revealed);
+        if (revealed) run(sign_cmd(TR_CLEAR), eq);
+        return;
+      end
+    end
+  endtask
+
   task automatic run_sign_case(input int fast, input int lambda_bytes, input int t, input int w,
                                input int mode, input int seed, input int interleave);
     logic eq;
@@ -1027,6 +1043,7 @@ module tb;
       end
     end
     if (path_round >= 0) check_path_seed(path_round, path_seed);
+    check_hidden_query(e, t, 1'b0);
     while (body.size() < e.body.size()) body.push_back(8'h00);
     checks++;
     if (body.size() != e.body.size()) begin
@@ -1045,6 +1062,7 @@ module tb;
         rng_bytes.size() != 0 || out_bytes.size() != 0 || sponge_cmds.size() != 0) begin
       fail("streams left with data at the end of a Sign case");
     end
+    check_hidden_query(e, t, 1'b1);
     $display("sign case %s lb=%0d t=%0d w=%0d mode=%0d interleave=%0d: %s",
              fast ? "fast" : "truncated", lb, t, w, mode, interleave,
              errors == errors_before ? "ok" : "FAILED");
