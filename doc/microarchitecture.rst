@@ -189,7 +189,10 @@ writes of the signature are issued at ``sig_addr`` plus the write cursor.
 #. Header: DMA write of 6 LB bytes at ``sig_addr``, PK_EMIT to the DMA of
    ``SALT, TREE, TREE`` with TR_EMIT(DIG_CMT) and TR_EMIT(DIG_CHALL2) to the
    packer. The cursor restarts at 6 LB.
-#. Body loop. A hidden round regenerates y and v (AR_RESPONSE_STORED, the
+#. Body loop. A hidden round first waits for the tree and runs TR_COVER_QUERY
+   with ``hidden`` set, which faults if the Sign-side reference tree (with its
+   parity) marks the round revealed, so an upset chall2 bit cannot put y and v
+   of a revealed round into the output. It then regenerates y and v (AR_RESPONSE_STORED, the
    round's sponge as in the second loop) and cmt_1 (as in the first loop),
    writes ``resp_bytes`` at the cursor from PK_EMIT of
    ``ARITH_Y (n), MAT_V (nv), TREE (2 LB)`` with TR_EMIT(CMT1) to the packer,
@@ -433,7 +436,8 @@ Sign-side commands:
 * TR_ROUND_SEED(i): seed[i] from the seed memory, then TR_EMIT_SEED_SALT
   gives ``seed[i] || salt`` on ``ff_o``. TR_LEAF(i): cmt_0[i] from the squeeze
   stream into the Merkle leaf of round i.
-* TR_REF_BUILD and TR_COVER_QUERY as on the Verify side.
+* TR_REF_BUILD and TR_COVER_QUERY as on the Verify side. A TR_COVER_QUERY
+  with ``hidden`` set raises ``fault_o`` when the round is revealed.
 * TR_EMIT_BODY(i): when revealed round i is the leftmost leaf of a cover node,
   the node's Merkle value (2 LB bytes), or with ``reg_sel`` = TREG_SEED its
   seed (LB bytes), as one transfer onto ``out_o`` (``to_pack``) or ``abs_o``,

@@ -184,6 +184,7 @@ module cel_seq_issue
         reg_sel: word_i.reg_sel,
         to_pack: word_i.to_dma,
         to_path: word_i.to_path,
+        hidden: word_i.hidden,
         round: round
     };
 

@@ -162,6 +162,7 @@ package cel_seq_pkg;
     logic                            to_dma;   // also the tree's to_pack
     logic                            zero;     // write: zero bytes, nothing taken from the stream
     logic                            to_path;  // tree: seed towards the Verify side
+    logic                            hidden;   // tree: the round must not be revealed
     logic                            restart;  // cursor: restart at len0 instead of advancing
     tree_side_e                      side;
     tree_reg_e                       reg_sel;

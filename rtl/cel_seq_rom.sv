@@ -39,7 +39,7 @@ module cel_seq_rom
   localparam int unsigned L_S_RESP = L_S_CHALL + 8;
   localparam int unsigned L_S_CHALL2 = L_S_RESP + 9;
   localparam int unsigned L_S_OUT = L_S_CHALL2 + 16;
-  localparam int unsigned L_S_OUT_NODE = L_S_OUT + 14;
+  localparam int unsigned L_S_OUT_NODE = L_S_OUT + 17;
   localparam int unsigned L_S_OUT_NEXT = L_S_OUT_NODE + 8;
   localparam int unsigned L_S_TAIL = L_S_OUT_NEXT + 1;
   localparam int unsigned L_S_ACCEPT = L_S_TAIL + 3;
@@ -269,6 +269,14 @@ module cel_seq_rom
     uword_t w;
     w = u_tree_sign_reg(op, reg_sel);
     w.to_path = 1'b1;
+    return w;
+  endfunction
+
+  // cover query that faults if the reference tree marks the round revealed
+  function automatic uword_t u_tree_hidden(input tree_op_e op);
+    uword_t w;
+    w = u_tree_sign(op);
+    w.hidden = 1'b1;
     return w;
   endfunction
 
@@ -713,25 +721,28 @@ module cel_seq_rom
 
       // body: y, v and cmt_1 of every hidden round, the Merkle half of every node pair
       L_S_OUT + 0: word_o = lp(u_jump(COND_REVEALED, 1'b0, L_S_OUT_NODE));
-      L_S_OUT + 1: word_o = lp(u_arith(AR_RESPONSE_STORED));
-      L_S_OUT + 2: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
-      L_S_OUT + 3: word_o = lp(u_tree_sign(TR_ROUND_SEED));
-      L_S_OUT + 4:
+      L_S_OUT + 1: word_o = lp(u_wait(M_TREE));
+      L_S_OUT + 2: word_o = lp(u_tree_hidden(TR_COVER_QUERY));
+      L_S_OUT + 3: word_o = lp(u_wait(M_TREE));
+      L_S_OUT + 4: word_o = lp(u_arith(AR_RESPONSE_STORED));
+      L_S_OUT + 5: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+      L_S_OUT + 6: word_o = lp(u_tree_sign(TR_ROUND_SEED));
+      L_S_OUT + 7:
       word_o = lp(
         u_shake_secret(
           ABS_TREE_FF, DSEL_CROUND, SQZ_DISCARD, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
       );
-      L_S_OUT + 5: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
-      L_S_OUT + 6:
+      L_S_OUT + 8: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+      L_S_OUT + 9:
       word_o = lp(u_shake_secret(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
-      L_S_OUT + 7: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
-      L_S_OUT + 8: word_o = lp(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
-      L_S_OUT + 9: word_o = lp(u_write(ADDR_CURSOR, VAL_RESP_BYTES));
-      L_S_OUT + 10:
+      L_S_OUT + 10: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+      L_S_OUT + 11: word_o = lp(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
+      L_S_OUT + 12: word_o = lp(u_write(ADDR_CURSOR, VAL_RESP_BYTES));
+      L_S_OUT + 13:
       word_o = lp(u_out_sign(SEC_ARITH_Y, VAL_N, SEC_MAT_V, VAL_NV, SEC_TREE, VAL_LB2));
-      L_S_OUT + 11: word_o = lp(u_tree_out(TR_EMIT, TREG_CMT1));
-      L_S_OUT + 12: word_o = lp(u_cursor(1'b0, VAL_RESP_BYTES));
-      L_S_OUT + 13: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_S_OUT_NEXT));
+      L_S_OUT + 14: word_o = lp(u_tree_out(TR_EMIT, TREG_CMT1));
+      L_S_OUT + 15: word_o = lp(u_cursor(1'b0, VAL_RESP_BYTES));
+      L_S_OUT + 16: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_S_OUT_NEXT));
 
       L_S_OUT_NODE + 0: word_o = lp(u_wait(M_TREE));
       L_S_OUT_NODE + 1: word_o = lp(u_tree_sign(TR_COVER_QUERY));
