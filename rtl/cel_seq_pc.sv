@@ -77,6 +77,6 @@ module cel_seq_pc
     else pc_q <= pc_d;
   end
 
-  `CEL_ASSERT(PcLoadOrAdvance, load_i |-> !$isunknown(load_digits_i))
+  `CEL_ASSERT(PcLoadKnown, load_i |-> !$isunknown(load_digits_i))
   `CEL_ASSERT_KNOWN(PcKnown, pc_q)
 endmodule

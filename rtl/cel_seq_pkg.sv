@@ -189,7 +189,6 @@ package cel_seq_pkg;
   // ---------------------------------------------------------------------------
   // CODED STATE
   // ---------------------------------------------------------------------------
-  localparam int unsigned PC_W = PC_LEVELS * D3_W;
   localparam int unsigned UADDR_W = 12;  // linear microcode address, every digit value reachable
 
   typedef enum logic [D3_W-1:0] {
