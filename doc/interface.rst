@@ -762,7 +762,9 @@ started write burst with zero strobes), discards a parked presign, clears
 working memory (e' store, seed tree, e, v) and, for a signing job, zeroizes
 the job's key slot. If signature bytes were already written, the engine
 overwrites them with zeros and reports zero output bytes. The ring keeps
-running.
+running. A SIGN or PRESIGN that ends with BUS_ERROR clears working memory and
+overwrites the signature bytes it wrote in the same way, but keeps its key
+slot.
 
 Every word of the seed tree, the Merkle tree and the e' store carries a
 written flag, and its check bits also cover the word's address. A clear

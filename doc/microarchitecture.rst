@@ -90,8 +90,9 @@ for four cycles, waits for ``wr_idle_i`` and the DMA to drain, clears working
 memory where the job held secrets, and returns the status. For KEYGEN, SIGN
 and PRESIGN the clean-up runs after a bus error too. For SIGN and PRESIGN it
 also zeroes the chall1 memory and result buffers (AR_CLEAR), zeroizes the
-job's slot, and, if the job issued any signature write, writes ``sig_bytes``
-zero bytes over the signature buffer with a zero-fill DMA write.
+job's slot unless the job ends with BUS_ERROR, and, if the job issued any
+signature write, writes ``sig_bytes`` zero bytes over the signature buffer
+with a zero-fill DMA write.
 
 VERIFY program
 ~~~~~~~~~~~~~~

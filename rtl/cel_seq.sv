@@ -415,7 +415,7 @@ module cel_seq
       COND_FIRST_ROUND:  condition = (loop_q == LOOP_FIRST);
       COND_TAIL_EMPTY:   condition = (LEN_W'(cursor_q) == cfg_i.sig_bytes);
       COND_VERIFY_AFTER: condition = job_q.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
-      COND_USE_PRESIGN:  condition = job_q.flags[JOB_FLAG_USE_PRESIGN];
+      COND_BUS_ERROR:    condition = (status_q == ST_BUS_ERROR);
       COND_PRESIGN:      condition = op_presign;
       COND_SIGNING:      condition = op_sign || op_presign;
       default:           condition = 1'b1;

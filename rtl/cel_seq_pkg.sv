@@ -68,7 +68,7 @@ package cel_seq_pkg;
     COND_FIRST_ROUND = 4'd9,
     COND_TAIL_EMPTY = 4'd10,  // the write cursor has reached sig_bytes
     COND_VERIFY_AFTER = 4'd11,  // flag verify after sign
-    COND_USE_PRESIGN = 4'd12,  // flag use presign
+    COND_BUS_ERROR = 4'd12,  // the job ends with BUS_ERROR
     COND_PRESIGN = 4'd13,  // the job is a PRESIGN
     COND_SIGNING = 4'd14,  // the job is a SIGN or PRESIGN
     COND_WRITTEN = 4'd15  // the job has issued a signature write

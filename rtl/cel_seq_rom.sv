@@ -50,7 +50,8 @@ module cel_seq_rom
   localparam int unsigned L_S_PARK = L_S_CLEAN + 6;
   localparam int unsigned L_S_VAS = L_S_PARK + 1;
   localparam int unsigned L_VAS_SEED = L_S_VAS + 3;
-  localparam int unsigned L_END = L_VAS_SEED + 6;
+  localparam int unsigned L_SLOT_CLEAN = L_VAS_SEED + 6;
+  localparam int unsigned L_END = L_SLOT_CLEAN + 3;
 
   if (L_KEYGEN != L_V_FINAL + 21) begin : g_keygen_entry
     $error("KEYGEN entry does not follow the VERIFY program");
@@ -372,7 +373,7 @@ module cel_seq_rom
       // clear working memory after FAULT or ABORTED
       L_CLEAN + 0: word_o = u_mat(MAT_CLEAR);
       L_CLEAN + 1: word_o = u_tree_sign(TR_CLEAR);
-      L_CLEAN + 2: word_o = u_jump(COND_SLOT_SECRET, 1'b0, L_K_CLEAN);
+      L_CLEAN + 2: word_o = u_jump(COND_SLOT_SECRET, 1'b0, L_SLOT_CLEAN);
       L_CLEAN + 3: word_o = u_jump(COND_FAULT, 1'b1, L_CLEAN + 5);
       L_CLEAN + 4: word_o = u_mat(MAT_TAG_CLEAR);
       L_CLEAN + 5: word_o = u_end(ST_FAULT);
@@ -792,6 +793,12 @@ module cel_seq_rom
       L_S_CLEAN + 3: word_o = u_write_zero(ADDR_SIG, VAL_SIG_BYTES);
       L_S_CLEAN + 4: word_o = u_wait(M_WRITE);
       L_S_CLEAN + 5: word_o = u_jump(COND_ALWAYS, 1'b0, L_CLEAN + 3);
+
+      // A KEYGEN zeroizes its half-built slot. A signing job zeroizes its slot
+      // after a fault or an abort but keeps it after a bus error.
+      L_SLOT_CLEAN + 0: word_o = u_jump(COND_SIGNING, 1'b1, L_K_CLEAN);
+      L_SLOT_CLEAN + 1: word_o = u_jump(COND_BUS_ERROR, 1'b0, L_S_CLEAN);
+      L_SLOT_CLEAN + 2: word_o = u_jump(COND_ALWAYS, 1'b0, L_K_CLEAN);
 
       // PRESIGN parks with everything up to dig_cmt in place
       L_S_PARK + 0: word_o = u_end(ST_OK);
