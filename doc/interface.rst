@@ -756,7 +756,10 @@ Faults and abort
 These faults abort the running job with FAULT and set the matching
 ALARM_CAUSE bit: a Keccak main-shadow mismatch, an SRAM double-bit error, an
 illegal sequencer state, an exhausted squeeze budget, a watchdog expiry and a
-parity error on a sequencer counter. An abort stops every unit, lets the DMA
+parity error on a sequencer counter. The DMA's read buffer is an SRAM
+like the others, so a double-bit error in a buffered read beat ends the job
+with FAULT (not BUS_ERROR), and its corrected single-bit errors count in
+SEC_COUNT. An abort stops every unit, lets the DMA
 drain (it accepts every outstanding R beat and B response and completes a
 started write burst with zero strobes), discards a parked presign, clears
 working memory (e' store, seed tree, e, v) and, for a signing job, zeroizes
@@ -796,6 +799,16 @@ and then 2 LB bytes for the salt. With CTRL.TEST_SEEDS set while the lifecycle
 is TEST, the test registers are used instead and the TRNG is not read. A job
 that waits for TRNG words waits for as long as they take; it never ends with
 FAULT for that, and an abort still ends it.
+
+The seed source is taken from CTRL.TEST_SEEDS in the first cycle of a job,
+which is the first cycle in which RUNNING shows the job. A CTRL write whose
+PREADY falls in that cycle or earlier applies to the job, and a later one
+applies from the next job. Every request of a job therefore uses one source,
+even one that waits for TRNG words while CTRL is written.
+
+The engine buffers TRNG words ahead of requests, also while no job runs. A
+reset discards the buffer, so the first job after a reset uses only words
+accepted after the reset. Every TRNG byte is passed on unchanged, at most once.
 
 Timing figures
 --------------

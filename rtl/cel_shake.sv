@@ -55,183 +55,173 @@ module cel_shake
     output bs_beat_t   keys_sqz_o,
     // status
     output logic       busy_o,
-    output logic       fault_o
+    // main and shadow state differ
+    output logic       fault_o,
+    // a parity check on a context, a buffer or the control failed
+    output logic       parity_fault_o
 );
 
   `include "cel_assert.svh"
 
   localparam int unsigned CONTEXTS = 3;
-  localparam int unsigned PERM_CYCLES = KECCAK_ROUNDS_TOTAL / KECCAK_ROUNDS;
-
-  typedef enum logic [2:0] {
-    PH_IDLE    = 3'd0,
-    PH_ABSORB  = 3'd1,
-    PH_TAIL    = 3'd2,  // domain value and first pad byte
-    PH_FINAL   = 3'd3,  // last block waits for the core
-    PH_SQUEEZE = 3'd4,
-    PH_SAVE    = 3'd5   // suspend into a context
-  } phase_e;
 
   // ---------------------------------------------------------------------------
   // DECLARATIONS
   // ---------------------------------------------------------------------------
-  phase_e                           phase_q;
-  phase_e                           phase_d;
-  shake_cmd_t                       cmd_q;
-  logic                             from_tree_q;
-  logic                             lockstep_q;
-  logic                             load_q;  // state takes zero or a context
-  logic                             resume_hit_q;
-  logic                             wipe_q;  // zero state and buffers
-  logic                             done_q;
-  logic                             done_tree_q;
-  logic                             fault_q;
+  sponge_phase_e                   phase_q;
+  shake_cmd_t                      cmd_q;
+  logic                            lockstep_q;
+  logic                            load_q;  // state takes zero or a context
+  logic                            resume_hit_q;
+  logic                            wipe_q;  // zero state and buffers
+  logic                            fault_q;
 
-  logic                             awake_q;
-  logic                             drop;  // abort: every input taken and dropped
-  logic                             accept;
-  shake_cmd_t                       cmd_new;
-  logic                             new_secret;
-  logic                             new_ctx_ok;
-  logic                             new_resume_hit;
-  logic                             finish;
+  logic                            awake_q;
+  logic                            drop;  // abort: every input taken and dropped
+  logic                            accept;
+  logic          [            1:0] new_ctx;
+  logic                            new_resume;
+  logic                            new_resume_hit;
 
-  logic         [      STATE_W-1:0] ctx_state_q                                   [CONTEXTS];
-  logic         [        POS_W-1:0] ctx_pos_q                                     [CONTEXTS];
-  logic         [     CONTEXTS-1:0] ctx_valid_q;
-  logic         [     CONTEXTS-1:0] ctx_rate256_q;
-  logic         [      STATE_W-1:0] ctx_state_sel;
-  logic         [        POS_W-1:0] ctx_pos_sel;
-  logic                             ctx_ok;
-  logic                             save;
-  logic         [      STATE_W-1:0] save_state;
+  logic          [    STATE_W-1:0] ctx_state_sel;
+  logic          [      POS_W-1:0] ctx_pos_sel;
+  logic                            ctx_rate256_sel;
+  logic                            ctx_error;
+  logic                            absorb_error;
+  logic                            squeeze_error;
+  logic                            save;
+  logic          [    STATE_W-1:0] save_state;
 
-  logic                             perm_q;
-  logic                             perm_d;
-  logic         [  ROUND_IDX_W-1:0] cycle_q;
-  logic                             perm_start;
-  logic                             core_load;
-  logic         [      STATE_W-1:0] core_load_state;
-  logic                             core_step;
-  logic         [   RATE_MAX_W-1:0] core_absorb;
-  logic         [      STATE_W-1:0] main_state;
-  logic         [      STATE_W-1:0] shadow_state;
-  logic                             shadow_enable;
-  logic                             mismatch;
+  logic                            perm_q;
+  logic          [ROUND_IDX_W-1:0] cycle_q;
+  logic                            perm_start;
+  logic                            core_load;
+  logic          [    STATE_W-1:0] core_load_state;
+  logic                            core_step;
+  logic          [ RATE_MAX_W-1:0] core_absorb;
+  logic          [    STATE_W-1:0] main_state;
+  logic          [    STATE_W-1:0] shadow_state;
+  logic                            shadow_enable;
+  logic                            mismatch;
 
-  logic                             src_valid;
-  bs_beat_t                         src_beat;
-  logic                             src_stream;
-  logic                             src_ready;
-  logic                             beat_fire;
-  logic                             tail_fire;
-  logic                             ff_fire;
-  logic                             can_write;
-  logic                             write;
-  logic         [             63:0] write_data;
-  logic         [              3:0] write_bytes;
-  logic         [             63:0] tail_word;
-  logic         [        POS_W-1:0] pos;
-  logic                             full;
-  logic                             full_next;
-  logic                             over_next;
-  logic         [   RATE_MAX_W-1:0] block;
-  logic                             take_block_q;
-  logic                             take_final_q;
-  logic                             take;
-  logic                             take_block_next;
-  logic                             take_final_next;
+  logic                            src_valid;
+  bs_beat_t                        src_beat;
+  logic                            src_stream;
+  logic                            src_ready;
+  logic                            beat_fire;
+  logic                            tail_fire;
+  logic                            ff_fire;
+  logic                            can_write;
+  logic                            write;
+  logic          [           63:0] write_data;
+  logic          [            3:0] write_bytes;
+  logic          [           63:0] tail_word;
+  logic          [      POS_W-1:0] pos;
+  logic                            full;
+  logic                            full_next;
+  logic                            over_next;
+  logic          [ RATE_MAX_W-1:0] block;
+  logic                            take_block_q;
+  logic                            take_final_q;
+  logic                            take;
 
-  logic         [SQUEEZE_LEN_W-1:0] squeeze_total;
-  logic         [SQUEEZE_LEN_W-1:0] squeeze_left_q;
-  logic         [SQUEEZE_LEN_W-1:0] rate_bytes;
-  logic                             squeeze_pending_q;
-  logic                             squeeze_more;
-  logic                             squeeze_start;
-  logic                             squeeze_load;
-  logic                             squeeze_can_load;
-  logic                             squeeze_take;
-  logic                             squeeze_finish;
-  logic                             squeeze_done;
-  logic                             out_empty;
-  logic                             no_output;
-  logic                             out_valid;
-  logic                             out_ready;
-  bs_beat_t                         out_beat;
-  squeeze_dst_e                     out_dst;
+  logic                            squeeze_start;
+  logic                            squeeze_load;
+  logic                            squeeze_can_load;
+  logic                            squeeze_take;
+  logic                            squeeze_finish;
+  logic                            squeeze_done;
+  logic                            out_empty;
+  logic                            out_valid;
+  logic                            out_ready;
+  bs_beat_t                        out_beat;
+  squeeze_dst_e                    out_dst;
 
   // ---------------------------------------------------------------------------
-  // COMMAND PORTS
+  // COMMANDS, PHASE AND SCHEDULE
   // ---------------------------------------------------------------------------
-  // Ports take nothing until the first clock edge after reset.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) awake_q <= 1'b0;
-    else awake_q <= 1'b1;
-  end
-
-  // A command waits until the previous output has left the queue, so done
-  // pulses stay in command order.
-  assign drop = awake_q && abort_i;
-  assign tree_cmd_ready_o = drop || (awake_q && phase_q == PH_IDLE && out_empty);
-  assign seq_cmd_ready_o = drop || (awake_q && phase_q == PH_IDLE && out_empty && !tree_cmd_valid_i);
-  assign accept = awake_q && !abort_i && (phase_q == PH_IDLE) && out_empty
-      && (tree_cmd_valid_i || seq_cmd_valid_i);
-  assign cmd_new = tree_cmd_valid_i ? tree_cmd_i : seq_cmd_i;
-
-  // seed_sk never enters the core without the shadow state
-  assign new_secret = cmd_new.secret || (cmd_new.src == ABS_KEY_SECRET);
-
-  assign seq_done_o = done_q && !done_tree_q && !abort_i;
-  assign tree_done_o = done_q && done_tree_q && !abort_i;
+  cel_shake_ctrl #(
+      .KECCAK_ROUNDS(KECCAK_ROUNDS),
+      .CONTEXTS     (CONTEXTS)
+  ) u_ctrl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .abort_i           (abort_i),
+      .seq_cmd_valid_i   (seq_cmd_valid_i),
+      .seq_cmd_ready_o   (seq_cmd_ready_o),
+      .seq_cmd_i         (seq_cmd_i),
+      .seq_done_o        (seq_done_o),
+      .tree_cmd_valid_i  (tree_cmd_valid_i),
+      .tree_cmd_ready_o  (tree_cmd_ready_o),
+      .tree_cmd_i        (tree_cmd_i),
+      .tree_done_o       (tree_done_o),
+      .awake_o           (awake_q),
+      .drop_o            (drop),
+      .accept_o          (accept),
+      .new_ctx_o         (new_ctx),
+      .new_resume_o      (new_resume),
+      .new_resume_hit_i  (new_resume_hit),
+      .new_rate256_i     (ctx_rate256_sel),
+      .phase_o           (phase_q),
+      .cmd_o             (cmd_q),
+      .lockstep_o        (lockstep_q),
+      .load_o            (load_q),
+      .resume_hit_o      (resume_hit_q),
+      .wipe_o            (wipe_q),
+      .beat_fire_i       (beat_fire),
+      .beat_last_i       (src_beat.last),
+      .tail_fire_i       (tail_fire),
+      .ff_fire_i         (ff_fire),
+      .full_i            (full),
+      .full_next_i       (full_next),
+      .over_next_i       (over_next),
+      .squeeze_can_load_i(squeeze_can_load),
+      .squeeze_finish_i  (squeeze_finish),
+      .squeeze_done_i    (squeeze_done),
+      .out_empty_i       (out_empty),
+      .perm_o            (perm_q),
+      .perm_start_o      (perm_start),
+      .cycle_o           (cycle_q),
+      .take_block_o      (take_block_q),
+      .take_final_o      (take_final_q),
+      .take_o            (take),
+      .save_o            (save),
+      .squeeze_start_o   (squeeze_start),
+      .squeeze_load_o    (squeeze_load),
+      .absorb_error_i    (absorb_error),
+      .squeeze_error_i   (squeeze_error),
+      .ctx_error_i       (ctx_error),
+      .parity_fault_o    (parity_fault_o)
+  );
 
   // ---------------------------------------------------------------------------
   // CONTEXTS
   // ---------------------------------------------------------------------------
-  assign new_ctx_ok = (32'(cmd_new.ctx) < CONTEXTS);
-  assign ctx_ok = (32'(cmd_q.ctx) < CONTEXTS);
-
-  always_comb begin
-    ctx_pos_sel = '0;
-    new_resume_hit = 1'b0;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (new_ctx_ok && cmd_new.ctx == 2'(c)) begin
-        ctx_pos_sel = ctx_pos_q[c];
-        new_resume_hit = cmd_new.resume && ctx_valid_q[c];
-      end
-    end
-  end
-
-  always_comb begin
-    ctx_state_sel = '0;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (cmd_q.ctx == 2'(c)) ctx_state_sel = ctx_state_q[c];
-    end
-  end
-
   // A suspended context keeps the partly filled block XORed into its state.
   assign save_state = main_state ^ STATE_W'(block);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_valid_q   <= '0;
-      ctx_rate256_q <= '0;
-    end else if (abort_i) begin
-      ctx_valid_q <= '0;
-    end else if (save && ctx_ok) begin
-      ctx_valid_q[cmd_q.ctx]   <= 1'b1;
-      ctx_rate256_q[cmd_q.ctx] <= cmd_q.shake256;
-    end
-  end
-
-  // Context contents are qualified by ctx_valid_q, so they carry no reset.
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (save && cmd_q.ctx == 2'(c)) begin
-        ctx_state_q[c] <= save_state;
-        ctx_pos_q[c]   <= pos;
-      end
-    end
-  end
+  cel_shake_ctx #(
+      .CONTEXTS(CONTEXTS)
+  ) u_ctx (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .abort_i         (abort_i),
+      .save_i          (save),
+      .save_ctx_i      (cmd_q.ctx),
+      .save_state_i    (save_state),
+      .save_pos_i      (pos),
+      .save_rate256_i  (cmd_q.shake256),
+      .new_ctx_i       (new_ctx),
+      .new_resume_i    (new_resume),
+      .new_resume_hit_o(new_resume_hit),
+      .new_pos_o       (ctx_pos_sel),
+      .new_rate256_o   (ctx_rate256_sel),
+      .load_ctx_i      (cmd_q.ctx),
+      .load_state_o    (ctx_state_sel),
+      .load_check_i    (load_q && resume_hit_q),
+      .check_i         (awake_q),
+      .error_o         (ctx_error)
+  );
 
   // ---------------------------------------------------------------------------
   // ABSORB SOURCES
@@ -303,69 +293,10 @@ module cel_shake
       .full_o       (full),
       .full_next_o  (full_next),
       .over_next_o  (over_next),
-      .block_o      (block)
+      .block_o      (block),
+      .check_i      (awake_q),
+      .error_o      (absorb_error)
   );
-
-  // ---------------------------------------------------------------------------
-  // BLOCK SCHEDULE
-  // ---------------------------------------------------------------------------
-  // A block is taken in the cycle after the buffer and core are seen ready
-  // from their next values. The decision is registered because it gates the
-  // absorb XOR of both cores, far too wide a fan-out to follow a source valid
-  // in the same cycle. In PH_FINAL a block that ends exactly on the rate is
-  // the padded last block; only bytes past the rate need a plain block first.
-  // The cycle after an accept never takes a block, and the next values seen
-  // at the accept still count against the old command's rate.
-  assign take_block_next = !abort_i && !finish && !accept && !perm_d && full_next
-      && (phase_d inside {PH_ABSORB, PH_TAIL, PH_FINAL, PH_SAVE})
-      && !(phase_d == PH_FINAL && !over_next);
-  assign take_final_next = !abort_i && !finish && !accept && !perm_d && (phase_d == PH_FINAL) && !over_next;
-  assign take = take_block_q || take_final_q;
-  assign save = !perm_q && !load_q && (phase_q == PH_SAVE) && !full;
-
-  assign rate_bytes = cmd_q.shake256 ? SQUEEZE_LEN_W'(RATE256_BYTES) : SQUEEZE_LEN_W'(RATE128_BYTES);
-  assign squeeze_total = SQUEEZE_LEN_W'(cmd_q.len0) + SQUEEZE_LEN_W'(cmd_q.len1);
-  assign no_output = (squeeze_total == '0);
-  assign squeeze_start = take_final_q && !no_output;
-  assign squeeze_load = (phase_q == PH_SQUEEZE) && !perm_q && squeeze_pending_q && squeeze_can_load;
-  assign squeeze_more = (squeeze_left_q > rate_bytes);
-
-  assign perm_start = take_block_q || squeeze_start || (squeeze_load && squeeze_more);
-  assign finish = save || (take_final_q && no_output) || squeeze_finish;
-
-  always_comb begin
-    perm_d = perm_q && (cycle_q != ROUND_IDX_W'(PERM_CYCLES - 1));
-    if (perm_start) perm_d = 1'b1;
-    if (abort_i) perm_d = 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      perm_q            <= 1'b0;
-      cycle_q           <= '0;
-      take_block_q      <= 1'b0;
-      take_final_q      <= 1'b0;
-      squeeze_pending_q <= 1'b0;
-      squeeze_left_q    <= '0;
-    end else begin
-      perm_q       <= perm_d;
-      take_block_q <= take_block_next;
-      take_final_q <= take_final_next;
-      if (abort_i || !perm_d) cycle_q <= '0;
-      else cycle_q <= cycle_q + 1'b1;
-
-      if (abort_i) begin
-        squeeze_pending_q <= 1'b0;
-        squeeze_left_q    <= '0;
-      end else if (squeeze_start) begin
-        squeeze_pending_q <= 1'b1;
-        squeeze_left_q    <= squeeze_total;
-      end else if (squeeze_load) begin
-        squeeze_pending_q <= squeeze_more;
-        squeeze_left_q    <= squeeze_more ? squeeze_left_q - rate_bytes : '0;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // MAIN AND SHADOW CORES
@@ -449,7 +380,9 @@ module cel_shake
       .out_o      (out_beat),
       .out_dst_o  (out_dst),
       .done_o     (squeeze_done),
-      .empty_o    (out_empty)
+      .empty_o    (out_empty),
+      .check_i    (awake_q),
+      .error_o    (squeeze_error)
   );
 
   always_comb begin
@@ -476,64 +409,6 @@ module cel_shake
   assign keys_sqz_o = (out_dst == SQZ_KEYS) ? out_beat : '0;
 
   // ---------------------------------------------------------------------------
-  // PHASE
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    phase_d = phase_q;
-    unique case (phase_q)
-      PH_IDLE: begin
-        if (accept) begin
-          if (cmd_new.src != ABS_NONE) phase_d = PH_ABSORB;
-          else if (cmd_new.suspend) phase_d = PH_SAVE;
-          else phase_d = PH_TAIL;
-        end
-      end
-      PH_ABSORB: begin
-        if (ff_fire) phase_d = PH_FINAL;
-        else if (beat_fire && src_beat.last) phase_d = cmd_q.suspend ? PH_SAVE : PH_TAIL;
-      end
-      PH_TAIL: if (tail_fire) phase_d = PH_FINAL;
-      PH_FINAL: if (take_final_q) phase_d = no_output ? PH_IDLE : PH_SQUEEZE;
-      PH_SQUEEZE: if (squeeze_finish) phase_d = PH_IDLE;
-      PH_SAVE: if (save) phase_d = PH_IDLE;
-      default: phase_d = PH_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q      <= PH_IDLE;
-      cmd_q        <= '0;
-      from_tree_q  <= 1'b0;
-      lockstep_q   <= 1'b0;
-      load_q       <= 1'b0;
-      resume_hit_q <= 1'b0;
-      wipe_q       <= 1'b1;
-      done_q       <= 1'b0;
-      done_tree_q  <= 1'b0;
-    end else begin
-      wipe_q      <= abort_i || finish;
-      load_q      <= accept;
-      done_q      <= !abort_i && (save || (take_final_q && no_output) || squeeze_done);
-      done_tree_q <= from_tree_q;
-      if (abort_i) begin
-        phase_q    <= PH_IDLE;
-        lockstep_q <= 1'b0;
-      end else begin
-        phase_q <= phase_d;
-        if (accept) begin
-          cmd_q        <= cmd_new;
-          from_tree_q  <= tree_cmd_valid_i;
-          lockstep_q   <= new_secret;
-          resume_hit_q <= new_resume_hit;
-        end else if (finish) begin
-          lockstep_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // BUSY
   // ---------------------------------------------------------------------------
   assign busy_o = core_step || write || ff_fire || take || squeeze_load || squeeze_take || save
@@ -542,23 +417,7 @@ module cel_shake
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  logic done_owed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) done_owed_q <= 1'b0;
-    else if (abort_i) done_owed_q <= 1'b0;
-    else if (accept) done_owed_q <= 1'b1;
-    else if (done_q) done_owed_q <= 1'b0;
-  end
-
-  `CEL_ASSERT_DIS(DoneOncePerCommand, done_q |-> done_owed_q, abort_i)
-  `CEL_ASSERT_DIS(AcceptAfterDone, accept |-> (!done_owed_q || done_q), abort_i)
-  `CEL_ASSERT(DoneExclusive, !(seq_done_o && tree_done_o))
-
   // handshakes
-  `CEL_ASSERT_HANDSHAKE(SeqCmdHold, seq_cmd_valid_i, seq_cmd_ready_o, seq_cmd_i, abort_i)
-  `CEL_ASSERT_HANDSHAKE(TreeCmdHold, tree_cmd_valid_i, tree_cmd_ready_o, tree_cmd_i, abort_i)
   `CEL_ASSERT_HANDSHAKE(DmaInHold, dma_valid_i, dma_ready_o, dma_i, abort_i)
   `CEL_ASSERT_HANDSHAKE(PackInHold, pack_valid_i, pack_ready_o, pack_i, abort_i)
   `CEL_ASSERT_HANDSHAKE(TreeInHold, tree_valid_i, tree_ready_o, tree_i, abort_i)
@@ -595,44 +454,19 @@ module cel_shake
       key_public_valid_i |-> (key_public_i.nbytes inside {[4'd1 : 4'd8]}) && (key_public_i.nbytes == 4'd8 || key_public_i.last),
       abort_i)
 
-  // commands
-  `CEL_ASSERT(CmdContextRange, (accept && (cmd_new.resume || cmd_new.suspend)) |-> new_ctx_ok)
-  `CEL_ASSERT(CmdFastForwardFresh,
-              (accept && cmd_new.src == ABS_TREE_FF) |-> !cmd_new.resume && !cmd_new.suspend)
-  `CEL_ASSERT(CmdSourceKnown, accept |-> (cmd_new.src inside {[ABS_NONE : ABS_KEY_PUBLIC]}))
-  `CEL_ASSERT(
-      CmdNoneHasNoBytes,
-      accept |-> (cmd_new.dst0 != SQZ_NONE || cmd_new.len0 == '0) && (cmd_new.dst1 != SQZ_NONE || cmd_new.len1 == '0))
-  `CEL_ASSERT(
-      CmdDstKnown,
-      accept |-> (cmd_new.dst0 inside {[SQZ_NONE : SQZ_DISCARD]}) && (cmd_new.dst1 inside {[SQZ_NONE : SQZ_DISCARD]}))
-  `CEL_ASSERT(CmdResumeRate,
-              (accept && new_resume_hit) |-> (ctx_rate256_q[cmd_new.ctx] == cmd_new.shake256))
   `CEL_ASSERT_DIS(FastForwardLength,
                   ff_fire |-> (tree_ff_i.nbytes != '0) && (32'(tree_ff_i.nbytes) <= FF_W / 8),
                   abort_i)
 
   // invariants
-  `CEL_ASSERT(PhaseLegal,
-              phase_q inside {PH_IDLE, PH_ABSORB, PH_TAIL, PH_FINAL, PH_SQUEEZE, PH_SAVE})
-  `CEL_ASSERT(PermCycleRange, perm_q |-> (32'(cycle_q) < PERM_CYCLES))
-  `CEL_ASSERT_DIS(PermStartsAtZero, perm_start |-> !perm_q && (cycle_q == '0), abort_i)
-  `CEL_ASSERT_DIS(TakeOnlyOnce, !(take_block_q && take_final_q), abort_i)
-  `CEL_ASSERT_DIS(TakeSeesFullBlock, take_block_q |-> full && !perm_q, abort_i)
-  `CEL_ASSERT_DIS(TakeSeesLastBlock, take_final_q |-> (phase_q == PH_FINAL) && !perm_q, abort_i)
-  `CEL_ASSERT_DIS(LoadAfterWipe, !(load_q && wipe_q), abort_i)
-  `CEL_ASSERT_DIS(SqueezeLeftWhileLoading, squeeze_load |-> (squeeze_left_q != '0), abort_i)
-  `CEL_ASSERT(IdleQuiet, (phase_q == PH_IDLE) |-> !perm_q && !take)
   `CEL_ASSERT(
       AbortQuiet,
       abort_i |-> !fifo_p_valid_o && !fifo_z_valid_o && !fifo_c_valid_o && !tree_sqz_valid_o && !keys_sqz_valid_o)
   `CEL_ASSERT_KNOWN(BusyKnown, busy_o)
-  `CEL_ASSERT_KNOWN(FaultKnown, fault_o)
-  `CEL_ASSERT_KNOWN(DoneKnown, {seq_done_o, tree_done_o})
+  `CEL_ASSERT_KNOWN(FaultKnown, {fault_o, parity_fault_o})
   `CEL_ASSERT_KNOWN(OutValidKnown, {fifo_p_valid_o, fifo_z_valid_o, fifo_c_valid_o,
                                     tree_sqz_valid_o, keys_sqz_valid_o})
   `CEL_ASSERT_KNOWN(InReadyKnown, {seq_cmd_ready_o, tree_cmd_ready_o, dma_ready_o, pack_ready_o,
                                    tree_ready_o, tree_ff_ready_o, key_secret_ready_o,
                                    key_public_ready_o})
-`endif
 endmodule

@@ -319,6 +319,7 @@ module cel_top
   // ---------------------------------------------------------------------------
   logic                                                                shake_busy;
   logic                                                                shake_fault;
+  logic                                                                shake_parity_fault;
   logic                                                                sample_fault;
   logic                                                                arith_fault;
   logic                                                                mat_fault;
@@ -332,6 +333,8 @@ module cel_top
   logic                                                                mat_sec;
   logic                                                                tree_sec;
   logic                                                                keys_sec;
+  logic                                                                dma_sec;
+  logic                                                                dma_fault;
   logic                                                                sweep_done;
 
   // no descriptor is fetched before every memory has been swept
@@ -341,8 +344,8 @@ module cel_top
     unit_fault = '0;
     unit_fault.keccak_mismatch = shake_fault;
     unit_fault.budget = sample_fault;
-    unit_fault.sram_ded = arith_fault | mat_fault | keys_fault;
-    unit_fault.parity = tree_fault;  // reference-tree parity
+    unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault;
+    unit_fault.parity = tree_fault | shake_parity_fault;  // reference-tree and sponge parity
   end
 
   // a request or a unit waiting for random bytes
@@ -421,7 +424,7 @@ module cel_top
       .fault_i(seq_fault),
       .fault_valid_i(seq_fault_valid),
       .shake_busy_i(shake_busy),
-      .sec_i(arith_sec | mat_sec | tree_sec | keys_sec),
+      .sec_i({dma_sec, keys_sec, tree_sec, mat_sec, arith_sec}),
       .lc_change_o(lc_change),
       .zeroize_all_o(zeroize_all),
       .quiesce_o(quiesce),
@@ -522,6 +525,8 @@ module cel_top
       .wr_error_o      (wr_error),
       .wr_idle_o       (wr_idle),
       .bus_error_o     (dma_bus_error),
+      .sec_o           (dma_sec),
+      .fault_o         (dma_fault),
       .idle_o          (dma_idle),
       .bus_wait_o      (dma_bus_wait),
       .m_axi_awid_o    (m_axi_awid_o),
@@ -731,7 +736,8 @@ module cel_top
       .keys_sqz_ready_i  (keys_sqz_ready),
       .keys_sqz_o        (keys_sqz),
       .busy_o            (shake_busy),
-      .fault_o           (shake_fault)
+      .fault_o           (shake_fault),
+      .parity_fault_o    (shake_parity_fault)
   );
 
   cel_sample u_sample (
