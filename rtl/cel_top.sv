@@ -332,6 +332,7 @@ module cel_top
   logic                                                                arith_sec;
   logic                                                                mat_sec;
   logic                                                                tree_sec;
+  logic                                                                tree_ded;
   logic                                                                keys_sec;
   logic                                                                dma_sec;
   logic                                                                dma_fault;
@@ -344,7 +345,7 @@ module cel_top
     unit_fault = '0;
     unit_fault.keccak_mismatch = shake_fault;
     unit_fault.budget = sample_fault;
-    unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault;
+    unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault | tree_ded;
     unit_fault.parity = tree_fault | shake_parity_fault;  // reference-tree and sponge parity
   end
 
@@ -919,6 +920,7 @@ module cel_top
       .salt_sign_o      (salt_sign),
       .sweep_done_o     (tree_sweep_done),
       .fault_o          (tree_fault),
+      .ded_o            (tree_ded),
       .sec_o            (tree_sec)
   );
 

@@ -45,6 +45,7 @@ module cel_tree
     output logic       [DIGEST_W-1:0] salt_sign_o,
     output logic                      sweep_done_o,
     output logic                      fault_o,
+    output logic                      ded_o,
     output logic                      sec_o
 );
   `include "cel_assert.svh"
@@ -232,6 +233,7 @@ module cel_tree
       .salt_o           (salt_sign_o),
       .sweep_done_o     (sweep_done_o),
       .fault_o          (sign_fault),
+      .ded_o            (ded_o),
       .sec_o            (sec_o)
   );
 

@@ -40,6 +40,7 @@ module cel_tree_sign
     output logic       [DIGEST_W-1:0] salt_o,
     output logic                      sweep_done_o,
     output logic                      fault_o,
+    output logic                      ded_o,              // a tree memory read failed its check
     output logic                      sec_o
 );
   `include "cel_assert.svh"
@@ -91,6 +92,7 @@ module cel_tree_sign
   logic [NODE_IDX_W-1:0] node_addr_q;
   logic equal_q;
   logic fault_q;
+  logic mem_fault_q;
   logic commit_q;
   logic build_start_q;
 
@@ -305,6 +307,7 @@ module cel_tree_sign
   assign sweep_done_o = seed_swept && merkle_swept;
   assign sec_o = seed_sec || merkle_sec;
   assign fault_o = fault_q || ref_fault;
+  assign ded_o = mem_fault_q;
 
   // STREAM HANDSHAKES
   logic receiving;
@@ -396,7 +399,8 @@ module cel_tree_sign
   assign hidden_bad = (state_q == S_WALK) && ref_query_done && (cmd_q.op == TR_COVER_QUERY) &&
       cmd_q.hidden && ref_revealed;
   assign release_bad = (state_q == S_HOLD) &&
-      (seed_fault || merkle_fault || fault_q || ref_fault || (!read_merkle_q && !ref_probe));
+      (seed_fault || merkle_fault || mem_fault_q || fault_q || ref_fault ||
+       (!read_merkle_q && !ref_probe));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -557,13 +561,25 @@ module cel_tree_sign
   end
 
   // FAULTS
-  // Memory faults, illegal commands and a refused secret emit stay until
-  // the next TR_CLEAR.
+  // Both flags stay until the next TR_CLEAR: memory check failures on ded_o,
+  // illegal commands, a refused secret emit or release and a revealed round
+  // taken as hidden on fault_o.
+  logic mem_fault;
+
+  assign mem_fault = seed_fault || merkle_fault;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fault_q <= 1'b0;
-    else if (side_clear) fault_q <= 1'b0;
-    else if (seed_fault || merkle_fault || illegal_op || refused || release_bad || hidden_bad) begin
-      fault_q <= 1'b1;
+    if (!rst_ni) begin
+      fault_q     <= 1'b0;
+      mem_fault_q <= 1'b0;
+    end else if (side_clear) begin
+      fault_q     <= 1'b0;
+      mem_fault_q <= 1'b0;
+    end else begin
+      if (mem_fault) mem_fault_q <= 1'b1;
+      if (illegal_op || refused || (release_bad && !mem_fault && !mem_fault_q) || hidden_bad) begin
+        fault_q <= 1'b1;
+      end
     end
   end
 

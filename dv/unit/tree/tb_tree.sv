@@ -102,6 +102,11 @@ module tb;
   logic [DIGEST_W-1:0] salt_sign;
   logic sweep_done;
   logic fault;
+  logic tree_fault;
+  logic tree_ded;
+
+  // any fault of the unit, whichever alarm cause it maps to
+  assign fault = tree_fault || tree_ded;
   logic sec;
 
   cel_tree dut (
@@ -140,7 +145,8 @@ module tb;
       .salt_verify_o    (salt_verify),
       .salt_sign_o      (salt_sign),
       .sweep_done_o     (sweep_done),
-      .fault_o          (fault),
+      .fault_o          (tree_fault),
+      .ded_o            (tree_ded),
       .sec_o            (sec)
   );
 

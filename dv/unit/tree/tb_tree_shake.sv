@@ -56,6 +56,11 @@ module tb_shake;
   logic [DIGEST_W-1:0] salt_sign;
   logic sweep_done;
   logic fault;
+  logic tree_fault;
+  logic tree_ded;
+
+  // any fault of the unit, whichever alarm cause it maps to
+  assign fault = tree_fault || tree_ded;
   logic sec;
 
   // The tree's sponge-side streams go to the SHAKE core while a build runs
@@ -111,7 +116,8 @@ module tb_shake;
       .salt_verify_o    (),
       .salt_sign_o      (salt_sign),
       .sweep_done_o     (sweep_done),
-      .fault_o          (fault),
+      .fault_o          (tree_fault),
+      .ded_o            (tree_ded),
       .sec_o            (sec)
   );
 
