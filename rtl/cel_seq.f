@@ -6,7 +6,6 @@ ${CEL_ROOT}/rtl/cel_seq_rom.sv
 ${CEL_ROOT}/rtl/cel_seq_pc.sv
 ${CEL_ROOT}/rtl/cel_seq_presign.sv
 ${CEL_ROOT}/rtl/cel_seq_result.sv
-${CEL_ROOT}/rtl/cel_seq_job.sv
 ${CEL_ROOT}/rtl/cel_seq_cmd_reg.sv
 ${CEL_ROOT}/rtl/cel_seq_board.sv
 ${CEL_ROOT}/rtl/cel_seq_check.sv

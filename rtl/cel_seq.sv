@@ -352,22 +352,51 @@ module cel_seq
       .set_o         (presign_set_o)
   );
 
-  logic job_parity_error;
-  logic const_parity_error;
+  job_const_t const_d;
+  logic       job_parity_q;
+  logic       const_parity_q;
+  logic       job_parity_error;
+  logic       const_parity_error;
 
-  cel_seq_job u_job (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .load_i              ((state_q == JOB_IDLE) && job_valid_i),
-      .job_i               (job_i),
-      .start_i             (in_start),
-      .start_end_i         (in_start && (start_count_q == 2'd2)),
-      .cfg_i               (cfg_i),
-      .job_o               (job_q),
-      .const_o             (const_q),
-      .job_parity_error_o  (job_parity_error),
-      .const_parity_error_o(const_parity_error)
-  );
+  always_comb begin
+    logic [8:0] lambda_bytes;
+    lambda_bytes = 9'(cfg_i.lambda_bytes);
+    const_d.lb2 = 8'(lambda_bytes << 1);
+    const_d.lb3 = 8'(lambda_bytes + (lambda_bytes << 1));
+    const_d.lb6 = 9'((lambda_bytes + (lambda_bytes << 1)) << 1);
+    const_d.v_elems = 15'(cfg_i.desc.k) * 15'(cfg_i.n_minus_k);
+    const_d.w_elems = 15'(cfg_i.desc.m) * 15'(cfg_i.n_minus_m);
+    const_d.ds_round_base = DS_W'({cfg_i.desc.t, 1'b0}) - 1'b1;
+    const_d.ds_c3t = DS_W'({cfg_i.desc.t, 1'b0}) + DS_W'(cfg_i.desc.t);
+    const_d.round_before_last = ROUND_W'(cfg_i.desc.t - 2'd2);
+    const_d.sig_body_addr = job_q.sig_addr + AXI_ADDR_W'(const_d.lb6);
+    // VERIFY starts only when sig_len equals sig_bytes, and verify after sign
+    // reads back exactly sig_bytes
+    const_d.sig_body_len = cfg_i.sig_bytes - LEN_W'(const_d.lb6);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q          <= '0;
+      job_parity_q   <= 1'b0;
+      const_q        <= '0;
+      const_parity_q <= 1'b0;
+    end else begin
+      if (state_q == JOB_IDLE && job_valid_i) begin
+        job_q        <= job_i;
+        job_parity_q <= ^job_i;
+      end
+      // The parity is taken from const_q one cycle behind it. The start lasts
+      // three cycles on steady inputs, so both settle before the first check.
+      if (in_start) begin
+        const_q        <= const_d;
+        const_parity_q <= ^const_q;
+      end
+    end
+  end
+
+  assign job_parity_error   = (^job_q) != job_parity_q;
+  assign const_parity_error = (^const_q) != const_parity_q;
 
   // query results
   logic result_tag_hit;
@@ -416,6 +445,8 @@ module cel_seq
       COND_TAIL_EMPTY:   condition = (LEN_W'(cursor_q) == cfg_i.sig_bytes);
       COND_VERIFY_AFTER: condition = job_q.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
       COND_BUS_ERROR:    condition = (status_q == ST_BUS_ERROR);
+      COND_USE_PRESIGN:  condition = job_q.flags[JOB_FLAG_USE_PRESIGN];
+      COND_JOB_BAD:      condition = job_parity_error;
       COND_PRESIGN:      condition = op_presign;
       COND_SIGNING:      condition = op_sign || op_presign;
       default:           condition = 1'b1;
@@ -444,10 +475,10 @@ module cel_seq
                        (held && status_illegal) || result_illegal;
   assign own_parity = board_parity_error || cmd_parity_error ||
                       ((in_start || executing) && presign_parity_error) ||
-                      (executing && ((^round_q) != round_parity_q)) ||
-                      (executing && ((^cursor_q) != cursor_parity_q)) ||
-                      ((in_start || executing) && job_parity_error) ||
-                      (executing && const_parity_error);
+                      (in_run && ((^round_q) != round_parity_q)) ||
+                      (in_run && ((^cursor_q) != cursor_parity_q)) ||
+                      ((in_start || in_run) && job_parity_error) ||
+                      (in_run && const_parity_error);
   assign own_watchdog = executing && (watchdog_q == '1);
   assign own_fault = own_illegal || own_parity || own_watchdog;
   assign any_fault = own_fault || (unit_fault_i != '0);
@@ -642,8 +673,9 @@ module cel_seq
     end else begin
       state_q <= state_d;
       loop_q  <= loop_d;
-      // restarted for every job, so an upset does not outlive its job
-      if (state_q == JOB_IDLE) begin
+      // Restarted for every job, so an upset does not outlive its job, and
+      // for the clean-up, which an upset counter must not stop.
+      if ((state_q == JOB_IDLE) || ((state_d == JOB_CLEAN) && !in_clean)) begin
         round_q <= '0;
         round_parity_q <= 1'b0;
         cursor_q <= '0;
@@ -721,6 +753,7 @@ module cel_seq
   end
 
   `CEL_ASSERT(SeqOneJobAtATime, jobs_open_q <= 2'd1)
+  `CEL_ASSERT(SeqConstSteady, (in_start && start_count_q == 2'd2) |-> (const_d == const_q))
   `CEL_ASSERT(SeqOneResultPerJob, (result_valid_o && result_ready_i) |-> (jobs_open_q == 2'd1))
   `CEL_ASSERT(SeqAcceptOnlyIdle, (job_valid_i && job_ready_o) |-> (jobs_open_q == 2'd0))
   `CEL_ASSERT(SeqAbortFourCycles, $rose(unit_abort_o) |-> unit_abort_o [* 4])

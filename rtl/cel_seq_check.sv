@@ -82,7 +82,6 @@ module cel_seq_check
 
   always_comb begin
     if (op_keygen) entry_o = pc_digits(ENTRY_KEYGEN);
-    else if (use_presign) entry_o = pc_digits(ENTRY_SIGN_RESUME);
     else if (op_sign || op_presign) entry_o = pc_digits(ENTRY_SIGN);
     else if (op_verify) entry_o = pc_digits(ENTRY_VERIFY);
     else if (op_import) entry_o = pc_digits(ENTRY_IMPORT);

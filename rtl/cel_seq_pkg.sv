@@ -55,23 +55,25 @@ package cel_seq_pkg;
     UOP_TRAP = 3'd7  // unused address, an illegal state
   } uop_e;
 
-  typedef enum logic [3:0] {
-    COND_ALWAYS = 4'd0,
-    COND_TAG_HIT = 4'd1,  // last MAT_TAG_CHECK
-    COND_REVEALED = 4'd2,  // chall2[round]
-    COND_EQUAL = 4'd3,  // last TR_COVER_QUERY or TR_COMPARE
-    COND_INVALID = 4'd4,  // last PK_PARSE_END
-    COND_VARIANT_G = 4'd5,
-    COND_MSG_EMPTY = 4'd6,
-    COND_FAULT = 4'd7,  // the job ends with FAULT
-    COND_SLOT_SECRET = 4'd8,  // KEYGEN, SIGN or PRESIGN: the job holds the slot's secret
-    COND_FIRST_ROUND = 4'd9,
-    COND_TAIL_EMPTY = 4'd10,  // the write cursor has reached sig_bytes
-    COND_VERIFY_AFTER = 4'd11,  // flag verify after sign
-    COND_BUS_ERROR = 4'd12,  // the job ends with BUS_ERROR
-    COND_PRESIGN = 4'd13,  // the job is a PRESIGN
-    COND_SIGNING = 4'd14,  // the job is a SIGN or PRESIGN
-    COND_WRITTEN = 4'd15  // the job has issued a signature write
+  typedef enum logic [4:0] {
+    COND_ALWAYS = 5'd0,
+    COND_TAG_HIT = 5'd1,  // last MAT_TAG_CHECK
+    COND_REVEALED = 5'd2,  // chall2[round]
+    COND_EQUAL = 5'd3,  // last TR_COVER_QUERY or TR_COMPARE
+    COND_INVALID = 5'd4,  // last PK_PARSE_END
+    COND_VARIANT_G = 5'd5,
+    COND_MSG_EMPTY = 5'd6,
+    COND_FAULT = 5'd7,  // the job ends with FAULT
+    COND_SLOT_SECRET = 5'd8,  // KEYGEN, SIGN or PRESIGN: the job holds the slot's secret
+    COND_FIRST_ROUND = 5'd9,
+    COND_TAIL_EMPTY = 5'd10,  // the write cursor has reached sig_bytes
+    COND_VERIFY_AFTER = 5'd11,  // flag verify after sign
+    COND_BUS_ERROR = 5'd12,  // the job ends with BUS_ERROR
+    COND_PRESIGN = 5'd13,  // the job is a PRESIGN
+    COND_SIGNING = 5'd14,  // the job is a SIGN or PRESIGN
+    COND_WRITTEN = 5'd15,  // the job has issued a signature write
+    COND_USE_PRESIGN = 5'd16,  // flag use presign
+    COND_JOB_BAD = 5'd17  // the job register fails its parity check
   } cond_e;
 
   // lengths, counts and budgets taken from the set and the job
@@ -214,7 +216,6 @@ package cel_seq_pkg;
   localparam int unsigned ENTRY_VERIFY = 20;
   localparam int unsigned ENTRY_KEYGEN = 123;
   localparam int unsigned ENTRY_SIGN = 163;
-  localparam int unsigned ENTRY_SIGN_RESUME = 224;  // message digest, after a parked presign
 
   typedef logic [PC_LEVELS*PC_DIGIT_W-1:0] pc_digits_t;
 

@@ -31,7 +31,7 @@ module cel_seq_rom
   localparam int unsigned L_S_EXPAND_V = L_SIGN + 13;
   localparam int unsigned L_S_TAG = L_S_EXPAND_V + 4;
   localparam int unsigned L_S_SECRET = L_S_TAG + 2;
-  localparam int unsigned L_S_ROUND = L_S_SECRET + 15;
+  localparam int unsigned L_S_ROUND = L_S_SECRET + 16;
   localparam int unsigned L_S_LAST = L_S_ROUND + 16;
   localparam int unsigned L_S_MSG = L_S_LAST + 11;
   localparam int unsigned L_S_EMPTY = L_S_MSG + 5;
@@ -51,7 +51,7 @@ module cel_seq_rom
   localparam int unsigned L_S_VAS = L_S_PARK + 1;
   localparam int unsigned L_VAS_SEED = L_S_VAS + 3;
   localparam int unsigned L_SLOT_CLEAN = L_VAS_SEED + 6;
-  localparam int unsigned L_END = L_SLOT_CLEAN + 3;
+  localparam int unsigned L_END = L_SLOT_CLEAN + 4;
 
   if (L_KEYGEN != L_V_FINAL + 21) begin : g_keygen_entry
     $error("KEYGEN entry does not follow the VERIFY program");
@@ -61,9 +61,6 @@ module cel_seq_rom
     $error("SIGN entry does not follow the KEYGEN program");
   end
 
-  if (L_S_MSG != ENTRY_SIGN_RESUME) begin : g_resume_entry
-    $error("SIGN with a parked presign does not resume at the message digest");
-  end
 
   if (L_END > PC_DIGITS * PC_DIGITS * PC_DIGITS) begin : g_rom_size
     $error("microcode does not fit the program counter");
@@ -599,26 +596,30 @@ module cel_seq_rom
       L_S_TAG + 0: word_o = u_wait(M_MAT | M_SAMPLE | M_SHAKE | M_KEYS);
       L_S_TAG + 1: word_o = u_mat(MAT_TAG_SET);
 
+      // a SIGN from a parked presign goes on at the message digest, with the
+      // matrices of its own key in the bank
+      L_S_SECRET + 0: word_o = u_jump(COND_USE_PRESIGN, 1'b0, L_S_MSG);
+
       // seed_e, then e into cel_mat; the syndrome is dropped
-      L_S_SECRET + 0: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_SEED_E);
-      L_S_SECRET + 1: word_o = u_key(KEY_READ_SK);
-      L_S_SECRET + 2:
+      L_S_SECRET + 1: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_SEED_E);
+      L_S_SECRET + 2: word_o = u_key(KEY_READ_SK);
+      L_S_SECRET + 3:
       word_o = u_shake_secret(ABS_KEY_SECRET, DSEL_C3T_P1, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
-      L_S_SECRET + 3: word_o = u_wait(M_KEYS | M_SHAKE | M_TREE | M_MAT);
-      L_S_SECRET + 4: word_o = u_arith(AR_KEYGEN_SYN);
-      L_S_SECRET + 5: word_o = u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_E);
-      L_S_SECRET + 6:
+      L_S_SECRET + 4: word_o = u_wait(M_KEYS | M_SHAKE | M_TREE | M_MAT);
+      L_S_SECRET + 5: word_o = u_arith(AR_KEYGEN_SYN);
+      L_S_SECRET + 6: word_o = u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_E);
+      L_S_SECRET + 7:
       word_o = u_shake_secret(ABS_TREE, DSEL_C3T_P3, SQZ_FIFO_Z, VAL_BUDGET_E, SQZ_NONE, VAL_ZERO);
-      L_S_SECRET + 7: word_o = u_tree_sign_reg(TR_EMIT, TREG_SEED_E);
+      L_S_SECRET + 8: word_o = u_tree_sign_reg(TR_EMIT, TREG_SEED_E);
 
       // root seed and salt, seed tree
-      L_S_SECRET + 8:  word_o = u_tree_sign_reg(TR_LOAD, TREG_SEED);
-      L_S_SECRET + 9:  word_o = u_rng(RNG_SEED, RNG_TO_TREE, VAL_LB);
-      L_S_SECRET + 10: word_o = u_tree_sign_reg(TR_LOAD, TREG_SALT);
-      L_S_SECRET + 11: word_o = u_rng(RNG_SALT, RNG_TO_TREE, VAL_LB2);
-      L_S_SECRET + 12: word_o = u_wait(M_ALL & ~M_DMA);
-      L_S_SECRET + 13: word_o = u_tree_sign(TR_SEED_LEAVES);
-      L_S_SECRET + 14: word_o = u_loop_start();
+      L_S_SECRET + 9:  word_o = u_tree_sign_reg(TR_LOAD, TREG_SEED);
+      L_S_SECRET + 10: word_o = u_rng(RNG_SEED, RNG_TO_TREE, VAL_LB);
+      L_S_SECRET + 11: word_o = u_tree_sign_reg(TR_LOAD, TREG_SALT);
+      L_S_SECRET + 12: word_o = u_rng(RNG_SALT, RNG_TO_TREE, VAL_LB2);
+      L_S_SECRET + 13: word_o = u_wait(M_ALL & ~M_DMA);
+      L_S_SECRET + 14: word_o = u_tree_sign(TR_SEED_LEAVES);
+      L_S_SECRET + 15: word_o = u_loop_start();
 
       // first loop: round i is squeezed while round i - 1 is committed
       L_S_ROUND + 0: word_o = lp(u_arith(AR_COMMIT));
@@ -796,9 +797,12 @@ module cel_seq_rom
 
       // A KEYGEN zeroizes its half-built slot. A signing job zeroizes its slot
       // after a fault or an abort but keeps it after a bus error.
-      L_SLOT_CLEAN + 0: word_o = u_jump(COND_SIGNING, 1'b1, L_K_CLEAN);
-      L_SLOT_CLEAN + 1: word_o = u_jump(COND_BUS_ERROR, 1'b0, L_S_CLEAN);
-      L_SLOT_CLEAN + 2: word_o = u_jump(COND_ALWAYS, 1'b0, L_K_CLEAN);
+      // A job register that fails its parity names no slot or buffer that can
+      // be trusted, so only the working memories are cleared.
+      L_SLOT_CLEAN + 0: word_o = u_jump(COND_JOB_BAD, 1'b0, L_CLEAN + 3);
+      L_SLOT_CLEAN + 1: word_o = u_jump(COND_SIGNING, 1'b1, L_K_CLEAN);
+      L_SLOT_CLEAN + 2: word_o = u_jump(COND_BUS_ERROR, 1'b0, L_S_CLEAN);
+      L_SLOT_CLEAN + 3: word_o = u_jump(COND_ALWAYS, 1'b0, L_K_CLEAN);
 
       // PRESIGN parks with everything up to dig_cmt in place
       L_S_PARK + 0: word_o = u_end(ST_OK);
