@@ -748,7 +748,10 @@ working memory is cleared. KEYGEN, PRESIGN and SIGN discard it when they
 start, even if they then end with BAD_JOB or KEY_POLICY. ZEROIZE_SLOT of the
 bound slot, a load of the bound set (from the moment the load starts,
 whatever its result) and a lifecycle change discard it too. The PRESIGN
-register shows the binding.
+register shows the binding. When a presign is discarded with no job to clear
+its working memory (a set load or a lifecycle change while idle, or
+ZEROIZE_SLOT of its slot), the engine clears that memory before it starts
+the next job, and STATUS.IDLE stays low until the clear has finished.
 
 Faults and abort
 ~~~~~~~~~~~~~~~~

@@ -239,7 +239,11 @@ discarded:
 * on a parity error of the binding.
 
 The binding is valid in three copies voted two of three, and slot, set and
-generation carry one parity bit.
+generation carry one parity bit. A discard that no job follows with a
+clean-up (a set load, a lifecycle change, a parity error, ZEROIZE_SLOT of the
+bound slot) marks a scrub as due. cel_seq then runs a short program in the
+JOB_SCRUB state before it takes the next job: MAT_CLEAR and a Sign-side
+TR_CLEAR, with ``idle_o`` low and no result.
 
 IMPORT_PK program
 ~~~~~~~~~~~~~~~~~

@@ -116,6 +116,8 @@ module cel_seq
   logic        [         2:0] held_q;  // a job is owed a result, three copies
   logic                       held_d;
   job_t                       job_q;
+  job_t                       job_copy_q;  // second copy, used when job_q fails its parity
+  job_t                       job;
   job_const_t                 const_q;
   logic        [    D3_W-1:0] status_code_q;  // status as a distance-three code
   job_status_e                status_q;
@@ -140,11 +142,15 @@ module cel_seq
   logic                       in_abort;
   logic                       in_clean;
   logic                       in_result;
+  logic                       in_scrub;
   logic                       executing;
+  logic        [         2:0] scrub_q;  // a scrub is due, three copies
+  logic                       scrub;
+  logic                       scrub_set;
 
-  assign op_keygen = (job_q.opcode == 8'(OP_KEYGEN));
-  assign op_sign = (job_q.opcode == 8'(OP_SIGN));
-  assign op_presign = (job_q.opcode == 8'(OP_PRESIGN));
+  assign op_keygen = (job.opcode == 8'(OP_KEYGEN));
+  assign op_sign = (job.opcode == 8'(OP_SIGN));
+  assign op_presign = (job.opcode == 8'(OP_PRESIGN));
   assign held = (held_q[0] & held_q[1]) | (held_q[0] & held_q[2]) | (held_q[1] & held_q[2]);
   assign written = (written_q[0] & written_q[1]) | (written_q[0] & written_q[2]) |
       (written_q[1] & written_q[2]);
@@ -153,7 +159,9 @@ module cel_seq
   assign in_abort = (state_q == JOB_ABORT);
   assign in_clean = (state_q == JOB_CLEAN);
   assign in_result = (state_q == JOB_RESULT);
-  assign executing = in_run || in_clean;
+  assign in_scrub = (state_q == JOB_SCRUB);
+  assign executing = in_run || in_clean || in_scrub;
+  assign scrub = (scrub_q[0] & scrub_q[1]) | (scrub_q[0] & scrub_q[2]) | (scrub_q[1] & scrub_q[2]);
 
   // an upset status reads as FAULT
   always_comb begin
@@ -258,7 +266,7 @@ module cel_seq
       .clear_i           (cmd_clear),
       .load_i            (issue),
       .word_i            (word),
-      .job_i             (job_q),
+      .job_i             (job),
       .const_i           (const_q),
       .cfg_i             (cfg_i),
       .round_i           (round_q),
@@ -308,7 +316,7 @@ module cel_seq
   cel_seq_check #(
       .KEY_SLOTS(KEY_SLOTS)
   ) u_check (
-      .job_i          (job_q),
+      .job_i          (job),
       .cfg_i          (cfg_i),
       .set_loaded_i   (set_loaded_i),
       .slot_info_i    (slot_info_i),
@@ -324,15 +332,19 @@ module cel_seq
   logic presign_discard;
   logic presign_start_discard;
   logic presign_parity_error;
+  logic presign_dropped;
 
   // KEYGEN, PRESIGN and SIGN discard it whatever their outcome, so one
   // commitment never meets two challenges; so does ZEROIZE_SLOT of its slot.
   assign presign_start_discard = in_start && (start_count_q == 2'd2) &&
-      ((job_q.opcode inside {8'(OP_KEYGEN), 8'(OP_SIGN), 8'(OP_PRESIGN)}) ||
-       ((job_q.opcode == 8'(OP_ZEROIZE_SLOT)) && presign_valid_o &&
-        (job_q.slot == 8'(presign_slot_o))));
+      ((job.opcode inside {8'(OP_KEYGEN), 8'(OP_SIGN), 8'(OP_PRESIGN)}) ||
+       ((job.opcode == 8'(OP_ZEROIZE_SLOT)) && presign_valid_o &&
+        (job.slot == 8'(presign_slot_o))));
   assign presign_discard = presign_start_discard || lc_change_i ||
       (in_abort && (status_q inside {ST_FAULT, ST_ABORTED}));
+  // discards after which no job clears the parked working memory
+  assign scrub_set = presign_dropped || (presign_valid_o && lc_change_i) ||
+      (presign_start_discard && (job.opcode == 8'(OP_ZEROIZE_SLOT)));
   assign presign_park = in_run && advance && (word.kind == UOP_END) && (word.status == ST_OK) &&
       op_presign;
 
@@ -341,11 +353,12 @@ module cel_seq
       .rst_ni        (rst_ni),
       .park_i        (presign_park && !presign_discard),
       .discard_i     (presign_discard),
-      .slot_i        (job_q.slot[SLOT_W-1:0]),
-      .set_i         (job_q.set[SET_W-1:0]),
+      .slot_i        (job.slot[SLOT_W-1:0]),
+      .set_i         (job.set[SET_W-1:0]),
       .gen_i         (cfg_i.gen),
       .set_loaded_i  (set_loaded_i),
       .match_o       (presign_match),
+      .dropped_o     (presign_dropped),
       .parity_error_o(presign_parity_error),
       .valid_o       (presign_valid_o),
       .slot_o        (presign_slot_o),
@@ -355,6 +368,8 @@ module cel_seq
   job_const_t const_d;
   logic       job_parity_q;
   logic       const_parity_q;
+  logic       job_copy_parity_q;
+  logic       job_copy_parity_error;
   logic       job_parity_error;
   logic       const_parity_error;
 
@@ -369,7 +384,7 @@ module cel_seq
     const_d.ds_round_base = DS_W'({cfg_i.desc.t, 1'b0}) - 1'b1;
     const_d.ds_c3t = DS_W'({cfg_i.desc.t, 1'b0}) + DS_W'(cfg_i.desc.t);
     const_d.round_before_last = ROUND_W'(cfg_i.desc.t - 2'd2);
-    const_d.sig_body_addr = job_q.sig_addr + AXI_ADDR_W'(const_d.lb6);
+    const_d.sig_body_addr = job.sig_addr + AXI_ADDR_W'(const_d.lb6);
     // VERIFY starts only when sig_len equals sig_bytes, and verify after sign
     // reads back exactly sig_bytes
     const_d.sig_body_len = cfg_i.sig_bytes - LEN_W'(const_d.lb6);
@@ -377,14 +392,18 @@ module cel_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q          <= '0;
-      job_parity_q   <= 1'b0;
-      const_q        <= '0;
-      const_parity_q <= 1'b0;
+      job_q             <= '0;
+      job_parity_q      <= 1'b0;
+      job_copy_q        <= '0;
+      job_copy_parity_q <= 1'b0;
+      const_q           <= '0;
+      const_parity_q    <= 1'b0;
     end else begin
       if (state_q == JOB_IDLE && job_valid_i) begin
-        job_q        <= job_i;
-        job_parity_q <= ^job_i;
+        job_q             <= job_i;
+        job_parity_q      <= ^job_i;
+        job_copy_q        <= job_i;
+        job_copy_parity_q <= ^job_i;
       end
       // The parity is taken from const_q one cycle behind it. The start lasts
       // three cycles on steady inputs, so both settle before the first check.
@@ -395,7 +414,12 @@ module cel_seq
     end
   end
 
-  assign job_parity_error   = (^job_q) != job_parity_q;
+  assign job_parity_error = (^job_q) != job_parity_q;
+  assign job_copy_parity_error = (^job_copy_q) != job_copy_parity_q;
+
+  // The copy takes over when job_q fails its parity, so the clean-up after
+  // that fault still zeroizes the right slot and overwrites the right buffer.
+  assign job = (job_parity_error && !job_copy_parity_error) ? job_copy_q : job_q;
   assign const_parity_error = (^const_q) != const_parity_q;
 
   // query results
@@ -437,16 +461,16 @@ module cel_seq
       COND_EQUAL:        condition = result_equal;
       COND_INVALID:      condition = result_invalid;
       COND_VARIANT_G:    condition = (cfg_i.desc.variant == VARIANT_RSDPG);
-      COND_MSG_EMPTY:    condition = (job_q.msg_len == '0);
+      COND_MSG_EMPTY:    condition = (job.msg_len == '0);
       COND_FAULT:        condition = (status_q == ST_FAULT);
       COND_SLOT_SECRET:  condition = op_keygen || op_sign || op_presign;
       COND_WRITTEN:      condition = written;
       COND_FIRST_ROUND:  condition = (loop_q == LOOP_FIRST);
       COND_TAIL_EMPTY:   condition = (LEN_W'(cursor_q) == cfg_i.sig_bytes);
-      COND_VERIFY_AFTER: condition = job_q.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
+      COND_VERIFY_AFTER: condition = job.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
       COND_BUS_ERROR:    condition = (status_q == ST_BUS_ERROR);
-      COND_USE_PRESIGN:  condition = job_q.flags[JOB_FLAG_USE_PRESIGN];
-      COND_JOB_BAD:      condition = job_parity_error;
+      COND_USE_PRESIGN:  condition = job.flags[JOB_FLAG_USE_PRESIGN];
+      COND_JOB_BAD:      condition = job_parity_error && job_copy_parity_error;
       COND_PRESIGN:      condition = op_presign;
       COND_SIGNING:      condition = op_sign || op_presign;
       default:           condition = 1'b1;
@@ -477,7 +501,7 @@ module cel_seq
                       ((in_start || executing) && presign_parity_error) ||
                       (in_run && ((^round_q) != round_parity_q)) ||
                       (in_run && ((^cursor_q) != cursor_parity_q)) ||
-                      ((in_start || in_run) && job_parity_error) ||
+                      ((in_start || in_run) && (job_parity_error || job_copy_parity_error)) ||
                       (in_run && const_parity_error);
   assign own_watchdog = executing && (watchdog_q == '1);
   assign own_fault = own_illegal || own_parity || own_watchdog;
@@ -572,7 +596,7 @@ module cel_seq
 
 
       if (advance && (word.kind == UOP_END)) begin
-        state_d = JOB_RESULT;
+        state_d = in_scrub ? JOB_IDLE : JOB_RESULT;
         if (in_run) status_d = word.status;
       end
     end
@@ -580,7 +604,12 @@ module cel_seq
     // job state
     unique case (state_q)
       JOB_IDLE: begin
-        if (job_valid_i) begin
+        if (scrub) begin
+          state_d = JOB_SCRUB;
+          pc_load = 1'b1;
+          pc_load_digits = pc_digits(ENTRY_SCRUB);
+          loop_d = LOOP_OFF;
+        end else if (job_valid_i) begin
           state_d = JOB_START;
           status_d = ST_OK;
           cleaned_d = 1'b0;
@@ -619,6 +648,10 @@ module cel_seq
         // cleaning goes on after a unit fault and stops after an own fault
         if (any_fault || lc_change_i) status_d = ST_FAULT;
         if (own_fault) state_d = JOB_ABORT;
+      end
+      // an own fault ends the scrub, and the fault is reported as one outside a job
+      JOB_SCRUB: begin
+        if (own_fault) state_d = JOB_IDLE;
       end
       JOB_RESULT: begin
         if (result_ready_i) begin
@@ -665,6 +698,7 @@ module cel_seq
       cursor_parity_q <= 1'b0;
       held_q          <= '0;
       written_q       <= '0;
+      scrub_q         <= '0;
       status_code_q   <= D3_CODE[1];
       cleaned_q       <= 1'b0;
       start_count_q   <= '0;
@@ -687,6 +721,9 @@ module cel_seq
         cursor_parity_q <= cursor_parity_q ^ (^(cursor_d ^ cursor_q));
       end
       held_q <= {3{held_d}};
+      if (scrub_set) scrub_q <= '1;
+      else if (in_scrub) scrub_q <= '0;
+      else scrub_q <= {3{scrub}};
       if (in_start) written_q <= '0;
       else if (issue && (word.unit == UNIT_WRITE)) written_q <= '1;
       else written_q <= {3{written}};
@@ -719,7 +756,7 @@ module cel_seq
   // ---------------------------------------------------------------------------
   logic [LEN_W-1:0] out_bytes;
 
-  assign job_ready_o = (state_q == JOB_IDLE);
+  assign job_ready_o = (state_q == JOB_IDLE) && !scrub;
   assign result_valid_o = in_result;
   always_comb begin
     out_bytes = '0;
@@ -728,8 +765,8 @@ module cel_seq
   end
 
   assign result_o = '{status: status_q, out_bytes: out_bytes};
-  assign job_set_o = job_q.set[SET_W-1:0];
-  assign job_active_o = (state_q != JOB_IDLE);
+  assign job_set_o = job.set[SET_W-1:0];
+  assign job_active_o = (state_q != JOB_IDLE) && !in_scrub;
   assign unit_abort_o = in_abort;
   assign fault_valid_o = fault_valid_q;
   assign fault_o = fault_q;

@@ -2,20 +2,21 @@
 module cel_seq_presign
   import cel_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  park_i,          // a PRESIGN ends with OK
-    input  logic                  discard_i,
-    input  logic [    SLOT_W-1:0] slot_i,
-    input  logic [     SET_W-1:0] set_i,
-    input  logic [     GEN_W-1:0] gen_i,
-    input  logic [PARAM_SETS-1:0] set_loaded_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic park_i,  // a PRESIGN ends with OK
+    input logic discard_i,
+    input logic [SLOT_W-1:0] slot_i,
+    input logic [SET_W-1:0] set_i,
+    input logic [GEN_W-1:0] gen_i,
+    input logic [PARAM_SETS-1:0] set_loaded_i,
     // binding seen at job start
-    output logic                  match_o,
-    output logic                  parity_error_o,
-    output logic                  valid_o,
-    output logic [    SLOT_W-1:0] slot_o,
-    output logic [     SET_W-1:0] set_o
+    output logic match_o,
+    output logic dropped_o,  // discarded on its own, with no job to clear memory
+    output logic parity_error_o,
+    output logic valid_o,
+    output logic [SLOT_W-1:0] slot_o,
+    output logic [SET_W-1:0] set_o
 );
   `include "cel_assert.svh"
 
@@ -59,6 +60,7 @@ module cel_seq_presign
   assign match_o = valid && !parity_bad && (binding_q.slot == slot_i) && (binding_q.set == set_i) &&
       (binding_q.gen == gen_i);
   assign parity_error_o = parity_bad;
+  assign dropped_o = set_gone || parity_bad;
   assign valid_o = valid && !parity_bad;
   assign slot_o = valid_o ? binding_q.slot : '0;
   assign set_o = valid_o ? binding_q.set : '0;

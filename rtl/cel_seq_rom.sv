@@ -51,7 +51,8 @@ module cel_seq_rom
   localparam int unsigned L_S_VAS = L_S_PARK + 1;
   localparam int unsigned L_VAS_SEED = L_S_VAS + 3;
   localparam int unsigned L_SLOT_CLEAN = L_VAS_SEED + 6;
-  localparam int unsigned L_END = L_SLOT_CLEAN + 4;
+  localparam int unsigned L_SCRUB = ENTRY_SCRUB;
+  localparam int unsigned L_END = L_SCRUB + 3;
 
   if (L_KEYGEN != L_V_FINAL + 21) begin : g_keygen_entry
     $error("KEYGEN entry does not follow the VERIFY program");
@@ -61,6 +62,10 @@ module cel_seq_rom
     $error("SIGN entry does not follow the KEYGEN program");
   end
 
+
+  if (L_SCRUB < L_SLOT_CLEAN + 4) begin : g_scrub_entry
+    $error("the scrub program overlaps the SIGN program");
+  end
 
   if (L_END > PC_DIGITS * PC_DIGITS * PC_DIGITS) begin : g_rom_size
     $error("microcode does not fit the program counter");
@@ -803,6 +808,11 @@ module cel_seq_rom
       L_SLOT_CLEAN + 1: word_o = u_jump(COND_SIGNING, 1'b1, L_K_CLEAN);
       L_SLOT_CLEAN + 2: word_o = u_jump(COND_BUS_ERROR, 1'b0, L_S_CLEAN);
       L_SLOT_CLEAN + 3: word_o = u_jump(COND_ALWAYS, 1'b0, L_K_CLEAN);
+
+      // working memory of a presign discarded while no job runs
+      L_SCRUB + 0: word_o = u_mat(MAT_CLEAR);
+      L_SCRUB + 1: word_o = u_tree_sign(TR_CLEAR);
+      L_SCRUB + 2: word_o = u_end(ST_OK);
 
       // PRESIGN parks with everything up to dig_cmt in place
       L_S_PARK + 0: word_o = u_end(ST_OK);
