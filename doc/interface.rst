@@ -748,7 +748,10 @@ working memory is cleared. KEYGEN, PRESIGN and SIGN discard it when they
 start, even if they then end with BAD_JOB or KEY_POLICY. ZEROIZE_SLOT of the
 bound slot, a load of the bound set (from the moment the load starts,
 whatever its result) and a lifecycle change discard it too. The PRESIGN
-register shows the binding.
+register shows the binding. When a presign is discarded with no job to clear
+its working memory (a set load or a lifecycle change while idle, or
+ZEROIZE_SLOT of its slot), the engine clears that memory before it starts
+the next job, and STATUS.IDLE stays low until the clear has finished.
 
 Faults and abort
 ~~~~~~~~~~~~~~~~
@@ -765,7 +768,9 @@ started write burst with zero strobes), discards a parked presign, clears
 working memory (e' store, seed tree, e, v) and, for a signing job, zeroizes
 the job's key slot. If signature bytes were already written, the engine
 overwrites them with zeros and reports zero output bytes. The ring keeps
-running.
+running. A SIGN or PRESIGN that ends with BUS_ERROR clears working memory and
+overwrites the signature bytes it wrote in the same way, but keeps its key
+slot.
 
 Every word of the seed tree, the Merkle tree and the e' store carries a
 written flag, and its check bits also cover the word's address. A clear

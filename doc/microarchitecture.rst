@@ -94,8 +94,9 @@ for four cycles, waits for ``wr_idle_i`` and the DMA to drain, clears working
 memory where the job held secrets, and returns the status. For KEYGEN, SIGN
 and PRESIGN the clean-up runs after a bus error too. For SIGN and PRESIGN it
 also zeroes the chall1 memory and result buffers (AR_CLEAR), zeroizes the
-job's slot, and, if the job issued any signature write, writes ``sig_bytes``
-zero bytes over the signature buffer with a zero-fill DMA write.
+job's slot unless the job ends with BUS_ERROR, and, if the job issued any
+signature write, writes ``sig_bytes`` zero bytes over the signature buffer
+with a zero-fill DMA write.
 
 VERIFY program
 ~~~~~~~~~~~~~~
@@ -193,7 +194,10 @@ writes of the signature are issued at ``sig_addr`` plus the write cursor.
 #. Header: DMA write of 6 LB bytes at ``sig_addr``, PK_EMIT to the DMA of
    ``SALT, TREE, TREE`` with TR_EMIT(DIG_CMT) and TR_EMIT(DIG_CHALL2) to the
    packer. The cursor restarts at 6 LB.
-#. Body loop. A hidden round regenerates y and v (AR_RESPONSE_STORED, the
+#. Body loop. A hidden round first waits for the tree and runs TR_COVER_QUERY
+   with ``hidden`` set, which faults if the Sign-side reference tree (with its
+   parity) marks the round revealed, so an upset chall2 bit cannot put y and v
+   of a revealed round into the output. It then regenerates y and v (AR_RESPONSE_STORED, the
    round's sponge as in the second loop) and cmt_1 (as in the first loop),
    writes ``resp_bytes`` at the cursor from PK_EMIT of
    ``ARITH_Y (n), MAT_V (nv), TREE (2 LB)`` with TR_EMIT(CMT1) to the packer,
@@ -239,7 +243,11 @@ discarded:
 * on a parity error of the binding.
 
 The binding is valid in three copies voted two of three, and slot, set and
-generation carry one parity bit.
+generation carry one parity bit. A discard that no job follows with a
+clean-up (a set load, a lifecycle change, a parity error, ZEROIZE_SLOT of the
+bound slot) marks a scrub as due. cel_seq then runs a short program in the
+JOB_SCRUB state before it takes the next job: MAT_CLEAR and a Sign-side
+TR_CLEAR, with ``idle_o`` low and no result.
 
 IMPORT_PK program
 ~~~~~~~~~~~~~~~~~
@@ -524,7 +532,8 @@ Sign-side commands:
 * TR_ROUND_SEED(i): seed[i] from the seed memory, then TR_EMIT_SEED_SALT
   gives ``seed[i] || salt`` on ``ff_o``. TR_LEAF(i): cmt_0[i] from the squeeze
   stream into the Merkle leaf of round i.
-* TR_REF_BUILD and TR_COVER_QUERY as on the Verify side.
+* TR_REF_BUILD and TR_COVER_QUERY as on the Verify side. A TR_COVER_QUERY
+  with ``hidden`` set raises ``fault_o`` when the round is revealed.
 * TR_EMIT_BODY(i): when revealed round i is the leftmost leaf of a cover node,
   the node's Merkle value (2 LB bytes), or with ``reg_sel`` = TREG_SEED its
   seed (LB bytes), as one transfer onto ``out_o`` (``to_pack``) or ``abs_o``,

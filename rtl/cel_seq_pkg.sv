@@ -55,23 +55,25 @@ package cel_seq_pkg;
     UOP_TRAP = 3'd7  // unused address, an illegal state
   } uop_e;
 
-  typedef enum logic [3:0] {
-    COND_ALWAYS = 4'd0,
-    COND_TAG_HIT = 4'd1,  // last MAT_TAG_CHECK
-    COND_REVEALED = 4'd2,  // chall2[round]
-    COND_EQUAL = 4'd3,  // last TR_COVER_QUERY or TR_COMPARE
-    COND_INVALID = 4'd4,  // last PK_PARSE_END
-    COND_VARIANT_G = 4'd5,
-    COND_MSG_EMPTY = 4'd6,
-    COND_FAULT = 4'd7,  // the job ends with FAULT
-    COND_SLOT_SECRET = 4'd8,  // KEYGEN, SIGN or PRESIGN: the job holds the slot's secret
-    COND_FIRST_ROUND = 4'd9,
-    COND_TAIL_EMPTY = 4'd10,  // the write cursor has reached sig_bytes
-    COND_VERIFY_AFTER = 4'd11,  // flag verify after sign
-    COND_USE_PRESIGN = 4'd12,  // flag use presign
-    COND_PRESIGN = 4'd13,  // the job is a PRESIGN
-    COND_SIGNING = 4'd14,  // the job is a SIGN or PRESIGN
-    COND_WRITTEN = 4'd15  // the job has issued a signature write
+  typedef enum logic [4:0] {
+    COND_ALWAYS = 5'd0,
+    COND_TAG_HIT = 5'd1,  // last MAT_TAG_CHECK
+    COND_REVEALED = 5'd2,  // chall2[round]
+    COND_EQUAL = 5'd3,  // last TR_COVER_QUERY or TR_COMPARE
+    COND_INVALID = 5'd4,  // last PK_PARSE_END
+    COND_VARIANT_G = 5'd5,
+    COND_MSG_EMPTY = 5'd6,
+    COND_FAULT = 5'd7,  // the job ends with FAULT
+    COND_SLOT_SECRET = 5'd8,  // KEYGEN, SIGN or PRESIGN: the job holds the slot's secret
+    COND_FIRST_ROUND = 5'd9,
+    COND_TAIL_EMPTY = 5'd10,  // the write cursor has reached sig_bytes
+    COND_VERIFY_AFTER = 5'd11,  // flag verify after sign
+    COND_BUS_ERROR = 5'd12,  // the job ends with BUS_ERROR
+    COND_PRESIGN = 5'd13,  // the job is a PRESIGN
+    COND_SIGNING = 5'd14,  // the job is a SIGN or PRESIGN
+    COND_WRITTEN = 5'd15,  // the job has issued a signature write
+    COND_USE_PRESIGN = 5'd16,  // flag use presign
+    COND_JOB_BAD = 5'd17  // the job register fails its parity check
   } cond_e;
 
   // lengths, counts and budgets taken from the set and the job
@@ -162,6 +164,7 @@ package cel_seq_pkg;
     logic                            to_dma;   // also the tree's to_pack
     logic                            zero;     // write: zero bytes, nothing taken from the stream
     logic                            to_path;  // tree: seed towards the Verify side
+    logic                            hidden;   // tree: the round must not be revealed
     logic                            restart;  // cursor: restart at len0 instead of advancing
     tree_side_e                      side;
     tree_reg_e                       reg_sel;
@@ -188,7 +191,6 @@ package cel_seq_pkg;
   // ---------------------------------------------------------------------------
   // CODED STATE
   // ---------------------------------------------------------------------------
-  localparam int unsigned PC_W = PC_LEVELS * D3_W;
   localparam int unsigned UADDR_W = 12;  // linear microcode address, every digit value reachable
 
   typedef enum logic [D3_W-1:0] {
@@ -197,7 +199,8 @@ package cel_seq_pkg;
     JOB_RUN = D3_CODE[3],
     JOB_ABORT = D3_CODE[4],
     JOB_CLEAN = D3_CODE[5],
-    JOB_RESULT = D3_CODE[6]
+    JOB_RESULT = D3_CODE[6],
+    JOB_SCRUB = D3_CODE[7]  // working memory of a discarded presign, no job
   } job_state_e;
 
   typedef enum logic [D3_W-1:0] {
@@ -214,7 +217,7 @@ package cel_seq_pkg;
   localparam int unsigned ENTRY_VERIFY = 20;
   localparam int unsigned ENTRY_KEYGEN = 123;
   localparam int unsigned ENTRY_SIGN = 163;
-  localparam int unsigned ENTRY_SIGN_RESUME = 224;  // message digest, after a parked presign
+  localparam int unsigned ENTRY_SCRUB = 400;
 
   typedef logic [PC_LEVELS*PC_DIGIT_W-1:0] pc_digits_t;
 
