@@ -11,7 +11,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("table.csv")
 WAIVED = pathlib.Path(__file__).with_name("waived.txt")
-COPY_DIRS = ["rtl", "dv", "sw", "tools", "formal", "syn"]
+SKIP = {".git", "build", "obj_dir", "__pycache__"}
 
 # verdicts
 KILLED = "killed"
@@ -36,9 +36,14 @@ def make_copy(work, name):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for folder in COPY_DIRS:
-        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("build"))
-    shutil.copy(ROOT / "Makefile", copy / "Makefile")
+    for entry in ROOT.iterdir():
+        # the copies themselves may lie inside the tree
+        if entry.name in SKIP or work.resolve().is_relative_to(entry.resolve()):
+            continue
+        if entry.is_dir():
+            shutil.copytree(entry, copy / entry.name, ignore=shutil.ignore_patterns(*SKIP))
+        else:
+            shutil.copy(entry, copy / entry.name)
     return copy
 
 
