@@ -41,7 +41,8 @@ endef
 lint:
 	$(call lint_run,)
 
-lint-params: $(addprefix lint-param_,$(PARAM_BUILDS))
+lint-params:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix lint-param_,$(PARAM_BUILDS))
 lint-param_%:
 	$(call lint_run,$(PARAM_$*))
 
@@ -50,7 +51,8 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	cd $(BUILD)/elab && $(call ELAB_RUN,cel_top,$(SRAM_MODELS),$(TOP_F),,$(BUILD)/elab/elab.log)
 
-elab-params: $(addprefix elab-param_,$(PARAM_BUILDS))
+elab-params:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix elab-param_,$(PARAM_BUILDS))
 elab-param_%:
 	@mkdir -p $(BUILD)/elab/param_$*
 	cd $(BUILD)/elab/param_$* && \
