@@ -159,6 +159,8 @@ def main():
           f"{count[NO_VERDICT]} without a verdict, {count[NOT_BUILT]} do not build, {count[GONE]} lines gone; "
           f"{sum(1 for i, v in results.items() if v == SURVIVED and i in waivers)} survivors waived, "
           f"{sum(1 for i in open_rows if i in issues)} open and listed as known issues")
+    if len(table) < 30:
+        print(f"mutants: the table holds {len(table)} rows, short of the 30 the requirements ask for")
     if bad:
         print(f"mutants failing the run: {' '.join(bad)}")
     return 1 if bad else 0
