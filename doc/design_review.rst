@@ -32,22 +32,22 @@ so.
      - The e' store holds exactly t x n elements, so e written there in phase 1 is overwritten.
      - high
      - e is held in flops in cel_mat.
-     - ``arith_sign_l8`` (e held in flops, unit); the Sign program is not built yet
+     - ``arith_sign_l8`` (e held in flops, unit), ``top_r3_sign_large_r``
    * - R4
      - Reading v[i-1] from the e' store stalls the cmt_0 absorb about 49 cycles a round.
      - high
      - v is written into one of two flop buffers as the round is sampled.
-     - ``arith_large_sign_l8`` (v into the free flop buffer, unit); the Sign throughput test is not built yet
+     - ``arith_large_sign_l8`` (v into the free flop buffer, unit), ``top_r4_shake_busy_large_r``
    * - R5
      - The 85% SHAKE-busy target fails for large RSDP(G) and for n - k = 129 with one 128-column array.
      - high
      - Two groups of 16 columns per lane; for RSDP(G) half A computes e'_G W while half B computes u H^T.
-     - two groups per lane: ``arith_large_l8`` (unit); the RSDP(G) overlap of half A and half B is not built, and a large-g round takes 322 cycles (a listed known issue)
+     - ``arith_large_sign_l8`` (unit): back-to-back AR_COMMIT rounds at LANES = 8 take 177 cycles on large-g and 162 to 178 on large-r against 190 SHAKE cycles, and the test fails above that; two groups per lane: ``arith_large_l8`` (unit); ``top_r5_shake_busy_large_g`` at the top level
    * - R6
      - Verify-after-sign checked a signature already in host memory, so an upset could publish (y, v) of a revealed round.
      - high
      - The path is written last, after the check accepts, from the on-chip seed tree. Round counters and reference-tree bits carry parity.
-     - ``tree_parity``, ``tree_sign_faults`` (reference-tree upsets during the build, unit); path order not built yet (Sign program)
+     - ``tree_parity``, ``tree_sign_faults`` (reference-tree upsets during the build, unit); ``top_r6_path_last`` (path order, and the read-back of verify after sign, which fails as a listed known issue)
    * - R7
      - A lifecycle change wiped only the slots; a running SIGN kept e and could switch seed source; a presign survived; slot policy was random after power-up.
      - high
@@ -62,12 +62,12 @@ so.
      - A SIGN with use-presign that ends in BUS_ERROR keeps the presign bound, so a retry gives two challenges on one commitment.
      - high
      - A SIGN with use-presign consumes the presign whatever its outcome.
-     - not built yet (presign)
+     - ``top_r10_presign_parked`` (a second SIGN with use presign ends with NO_PRESIGN); no test ends one with BUS_ERROR
    * - R10
      - Any VERIFY between PRESIGN and SIGN destroyed the presign, because Verify wrote the tree memories.
      - medium
      - Verify rebuilds leaves and the root depth first with stacks and its own registers, and touches neither tree memory nor the e' store.
-     - ``tree_sign_small`` (Verify cases between the Sign-side build, the root and the path release, unit); ``top_r10_presign_parked`` (listed known issue until PRESIGN exists)
+     - ``tree_sign_small`` (Verify cases between the Sign-side build, the root and the path release, unit); ``top_r10_presign_parked``
    * - R11
      - IMPORT_PK reads a buffer that the previous KEYGEN wrote while those writes are still unacknowledged.
      - medium
@@ -87,7 +87,7 @@ so.
      - A lost seed-tree write leaves a zero word with valid check bits, so seed[i] = 0; with chall2[i] = 0 Verify accepts, and cmt_1[i] reveals e'[i] and then e.
      - high
      - Seed-tree, Merkle and e' store words carry a written flag and address-covering check bits; reading an unwritten or misaddressed word is a fault.
-     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); ``arith_sign_l8`` (unwritten and misaddressed e' store words, unit)
+     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); ``arith_sign_l8`` (unwritten e' store words, and words copied between every pair of 16 rounds and between the words of a round, unit)
    * - R15
      - Verify with the fast tree and t = 1024 must keep an open middle Merkle node while dig_cmt1 and dig_chall2 occupy both sponge contexts.
      - high

@@ -51,11 +51,47 @@ Top-level tests
      - the scan flags a seed, a run of packed e and a hidden seed-tree node
        planted in the engine's write data, also when the node is learnt after
        the write, and flags neither near misses nor a revealed node
+   * - ``top_sign_<set>`` (six small sets)
+     - KEYGEN, then SIGN from test seeds and from the TRNG, with and without
+       verify after sign, byte for byte against the model with sig_bytes
+       reported, into unaligned buffers whose bytes past sig_bytes stay
+       untouched; every signature passes VERIFY on the engine and in the model
+   * - ``top_r3_sign_large_r``, ``top_sign_large_g``
+     - the same with verify after sign on large-r and large-g (row R3 at
+       n = 256 and t = 1024); their SIGN without it runs in the SHAKE-busy tests
+   * - ``top_r4_shake_busy_large_r``, ``top_r5_shake_busy_large_g``
+     - SHAKE busy in both round loops of one SIGN against the 85% target, from
+       CYCLES and SHAKE_BUSY read every 500 cycles, with the signature checked
+       (rows R4 and R5)
+   * - ``top_sign_sequence``
+     - back-to-back SIGNs under one key, alternating keys and sets, empty,
+       one-byte and long messages, with bus stalls and a VERIFY in between
+   * - ``top_sign_policy``
+     - a short signature buffer ends BAD_JOB, a verify-only, an empty and a
+       foreign-set slot end KEY_POLICY, and none of them writes the buffer
+   * - ``top_sign_chall2_ends``
+     - messages chosen through the model put chall2's ones in the first or
+       last w - 2 rounds of t = 20 (fast tree) and t = 21 (truncated tree)
+   * - ``top_sign_budget``
+     - every Sign sampler at the last byte of its budget and one byte short,
+       which ends FAULT with no output bytes, no signature bytes in memory, the
+       BUDGET alarm and the slot erased
+   * - ``top_sign_slverr``
+     - SLVERR in the middle of a SIGN's message read ends BUS_ERROR with the
+       buffer untouched, and the slot signs again
+   * - ``top_sign_abort``
+     - abort in expansion, seed tree, first loop, second loop and output
+       writing with bursts outstanding: ABORTED, no signature bytes left, the
+       slot erased, the ring going on
+   * - ``top_r6_path_last``
+     - on both tree shapes the seed nodes leave after every other signature
+       byte, and with verify after sign only after the signature was read
+       back (row R6)
    * - ``top_r1`` to ``top_r13`` rows
      - the design-review cases named in ``design_review.rst``
    * - ``top_sign``, ``top_r10_presign_parked``
-     - SIGN and PRESIGN against the model; listed known issues until their
-       programs exist
+     - SIGN from test seeds and from the TRNG, with verify after sign, from a
+       parked PRESIGN, a short buffer, NO_PRESIGN, against the model
    * - ``top_presign``, ``top_presign_binding``
      - PRESIGN then SIGN with use presign byte for byte against a plain SIGN
        with the PRESIGN's seed and salt, the PRESIGN register, NO_PRESIGN
@@ -78,6 +114,62 @@ Top-level tests
      - a lifecycle change while idle with every slot full and a presign
        parked, and the seed source latched at job start
 
+Fault tests
+-----------
+
+The fault tests run on a second build of the same harness in which the
+simulator gives VPI access to every variable, so a test flips a flop or a
+macro word by its hierarchical name at a chosen cycle. The design has no
+injection port. ``fault_list`` prints the memories and flops below a scope.
+Every test that expects FAULT checks the completion (FAULT, zero output
+bytes), that the signature buffer holds no signature byte, the ALARM_CAUSE
+bit with ``alarm_o`` and IRQ_STATUS.ALARM, SLOT_VALID (a signing or KEYGEN
+job's slot erased, every slot after a lifecycle change), that no presign
+stays parked, that e, both v buffers, the e' store and both tree memories are
+back to their swept state, and that a KEYGEN and a VERIFY after it match the
+model. A corrected error must leave the output byte-identical to the model's
+and raise SEC_COUNT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``fault_keccak_keygen``, ``fault_keccak_main_keygen``, ``fault_keccak_sign``, ``fault_keccak_presign_sign``
+     - a shadow or main Keccak state bit flipped while the two run in lockstep
+       ends in FAULT with KECCAK
+   * - ``fault_ded_<memory>_<job>``
+     - two bits flipped in one word of the matrix bank, e' store, seed tree,
+       Merkle tree, key slot seeds and syndromes, g^x table or DMA read
+       buffer, between its write and its read, end in FAULT with SRAM_DED
+   * - ``fault_sec_<memory>_<job>``
+     - one bit flipped in the same places gives the model's output and a
+       SEC_COUNT of one or more
+   * - ``fault_state_*``, ``fault_pc_*``, ``fault_loop_verify``
+     - one bit of the job state, the PC or the loop state ends in FAULT with
+       ILLEGAL_STATE
+   * - ``fault_parity_round_*``, ``fault_parity_job_sign``, ``fault_parity_board_*``
+     - one bit of the round counter, the job register or a scoreboard count
+       ends in FAULT with PARITY
+   * - ``fault_watchdog_*``, ``fault_slow_bus_verify``
+     - a scoreboard count raised together with its parity bit, so a wait never
+       ends, ends in FAULT with WATCHDOG, also in Verify's round loop with the
+       signature read open; a read latency of 70,000 cycles alone does not
+   * - ``fault_budget_keygen``, ``fault_budget_sign``
+     - an e or e' budget one byte below what the model needs ends in FAULT
+       with BUDGET
+   * - ``fault_lifecycle_sign``, ``fault_lifecycle_presign_idle``
+     - TEST to PROD in Sign's round loop, and while idle with a presign parked
+   * - ``fault_presign_discard_verify``
+     - a VERIFY of another slot that ends in FAULT discards the parked
+       presign, so SIGN with use presign ends NO_PRESIGN (row R16)
+   * - ``fault_slice_sign``, ``fault_slice_keygen``, ``fault_slice_verify``
+     - the first 40 upsets of the campaign's fixed draw for each job
+       (``doc/fault_campaign.rst``), passing only with no escape
+
+The DMA read buffer has no SIGN test. SIGN's message read leaves every word of
+the buffer memory unchanged, so no word there can carry an error into a SIGN.
+
 Unit tests
 ----------
 
@@ -96,9 +188,12 @@ The coverage target reads Verilator's line and branch points of every RTL file
 and needs 90% of each. The functional points we track by test are: both
 variants, both tree shapes and all three lambda values in VERIFY; a
 revealed round that starts a cover node and one inside it; each malformed
-class; a budget consumed to its last byte; chall2 ones clustered at either end
-of a non-power-of-two t (``sample_chall2``); eight read bursts outstanding
-(``dma_outstanding``); an abort with bursts outstanding; SLVERR in mid-message.
+class; a budget consumed to its last byte (``top_budget``, ``top_sign_budget``);
+chall2 ones clustered at either end of a non-power-of-two t
+(``sample_chall2``, ``top_sign_chall2_ends``); eight read bursts outstanding
+(``dma_outstanding``); an abort with bursts outstanding (``top_abort``,
+``top_sign_abort``); SLVERR in mid-message (``top_slverr``,
+``top_sign_slverr``).
 
 Planned
 -------
@@ -106,10 +201,10 @@ Planned
 These wait for the Sign program and presign. The presign, policy, build and
 seed-latch tests above are written and stay known issues until then.
 
-* Sign against the model for every set, with and without verify after sign,
-  and the signature bytes zeroed after a fault (rows R3, R4, R6, R9);
-* the SHAKE-busy figure in Sign's round loop on large-r;
+* a SIGN with use presign that fails still consumes the presign (row R9);
 * a lost seed-tree write in SIGN with verify after sign ends in FAULT, not OK
   (row R14, shown today at unit level by ``tree_sign_faults``);
 * the fault campaign of 2,000 single-bit upsets in Keccak state, matrix and
   tree words and sequencer flops, printing every escape (row R8).
+* a parked presign survives VERIFY and an ABORTED job of another slot
+  discards it, so SIGN with use presign ends NO_PRESIGN (rows R10 and R16).

@@ -16,6 +16,7 @@ ${CEL_ROOT}/rtl/cel_shake_core.sv
 ${CEL_ROOT}/rtl/cel_shake_absorb.sv
 ${CEL_ROOT}/rtl/cel_shake_squeeze.sv
 ${CEL_ROOT}/rtl/cel_shake_ctx.sv
+${CEL_ROOT}/rtl/cel_shake_ctrl.sv
 ${CEL_ROOT}/rtl/cel_shake.sv
 ${CEL_ROOT}/rtl/cel_sample_fifo.sv
 ${CEL_ROOT}/rtl/cel_sample_reject.sv
@@ -27,6 +28,7 @@ ${CEL_ROOT}/rtl/cel_arith_elem_in.sv
 ${CEL_ROOT}/rtl/cel_arith_load.sv
 ${CEL_ROOT}/rtl/cel_arith_elem.sv
 ${CEL_ROOT}/rtl/cel_arith_lane.sv
+${CEL_ROOT}/rtl/cel_arith_pass.sv
 ${CEL_ROOT}/rtl/cel_arith_mac.sv
 ${CEL_ROOT}/rtl/cel_arith_tables.sv
 ${CEL_ROOT}/rtl/cel_arith_chall1.sv
@@ -67,6 +69,9 @@ ${CEL_ROOT}/rtl/cel_csr.sv
 ${CEL_ROOT}/rtl/cel_seq_pkg.sv
 ${CEL_ROOT}/rtl/cel_seq_rom.sv
 ${CEL_ROOT}/rtl/cel_seq_pc.sv
+${CEL_ROOT}/rtl/cel_seq_presign.sv
+${CEL_ROOT}/rtl/cel_seq_result.sv
+${CEL_ROOT}/rtl/cel_seq_job.sv
 ${CEL_ROOT}/rtl/cel_seq_cmd_reg.sv
 ${CEL_ROOT}/rtl/cel_seq_board.sv
 ${CEL_ROOT}/rtl/cel_seq_check.sv

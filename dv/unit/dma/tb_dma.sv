@@ -75,6 +75,7 @@ module tb;
       .wr_error_o      (wr_error),
       .wr_idle_o       (wr_idle),
       .idle_o          (idle),
+      .bus_wait_o      (),
       .bus_error_o     (bus_error),
       .sec_o           (buf_sec),
       .fault_o         (buf_fault),
