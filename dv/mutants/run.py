@@ -59,12 +59,10 @@ def locate(row):
     found = [j for j, text in enumerate(lines) if text.strip() == row["old"]]
     if len(found) == 1:
         return found[0], f"line {row['line']} moved to {found[0] + 1}"
-    # of several lines with its text the nearest is taken, and a tie leaves the row without a verdict
+    # several lines with its text and none at the recorded line: which one was drawn is unknown
     if found:
-        found.sort(key=lambda j: abs(j - recorded))
-        if abs(found[0] - recorded) == abs(found[1] - recorded):
-            return None, f"line {row['line']} moved and two lines with its text are equally near"
-        return found[0], f"line {row['line']} moved to {found[0] + 1}, the nearest of {len(found)} lines with its text"
+        return None, (f"line {row['line']} moved and {len(found)} lines have its text "
+                      f"({', '.join(str(j + 1) for j in found)}), so the row needs its line set")
     return None, f"no line of {row['file']} reads as line {row['line']} did"
 
 
@@ -93,7 +91,7 @@ def run_baseline(test, work, timeout):
 def run_row(row, work, timeout):
     index, note = locate(row)
     if index is None:
-        verdict = NO_VERDICT if "equally near" in note else GONE
+        verdict = NO_VERDICT if "needs its line set" in note else GONE
         return row["id"], verdict, note
     copy = make_copy(work, f"m{row['id']}")
     target = copy / row["file"]
