@@ -11,7 +11,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("table.csv")
 WAIVED = pathlib.Path(__file__).with_name("waived.txt")
-COPY_DIRS = ["rtl", "dv", "sw", "tools", "formal", "syn"]
+SKIP = {".git", "build", "obj_dir", "__pycache__"}
 
 # verdicts
 KILLED = "killed"
@@ -36,9 +36,14 @@ def make_copy(work, name):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for folder in COPY_DIRS:
-        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("build"))
-    shutil.copy(ROOT / "Makefile", copy / "Makefile")
+    for entry in ROOT.iterdir():
+        # the copies themselves may lie inside the tree
+        if entry.name in SKIP or work.resolve().is_relative_to(entry.resolve()):
+            continue
+        if entry.is_dir():
+            shutil.copytree(entry, copy / entry.name, ignore=shutil.ignore_patterns(*SKIP))
+        else:
+            shutil.copy(entry, copy / entry.name)
     return copy
 
 
@@ -54,12 +59,10 @@ def locate(row):
     found = [j for j, text in enumerate(lines) if text.strip() == row["old"]]
     if len(found) == 1:
         return found[0], f"line {row['line']} moved to {found[0] + 1}"
-    # of several lines with its text the nearest is taken, and a tie leaves the row without a verdict
+    # several lines with its text and none at the recorded line: which one was drawn is unknown
     if found:
-        found.sort(key=lambda j: abs(j - recorded))
-        if abs(found[0] - recorded) == abs(found[1] - recorded):
-            return None, f"line {row['line']} moved and two lines with its text are equally near"
-        return found[0], f"line {row['line']} moved to {found[0] + 1}, the nearest of {len(found)} lines with its text"
+        return None, (f"line {row['line']} moved and {len(found)} lines have its text "
+                      f"({', '.join(str(j + 1) for j in found)}), so the row needs its line set")
     return None, f"no line of {row['file']} reads as line {row['line']} did"
 
 
@@ -88,7 +91,7 @@ def run_baseline(test, work, timeout):
 def run_row(row, work, timeout):
     index, note = locate(row)
     if index is None:
-        verdict = NO_VERDICT if "equally near" in note else GONE
+        verdict = NO_VERDICT if "needs its line set" in note else GONE
         return row["id"], verdict, note
     copy = make_copy(work, f"m{row['id']}")
     target = copy / row["file"]
@@ -154,6 +157,8 @@ def main():
           f"{count[NO_VERDICT]} without a verdict, {count[NOT_BUILT]} do not build, {count[GONE]} lines gone; "
           f"{sum(1 for i, v in results.items() if v == SURVIVED and i in waivers)} survivors waived, "
           f"{sum(1 for i in open_rows if i in issues)} open and listed as known issues")
+    if len(table) < 30:
+        print(f"mutants: the table holds {len(table)} rows, short of the 30 the requirements ask for")
     if bad:
         print(f"mutants failing the run: {' '.join(bad)}")
     return 1 if bad else 0
