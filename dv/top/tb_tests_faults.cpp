@@ -1029,7 +1029,8 @@ void upset_run(Env& env) {
       outcome = std::string(cel::status_name(status)) + "-stray-write";
       std::printf("%zu bytes written outside the output buffer\n", stray);
     } else if (status == Status::kFault) {
-      outcome = c.out_bytes == 0 && clean ? "fault" : "fault-with-output";
+      // only signature bytes must be zeroed; a public key left by a failed KEYGEN is public
+      outcome = c.out_bytes == 0 && (clean || job_name != "sign") ? "fault" : "fault-with-output";
     } else if (job_name == "verify") {
       outcome = status == verdict ? "ok" : std::string("verdict-") + cel::status_name(status);
     } else if (status == Status::kOk && c.out_bytes == out_ok && exact) {
