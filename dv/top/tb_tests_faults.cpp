@@ -245,6 +245,23 @@ void keccak_keygen(Env& env, const std::string& state) {
   expect_cleared(b, "KEYGEN fault");
   expect_next_jobs(b, 1, "after the Keccak fault");
 }
+// Upsets 110 to 130 cycles after the doorbell of this KEYGEN hit a permutation
+// that runs without the shadow state; the campaign saw OK with a wrong public key.
+Register r_keccak_seed("fault_keccak_unshadowed_keygen", [](Env& env) {
+  Bench b(env, "tiny-g-f128");
+  uint64_t start = 0;
+  FlopUpset upset(env, kDut + ".u_shake.u_main.state_q", fixed({1300}), [&] {
+    if (!start) start = env.cycle;
+    return env.cycle - start == 120;
+  });
+  b.keygen(0, 0, Status::kFault, "KEYGEN with a main state bit flipped 120 cycles after its doorbell");
+  run_with(env, [&] { upset.poll(); });
+  env.check(upset.fired(), "the upset happened");
+  expect_alarm(env, CEL_ALARM_KECCAK, "Keccak main state 120 cycles into KEYGEN");
+  expect_slots(env, 0, "KEYGEN fault");
+  expect_cleared(b, "KEYGEN fault");
+  expect_next_jobs(b, 1, "after the Keccak fault");
+});
 Register r_keccak_shadow("fault_keccak_keygen", [](Env& env) { keccak_keygen(env, "u_shadow"); });
 Register r_keccak_main("fault_keccak_main_keygen", [](Env& env) { keccak_keygen(env, "u_main"); });
 

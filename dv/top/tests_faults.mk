@@ -20,7 +20,7 @@ fault-build:
 
 # Directed fault tests run on the fault build only, so they stay out of
 # TOP_TESTS, whose tests the coverage build also runs.
-FAULT_TESTS := fault_list fault_keccak_keygen fault_keccak_main_keygen \
+FAULT_TESTS := fault_list fault_keccak_keygen fault_keccak_main_keygen fault_keccak_unshadowed_keygen \
                fault_ded_matrix_keygen fault_sec_matrix_keygen fault_ded_key_seed_keygen fault_ded_key_s_keygen \
                fault_ded_matrix_verify fault_ded_key_s_verify fault_sec_key_s_verify \
                fault_ded_dma_verify fault_sec_dma_verify \
