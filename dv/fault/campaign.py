@@ -38,6 +38,11 @@ def golden(sim, common, timeout):
     return int(m.group(1)), groups
 
 
+# The job's own ending decides; "+ring-..." marks a next job that failed after it.
+def classed(outcome):
+    return outcome, "handled" if outcome.split("+")[0] in ("ok", "fault") else "escape"
+
+
 # Groups take equal shares in turn; inside a group every bit is equally likely.
 def draw(groups, cycles, count, seed):
     rng = random.Random(seed)
@@ -85,14 +90,14 @@ def main():
                    args.timeout)
         m = UPSET_RE.search(text)
         # no result line is an escape too: a crash or a wall-clock limit proves nothing
-        return upset, (m.group(1), m.group(2)) if m else ("no-result", "escape")
+        return upset, classed(m.group(1)) if m else ("no-result", "escape")
 
     # results go to the CSV as they come, and --resume keeps the rows of an earlier run of the same draw
     done = {}
     if args.out and args.resume and args.out.exists():
         for row in args.out.read_text().splitlines()[1:]:
             group, name, word, bit, cycle, outcome, cls = row.split(",")
-            done[(group, name, int(word), int(bit), int(cycle))] = (outcome, cls)
+            done[(group, name, int(word), int(bit), int(cycle))] = classed(outcome)
     results = [(u, done[u]) for u in upsets if u in done]
     todo = [u for u in upsets if u not in done]
     out = None
@@ -125,6 +130,9 @@ def main():
     for (group, name, word, bit, cycle), (outcome, _) in escapes:
         where = name + (f"[{word}]" if word >= 0 else "")
         print(f"ESCAPE {outcome} target={name} word={word} bit={bit} cycle={cycle} ({group}: {where})")
+    for (group, name, word, bit, cycle), (outcome, _) in results:
+        if "+" in outcome:
+            print(f"NEXT JOB FAILED {outcome} target={name} word={word} bit={bit} cycle={cycle}")
     handled = len(results) - len(escapes)
     share = handled / len(results) if results else 0.0
     print(f"handled {handled} of {len(results)} upsets: {100 * share:.2f}% (target {100 * TARGET:.1f}%)")

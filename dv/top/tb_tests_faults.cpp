@@ -1081,9 +1081,11 @@ void upset_run(Env& env) {
     }
   }
 
-  bool handled = outcome == "ok" || outcome == "fault";
+  // the job's own ending decides, as the requirement counts it; a failed next job is reported beside it
+  std::string ending = outcome.substr(0, outcome.find('+'));
+  bool handled = ending == "ok" || ending == "fault";
   if (golden) {
-    env.check(handled, "the run without an upset ends " + outcome);
+    env.check(outcome == "ok", "the run without an upset ends " + outcome);
     std::printf("GOLDEN job=%s cycles=%" PRIu64 " outcome=%s\n", job_name.c_str(), length, outcome.c_str());
     for (const Group& g : all) {
       for (const fault::Target& t : g.flops)
