@@ -736,9 +736,20 @@ Register r_sign_round("fault_parity_round_sign", [](Env& env) {
   sign_fault(env, "a round counter bit flipped in round 2", CEL_ALARM_PARITY,
              flop(kDut + ".u_seq.round_q", fixed({0}), in_round(2)));
 });
+// a data write burst of the SIGN has completed
+std::function<bool(Env&)> after_first_write() {
+  auto from = std::make_shared<long>(-1);
+  return [from](Env& env) {
+    if (*from < 0) *from = static_cast<long>(env.mem.write_log.size());
+    for (size_t j = static_cast<size_t>(*from); j < env.mem.write_log.size(); ++j)
+      if (env.mem.write_log[j].id == 1) return true;
+    return false;
+  };
+}
+
 Register r_sign_job("fault_parity_job_sign", [](Env& env) {
-  sign_fault(env, "a job register bit flipped in round 2", CEL_ALARM_PARITY,
-             flop(kDut + ".u_seq.job_q", fixed({171}), in_round(2)));
+  sign_fault(env, "a job register bit flipped after the first signature write", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.job_q", fixed({171}), after_first_write()));
 });
 Register r_sign_board("fault_parity_board_sign", [](Env& env) {
   auto unit = std::make_shared<int>(-1);
