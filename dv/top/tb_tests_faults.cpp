@@ -245,6 +245,23 @@ void keccak_keygen(Env& env, const std::string& state) {
   expect_cleared(b, "KEYGEN fault");
   expect_next_jobs(b, 1, "after the Keccak fault");
 }
+// Upsets 110 to 130 cycles after the doorbell of this KEYGEN hit a permutation
+// that runs without the shadow state; the campaign saw OK with a wrong public key.
+Register r_keccak_seed("fault_keccak_unshadowed_keygen", [](Env& env) {
+  Bench b(env, "tiny-g-f128");
+  uint64_t start = 0;
+  FlopUpset upset(env, kDut + ".u_shake.u_main.state_q", fixed({1300}), [&] {
+    if (!start) start = env.cycle;
+    return env.cycle - start == 120;
+  });
+  b.keygen(0, 0, Status::kFault, "KEYGEN with a main state bit flipped 120 cycles after its doorbell");
+  run_with(env, [&] { upset.poll(); });
+  env.check(upset.fired(), "the upset happened");
+  expect_alarm(env, CEL_ALARM_KECCAK, "Keccak main state 120 cycles into KEYGEN");
+  expect_slots(env, 0, "KEYGEN fault");
+  expect_cleared(b, "KEYGEN fault");
+  expect_next_jobs(b, 1, "after the Keccak fault");
+});
 Register r_keccak_shadow("fault_keccak_keygen", [](Env& env) { keccak_keygen(env, "u_shadow"); });
 Register r_keccak_main("fault_keccak_main_keygen", [](Env& env) { keccak_keygen(env, "u_main"); });
 
@@ -719,9 +736,20 @@ Register r_sign_round("fault_parity_round_sign", [](Env& env) {
   sign_fault(env, "a round counter bit flipped in round 2", CEL_ALARM_PARITY,
              flop(kDut + ".u_seq.round_q", fixed({0}), in_round(2)));
 });
+// a data write burst of the SIGN has completed
+std::function<bool(Env&)> after_first_write() {
+  auto from = std::make_shared<long>(-1);
+  return [from](Env& env) {
+    if (*from < 0) *from = static_cast<long>(env.mem.write_log.size());
+    for (size_t j = static_cast<size_t>(*from); j < env.mem.write_log.size(); ++j)
+      if (env.mem.write_log[j].id == 1) return true;
+    return false;
+  };
+}
+
 Register r_sign_job("fault_parity_job_sign", [](Env& env) {
-  sign_fault(env, "a job register bit flipped in round 2", CEL_ALARM_PARITY,
-             flop(kDut + ".u_seq.job_q", fixed({171}), in_round(2)));
+  sign_fault(env, "a job register bit flipped after the first signature write", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.job_q", fixed({171}), after_first_write()));
 });
 Register r_sign_board("fault_parity_board_sign", [](Env& env) {
   auto unit = std::make_shared<int>(-1);
@@ -1029,7 +1057,8 @@ void upset_run(Env& env) {
       outcome = std::string(cel::status_name(status)) + "-stray-write";
       std::printf("%zu bytes written outside the output buffer\n", stray);
     } else if (status == Status::kFault) {
-      outcome = c.out_bytes == 0 && clean ? "fault" : "fault-with-output";
+      // only signature bytes must be zeroed; a public key left by a failed KEYGEN is public
+      outcome = c.out_bytes == 0 && (clean || job_name != "sign") ? "fault" : "fault-with-output";
     } else if (job_name == "verify") {
       outcome = status == verdict ? "ok" : std::string("verdict-") + cel::status_name(status);
     } else if (status == Status::kOk && c.out_bytes == out_ok && exact) {
@@ -1063,9 +1092,11 @@ void upset_run(Env& env) {
     }
   }
 
-  bool handled = outcome == "ok" || outcome == "fault";
+  // the job's own ending decides, as the requirement counts it; a failed next job is reported beside it
+  std::string ending = outcome.substr(0, outcome.find('+'));
+  bool handled = ending == "ok" || ending == "fault";
   if (golden) {
-    env.check(handled, "the run without an upset ends " + outcome);
+    env.check(outcome == "ok", "the run without an upset ends " + outcome);
     std::printf("GOLDEN job=%s cycles=%" PRIu64 " outcome=%s\n", job_name.c_str(), length, outcome.c_str());
     for (const Group& g : all) {
       for (const fault::Target& t : g.flops)
