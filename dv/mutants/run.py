@@ -141,8 +141,9 @@ def main():
             results[ident] = verdict
             print(f"mutant {ident}: {verdict}" + (f" ({note})" if note else ""), flush=True)
 
-    # a waiver covers a survivor only, never a mutant without a verdict
-    open_rows = [i for i, v in results.items() if (v == SURVIVED and i not in waivers) or v == NO_VERDICT]
+    # a waiver or a known issue covers a survivor only, never a mutant without a verdict
+    open_rows = [i for i, v in results.items() if v == SURVIVED and i not in waivers]
+    undecided = [i for i, v in results.items() if v == NO_VERDICT]
     to_remove = [i for i, v in results.items() if v in (GONE, NOT_BUILT)]
     for ident in open_rows:
         if ident in issues:
@@ -151,12 +152,12 @@ def main():
         print(f"mutant {ident}: {results[ident]}, so its row must leave table.csv")
     if skipped:
         print(f"not run: mutants {' '.join(skipped)} (their units are not in the list given)")
-    bad = [i for i in open_rows if i not in issues] + to_remove
+    bad = [i for i in open_rows if i not in issues] + undecided + to_remove
     count = {v: sum(1 for x in results.values() if x == v) for v in (KILLED, SURVIVED, NO_VERDICT, NOT_BUILT, GONE)}
     print(f"mutants: {len(results)} run of {len(table)} rows, {count[KILLED]} killed, {count[SURVIVED]} survived, "
           f"{count[NO_VERDICT]} without a verdict, {count[NOT_BUILT]} do not build, {count[GONE]} lines gone; "
           f"{sum(1 for i, v in results.items() if v == SURVIVED and i in waivers)} survivors waived, "
-          f"{sum(1 for i in open_rows if i in issues)} open and listed as known issues")
+          f"{sum(1 for i in open_rows if i in issues)} survivors listed as known issues")
     if len(table) < 30:
         print(f"mutants: the table holds {len(table)} rows, short of the 30 the requirements ask for")
     if bad:
