@@ -3,6 +3,11 @@ PARAM_BUILD := $(BUILD)/params
 # the smoke test of the parameter builds, and two tests that ran there before it was written
 PARAM_TESTS := $(filter top_build_smoke,$(TOP_TESTS)) top_keygen top_verify_tiny_r_t128
 
+# The small Verify test names slot 5 as an empty slot, which a four-slot build
+# rightly refuses with BAD_JOB, so that build leaves it to top_build_smoke.
+PARAM_SKIP_slots4 := top_verify_tiny_r_t128
+param_tests = $(filter-out $(PARAM_SKIP_$(1)),$(PARAM_TESTS))
+
 # the harness is told the sizes it cannot read from the design
 param_value = $(or $(patsubst $(1)=%,%,$(filter $(1)=%,$(PARAM_$(2)))),$(shell sed -n \
   's/.*localparam int unsigned $(1)_DEFAULT = \([0-9]*\);.*/\1/p' $(CEL_ROOT)/rtl/cel_pkg.sv))
@@ -19,7 +24,7 @@ $(PARAM_BUILD)/$(1)/Vcel_top_tb: $(TOP_DEPS)
 param-build_$(1):
 	@mkdir -p $(PARAM_BUILD)
 	flock $(PARAM_BUILD)/$(1).lock $(MAKE) --no-print-directory -C $(CEL_ROOT) $(PARAM_BUILD)/$(1)/Vcel_top_tb
-test-param_$(1): $(addprefix test-param_$(1).,$(PARAM_TESTS))
+test-param_$(1): $(addprefix test-param_$(1).,$(call param_tests,$(1)))
 endef
 
 # $(call param_test_rule,build,test)
@@ -30,6 +35,6 @@ test-param_$(1).$(2): param-build_$(1)
 endef
 
 $(foreach b,$(PARAM_BUILDS),$(eval $(call param_rule,$(b)))\
-  $(foreach t,$(PARAM_TESTS),$(eval $(call param_test_rule,$(b),$(t)))))
+  $(foreach t,$(call param_tests,$(b)),$(eval $(call param_test_rule,$(b),$(t)))))
 
-TESTS += $(foreach b,$(PARAM_BUILDS),$(addprefix param_$(b).,$(PARAM_TESTS)))
+TESTS += $(foreach b,$(PARAM_BUILDS),$(addprefix param_$(b).,$(call param_tests,$(b))))
