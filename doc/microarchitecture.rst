@@ -220,6 +220,30 @@ In both loops the sequencer issues round i + 1's sampler, arithmetic and
 sponge commands as soon as the units take them, so SHAKE squeezes round
 i + 1 while cel_arith computes round i. No wait stands in either loop.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - SIGN cycles
+     - SHAKE busy, first loop
+     - SHAKE busy, second loop
+     - make target
+   * - large-r
+     - 733,326
+     - 90.7%
+     - 93.2%
+     - ``make test-top_r4_shake_busy_large_r``
+   * - large-g
+     - 712,428
+     - 89.4%
+     - 70.7%
+     - ``make test-top_r5_shake_busy_large_g``
+
+The target is 85% in both loops. On large-g the second loop misses it (a
+listed known issue). With verify after sign a SIGN takes 1,135,971 cycles on
+large-r (``make test-top_r3_sign_large_r``) and 1,207,761 on large-g
+(``make test-top_sign_large_g``).
+
 PRESIGN and the binding
 ~~~~~~~~~~~~~~~~~~~~~~~
 
