@@ -270,6 +270,7 @@ module cel_tree_build
   logic [NODE_IDX_W-1:0] rd_next_addr;
   logic [STEP_W-1:0] rd_next_step;
   logic rd_next_done;
+  logic [T_W-1:0] rd_group_end;  // last round of the group after rd_step_q
   logic rd_hazard;
   logic rd_issue;
   logic mem_write;
@@ -280,6 +281,13 @@ module cel_tree_build
   assign mem_write = wr_valid_q;
   assign rd_issue = active_q && !abort_i && !rd_done_q && !mem_write && !rd_hazard &&
       (rd_step_q <= accepted) && (({1'b0, fifo_count_q} + {1'b0, inflight_q}) < 3'd2);
+
+  always_comb begin
+    rd_group_end = bound_i[4];
+    for (int unsigned g = 1; g < 5; g++) begin
+      if (3'(rd_step_q) + 3'd1 == 3'(g)) rd_group_end = bound_i[g];
+    end
+  end
 
   always_comb begin
     rd_next_addr = rd_addr_q + 1'b1;
@@ -296,8 +304,7 @@ module cel_tree_build
       rd_next_done = (rd_addr_q == NODE_IDX_W'(4));
     end else begin
       rd_next_step = rd_step_q;
-      if (rd_next_addr == NODE_IDX_W'(FAST_LEAF_BASE) + NODE_IDX_W'(bound_i[3'(rd_step_q)+3'd1]))
-      begin
+      if (rd_next_addr == NODE_IDX_W'(FAST_LEAF_BASE) + NODE_IDX_W'(rd_group_end)) begin
         rd_next_step = rd_step_q + 1'b1;
       end
       if (rd_next_addr == t_ext + NODE_IDX_W'(FAST_LEAF_BASE)) rd_next_addr = NODE_IDX_W'(1);
