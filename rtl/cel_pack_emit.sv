@@ -65,9 +65,15 @@ module cel_pack_emit
   section_t section;
   logic section_open;
 
-  assign section = cmd_q.sec[sec_q];
+  always_comb begin
+    unique case (sec_q)
+      2'd0: section = cmd_q.sec[0];
+      2'd1: section = cmd_q.sec[1];
+      default: section = cmd_q.sec[2];
+    endcase
+  end
   assign section_open = (state_q == E_RUN) && (remain_q != '0);
-  assign cmd_ready_o = (state_q == E_IDLE) && !abort_i;
+  assign cmd_ready_o  = (state_q == E_IDLE) && !abort_i;
 
   // OUTPUT BEAT
   logic out_ready;
@@ -169,8 +175,10 @@ module cel_pack_emit
       SEC_MAT_V: begin
         in_fire = section_open && in_room && !abort_i;
         for (int unsigned j = 0; j < MAT_PER_CYCLE; j++) begin
-          if (j < mat_take) begin
-            chunk = chunk | (CHUNK_W'(mat_v_i[index_q+N_W'(j)] & elem_mask) << (j * width));
+          logic [N_W-1:0] at;
+          at = index_q + N_W'(j);
+          if ((j < mat_take) && (at < N_W'(MAX_N))) begin
+            chunk = chunk | (CHUNK_W'(mat_v_i[at[N_W-2:0]] & elem_mask) << (j * width));
           end
         end
         chunk_bits  = ACNT_W'(mat_take) * ACNT_W'(width);
@@ -205,9 +213,18 @@ module cel_pack_emit
   // NEXT SECTION
   logic [SEC_W-1:0] next_sec;
   logic next_is_open;
+  section_t next_section;
 
   assign next_sec = sec_q + 1'b1;
-  assign next_is_open = (sec_q != SEC_W'(2)) && (cmd_q.sec[next_sec].src != SEC_NONE);
+  always_comb begin
+    unique case (sec_q)
+      2'd0: next_section = cmd_q.sec[1];
+      2'd1: next_section = cmd_q.sec[2];
+      default: next_section = '0;
+    endcase
+  end
+
+  assign next_is_open = (next_section.src != SEC_NONE);
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,7 +279,7 @@ module cel_pack_emit
             bits = (bits + ACNT_W'(7)) & ~ACNT_W'(7);
             index_q <= '0;
             sec_q <= next_sec;
-            remain_q <= next_is_open ? cmd_q.sec[next_sec].count : '0;
+            remain_q <= next_is_open ? next_section.count : '0;
             if (!next_is_open) state_q <= E_FLUSH;
           end
         end
