@@ -243,8 +243,17 @@ module cel_seq
        ((word.side == TSIDE_SIGN) &&
         ((word.op == 4'(TR_SEED_LEAVES)) || (word.op == 4'(TR_TREE_ROOT)))));
 
+  logic unit_free;
+
+  always_comb begin
+    unit_free = 1'b0;
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      if (word.unit == unit_e'(u)) unit_free = free[u];
+    end
+  end
+
   // no sponge command while cel_tree holds one that issues its own
-  assign issue_ok = free[word.unit] && !((word.unit == UNIT_SHAKE) && sponge_pending);
+  assign issue_ok = unit_free && !((word.unit == UNIT_SHAKE) && sponge_pending);
 
   cel_seq_board u_board (
       .clk_i           (clk_i),
