@@ -251,7 +251,9 @@ PRESIGN runs the SIGN program up to dig_cmt and ends with OK, which binds
 the parked state to (slot, set, generation) in ``cel_seq_presign``. The
 parked state is the Sign side of cel_tree (registers and both tree
 memories), the e' store and e in cel_mat. A SIGN with use presign whose
-binding matches starts at the message digest step. The binding is
+binding matches runs KEY_SELECT and the matrix cache check first, because a
+VERIFY in between may have left another key's V^T and W in the bank (RSDP(G)
+needs W for e'), and then goes on at the message digest step. The binding is
 discarded:
 
 * when a KEYGEN, PRESIGN or SIGN starts, whatever its checks find (a SIGN
