@@ -75,7 +75,11 @@ the loop state are encoded at distance three as well. The round counter, the
 write cursor, the scoreboard counts, the command holding registers, the job
 descriptor and its derived constants, and the presign binding carry parity
 checked on use. The query results (tag hit, equal, invalid) are kept with a
-complement copy.
+complement copy. The job descriptor is held twice, each copy with its own
+parity. A parity error of either ends the job with FAULT, and the clean-up
+then takes slot, set and buffer from the copy that passes its check. With
+both copies bad it clears only the working memories. The round counter and
+the cursor restart for the clean-up, so an upset in them cannot stop it.
 
 Every wait, and every command that its unit does not take, has a watchdog of
 65,536 cycles. The count pauses only while the DMA waits on the bus
