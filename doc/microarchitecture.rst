@@ -79,7 +79,11 @@ the loop state are encoded at distance three as well. The round counter, the
 write cursor, the scoreboard counts, the command holding registers, the job
 descriptor and its derived constants, and the presign binding carry parity
 checked on use. The query results (tag hit, equal, invalid) are kept with a
-complement copy.
+complement copy. The job descriptor is held twice, each copy with its own
+parity. A parity error of either ends the job with FAULT, and the clean-up
+then takes slot, set and buffer from the copy that passes its check. With
+both copies bad it clears only the working memories. The round counter and
+the cursor restart for the clean-up, so an upset in them cannot stop it.
 
 Every wait, and every command that its unit does not take, has a watchdog of
 65,536 cycles. The count pauses only while the DMA waits on the bus
@@ -224,6 +228,30 @@ In both loops the sequencer issues round i + 1's sampler, arithmetic and
 sponge commands as soon as the units take them, so SHAKE squeezes round
 i + 1 while cel_arith computes round i. No wait stands in either loop.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - SIGN cycles
+     - SHAKE busy, first loop
+     - SHAKE busy, second loop
+     - make target
+   * - large-r
+     - 733,326
+     - 90.7%
+     - 93.2%
+     - ``make test-top_r4_shake_busy_large_r``
+   * - large-g
+     - 712,428
+     - 89.4%
+     - 70.7%
+     - ``make test-top_r5_shake_busy_large_g``
+
+The target is 85% in both loops. On large-g the second loop misses it (a
+listed known issue). With verify after sign a SIGN takes 1,135,971 cycles on
+large-r (``make test-top_r3_sign_large_r``) and 1,207,761 on large-g
+(``make test-top_sign_large_g``).
+
 PRESIGN and the binding
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -231,7 +259,9 @@ PRESIGN runs the SIGN program up to dig_cmt and ends with OK, which binds
 the parked state to (slot, set, generation) in ``cel_seq_presign``. The
 parked state is the Sign side of cel_tree (registers and both tree
 memories), the e' store and e in cel_mat. A SIGN with use presign whose
-binding matches starts at the message digest step. The binding is
+binding matches runs KEY_SELECT and the matrix cache check first, because a
+VERIFY in between may have left another key's V^T and W in the bank (RSDP(G)
+needs W for e'), and then goes on at the message digest step. The binding is
 discarded:
 
 * when a KEYGEN, PRESIGN or SIGN starts, whatever its checks find (a SIGN
