@@ -410,7 +410,10 @@ one, so round i+1's W product runs beside round i's H^T product. Each slot
 has its own zvec (e or e' expanded by W) for this. RSDP commands have no
 W product and run one at a time. Pass B starts once the previous pass B is
 done, and the rows of the next command may already wait in the u FIFO. A
-command is accepted only when its result slot is free. cel_arith registers
+command is accepted only when its result slot is free, except an RSDP(G)
+response (AR_RESPONSE or AR_RESPONSE_STORED). A response writes its slot only
+from the issue stage, so it claims the slot at the hand, and its W product
+runs while y of the command two back still drains to cel_pack. cel_arith registers
 ``cfg_i``, so the set of a job must be on ``cfg_i`` a cycle before the job's
 first command.
 
@@ -437,9 +440,25 @@ first command.
      - u' at 4
      - 180 (300 without the overlap)
      - ``make test-arith_large_sign_l8``
+   * - AR_RESPONSE_STORED, large-r, second loop order
+     - u' at 4
+     - 176
+     - ``make test-arith_large_sign_l8``
+   * - AR_RESPONSE_STORED, large-g, second loop order
+     - u' at 4
+     - 176 (285 with the claim before the W product)
+     - ``make test-arith_large_sign_l8``
 
 The test fails at eight lanes or more when a round takes more than the
-190 SHAKE cycles of a round of the largest sets (throughput budget). At
+190 SHAKE cycles of a round of the largest sets (throughput budget).
+In the second loop the shake absorbs y of round i - 1 only after it has
+squeezed round i, and FIFO P holds 512 bytes of the 656-byte u' budget of
+n = 256, so that squeeze ends only once cel_arith has taken about 115
+elements of u'[i]. The second loop rows follow this order, with u'[i + 1]
+offered 50 cycles after y of round i - 1 has drained, for the e'_G bytes that
+come first. A response that claimed its slot before its W product started
+the product of round i + 1 only after that drain, which made a large-g round
+take 285 cycles. At
 LANES = 4 each row has two chunks per group and a large-g AR_COMMIT round
 takes 323 cycles (``make test-arith_large_sign_l4``), so the loop is
 arithmetic-bound there.
@@ -468,7 +487,10 @@ pulse, because cel_pack delivers y before v. A v buffer must have been packed
 by cel_pack before the second command after the one that wrote it starts to
 write again, which the sequencer's order of commands ensures. For RSDP(G) that
 write starts as soon as the command is accepted, which may be while the
-previous command's product still runs.
+previous command's product still runs and, for a response, while y of the
+command two back still drains. The second loop packs no v. Each hidden round
+of the body loop waits for cel_tree, whose TR_EMIT of the previous round's
+cmt_1 ends only after cel_pack has taken that round's v.
 
 The row interface addresses one word per half and chunk: ``row_addr_o[h]``
 is the word address in half h and advances once per chunk of a row. With

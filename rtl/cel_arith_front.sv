@@ -158,20 +158,27 @@ module cel_arith_front
   logic op_built;
   logic issue_mac, issue_resp;
   logic src_store;
+  logic late_claim, take_start;
 
   // Without a W pass the issue stage needs the take stage's intake counters, so RSDP commands
   // run one at a time.
   assign rsdpg = (cfg_i.desc.variant == VARIANT_RSDPG);
-  // A command is taken only when its slot is free, so its e' is never held up by a claim.
+  // A command is taken only when its slot is free, so its e' is never held up by a claim. An
+  // RSDP(G) response writes its slot only from the issue stage, so it claims the slot at the
+  // hand and its W pass does not wait for the slot before it to drain.
   assign cmd_ready_o = sweep_done_i && (take_q == TakeIdle) && (rsdpg || (issue_q == IssueIdle))
-      && slot_free_i && !kill_i;
+      && (slot_free_i || (rsdpg && (cmd_i.op inside {AR_RESPONSE, AR_RESPONSE_STORED}))) &&
+      !kill_i;
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
   assign op_built = cmd_i.op inside {AR_CHALL1_LOAD, AR_VERIFY_ZERO, AR_RESPONSE,
                                      AR_KEYGEN_SYN, AR_COMMIT, AR_CLEAR, AR_RESPONSE_STORED};
   assign issue_mac = issue_op_q inside {AR_VERIFY_ZERO, AR_KEYGEN_SYN, AR_COMMIT};
   assign issue_resp = issue_op_q inside {AR_RESPONSE, AR_RESPONSE_STORED};
   assign src_store = (op_q == AR_RESPONSE_STORED);
-  assign hand = (take_q == TakeHand) && (issue_q == IssueIdle) && !kill_i;
+  assign late_claim = rsdpg && (op_q inside {AR_RESPONSE, AR_RESPONSE_STORED});
+  assign take_start = (take_q == TakeSlot) && (slot_free_i || late_claim) && !kill_i;
+  assign hand = (take_q == TakeHand) && (issue_q == IssueIdle) && (slot_free_i || !late_claim) &&
+      !kill_i;
 
   // ---------------------------------------------------------------------------
   // SET SHAPE
@@ -372,8 +379,8 @@ module cel_arith_front
       TakeChall1Wait: if (slots_settled_i && (issue_q == IssueIdle)) take_d = TakeChall1;
       TakeChall1: if (ch1_load_end_i) take_d = TakeIdle;
       TakeSlot: begin
-        if (slot_free_i) begin
-          claim  = 1'b1;
+        if (take_start) begin
+          claim  = !late_claim;
           ch1_re = 1'b1;
           take_d = TakeChallenge;
         end
@@ -406,7 +413,12 @@ module cel_arith_front
           if (op_q == AR_VERIFY_ZERO) v_consume = 1'b1;
         end
       end
-      TakeHand: if (hand) take_d = TakeIdle;
+      TakeHand: begin
+        if (hand) begin
+          claim  = late_claim;
+          take_d = TakeIdle;
+        end
+      end
       default: take_d = TakeIdle;
     endcase
 
@@ -681,7 +693,7 @@ module cel_arith_front
   assign b_cfg_o = b_cfg;
   assign id_ready_o = id_ready_q;
 
-  assign ep_start_o = claim && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
+  assign ep_start_o = take_start && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
   assign ep_start_cfg_o = '{read: src_store, round: round_q, buffer: slot_claim_ptr_i};
   assign e_we_o = e_we_q && !kill_i;
   assign e_write_o = e_write_q;

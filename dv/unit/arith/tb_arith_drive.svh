@@ -10,6 +10,9 @@ int ar_done_count = 0;
 int mat_done_count = 0;
 int sec_count = 0;
 int fault_count = 0;
+int y_vectors = 0;  // y vectors received
+int fp_elements = 0;  // elements taken on the F_p input
+int y_hold_from = -1;  // y held off from this vector on, while not negative
 
 // One element vector as beats of 1 to 4 elements with random idle cycles.
 `define TB_ELEM_DRIVER(NAME, VALID, READY, DATA) \
@@ -95,6 +98,7 @@ string exp_s_tag[$];
 string exp_y_tag[$];
 vec_t got_s, got_y;
 bit check_results = 1'b1;
+bit check_v = 1'b1;
 // v buffer that cel_pack would read with the vector, and the KeyGen flag of s (empty: no check)
 vec_t exp_s_v_q[$];
 vec_t exp_y_v_q[$];
@@ -133,7 +137,7 @@ endfunction
 
 always @(negedge clk) begin
   s_ready <= ($urandom % 100) < ready_pct;
-  y_ready <= ($urandom % 100) < ready_pct;
+  y_ready <= (($urandom % 100) < ready_pct) && ((y_hold_from < 0) || (y_vectors < y_hold_from));
 end
 
 function automatic void compare(string what, string tag, vec_t expected, vec_t got);
@@ -164,7 +168,7 @@ always @(posedge clk) begin
   if (v_check_due) begin
     automatic vec_t shown;
     for (int i = 0; i < v_check_pending.size(); i++) shown.push_back(int'(u_mat.v_o[i]));
-    if (check_results) compare("v", v_check_tag, v_check_pending, shown);
+    if (check_results && check_v) compare("v", v_check_tag, v_check_pending, shown);
     v_check_due = 1'b0;
   end
   if (rst_n && s_valid && s_ready) begin
@@ -195,6 +199,7 @@ always @(posedge clk) begin
   if (rst_n && y_valid && y_ready) begin
     for (int i = 0; i < y_out.count; i++) got_y.push_back(int'(y_out.elem[i]));
     if (y_out.last) begin
+      y_vectors++;
       if (exp_y_q.size() == 0) begin
         $error("unexpected y vector");
         errors++;
@@ -212,6 +217,7 @@ always @(posedge clk) begin
       got_y.delete();
     end
   end
+  if (rst_n && ar_fp_valid && ar_fp_ready) fp_elements += int'(ar_fp.count);
   if (ar_done) ar_done_count++;
   if (mat_done) mat_done_count++;
   if (ar_sec || mat_sec) sec_count++;

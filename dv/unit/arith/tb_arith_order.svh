@@ -39,6 +39,7 @@ task automatic ordered_rounds(tset_t s, int set, arith_op_e op, int rounds[$], b
   int nv;
   int commands_before;
   int vectors_base;
+  int y_base;
   string name;
   nv   = nv_of(s);
   name = $sformatf("%s %s e' first", s.name, op.name());
@@ -61,8 +62,9 @@ task automatic ordered_rounds(tset_t s, int set, arith_op_e op, int rounds[$], b
   target = ar_done_count + rounds.size();
   commands_before = ar_cmds_taken;
   vectors_base = ep_vectors;
+  y_base = y_vectors;
   fork
-    foreach (rounds[i]) ar_command(op, set, rounds[i]);
+    issue_rounds(op, set, rounds, y_base);
     foreach (rounds[i]) begin
       if (full_rate) while (ar_cmds_taken <= commands_before + i) @(posedge clk);
       fork

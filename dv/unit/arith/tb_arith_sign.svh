@@ -119,18 +119,31 @@ task automatic commit_rounds(tset_t s, int set, int rounds[$]);
   $display("%s: %0d AR_COMMIT rounds checked", s.name, rounds.size());
 endtask
 
+// cel_pack reads a v buffer after its y, and the stored response two commands later writes
+// that buffer again once it is taken, so each one waits for the y two commands back
+task automatic issue_rounds(arith_op_e op, int set, int rounds[$], int y_base);
+  foreach (rounds[i]) begin
+    if ((op == AR_RESPONSE_STORED) && (i >= 2)) begin
+      while (y_vectors < y_base + i - 1) @(posedge clk);
+    end
+    ar_command(op, set, rounds[i]);
+  end
+endtask
+
 // second-loop y from the stored e', with new u'
 task automatic respond_stored(tset_t s, int set, int rounds[$]);
   vec_t uprime [$];
   int   target;
+  int   y_base;
   foreach (rounds[i]) begin
     uprime.push_back(random_vec(s.n, s.p));
     push_y(ref_response(s, ref_chall1[rounds[i]], ref_estore[rounds[i]], uprime[i]), $sformatf(
            "%s stored response %0d", s.name, rounds[i]), ref_v(s, ref_estore[rounds[i]]));
   end
   target = ar_done_count + rounds.size();
+  y_base = y_vectors;
   fork
-    foreach (rounds[i]) ar_command(AR_RESPONSE_STORED, set, rounds[i]);
+    issue_rounds(AR_RESPONSE_STORED, set, rounds, y_base);
     foreach (uprime[i]) drive_ar_fp(uprime[i]);
   join
   wait_outputs($sformatf("%s stored response", s.name), target);
@@ -498,6 +511,88 @@ task automatic measure_stored(tset_t s, int set);
   full_beats = 1'b0;
 endtask
 
+// The second loop's stream order. Each round's sponge squeezes the e'_G bytes, which are
+// dropped, then the u' budget into FIFO P, and y of round r - 1 is absorbed only after the
+// squeeze of round r. FIFO P holds less than a u' budget, so that squeeze ends only once
+// cel_arith has taken the u' elements of the rest. v is not packed in the second loop, so it
+// is not checked here. From eight lanes on a round must fit in the SHAKE time of a round.
+localparam int unsigned FIFO_P_BYTES = 512;
+localparam int unsigned SQUEEZE_LEAD = 50;  // e'_G bytes at 8 a cycle, and a permutation
+localparam int unsigned STREAM_ROUNDS = 8;
+
+task automatic measure_stream(tset_t s, int set);
+  int   rounds[$];
+  vec_t uprime[$];
+  int wp, u_held, y_base, fp_base, target, per_round;
+  int saved_gap = gap_pct;
+  int saved_ready = ready_pct;
+  wp = $clog2(s.p);
+  u_held = (((2 * s.n * wp + 7) / 8 + 16) - FIFO_P_BYTES) * 8 / wp;
+  mat_command(MAT_CLEAR);
+  ref_estore.delete();
+  keygen_syn(s, set);
+  pick_rounds(s, STREAM_ROUNDS, rounds);
+  commit_rounds(s, set, rounds);
+  load_chall1(s, set);
+  foreach (rounds[i]) begin
+    uprime.push_back(random_vec(s.n, s.p));
+    push_y(ref_response(s, ref_chall1[rounds[i]], ref_estore[rounds[i]], uprime[i]), $sformatf(
+           "%s stream response %0d", s.name, rounds[i]));
+  end
+  gap_pct = 0;
+  ready_pct = 100;
+  full_beats = 1'b1;
+  check_v = 1'b0;
+  repeat (10) @(posedge clk);
+  target = ar_done_count + rounds.size();
+  y_base = y_vectors;
+  fp_base = fp_elements;
+  y_hold_from = y_base;
+  sign_done_cycles.delete();
+  fork
+    foreach (rounds[i]) ar_command(AR_RESPONSE_STORED, set, rounds[i]);
+    begin
+      foreach (uprime[i]) begin
+        if (i >= 2) begin
+          while (y_vectors < y_base + i - 1) @(posedge clk);
+          repeat (SQUEEZE_LEAD) @(posedge clk);
+        end
+        drive_ar_fp(uprime[i]);
+      end
+    end
+    begin
+      for (int i = 1; i < rounds.size(); i++) begin
+        while (fp_elements < fp_base + i * s.n + u_held) @(posedge clk);
+        y_hold_from = y_base + i;
+      end
+      while (fp_elements < fp_base + rounds.size() * s.n) @(posedge clk);
+      y_hold_from = -1;
+    end
+  join
+  wait_outputs($sformatf("%s stream response", s.name), target);
+  y_hold_from = -1;
+  check_v = 1'b1;
+  if (sign_done_cycles.size() < STREAM_ROUNDS) begin
+    $error("%s: %0d AR_RESPONSE_STORED done pulses, expected %0d", s.name, sign_done_cycles.size(),
+           STREAM_ROUNDS);
+    errors++;
+  end else begin
+    per_round = (sign_done_cycles[STREAM_ROUNDS-1] - sign_done_cycles[2]) / (STREAM_ROUNDS - 3);
+    $display(
+        "CYCLES %s LANES=%0d: AR_RESPONSE_STORED in the second loop's stream order, %0d per round (SHAKE round %0d)",
+        s.name, LANES, per_round, SHAKE_ROUND_CYCLES);
+    if ((LANES >= 8) && (per_round > SHAKE_ROUND_CYCLES)) begin
+      $error(
+          "%s LANES=%0d: %0d cycles per stored response round in stream order, more than the SHAKE round of %0d",
+          s.name, LANES, per_round, SHAKE_ROUND_CYCLES);
+      errors++;
+    end
+  end
+  gap_pct = saved_gap;
+  ready_pct = saved_ready;
+  full_beats = 1'b0;
+endtask
+
 task automatic test_sign_large();
   tset_t sets[2] = '{LARGE_R, LARGE_G};
   load_and_check(2, LARGE_R);
@@ -506,6 +601,7 @@ task automatic test_sign_large();
     sign_flow(sets[i], 2, 3);
     for (int rate = 4; rate >= 2; rate -= 2) measure_commit(sets[i], 2, rate);
     measure_stored(sets[i], 2);
+    measure_stream(sets[i], 2);
   end
   test_store_faults(LARGE_G, 2);
 endtask
