@@ -42,7 +42,7 @@ so.
      - The 85% SHAKE-busy target fails for large RSDP(G) and for n - k = 129 with one 128-column array.
      - high
      - Two groups of 16 columns per lane; for RSDP(G) half A computes e'_G W while half B computes u H^T.
-     - ``arith_large_sign_l8`` (unit): back-to-back AR_COMMIT rounds at LANES = 8 take 179 cycles on large-g and 164 to 179 on large-r against 190 SHAKE cycles, and the test fails above that; two groups per lane: ``arith_large_l8`` (unit); ``top_r5_shake_busy_large_g`` at the top level
+     - ``arith_large_sign_l8`` (unit): back-to-back AR_COMMIT rounds at LANES = 8 take 179 cycles on large-g and 164 to 179 on large-r against 190 SHAKE cycles, stored responses in the second loop's stream order take 176 on both, and the test fails above 190; two groups per lane: ``arith_large_l8`` (unit); ``top_r5_shake_busy_large_g`` at the top level
    * - R6
      - Verify-after-sign checked a signature already in host memory, so an upset could publish (y, v) of a revealed round.
      - high

@@ -242,13 +242,12 @@ i + 1 while cel_arith computes round i. No wait stands in either loop.
      - 93.2%
      - ``make test-top_r4_shake_busy_large_r``
    * - large-g
-     - 712,428
+     - 642,208
      - 89.4%
-     - 70.7%
+     - 92.1%
      - ``make test-top_r5_shake_busy_large_g``
 
-The target is 85% in both loops. On large-g the second loop misses it (a
-listed known issue). With verify after sign a SIGN takes 1,135,971 cycles on
+The target is 85% in both loops, and both sets meet it. With verify after sign a SIGN takes 1,135,971 cycles on
 large-r (``make test-top_r3_sign_large_r``) and 1,207,761 on large-g
 (``make test-top_sign_large_g``).
 
