@@ -713,6 +713,8 @@ module cel_arith_front
   `CEL_ASSERT(FrontLowHot, low_hot_q == ((low_q < N_W'(MAX_N)) ? MAX_N'(1) << low_q : '0))
   `CEL_ASSERT(FrontHighHot, high_hot_q == ((high_q < N_W'(MAX_N)) ? MAX_N'(1) << high_q : '0))
   `CEL_ASSERT(FrontClaimSlot, claim |-> (slot_claim_ptr_i == take_slot_q))
+  `CEL_ASSERT(FrontLateClaimAtHand, (claim && late_claim) |-> (take_q == TakeHand))
+  `CEL_ASSERT(FrontEpBuffer, ep_start_o |-> (slot_claim_ptr_i == take_slot_q))
   `CEL_ASSERT_DIS(FrontOverlapRsdpg,
                   (take_q != TakeIdle && issue_q != IssueIdle) |-> (rsdpg || take_q == TakeHand),
                   kill_i)
