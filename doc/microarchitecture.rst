@@ -412,9 +412,9 @@ done, and the rows of the next command may already wait in the u FIFO. A
 command is accepted only when its result slot is free, except an RSDP(G)
 response (AR_RESPONSE or AR_RESPONSE_STORED). A response writes its slot only
 from the issue stage, so it claims the slot at the hand, and its W product
-runs while y of the command two back still drains to cel_pack. cel_arith registers
-``cfg_i``, so the set of a job must be on ``cfg_i`` a cycle before the job's
-first command.
+runs while y of the command two back still drains to cel_pack. cel_arith
+registers ``cfg_i``, so the set of a job must be on ``cfg_i`` a cycle before
+the job's first command.
 
 .. list-table::
    :header-rows: 1
@@ -449,18 +449,19 @@ first command.
      - ``make test-arith_large_sign_l8``
 
 The test fails at eight lanes or more when a round takes more than the
-190 SHAKE cycles of a round of the largest sets (throughput budget).
-In the second loop the shake absorbs y of round i - 1 only after it has
-squeezed round i, and FIFO P holds 512 bytes of the 656-byte u' budget of
-n = 256, so that squeeze ends only once cel_arith has taken about 115
-elements of u'[i]. The second loop rows follow this order, with u'[i + 1]
-offered 50 cycles after y of round i - 1 has drained, for the e'_G bytes that
-come first. A response that claimed its slot before its W product started
-the product of round i + 1 only after that drain, which made a large-g round
-take 285 cycles. At
+190 SHAKE cycles of a round of the largest sets (throughput budget). At
 LANES = 4 each row has two chunks per group and a large-g AR_COMMIT round
 takes 323 cycles (``make test-arith_large_sign_l4``), so the loop is
 arithmetic-bound there.
+
+In the second loop the shake absorbs y of round i - 1 only after it has
+squeezed round i, and FIFO P holds 512 bytes of the 656-byte u' budget of
+n = 256, so that squeeze ends only once cel_arith has taken about 115
+elements of u'[i]. The rows for the second loop order model this, with u'[i + 1] offered
+50 cycles after y of round i - 1 has drained, for the e'_G bytes that come
+first. A response that claimed its slot before its W product started the
+product of round i + 1 only after that drain, which made a large-g round take
+285 cycles.
 
 Every command that takes e' (or e'_G, e or e_G) takes the whole vector at up
 to one beat per cycle, whatever the state of ``fp_i``, because the shake
