@@ -247,8 +247,9 @@ i + 1 while cel_arith computes round i. No wait stands in either loop.
      - 92.1%
      - ``make test-top_r5_shake_busy_large_g``
 
-The target is 85% in both loops, and both sets meet it. With verify after sign a SIGN takes 1,135,971 cycles on
-large-r (``make test-top_r3_sign_large_r``) and 1,207,761 on large-g
+The target is 85% in both loops, and both sets meet it. With verify after
+sign a SIGN takes 1,135,971 cycles on large-r
+(``make test-top_r3_sign_large_r``) and 1,138,750 on large-g
 (``make test-top_sign_large_g``).
 
 PRESIGN and the binding
