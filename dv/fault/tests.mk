@@ -6,8 +6,10 @@ FAULT_SIG   ?= valid
 FAULT_COUNT ?= 2000
 FAULT_SEED  ?= 1
 FAULT_SLICE ?= 40
-# FAULT_RESUME=1 keeps the rows an interrupted campaign of the same draw wrote
+# FAULT_RESUME=1 keeps the rows an interrupted campaign of the same draw wrote;
+# FAULT_FIRST=N runs only the first N upsets of the draw
 FAULT_RESUME ?=
+FAULT_FIRST  ?=
 FAULT_CAMPAIGN = python3 $(CEL_ROOT)/dv/fault/campaign.py --sim $(FAULT_SIM) --jobs $(JOBS) --count $(FAULT_COUNT) \
                  --seed $(FAULT_SEED)
 
@@ -15,7 +17,8 @@ FAULT_CAMPAIGN = python3 $(CEL_ROOT)/dv/fault/campaign.py --sim $(FAULT_SIM) --j
 .PHONY: fault-campaign fault-one
 fault-campaign: fault-build
 	$(FAULT_CAMPAIGN) --job $(FAULT_JOB) --set $(FAULT_SET) --sig $(FAULT_SIG) \
-	  --out $(BUILD)/fault/campaign-$(FAULT_JOB)-$(FAULT_SET).csv $(if $(FAULT_RESUME),--resume)
+	  --out $(BUILD)/fault/campaign-$(FAULT_JOB)-$(FAULT_SET).csv $(if $(FAULT_RESUME),--resume) \
+	  $(if $(FAULT_FIRST),--first $(FAULT_FIRST))
 
 # one upset again: make fault-one TARGET=<name> WORD=<word or -1> BIT=<bit> CYCLE=<cycles after the doorbell>
 WORD ?= -1
