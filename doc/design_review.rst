@@ -52,12 +52,12 @@ so.
      - A lifecycle change wiped only the slots; a running SIGN kept e and could switch seed source; a presign survived; slot policy was random after power-up.
      - high
      - A lifecycle change aborts the job with FAULT, discards the presign and zeroizes every slot. The seed source is latched at job start. Slot flags are reset flops and memories are swept after reset.
-     - ``top_reset``, ``top_lifecycle`` (lifecycle change during a job and while idle)
+     - ``top_reset``, ``top_lifecycle`` (lifecycle change during a job and while idle), ``fault_lifecycle_sign``, ``fault_lifecycle_presign_idle``
    * - R8
      - An upset in a sequencer count leaves a unit waiting forever in a legal state.
      - high
      - Counters and scoreboard carry parity checked on use, and every wait on a unit has a watchdog.
-     - parity and watchdog are built in cel_seq; no test injects the upset yet (fault harness not built)
+     - ``fault_parity_board_*`` and ``fault_parity_round_*`` (a count or the round counter flipped through the simulator), ``fault_watchdog_*`` (a count raised with its parity, so only the watchdog can end the wait)
    * - R9
      - A SIGN with use-presign that ends in BUS_ERROR keeps the presign bound, so a retry gives two challenges on one commitment.
      - high
