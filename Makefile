@@ -41,7 +41,8 @@ endef
 lint:
 	$(call lint_run,)
 
-lint-params: $(addprefix lint-param_,$(PARAM_BUILDS))
+lint-params:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix lint-param_,$(PARAM_BUILDS))
 lint-param_%:
 	$(call lint_run,$(PARAM_$*))
 
@@ -50,7 +51,8 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	cd $(BUILD)/elab && $(call ELAB_RUN,cel_top,$(SRAM_MODELS),$(TOP_F),,$(BUILD)/elab/elab.log)
 
-elab-params: $(addprefix elab-param_,$(PARAM_BUILDS))
+elab-params:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix elab-param_,$(PARAM_BUILDS))
 elab-param_%:
 	@mkdir -p $(BUILD)/elab/param_$*
 	cd $(BUILD)/elab/param_$* && \
@@ -74,6 +76,7 @@ MUTANT_UNITS ?= cel_shake cel_sample cel_arith cel_mat cel_tree cel_pack cel_seq
 mutants:
 	python3 $(CEL_ROOT)/dv/mutants/run.py --jobs $(JOBS) --work $(BUILD)/mutants $(addprefix --unit ,$(MUTANT_UNITS))
 
-# lint of one unit, used to tell a mutant that does not build
+# lint of one unit in Verilator and the simulator, used to tell a mutant that does not build
 lint-unit:
 	$(VERILATOR) --lint-only -Wno-fatal $(CEL_ROOT)/rtl/lint.vlt -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top-module $(UNIT)
+	$(SIM_LINT) $(SIM_FLAGS) -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top $(UNIT)

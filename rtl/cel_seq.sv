@@ -80,6 +80,9 @@ module cel_seq
     input  logic                            wr_done_i,
     input  logic                            wr_error_i,
     input  logic                            wr_idle_i,
+    // the watchdog pauses only while the DMA waits on the bus or random bytes are awaited
+    input  logic                            dma_bus_wait_i,
+    input  logic                            rng_wait_i,
     // faults
     input  fault_t                          unit_fault_i,
     output logic                            fault_valid_o,
@@ -113,8 +116,9 @@ module cel_seq
   logic        [         2:0] held_q;  // a job is owed a result, three copies
   logic                       held_d;
   job_t                       job_q;
+  job_t                       job_copy_q;  // second copy, used when job_q fails its parity
+  job_t                       job;
   job_const_t                 const_q;
-  job_const_t                 const_d;
   logic        [    D3_W-1:0] status_code_q;  // status as a distance-three code
   job_status_e                status_q;
   job_status_e                status_d;
@@ -126,24 +130,27 @@ module cel_seq
   logic        [         2:0] written_q;  // a signature write was issued, three copies
   logic                       written;
   logic        [        15:0] watchdog_q;
-  logic        [         2:0] result_q;  // tag hit, equal, invalid
-  logic        [         2:0] result_n_q;  // complement copy
-  logic                       job_parity_q;
-  logic                       const_parity_q;
-  logic                       arm_mat_q;
-  logic                       arm_tree_q;
-  logic                       arm_pack_q;
   fault_t                     fault_q;
   logic                       fault_valid_q;
 
   logic                       held;
+  logic                       op_keygen;
+  logic                       op_sign;
+  logic                       op_presign;
   logic                       in_start;
   logic                       in_run;
   logic                       in_abort;
   logic                       in_clean;
   logic                       in_result;
+  logic                       in_scrub;
   logic                       executing;
+  logic        [         2:0] scrub_q;  // a scrub is due, three copies
+  logic                       scrub;
+  logic                       scrub_set;
 
+  assign op_keygen = (job.opcode == 8'(OP_KEYGEN));
+  assign op_sign = (job.opcode == 8'(OP_SIGN));
+  assign op_presign = (job.opcode == 8'(OP_PRESIGN));
   assign held = (held_q[0] & held_q[1]) | (held_q[0] & held_q[2]) | (held_q[1] & held_q[2]);
   assign written = (written_q[0] & written_q[1]) | (written_q[0] & written_q[2]) |
       (written_q[1] & written_q[2]);
@@ -152,7 +159,9 @@ module cel_seq
   assign in_abort = (state_q == JOB_ABORT);
   assign in_clean = (state_q == JOB_CLEAN);
   assign in_result = (state_q == JOB_RESULT);
-  assign executing = in_run || in_clean;
+  assign in_scrub = (state_q == JOB_SCRUB);
+  assign executing = in_run || in_clean || in_scrub;
+  assign scrub = (scrub_q[0] & scrub_q[1]) | (scrub_q[0] & scrub_q[2]) | (scrub_q[1] & scrub_q[2]);
 
   // an upset status reads as FAULT
   always_comb begin
@@ -257,7 +266,7 @@ module cel_seq
       .clear_i           (cmd_clear),
       .load_i            (issue),
       .word_i            (word),
-      .job_i             (job_q),
+      .job_i             (job),
       .const_i           (const_q),
       .cfg_i             (cfg_i),
       .round_i           (round_q),
@@ -302,17 +311,67 @@ module cel_seq
   // ---------------------------------------------------------------------------
   job_status_e check_status;
   pc_digits_t  entry_digits;
+  logic        presign_match;
 
   cel_seq_check #(
       .KEY_SLOTS(KEY_SLOTS)
   ) u_check (
-      .job_i       (job_q),
-      .cfg_i       (cfg_i),
-      .set_loaded_i(set_loaded_i),
-      .slot_info_i (slot_info_i),
-      .status_o    (check_status),
-      .entry_o     (entry_digits)
+      .job_i          (job),
+      .cfg_i          (cfg_i),
+      .set_loaded_i   (set_loaded_i),
+      .slot_info_i    (slot_info_i),
+      .presign_match_i(presign_match),
+      .status_o       (check_status),
+      .entry_o        (entry_digits)
   );
+
+  // ---------------------------------------------------------------------------
+  // PRESIGN BINDING
+  // ---------------------------------------------------------------------------
+  logic presign_park;
+  logic presign_discard;
+  logic presign_start_discard;
+  logic presign_parity_error;
+  logic presign_dropped;
+
+  // KEYGEN, PRESIGN and SIGN discard it whatever their outcome, so one
+  // commitment never meets two challenges; so does ZEROIZE_SLOT of its slot.
+  assign presign_start_discard = in_start && (start_count_q == 2'd2) &&
+      ((job.opcode inside {8'(OP_KEYGEN), 8'(OP_SIGN), 8'(OP_PRESIGN)}) ||
+       ((job.opcode == 8'(OP_ZEROIZE_SLOT)) && presign_valid_o &&
+        (job.slot == 8'(presign_slot_o))));
+  assign presign_discard = presign_start_discard || lc_change_i ||
+      (in_abort && (status_q inside {ST_FAULT, ST_ABORTED}));
+  // discards after which no job clears the parked working memory
+  assign scrub_set = presign_dropped || (presign_valid_o && lc_change_i) ||
+      (presign_start_discard && (job.opcode == 8'(OP_ZEROIZE_SLOT)));
+  assign presign_park = in_run && advance && (word.kind == UOP_END) && (word.status == ST_OK) &&
+      op_presign;
+
+  cel_seq_presign u_presign (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .park_i        (presign_park && !presign_discard),
+      .discard_i     (presign_discard),
+      .slot_i        (job.slot[SLOT_W-1:0]),
+      .set_i         (job.set[SET_W-1:0]),
+      .gen_i         (cfg_i.gen),
+      .set_loaded_i  (set_loaded_i),
+      .match_o       (presign_match),
+      .dropped_o     (presign_dropped),
+      .parity_error_o(presign_parity_error),
+      .valid_o       (presign_valid_o),
+      .slot_o        (presign_slot_o),
+      .set_o         (presign_set_o)
+  );
+
+  job_const_t const_d;
+  logic       job_parity_q;
+  logic       const_parity_q;
+  logic       job_copy_parity_q;
+  logic       job_copy_parity_error;
+  logic       job_parity_error;
+  logic       const_parity_error;
 
   always_comb begin
     logic [8:0] lambda_bytes;
@@ -325,37 +384,93 @@ module cel_seq
     const_d.ds_round_base = DS_W'({cfg_i.desc.t, 1'b0}) - 1'b1;
     const_d.ds_c3t = DS_W'({cfg_i.desc.t, 1'b0}) + DS_W'(cfg_i.desc.t);
     const_d.round_before_last = ROUND_W'(cfg_i.desc.t - 2'd2);
-    const_d.sig_body_addr = job_q.sig_addr + AXI_ADDR_W'(const_d.lb6);
-    const_d.sig_body_len = job_q.sig_len - LEN_W'(const_d.lb6);
+    const_d.sig_body_addr = job.sig_addr + AXI_ADDR_W'(const_d.lb6);
+    // VERIFY starts only when sig_len equals sig_bytes, and verify after sign
+    // reads back exactly sig_bytes
+    const_d.sig_body_len = cfg_i.sig_bytes - LEN_W'(const_d.lb6);
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q             <= '0;
+      job_parity_q      <= 1'b0;
+      job_copy_q        <= '0;
+      job_copy_parity_q <= 1'b0;
+      const_q           <= '0;
+      const_parity_q    <= 1'b0;
+    end else begin
+      if (state_q == JOB_IDLE && job_valid_i) begin
+        job_q             <= job_i;
+        job_parity_q      <= ^job_i;
+        job_copy_q        <= job_i;
+        job_copy_parity_q <= ^job_i;
+      end
+      // The parity is taken from const_q one cycle behind it. The start lasts
+      // three cycles on steady inputs, so both settle before the first check.
+      if (in_start) begin
+        const_q        <= const_d;
+        const_parity_q <= ^const_q;
+      end
+    end
+  end
+
+  assign job_parity_error = (^job_q) != job_parity_q;
+  assign job_copy_parity_error = (^job_copy_q) != job_copy_parity_q;
+
+  // The copy takes over when job_q fails its parity, so the clean-up after
+  // that fault still zeroizes the right slot and overwrites the right buffer.
+  assign job = (job_parity_error && !job_copy_parity_error) ? job_copy_q : job_q;
+  assign const_parity_error = (^const_q) != const_parity_q;
+
+  // query results
+  logic result_tag_hit;
+  logic result_equal;
+  logic result_invalid;
+  logic result_armed;
+  logic result_illegal;
+
+  cel_seq_result u_result (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .executing_i   (executing),
+      .issue_i       (issue),
+      .unit_i        (word.unit),
+      .op_i          (word.op),
+      .mat_done_i    (done[UNIT_MAT]),
+      .tree_done_i   (done[UNIT_TREE]),
+      .pack_done_i   (done[UNIT_PACK]),
+      .mat_tag_hit_i (mat_tag_hit_i),
+      .tree_equal_i  (tree_equal_i),
+      .pack_invalid_i(pack_invalid_i),
+      .tag_hit_o     (result_tag_hit),
+      .equal_o       (result_equal),
+      .invalid_o     (result_invalid),
+      .armed_o       (result_armed),
+      .illegal_o     (result_illegal)
+  );
 
   // ---------------------------------------------------------------------------
   // BRANCH CONDITIONS
   // ---------------------------------------------------------------------------
   logic condition;
-  logic op_keygen;
-  logic op_sign;
-  logic op_presign;
-
-  assign op_keygen = (job_q.opcode == 8'(OP_KEYGEN));
-  assign op_sign = (job_q.opcode == 8'(OP_SIGN));
-  assign op_presign = (job_q.opcode == 8'(OP_PRESIGN));
 
   always_comb begin
     unique case (word.cond)
-      COND_TAG_HIT:      condition = result_q[0];
+      COND_TAG_HIT:      condition = result_tag_hit;
       COND_REVEALED:     condition = chall2_i[round_q];
-      COND_EQUAL:        condition = result_q[1];
-      COND_INVALID:      condition = result_q[2];
+      COND_EQUAL:        condition = result_equal;
+      COND_INVALID:      condition = result_invalid;
       COND_VARIANT_G:    condition = (cfg_i.desc.variant == VARIANT_RSDPG);
-      COND_MSG_EMPTY:    condition = (job_q.msg_len == '0);
+      COND_MSG_EMPTY:    condition = (job.msg_len == '0);
       COND_FAULT:        condition = (status_q == ST_FAULT);
       COND_SLOT_SECRET:  condition = op_keygen || op_sign || op_presign;
       COND_WRITTEN:      condition = written;
       COND_FIRST_ROUND:  condition = (loop_q == LOOP_FIRST);
       COND_TAIL_EMPTY:   condition = (LEN_W'(cursor_q) == cfg_i.sig_bytes);
-      COND_VERIFY_AFTER: condition = job_q.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
-      COND_USE_PRESIGN:  condition = job_q.flags[JOB_FLAG_USE_PRESIGN];
+      COND_VERIFY_AFTER: condition = job.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
+      COND_BUS_ERROR:    condition = (status_q == ST_BUS_ERROR);
+      COND_USE_PRESIGN:  condition = job.flags[JOB_FLAG_USE_PRESIGN];
+      COND_JOB_BAD:      condition = job_parity_error && job_copy_parity_error;
       COND_PRESIGN:      condition = op_presign;
       COND_SIGNING:      condition = op_sign || op_presign;
       default:           condition = 1'b1;
@@ -381,13 +496,13 @@ module cel_seq
       (pc_illegal || loop_illegal || (word.kind == UOP_TRAP) ||
        (word.in_loop != (loop_q != LOOP_OFF)));
   assign own_illegal = state_illegal || exec_illegal || (executing && board_count_error) ||
-                       (held && status_illegal) || (executing && ((result_q & result_n_q) != '0)) ||
-                       (executing && ((result_q | result_n_q) != '1));
+                       (held && status_illegal) || result_illegal;
   assign own_parity = board_parity_error || cmd_parity_error ||
-                      (executing && ((^round_q) != round_parity_q)) ||
-                      (executing && ((^cursor_q) != cursor_parity_q)) ||
-                      ((in_start || executing) && ((^job_q) != job_parity_q)) ||
-                      (executing && ((^const_q) != const_parity_q));
+                      ((in_start || executing) && presign_parity_error) ||
+                      (in_run && ((^round_q) != round_parity_q)) ||
+                      (in_run && ((^cursor_q) != cursor_parity_q)) ||
+                      ((in_start || in_run) && (job_parity_error || job_copy_parity_error)) ||
+                      (in_run && const_parity_error);
   assign own_watchdog = executing && (watchdog_q == '1);
   assign own_fault = own_illegal || own_parity || own_watchdog;
   assign any_fault = own_fault || (unit_fault_i != '0);
@@ -481,7 +596,7 @@ module cel_seq
 
 
       if (advance && (word.kind == UOP_END)) begin
-        state_d = JOB_RESULT;
+        state_d = in_scrub ? JOB_IDLE : JOB_RESULT;
         if (in_run) status_d = word.status;
       end
     end
@@ -489,7 +604,12 @@ module cel_seq
     // job state
     unique case (state_q)
       JOB_IDLE: begin
-        if (job_valid_i) begin
+        if (scrub) begin
+          state_d = JOB_SCRUB;
+          pc_load = 1'b1;
+          pc_load_digits = pc_digits(ENTRY_SCRUB);
+          loop_d = LOOP_OFF;
+        end else if (job_valid_i) begin
           state_d = JOB_START;
           status_d = ST_OK;
           cleaned_d = 1'b0;
@@ -528,6 +648,10 @@ module cel_seq
         // cleaning goes on after a unit fault and stops after an own fault
         if (any_fault || lc_change_i) status_d = ST_FAULT;
         if (own_fault) state_d = JOB_ABORT;
+      end
+      // an own fault ends the scrub, and the fault is reported as one outside a job
+      JOB_SCRUB: begin
+        if (own_fault) state_d = JOB_IDLE;
       end
       JOB_RESULT: begin
         if (result_ready_i) begin
@@ -574,6 +698,7 @@ module cel_seq
       cursor_parity_q <= 1'b0;
       held_q          <= '0;
       written_q       <= '0;
+      scrub_q         <= '0;
       status_code_q   <= D3_CODE[1];
       cleaned_q       <= 1'b0;
       start_count_q   <= '0;
@@ -582,8 +707,9 @@ module cel_seq
     end else begin
       state_q <= state_d;
       loop_q  <= loop_d;
-      // restarted for every job, so an upset does not outlive its job
-      if (state_q == JOB_IDLE) begin
+      // Restarted for every job, so an upset does not outlive its job, and
+      // for the clean-up, which an upset counter must not stop.
+      if ((state_q == JOB_IDLE) || ((state_d == JOB_CLEAN) && !in_clean)) begin
         round_q <= '0;
         round_parity_q <= 1'b0;
         cursor_q <= '0;
@@ -595,6 +721,9 @@ module cel_seq
         cursor_parity_q <= cursor_parity_q ^ (^(cursor_d ^ cursor_q));
       end
       held_q <= {3{held_d}};
+      if (scrub_set) scrub_q <= '1;
+      else if (in_scrub) scrub_q <= '0;
+      else scrub_q <= {3{scrub}};
       if (in_start) written_q <= '0;
       else if (issue && (word.unit == UNIT_WRITE)) written_q <= '1;
       else written_q <= {3{written}};
@@ -603,81 +732,14 @@ module cel_seq
       start_count_q <= in_start ? start_count_q + 1'b1 : '0;
       abort_count_q  <= (in_abort && (abort_count_q != 2'd3)) ? abort_count_q + 1'b1 :
                         (in_abort ? abort_count_q : '0);
-      // the watchdog is held while a data transfer is outstanding
+      // A slow bus or a TRNG that stops must not end the job, so the
+      // watchdog holds while the DMA waits on the bus or random bytes are due.
       if (!executing || advance || (state_d != state_q)) watchdog_q <= '0;
-      else if (empty[UNIT_READ] && empty[UNIT_WRITE]) watchdog_q <= watchdog_q + 1'b1;
+      else if (!dma_bus_wait_i && !rng_wait_i) watchdog_q <= watchdog_q + 1'b1;
     end
   end
 
-  // job descriptor and constants
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_q          <= '0;
-      job_parity_q   <= 1'b0;
-      const_q        <= '0;
-      const_parity_q <= 1'b0;
-    end else begin
-      if (state_q == JOB_IDLE && job_valid_i) begin
-        job_q        <= job_i;
-        job_parity_q <= ^job_i;
-      end
-      // The parity is taken from const_q one cycle behind it. The start lasts
-      // three cycles on steady inputs, so both settle before the first check.
-      if (in_start) begin
-        const_q        <= const_d;
-        const_parity_q <= ^const_q;
-      end
-    end
-  end
 
-  // results of MAT_TAG_CHECK, TR_COVER_QUERY, TR_COMPARE and PK_PARSE_END
-  logic arm_mat;
-  logic arm_tree;
-  logic arm_pack;
-
-  assign arm_mat = issue && (word.unit == UNIT_MAT) && (word.op == 4'(MAT_TAG_CHECK));
-  assign arm_tree = issue && (word.unit == UNIT_TREE) &&
-                    ((word.op == 4'(TR_COVER_QUERY)) || (word.op == 4'(TR_COMPARE)));
-  assign arm_pack = issue && (word.unit == UNIT_PACK) && (word.op == 4'(PK_PARSE_END));
-
-  // Arming sets the safe answer (miss, not equal, invalid), so a lost capture
-  // can never accept a signature.
-  logic [2:0] result_d;
-
-  always_comb begin
-    result_d = result_q;
-    if (arm_mat) result_d[0] = 1'b0;
-    if (arm_tree) result_d[1] = 1'b0;
-    if (arm_pack) result_d[2] = 1'b1;
-    if (arm_mat_q && done[UNIT_MAT]) result_d[0] = mat_tag_hit_i;
-    if (arm_tree_q && done[UNIT_TREE]) result_d[1] = tree_equal_i;
-    if (arm_pack_q && done[UNIT_PACK]) result_d[2] = pack_invalid_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_q   <= 3'b100;
-      result_n_q <= 3'b011;
-      arm_mat_q  <= 1'b0;
-      arm_tree_q <= 1'b0;
-      arm_pack_q <= 1'b0;
-    end else if (!executing) begin
-      result_q   <= 3'b100;
-      result_n_q <= 3'b011;
-      arm_mat_q  <= 1'b0;
-      arm_tree_q <= 1'b0;
-      arm_pack_q <= 1'b0;
-    end else begin
-      result_q   <= result_d;
-      result_n_q <= ~result_d;
-      if (arm_mat) arm_mat_q <= 1'b1;
-      else if (done[UNIT_MAT]) arm_mat_q <= 1'b0;
-      if (arm_tree) arm_tree_q <= 1'b1;
-      else if (done[UNIT_TREE]) arm_tree_q <= 1'b0;
-      if (arm_pack) arm_pack_q <= 1'b1;
-      else if (done[UNIT_PACK]) arm_pack_q <= 1'b0;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -692,37 +754,25 @@ module cel_seq
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  assign job_ready_o = (state_q == JOB_IDLE);
+  logic [LEN_W-1:0] out_bytes;
+
+  assign job_ready_o = (state_q == JOB_IDLE) && !scrub;
   assign result_valid_o = in_result;
-  assign result_o = '{
-          status: status_q,
-          out_bytes:
-          (
-          status_q != ST_OK
-          ) ?
-          '0
-          :
-          op_keygen
-          ?
-          LEN_W'(cfg_i.pk_bytes)
-          :
-          op_sign
-          ?
-          cfg_i.sig_bytes
-          : '0
-      };
-  assign job_set_o = job_q.set[SET_W-1:0];
-  assign job_active_o = (state_q != JOB_IDLE);
+  always_comb begin
+    out_bytes = '0;
+    if (status_q == ST_OK && op_keygen) out_bytes = LEN_W'(cfg_i.pk_bytes);
+    if (status_q == ST_OK && op_sign) out_bytes = cfg_i.sig_bytes;
+  end
+
+  assign result_o = '{status: status_q, out_bytes: out_bytes};
+  assign job_set_o = job.set[SET_W-1:0];
+  assign job_active_o = (state_q != JOB_IDLE) && !in_scrub;
   assign unit_abort_o = in_abort;
   assign fault_valid_o = fault_valid_q;
   assign fault_o = fault_q;
   assign idle_o = (state_q == JOB_IDLE);
   assign drop_syndrome_o = !idle_o && (op_sign || op_presign);
 
-  // PRESIGN is not programmed yet, so no presign is ever parked
-  assign presign_valid_o = 1'b0;
-  assign presign_slot_o = '0;
-  assign presign_set_o = '0;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -748,7 +798,7 @@ module cel_seq
       SeqIdleNoCommand,
       idle_o |-> !(key_cmd_valid_o || shake_cmd_valid_o || sample_cmd_valid_o || arith_cmd_valid_o || mat_cmd_valid_o || tree_cmd_valid_o || pack_cmd_valid_o || rd_cmd_valid_o || wr_cmd_valid_o || rng_req_valid_o))
   `CEL_ASSERT(SeqResultAfterEmpty, (in_run && (state_d == JOB_RESULT)) |-> (empty == '1))
-  `CEL_ASSERT(SeqResultCommandAlone, (arm_mat || arm_tree || arm_pack) |-> empty[word.unit])
+  `CEL_ASSERT(SeqResultCommandAlone, result_armed |-> empty[word.unit])
   `CEL_ASSERT_HANDSHAKE(SeqResultHold, result_valid_o, result_ready_i, result_o, 1'b0)
   `CEL_ASSERT_KNOWN(SeqResultValidKnown, result_valid_o)
   `CEL_ASSERT_KNOWN(SeqAbortKnown, unit_abort_o)

@@ -20,7 +20,7 @@ module cel_seq_rom
   localparam int unsigned L_V_EMPTY = L_V_HEADER + 14;
   localparam int unsigned L_V_CHALL = L_V_EMPTY + 1;
   localparam int unsigned L_V_ROUND = L_V_CHALL + 14;
-  localparam int unsigned L_V_HIDDEN = L_V_ROUND + 17;
+  localparam int unsigned L_V_HIDDEN = L_V_ROUND + 18;
   localparam int unsigned L_V_LEAF = L_V_HIDDEN + 9;
   localparam int unsigned L_V_FINAL = L_V_LEAF + 7;
   localparam int unsigned L_KEYGEN = ENTRY_KEYGEN;
@@ -31,7 +31,7 @@ module cel_seq_rom
   localparam int unsigned L_S_EXPAND_V = L_SIGN + 13;
   localparam int unsigned L_S_TAG = L_S_EXPAND_V + 4;
   localparam int unsigned L_S_SECRET = L_S_TAG + 2;
-  localparam int unsigned L_S_ROUND = L_S_SECRET + 15;
+  localparam int unsigned L_S_ROUND = L_S_SECRET + 16;
   localparam int unsigned L_S_LAST = L_S_ROUND + 16;
   localparam int unsigned L_S_MSG = L_S_LAST + 11;
   localparam int unsigned L_S_EMPTY = L_S_MSG + 5;
@@ -39,21 +39,32 @@ module cel_seq_rom
   localparam int unsigned L_S_RESP = L_S_CHALL + 8;
   localparam int unsigned L_S_CHALL2 = L_S_RESP + 9;
   localparam int unsigned L_S_OUT = L_S_CHALL2 + 16;
-  localparam int unsigned L_S_OUT_NODE = L_S_OUT + 14;
+  localparam int unsigned L_S_OUT_NODE = L_S_OUT + 17;
   localparam int unsigned L_S_OUT_NEXT = L_S_OUT_NODE + 8;
   localparam int unsigned L_S_TAIL = L_S_OUT_NEXT + 1;
-  localparam int unsigned L_S_PATH = L_S_TAIL + 4;
+  localparam int unsigned L_S_ACCEPT = L_S_TAIL + 3;
+  localparam int unsigned L_S_PATH = L_S_TAIL + 5;
   localparam int unsigned L_S_PATH_NEXT = L_S_PATH + 11;
   localparam int unsigned L_S_DONE = L_S_PATH_NEXT + 1;
   localparam int unsigned L_S_CLEAN = L_S_DONE + 5;
-  localparam int unsigned L_END = L_S_CLEAN + 6;
+  localparam int unsigned L_S_PARK = L_S_CLEAN + 6;
+  localparam int unsigned L_S_VAS = L_S_PARK + 1;
+  localparam int unsigned L_VAS_SEED = L_S_VAS + 3;
+  localparam int unsigned L_SLOT_CLEAN = L_VAS_SEED + 6;
+  localparam int unsigned L_SCRUB = ENTRY_SCRUB;
+  localparam int unsigned L_END = L_SCRUB + 3;
 
-  if (L_KEYGEN != L_V_FINAL + 19) begin : g_keygen_entry
+  if (L_KEYGEN != L_V_FINAL + 21) begin : g_keygen_entry
     $error("KEYGEN entry does not follow the VERIFY program");
   end
 
   if (L_SIGN != L_K_CLEAN + 2) begin : g_sign_entry
     $error("SIGN entry does not follow the KEYGEN program");
+  end
+
+
+  if (L_SCRUB < L_SLOT_CLEAN + 4) begin : g_scrub_entry
+    $error("the scrub program overlaps the SIGN program");
   end
 
   if (L_END > PC_DIGITS * PC_DIGITS * PC_DIGITS) begin : g_rom_size
@@ -257,6 +268,21 @@ module cel_seq_rom
     return w;
   endfunction
 
+  function automatic uword_t u_tree_path(input tree_op_e op, input tree_reg_e reg_sel);
+    uword_t w;
+    w = u_tree_sign_reg(op, reg_sel);
+    w.to_path = 1'b1;
+    return w;
+  endfunction
+
+  // cover query that faults if the reference tree marks the round revealed
+  function automatic uword_t u_tree_hidden(input tree_op_e op);
+    uword_t w;
+    w = u_tree_sign(op);
+    w.hidden = 1'b1;
+    return w;
+  endfunction
+
   function automatic uword_t u_tree_out(input tree_op_e op, input tree_reg_e reg_sel);
     uword_t w;
     w = u_tree_sign_reg(op, reg_sel);
@@ -349,7 +375,7 @@ module cel_seq_rom
       // clear working memory after FAULT or ABORTED
       L_CLEAN + 0: word_o = u_mat(MAT_CLEAR);
       L_CLEAN + 1: word_o = u_tree_sign(TR_CLEAR);
-      L_CLEAN + 2: word_o = u_jump(COND_SLOT_SECRET, 1'b0, L_K_CLEAN);
+      L_CLEAN + 2: word_o = u_jump(COND_SLOT_SECRET, 1'b0, L_SLOT_CLEAN);
       L_CLEAN + 3: word_o = u_jump(COND_FAULT, 1'b1, L_CLEAN + 5);
       L_CLEAN + 4: word_o = u_mat(MAT_TAG_CLEAR);
       L_CLEAN + 5: word_o = u_end(ST_FAULT);
@@ -423,24 +449,25 @@ module cel_seq_rom
       L_V_ROUND + 1: word_o = lp(u_wait(M_TREE));
       L_V_ROUND + 2: word_o = lp(u_tree(TR_COVER_QUERY, TREG_SALT));
       L_V_ROUND + 3: word_o = lp(u_wait(M_TREE));
-      L_V_ROUND + 4: word_o = lp(u_tree(TR_ROUND_SEED, TREG_SALT));
-      L_V_ROUND + 5: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_V_ROUND + 7));
-      L_V_ROUND + 6: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB3));
-      L_V_ROUND + 7: word_o = lp(u_wait(M_TREE));
-      L_V_ROUND + 8:
+      L_V_ROUND + 4: word_o = lp(u_jump(COND_SIGNING, 1'b0, L_VAS_SEED));
+      L_V_ROUND + 5: word_o = lp(u_tree(TR_ROUND_SEED, TREG_SALT));
+      L_V_ROUND + 6: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_V_ROUND + 8));
+      L_V_ROUND + 7: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB3));
+      L_V_ROUND + 8: word_o = lp(u_wait(M_TREE));
+      L_V_ROUND + 9:
       word_o = lp(u_shake(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
-      L_V_ROUND + 9: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
-      L_V_ROUND + 10: word_o = lp(u_tree(TR_CAPTURE, TREG_CMT1));
-      L_V_ROUND + 11: word_o = lp(u_arith(AR_RESPONSE));
-      L_V_ROUND + 12: word_o = lp(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND));
-      L_V_ROUND + 13: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
-      L_V_ROUND + 14:
+      L_V_ROUND + 10: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
+      L_V_ROUND + 11: word_o = lp(u_tree(TR_CAPTURE, TREG_CMT1));
+      L_V_ROUND + 12: word_o = lp(u_arith(AR_RESPONSE));
+      L_V_ROUND + 13: word_o = lp(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND));
+      L_V_ROUND + 14: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+      L_V_ROUND + 15:
       word_o = lp(
         u_shake(
           ABS_TREE_FF, DSEL_CROUND, SQZ_FIFO_Z, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
       );
-      L_V_ROUND + 15: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
-      L_V_ROUND + 16: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_V_LEAF));
+      L_V_ROUND + 16: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
+      L_V_ROUND + 17: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_V_LEAF));
 
       // unrevealed round: y, v and cmt_1 from the body, then cmt_0
       L_V_HIDDEN + 0: word_o = lp(u_wait(M_PACK));
@@ -480,10 +507,12 @@ module cel_seq_rom
       L_V_FINAL + 12: word_o = u_wait(M_PACK);
       L_V_FINAL + 13: word_o = u_tree(TR_COMPARE, TREG_SALT);
       L_V_FINAL + 14: word_o = u_wait(M_TREE | M_READ);
-      L_V_FINAL + 15: word_o = u_jump(COND_INVALID, 1'b0, L_V_FINAL + 18);
-      L_V_FINAL + 16: word_o = u_jump(COND_EQUAL, 1'b1, L_V_FINAL + 18);
-      L_V_FINAL + 17: word_o = u_end(ST_OK);
-      L_V_FINAL + 18: word_o = u_end(ST_INVALID);
+      L_V_FINAL + 15: word_o = u_jump(COND_INVALID, 1'b0, L_V_FINAL + 19);
+      L_V_FINAL + 16: word_o = u_jump(COND_EQUAL, 1'b1, L_V_FINAL + 19);
+      L_V_FINAL + 17: word_o = u_jump(COND_SIGNING, 1'b0, L_S_ACCEPT);
+      L_V_FINAL + 18: word_o = u_end(ST_OK);
+      L_V_FINAL + 19: word_o = u_jump(COND_SIGNING, 1'b0, L_CLEAN);
+      L_V_FINAL + 20: word_o = u_end(ST_INVALID);
 
       // KEYGEN: seed_sk into the slot
       L_KEYGEN + 0: word_o = u_key(KEY_STORE_SK);
@@ -572,26 +601,30 @@ module cel_seq_rom
       L_S_TAG + 0: word_o = u_wait(M_MAT | M_SAMPLE | M_SHAKE | M_KEYS);
       L_S_TAG + 1: word_o = u_mat(MAT_TAG_SET);
 
+      // a SIGN from a parked presign goes on at the message digest, with the
+      // matrices of its own key in the bank
+      L_S_SECRET + 0: word_o = u_jump(COND_USE_PRESIGN, 1'b0, L_S_MSG);
+
       // seed_e, then e into cel_mat; the syndrome is dropped
-      L_S_SECRET + 0: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_SEED_E);
-      L_S_SECRET + 1: word_o = u_key(KEY_READ_SK);
-      L_S_SECRET + 2:
+      L_S_SECRET + 1: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_SEED_E);
+      L_S_SECRET + 2: word_o = u_key(KEY_READ_SK);
+      L_S_SECRET + 3:
       word_o = u_shake_secret(ABS_KEY_SECRET, DSEL_C3T_P1, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
-      L_S_SECRET + 3: word_o = u_wait(M_KEYS | M_SHAKE | M_TREE | M_MAT);
-      L_S_SECRET + 4: word_o = u_arith(AR_KEYGEN_SYN);
-      L_S_SECRET + 5: word_o = u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_E);
-      L_S_SECRET + 6:
+      L_S_SECRET + 4: word_o = u_wait(M_KEYS | M_SHAKE | M_TREE | M_MAT);
+      L_S_SECRET + 5: word_o = u_arith(AR_KEYGEN_SYN);
+      L_S_SECRET + 6: word_o = u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_E);
+      L_S_SECRET + 7:
       word_o = u_shake_secret(ABS_TREE, DSEL_C3T_P3, SQZ_FIFO_Z, VAL_BUDGET_E, SQZ_NONE, VAL_ZERO);
-      L_S_SECRET + 7: word_o = u_tree_sign_reg(TR_EMIT, TREG_SEED_E);
+      L_S_SECRET + 8: word_o = u_tree_sign_reg(TR_EMIT, TREG_SEED_E);
 
       // root seed and salt, seed tree
-      L_S_SECRET + 8:  word_o = u_tree_sign_reg(TR_LOAD, TREG_SEED);
-      L_S_SECRET + 9:  word_o = u_rng(RNG_SEED, RNG_TO_TREE, VAL_LB);
-      L_S_SECRET + 10: word_o = u_tree_sign_reg(TR_LOAD, TREG_SALT);
-      L_S_SECRET + 11: word_o = u_rng(RNG_SALT, RNG_TO_TREE, VAL_LB2);
-      L_S_SECRET + 12: word_o = u_wait(M_ALL & ~M_DMA);
-      L_S_SECRET + 13: word_o = u_tree_sign(TR_SEED_LEAVES);
-      L_S_SECRET + 14: word_o = u_loop_start();
+      L_S_SECRET + 9:  word_o = u_tree_sign_reg(TR_LOAD, TREG_SEED);
+      L_S_SECRET + 10: word_o = u_rng(RNG_SEED, RNG_TO_TREE, VAL_LB);
+      L_S_SECRET + 11: word_o = u_tree_sign_reg(TR_LOAD, TREG_SALT);
+      L_S_SECRET + 12: word_o = u_rng(RNG_SALT, RNG_TO_TREE, VAL_LB2);
+      L_S_SECRET + 13: word_o = u_wait(M_ALL & ~M_DMA);
+      L_S_SECRET + 14: word_o = u_tree_sign(TR_SEED_LEAVES);
+      L_S_SECRET + 15: word_o = u_loop_start();
 
       // first loop: round i is squeezed while round i - 1 is committed
       L_S_ROUND + 0: word_o = lp(u_arith(AR_COMMIT));
@@ -633,7 +666,7 @@ module cel_seq_rom
       word_o = u_shake_secret(ABS_TREE_FF, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
       L_S_LAST + 8: word_o = u_tree_sign(TR_EMIT_CMT_IN);
       L_S_LAST + 9: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_DIG_CMT);
-      L_S_LAST + 10: word_o = u_wait(M_TREE | M_SHAKE);
+      L_S_LAST + 10: word_o = u_jump(COND_PRESIGN, 1'b0, L_S_PARK);
 
       // message digest, dig_chall1 and chall1
       L_S_MSG + 0: word_o = u_tree_sign_reg(TR_CAPTURE, TREG_DIG_MSG);
@@ -695,25 +728,28 @@ module cel_seq_rom
 
       // body: y, v and cmt_1 of every hidden round, the Merkle half of every node pair
       L_S_OUT + 0: word_o = lp(u_jump(COND_REVEALED, 1'b0, L_S_OUT_NODE));
-      L_S_OUT + 1: word_o = lp(u_arith(AR_RESPONSE_STORED));
-      L_S_OUT + 2: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
-      L_S_OUT + 3: word_o = lp(u_tree_sign(TR_ROUND_SEED));
-      L_S_OUT + 4:
+      L_S_OUT + 1: word_o = lp(u_wait(M_TREE));
+      L_S_OUT + 2: word_o = lp(u_tree_hidden(TR_COVER_QUERY));
+      L_S_OUT + 3: word_o = lp(u_wait(M_TREE));
+      L_S_OUT + 4: word_o = lp(u_arith(AR_RESPONSE_STORED));
+      L_S_OUT + 5: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+      L_S_OUT + 6: word_o = lp(u_tree_sign(TR_ROUND_SEED));
+      L_S_OUT + 7:
       word_o = lp(
         u_shake_secret(
           ABS_TREE_FF, DSEL_CROUND, SQZ_DISCARD, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
       );
-      L_S_OUT + 5: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
-      L_S_OUT + 6:
+      L_S_OUT + 8: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+      L_S_OUT + 9:
       word_o = lp(u_shake_secret(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
-      L_S_OUT + 7: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
-      L_S_OUT + 8: word_o = lp(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
-      L_S_OUT + 9: word_o = lp(u_write(ADDR_CURSOR, VAL_RESP_BYTES));
-      L_S_OUT + 10:
+      L_S_OUT + 10: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+      L_S_OUT + 11: word_o = lp(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
+      L_S_OUT + 12: word_o = lp(u_write(ADDR_CURSOR, VAL_RESP_BYTES));
+      L_S_OUT + 13:
       word_o = lp(u_out_sign(SEC_ARITH_Y, VAL_N, SEC_MAT_V, VAL_NV, SEC_TREE, VAL_LB2));
-      L_S_OUT + 11: word_o = lp(u_tree_out(TR_EMIT, TREG_CMT1));
-      L_S_OUT + 12: word_o = lp(u_cursor(1'b0, VAL_RESP_BYTES));
-      L_S_OUT + 13: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_S_OUT_NEXT));
+      L_S_OUT + 14: word_o = lp(u_tree_out(TR_EMIT, TREG_CMT1));
+      L_S_OUT + 15: word_o = lp(u_cursor(1'b0, VAL_RESP_BYTES));
+      L_S_OUT + 16: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_S_OUT_NEXT));
 
       L_S_OUT_NODE + 0: word_o = lp(u_wait(M_TREE));
       L_S_OUT_NODE + 1: word_o = lp(u_tree_sign(TR_COVER_QUERY));
@@ -730,8 +766,9 @@ module cel_seq_rom
       // zero tail, then the seed half of every node pair
       L_S_TAIL + 0: word_o = u_jump(COND_TAIL_EMPTY, 1'b0, L_S_TAIL + 2);
       L_S_TAIL + 1: word_o = u_write_zero(ADDR_CURSOR, VAL_SIG_TAIL);
-      L_S_TAIL + 2: word_o = u_cursor(1'b1, VAL_LB6);
-      L_S_TAIL + 3: word_o = u_loop_start();
+      L_S_TAIL + 2: word_o = u_jump(COND_VERIFY_AFTER, 1'b0, L_S_VAS);
+      L_S_TAIL + 3: word_o = u_cursor(1'b1, VAL_LB6);
+      L_S_TAIL + 4: word_o = u_loop_start();
 
       L_S_PATH + 0: word_o = lp(u_jump(COND_REVEALED, 1'b0, L_S_PATH + 3));
       L_S_PATH + 1: word_o = lp(u_cursor(1'b0, VAL_RESP_BYTES));
@@ -762,6 +799,37 @@ module cel_seq_rom
       L_S_CLEAN + 3: word_o = u_write_zero(ADDR_SIG, VAL_SIG_BYTES);
       L_S_CLEAN + 4: word_o = u_wait(M_WRITE);
       L_S_CLEAN + 5: word_o = u_jump(COND_ALWAYS, 1'b0, L_CLEAN + 3);
+
+      // A KEYGEN zeroizes its half-built slot. A signing job zeroizes its slot
+      // after a fault or an abort but keeps it after a bus error.
+      // A job register that fails its parity names no slot or buffer that can
+      // be trusted, so only the working memories are cleared.
+      L_SLOT_CLEAN + 0: word_o = u_jump(COND_JOB_BAD, 1'b0, L_CLEAN + 3);
+      L_SLOT_CLEAN + 1: word_o = u_jump(COND_SIGNING, 1'b1, L_K_CLEAN);
+      L_SLOT_CLEAN + 2: word_o = u_jump(COND_BUS_ERROR, 1'b0, L_S_CLEAN);
+      L_SLOT_CLEAN + 3: word_o = u_jump(COND_ALWAYS, 1'b0, L_K_CLEAN);
+
+      // working memory of a presign discarded while no job runs
+      L_SCRUB + 0: word_o = u_mat(MAT_CLEAR);
+      L_SCRUB + 1: word_o = u_tree_sign(TR_CLEAR);
+      L_SCRUB + 2: word_o = u_end(ST_OK);
+
+      // PRESIGN parks with everything up to dig_cmt in place
+      L_S_PARK + 0: word_o = u_end(ST_OK);
+
+      // Verify after sign reads the signature back once every write has its
+      // response, and re-expands the matrices. A rejection ends as a fault.
+      L_S_VAS + 0: word_o = u_wait(M_ALL);
+      L_S_VAS + 1: word_o = u_mat(MAT_TAG_CLEAR);
+      L_S_VAS + 2: word_o = u_jump(COND_ALWAYS, 1'b0, L_VERIFY);
+
+      // path seed of a cover node from the Sign-side seed tree
+      L_VAS_SEED + 0: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_VAS_SEED + 4));
+      L_VAS_SEED + 1: word_o = lp(u_tree_path(TR_EMIT_BODY, TREG_SEED));
+      L_VAS_SEED + 2: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_DROP, 1'b0, VAL_LB));
+      L_VAS_SEED + 3: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2));
+      L_VAS_SEED + 4: word_o = lp(u_tree(TR_ROUND_SEED, TREG_SALT));
+      L_VAS_SEED + 5: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_V_ROUND + 8));
 
       default: begin
         word_o = '0;
