@@ -852,6 +852,8 @@ Register r_lc_idle("fault_lifecycle_presign_idle", [](Env& env) {
   expect_alarm(env, CEL_ALARM_LC_CHANGE, "TEST to PROD with a presign parked");
   expect_slots(env, 0, "after the change");
   env.check(!(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED), "the presign is still parked after the change");
+  // the discarded presign's memory is scrubbed while STATUS.IDLE is low
+  env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_IDLE) != 0; }, 20000, "STATUS.IDLE after the scrub");
   expect_cleared(b, "after the change");
   env.lc_state = CEL_LC_TEST;
   env.run(50);
