@@ -167,8 +167,8 @@ and raise SEC_COUNT.
      - the first 40 upsets of the campaign's fixed draw for each job
        (``doc/fault_campaign.rst``), passing only with no escape
 
-The DMA read buffer has no SIGN test. SIGN's message read leaves every word of
-the buffer memory unchanged, so no word there can carry an error into a SIGN.
+In SIGN the message read leaves the DMA read buffer memory unchanged, so the
+DMA tests of SIGN hit the signature read back for verify after sign.
 
 Unit tests
 ----------

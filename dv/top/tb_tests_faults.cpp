@@ -725,6 +725,14 @@ Register r_sign_ded_keys("fault_ded_key_seed_sign", [](Env& env) {
 Register r_sign_ded_gx("fault_ded_gx_sign", [](Env& env) {
   sign_fault(env, "double-bit errors in the g^x table", CEL_ALARM_SRAM_DED, after_keygen(gx_tables, {0, 1}, true));
 });
+// SIGN's message read does not pass through the read buffer memory, but the
+// signature read back for verify after sign does
+Register r_sign_ded_dma("fault_ded_dma_sign", [](Env& env) {
+  sign_fault(env, "a double-bit error in the DMA read buffer", CEL_ALARM_SRAM_DED, on_write(dma_buffer, ".u_macro", {0, 1}));
+});
+Register r_sign_sec_dma("fault_sec_dma_sign", [](Env& env) {
+  sign_fault(env, "a single-bit error in the DMA read buffer", 0, on_write(dma_buffer, ".u_macro", {3}));
+});
 Register r_sign_pc("fault_pc_sign", [](Env& env) {
   sign_fault(env, "a PC bit flipped in round 3", CEL_ALARM_ILLEGAL_STATE,
              flop(kDut + ".u_seq.u_pc.pc_q", fixed({2}), in_round(3)));

@@ -30,7 +30,7 @@ FAULT_TESTS := fault_list fault_keccak_keygen fault_keccak_main_keygen fault_kec
                fault_watchdog_keygen fault_watchdog_verify_round fault_slow_bus_verify fault_budget_keygen \
                fault_keccak_sign fault_ded_matrix_sign fault_ded_estore_sign fault_sec_estore_sign \
                fault_ded_seed_tree_sign fault_sec_seed_tree_sign fault_ded_merkle_sign fault_ded_key_seed_sign \
-               fault_ded_gx_sign fault_pc_sign fault_state_sign fault_parity_round_sign fault_parity_job_sign \
+               fault_ded_gx_sign fault_ded_dma_sign fault_sec_dma_sign fault_pc_sign fault_state_sign fault_parity_round_sign fault_parity_job_sign \
                fault_parity_board_sign fault_watchdog_sign fault_budget_sign fault_lifecycle_sign \
                fault_keccak_presign_sign fault_ded_estore_presign_sign fault_lifecycle_presign_idle \
                fault_presign_discard_verify
