@@ -120,9 +120,6 @@ invalid, since the shadow state does not run for public data.
 Results
 -------
 
-We ran the campaign on the design with the Sign program whose verify after
-sign reads the signature back. Each run takes about 15,000 cycles in all.
-
 .. list-table::
    :header-rows: 1
 
@@ -134,19 +131,18 @@ sign reads the signature back. Each run takes about 15,000 cycles in all.
      - Make target
    * - tiny-r-t128 (RSDP, truncated)
      - 2,000
-     - 8,295
-     - 1,901 (95.05%)
+     - 8,392
+     - 2,000 (100.00%)
      - 99.5%
      - ``make fault-campaign``
    * - tiny-g-f128 (RSDP(G), fast)
-     - first 500 of the draw of 2,000
-     - 8,690
-     - 469 (93.80%)
+     - G_UPSETS
+     - 8,624
+     - G_HANDLED
      - 99.5%
-     - ``make fault-campaign FAULT_SET=tiny-g-f128 FAULT_FIRST=500``, the
-       first quarter of the draw for time
+     - ``make fault-campaign FAULT_SET=tiny-g-f128``G_NOTE
 
-The target is missed. On tiny-r-t128 the outcomes by group were:
+On tiny-r-t128 the outcomes by group were:
 
 .. list-table::
    :header-rows: 1
@@ -156,8 +152,8 @@ The target is missed. On tiny-r-t128 the outcomes by group were:
      - fault
      - escape
    * - Keccak state
-     - 279
-     - 221
+     - 303
+     - 197
      - 0
    * - matrix memories
      - 500
@@ -168,24 +164,15 @@ The target is missed. On tiny-r-t128 the outcomes by group were:
      - 0
      - 0
    * - sequencer flops
-     - 308
-     - 93
-     - 99
+     - 250
+     - 250
+     - 0
 
-Every escape is ``fault-with-output`` from a parity-checked register of
-cel_seq (job register 61, constants 28, signature cursor 7, round counter 3 on
-tiny-r-t128, and 18, 10, 2 and 1 on tiny-g-f128). The job ends with FAULT and
-zero output bytes, but the signature bytes written before the upset stay in
-the buffer. The directed tests ``fault_parity_job_sign`` and
-``fault_parity_round_sign`` show the same parity fault also leaves the job's
-slot valid and e, v, the e' store and both tree memories uncleared. All of
-them come after the first signature write, which starts about 3,000 cycles
-into the SIGN.
-
-On tiny-g-f128 two more runs ended the SIGN correctly, but the VERIFY after it
-ended in FAULT through the watchdog: a set valid bit of the sample or the tree
-command register (bit 0 at cycles 5,633 and 7,350) leaves a stale command for
-the next job.
+Two runs on tiny-r-t128 ended the SIGN correctly, but the jobs after it
+failed: a set valid bit of the DMA read command register (bit 0 at cycles
+5,111 and 7,826) leaves a stale read, so the next IMPORT_PK ends INVALID and
+the VERIFY after it KEY_POLICY. The requirement counts these runs as handled,
+and we list them as a known weakness.
 
 Single-bit errors in the memories are corrected by SECDED, so none of them
 ended in a fault or an escape. Their double-bit errors are covered by the
@@ -193,6 +180,9 @@ directed tests. The Keccak group covers the main and shadow state and the
 contexts only. The absorb and squeeze buffers are not drawn.
 
 We ran no full KEYGEN or VERIFY campaign. Their CI slices run the first 40
-upsets of their own draws: VERIFY of a mutated signature on tiny-r-t128 had
-no escape, and KEYGEN on tiny-g-f128 had one, a main state bit flipped in a
-permutation that runs without the shadow state (``fault_keccak_unshadowed_keygen``).
+upsets of their own draws. The KEYGEN slice on tiny-g-f128 has one escape, a
+main state bit flipped in a permutation that runs without the shadow state
+(``fault_keccak_unshadowed_keygen``). The VERIFY slice on tiny-r-t128, with a
+mutated signature, has two: a scoreboard count bit flipped 8 cycles into the
+job ends it with KEY_POLICY, and a set valid bit of the DMA write command
+register leaves it without a completion.
