@@ -97,7 +97,7 @@ so.
      - Aborting an unrelated VERIFY clears a parked presign's working memory but leaves it bound, so a later SIGN with use-presign runs on zeroed seeds.
      - high
      - Every job that ends with FAULT or ABORTED discards the presign binding before working memory is cleared.
-     - not built yet (presign); rule in the specification
+     - ``fault_presign_discard_verify`` (a VERIFY of another slot ends in FAULT, then SIGN with use presign ends NO_PRESIGN)
    * - R17
      - The post-reset sweep can erase a g^x table that firmware loaded right after reset, and every later signature is wrong while Sign and Verify on the engine agree.
      - high
