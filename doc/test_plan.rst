@@ -163,6 +163,10 @@ and raise SEC_COUNT.
    * - ``fault_presign_discard_verify``
      - a VERIFY of another slot that ends in FAULT discards the parked
        presign, so SIGN with use presign ends NO_PRESIGN (row R16)
+   * - ``fault_stale_read_sign``, ``fault_stale_write_verify``, ``fault_count_start_verify``
+     - single upsets the campaign or its slices found mishandled, run again by
+       name, bit and cycle; each must end OK with the model's result or in
+       FAULT, with the jobs after it ending normally
    * - ``fault_slice_sign``, ``fault_slice_keygen``, ``fault_slice_verify``
      - the first 40 upsets of the campaign's fixed draw for each job
        (``doc/fault_campaign.rst``), passing only with no escape

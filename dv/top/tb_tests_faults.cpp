@@ -945,13 +945,20 @@ std::vector<Group> groups() {
 
 // One upset during one job, classed against the model. The golden run
 // (+target=none) prints the job's length and every target instead.
-void upset_run(Env& env) {
-  std::string job_name = plusarg(env, "job", "sign");
-  Bench b(env, plusarg(env, "set", "tiny-r-t128"));
-  std::string target = plusarg(env, "target", "none");
-  int word = std::stoi(plusarg(env, "word", "-1"));
-  unsigned bit = static_cast<unsigned>(std::stoul(plusarg(env, "bit", "0")));
-  uint64_t offset = std::stoull(plusarg(env, "cycle", "0"));
+struct Upset {
+  std::string job, set, sig, target;
+  int word;
+  unsigned bit;
+  uint64_t cycle;
+};
+
+std::string run_upset(Env& env, const Upset& u) {
+  const std::string& job_name = u.job;
+  Bench b(env, u.set);
+  const std::string& target = u.target;
+  int word = u.word;
+  unsigned bit = u.bit;
+  uint64_t offset = u.cycle;
   bool golden = target == "none";
   std::vector<Group> all = golden ? groups() : std::vector<Group>{};
   fault::Snapshot swept([&] {
@@ -986,7 +993,7 @@ void upset_run(Env& env) {
     job.msg_addr = env.place(s.msg);
     job.msg_len = static_cast<uint32_t>(s.msg.size());
     // +sig=invalid verifies a mutated signature, so an accept is the escape to look for
-    if (plusarg(env, "sig", "valid") == "invalid") {
+    if (u.sig == "invalid") {
       for (const cel::Mutant& mutant : cel::mutants(b.ps, s.sig, env.seed))
         if (mutant.sig.size() == s.sig.size() && mutant.name.find("y") != std::string::npos) {
           s.sig = mutant.sig;
@@ -1118,14 +1125,38 @@ void upset_run(Env& env) {
               if (g.arrays[a].name == swept.arrays()[array].name)
                 std::printf("WORD %s %s %d %u\n", g.name.c_str(), g.arrays[a].name.c_str(), w, g.arrays[a].width);
     }
-    return;
+    return outcome;
   }
   std::printf("UPSET job=%s target=%s word=%d bit=%u cycle=%" PRIu64 " outcome=%s class=%s\n", job_name.c_str(),
               target.c_str(), word, bit, offset, outcome.c_str(), handled ? "handled" : "escape");
   // an escape is the campaign's finding, not a harness failure
   env.errors = std::min(env.errors, errors_before);
+  return outcome;
 }
-Register r_upset("fault_upset", upset_run);
+
+Register r_upset("fault_upset", [](Env& env) {
+  run_upset(env, {plusarg(env, "job", "sign"), plusarg(env, "set", "tiny-r-t128"), plusarg(env, "sig", "valid"),
+                  plusarg(env, "target", "none"), std::stoi(plusarg(env, "word", "-1")),
+                  static_cast<unsigned>(std::stoul(plusarg(env, "bit", "0"))),
+                  std::stoull(plusarg(env, "cycle", "0"))});
+});
+
+// Escapes the campaign and its slices found, kept as directed runs. The cycle
+// counts from the job's doorbell, so a change in the job's timing moves them.
+void escape_case(Env& env, const Upset& u) {
+  std::string outcome = run_upset(env, u);
+  env.check(outcome == "ok" || outcome == "fault", u.target + " bit " + std::to_string(u.bit) + " at cycle " +
+                                                       std::to_string(u.cycle) + " of " + u.job + ": " + outcome);
+}
+Register r_stale_read("fault_stale_read_sign", [](Env& env) {
+  escape_case(env, {"sign", "tiny-r-t128", "valid", kDut + ".u_seq.u_issue.u_read_reg.valid_q", -1, 0, 5111});
+});
+Register r_stale_write("fault_stale_write_verify", [](Env& env) {
+  escape_case(env, {"verify", "tiny-r-t128", "invalid", kDut + ".u_seq.u_issue.u_write_reg.valid_q", -1, 0, 2051});
+});
+Register r_count_start("fault_count_start_verify", [](Env& env) {
+  escape_case(env, {"verify", "tiny-r-t128", "invalid", kDut + ".u_seq.u_board.count_q", -1, 17, 8});
+});
 
 }  // namespace
 }  // namespace tb
