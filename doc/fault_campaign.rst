@@ -136,11 +136,12 @@ Results
      - 99.5%
      - ``make fault-campaign``
    * - tiny-g-f128 (RSDP(G), fast)
-     - G_UPSETS
+     - 2,000
      - 8,624
-     - G_HANDLED
+     - 2,000 (100.00%)
      - 99.5%
-     - ``make fault-campaign FAULT_SET=tiny-g-f128``G_NOTE
+     - ``make fault-campaign FAULT_SET=tiny-g-f128``, run in two parts, the
+       second with ``FAULT_RESUME=1``
 
 On tiny-r-t128 the outcomes by group were:
 
@@ -167,6 +168,10 @@ On tiny-r-t128 the outcomes by group were:
      - 250
      - 250
      - 0
+
+Both sets meet the target with no escape. On tiny-g-f128 the groups split
+as 283 ok and 217 fault for the Keccak state, 500 ok for each memory group,
+and 250 ok and 250 fault for the sequencer flops.
 
 Two runs on tiny-r-t128 ended the SIGN correctly, but the jobs after it
 failed: a set valid bit of the DMA read command register (bit 0 at cycles
