@@ -51,7 +51,9 @@ module cel_dma_wr_client
   logic [    BURST_W-1:0] burst_beats;
   logic [    BURST_W-1:0] burst_beats_q;  // size of the burst at plan_addr_q
   logic                   plan_sized_q;
-  logic [    LEN_W+2-1:0] cmd_span;
+  logic [            1:0] cmd_extra;
+  logic [            1:0] plan_extra_q;  // beats of the partial ends, added when sized
+  logic [    BEATS_W-1:0] plan_left;
   logic                   pack_cmd_ready;
   logic                   cmd_take;
   logic                   burst_take;
@@ -80,7 +82,11 @@ module cel_dma_wr_client
   assign step_addr = plan_addr_q + BEAT_ADDR_W'(burst_beats);
   assign step_left = plan_left_q - BEATS_W'(burst_beats);
 
-  assign cmd_span = (LEN_W + 2)'(cmd_i.addr[2:0]) + (LEN_W + 2)'(cmd_i.len) + (LEN_W + 2)'(7);
+  // The span in beats is split into the whole beats of the length and the
+  // beats that its low bits and the offset add, to keep the wide add off the
+  // command port.
+  assign cmd_extra = 2'(({2'b00, cmd_i.addr[2:0]} + {2'b00, cmd_i.len[2:0]} + 5'd7) >> 3);
+  assign plan_left = plan_left_q + BEATS_W'(plan_extra_q);
   assign cmd_ready_o = enable_i && (abort_i || (!plan_active_q && pack_cmd_ready));
   assign cmd_take = cmd_valid_i && cmd_ready_o && !abort_i;
   assign burst_valid_o = plan_active_q && plan_sized_q && !abort_i && (discard_q == '0) &&
@@ -103,6 +109,7 @@ module cel_dma_wr_client
       plan_left_q   <= '0;
       burst_beats_q <= '0;
       plan_sized_q  <= 1'b0;
+      plan_extra_q  <= '0;
       claimed_q     <= '0;
       discard_q     <= '0;
       zero_q        <= '0;
@@ -113,10 +120,12 @@ module cel_dma_wr_client
         plan_active_q <= 1'b1;
         plan_sized_q  <= 1'b0;
         plan_addr_q   <= cmd_i.addr[AXI_ADDR_W-1:3];
-        plan_left_q   <= BEATS_W'(cmd_span >> 3);
+        plan_left_q   <= BEATS_W'(cmd_i.len >> 3);
+        plan_extra_q  <= cmd_extra;
       end else if (!plan_sized_q) begin
         plan_sized_q  <= 1'b1;
-        burst_beats_q <= burst_of(plan_addr_q[8:0], plan_left_q);
+        plan_left_q   <= plan_left;
+        burst_beats_q <= burst_of(plan_addr_q[8:0], plan_left);
       end else if (burst_take) begin
         plan_addr_q   <= step_addr;
         plan_left_q   <= step_left;
@@ -181,13 +190,21 @@ module cel_dma_wr_client
   );
 
   // ZERO FILL
+  logic [LEN_W-1:0] zero_left;
+  logic [LEN_W-1:0] zero_left_d;
+  logic             zero_take;
+
   always_comb begin
-    logic [LEN_W-1:0] left;
-    left = zero_started_q ? zero_left_q : pack_len;
+    zero_left = zero_started_q ? zero_left_q : pack_len;
     zero_beat = '0;
-    zero_beat.nbytes = (left >= LEN_W'(8)) ? 4'd8 : 4'(left);
-    zero_beat.last = (left <= LEN_W'(8));
+    zero_beat.nbytes = (zero_left >= LEN_W'(8)) ? 4'd8 : 4'(zero_left);
+    zero_beat.last = (zero_left <= LEN_W'(8));
   end
+
+  // Counted from the zero beat alone and not the shared beat mux, so the byte
+  // stream ports stay off the counter's path.
+  assign zero_left_d = zero_left - LEN_W'(zero_beat.nbytes);
+  assign zero_take = pack_zero && take_ready && !abort_i;
 
   assign in_beat = pack_zero ? zero_beat : in_i;
   assign in_beat_valid = pack_zero ? 1'b1 : in_valid_i;
@@ -209,12 +226,19 @@ module cel_dma_wr_client
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       zero_started_q <= 1'b0;
-      zero_left_q    <= '0;
     end else if (abort_i || pack_cmd_pop) begin
       zero_started_q <= 1'b0;
-    end else if (take && pack_zero) begin
+    end else if (zero_take) begin
       zero_started_q <= 1'b1;
-      zero_left_q    <= (zero_started_q ? zero_left_q : pack_len) - LEN_W'(in_beat.nbytes);
+    end
+  end
+
+  // the count is dead once zero_started_q clears
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_left_q <= '0;
+    end else if (zero_take) begin
+      zero_left_q <= zero_left_d;
     end
   end
 
@@ -281,6 +305,7 @@ module cel_dma_wr_client
   `CEL_ASSERT(WrCmdLenNonZero, cmd_take |-> (cmd_i.len != '0))
   `CEL_ASSERT(WrBeatBytes, take |-> (in_beat.nbytes != '0 && in_beat.nbytes <= 4'd8))
   `CEL_ASSERT(WrFullBeats, (take && !in_beat.last) |-> (in_beat.nbytes == 4'd8))
+  `CEL_ASSERT(WrZeroTake, zero_take == (take && pack_zero))
   `CEL_ASSERT(WrZeroTakesNothing, (in_valid_i && in_ready_o && !abort_i) |-> !pack_zero)
   `CEL_ASSERT(WrPopClaimed, w_pop_i |-> w_valid_o)
   `CEL_ASSERT(WrAbortZeroStrobes, (abort_i && w_pop_i) |-> (w_strb_o == '0))

@@ -1,4 +1,4 @@
-// Microcode program counter as three distance-three coded base-15 digits.
+// Microcode program counter as coded base-15 digits beside a linear fetch address.
 module cel_seq_pc
   import cel_pkg::*;
   import cel_seq_pkg::*;
@@ -17,6 +17,8 @@ module cel_seq_pc
 
   logic [PC_LEVELS-1:0][D3_W-1:0] pc_q;
   logic [PC_LEVELS-1:0][D3_W-1:0] pc_d;
+  logic [UADDR_W-1:0] uaddr_q;
+  logic [UADDR_W-1:0] uaddr_d;
   logic [PC_LEVELS-1:0] digit_illegal;
   logic [PC_LEVELS-1:0][PC_DIGIT_W-1:0] digit;
   pc_digits_t next_digits;
@@ -29,6 +31,12 @@ module cel_seq_pc
       if (code == D3_CODE[i]) value = PC_DIGIT_W'(i - 1);
     end
     return value;
+  endfunction
+
+  function automatic logic [UADDR_W-1:0] linear(input pc_digits_t digits);
+    return UADDR_W'(digits[2*PC_DIGIT_W+:PC_DIGIT_W]) * UADDR_W'(PC_DIGITS * PC_DIGITS) +
+        UADDR_W'(digits[PC_DIGIT_W+:PC_DIGIT_W]) * UADDR_W'(PC_DIGITS) +
+        UADDR_W'(digits[0+:PC_DIGIT_W]);
   endfunction
 
   function automatic logic [PC_LEVELS-1:0][D3_W-1:0] pc_code(input pc_digits_t digits);
@@ -47,10 +55,10 @@ module cel_seq_pc
     assign digit[l] = digit_value(pc_q[l]);
   end
 
-  // level 0 is the least significant digit
-  assign uaddr_o = UADDR_W'(digit[2]) * UADDR_W'(PC_DIGITS * PC_DIGITS) +
-      UADDR_W'(digit[1]) * UADDR_W'(PC_DIGITS) + UADDR_W'(digit[0]);
-  assign illegal_o = |digit_illegal;
+  // The ROM is fetched from the linear copy, so the digit decode stays off the
+  // fetch path. The two copies are compared every cycle.
+  assign uaddr_o   = uaddr_q;
+  assign illegal_o = (|digit_illegal) || (linear({digit[2], digit[1], digit[0]}) != uaddr_q);
 
   // NEXT ADDRESS
   always_comb begin
@@ -68,13 +76,24 @@ module cel_seq_pc
 
   always_comb begin
     pc_d = pc_q;
-    if (load_i) pc_d = pc_code(load_digits_i);
-    else if (advance_i) pc_d = taken_i ? pc_code(target_i) : pc_code(next_digits);
+    uaddr_d = uaddr_q;
+    if (load_i) begin
+      pc_d = pc_code(load_digits_i);
+      uaddr_d = linear(load_digits_i);
+    end else if (advance_i) begin
+      pc_d = taken_i ? pc_code(target_i) : pc_code(next_digits);
+      uaddr_d = taken_i ? linear(target_i) : uaddr_q + 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pc_q <= pc_code(pc_digits(ENTRY_CLEAN));
-    else pc_q <= pc_d;
+    if (!rst_ni) begin
+      pc_q <= pc_code(pc_digits(ENTRY_CLEAN));
+      uaddr_q <= UADDR_W'(ENTRY_CLEAN);
+    end else begin
+      pc_q <= pc_d;
+      uaddr_q <= uaddr_d;
+    end
   end
 
   `CEL_ASSERT(PcLoadKnown, load_i |-> !$isunknown(load_digits_i))
