@@ -39,6 +39,7 @@ module cel_seq
     input  logic                            shake_cmd_ready_i,
     output shake_cmd_t                      shake_cmd_o,
     input  logic                            shake_done_i,
+    output logic                            shadow_all_o,        // every sponge but the message hash
     // cel_sample
     output logic                            sample_cmd_valid_o,
     input  logic                            sample_cmd_ready_i,
@@ -151,6 +152,7 @@ module cel_seq
   assign op_keygen = (job.opcode == 8'(OP_KEYGEN));
   assign op_sign = (job.opcode == 8'(OP_SIGN));
   assign op_presign = (job.opcode == 8'(OP_PRESIGN));
+  assign shadow_all_o = op_keygen || op_sign || op_presign;
   assign held = (held_q[0] & held_q[1]) | (held_q[0] & held_q[2]) | (held_q[1] & held_q[2]);
   assign written = (written_q[0] & written_q[1]) | (written_q[0] & written_q[2]) |
       (written_q[1] & written_q[2]);
@@ -281,6 +283,7 @@ module cel_seq
       .round_i           (round_q),
       .cursor_i          (cursor_q),
       .seed_pk_i         (seed_pk_i),
+      .shadow_all_i      (shadow_all_o),
       .free_o            (free),
       .parity_error_o    (cmd_parity_error),
       .key_cmd_valid_o   (key_cmd_valid_o),

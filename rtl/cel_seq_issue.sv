@@ -14,6 +14,7 @@ module cel_seq_issue
     input  logic           [ ROUND_W-1:0] round_i,
     input  logic           [CURSOR_W-1:0] cursor_i,
     input  logic           [DIGEST_W-1:0] seed_pk_i,
+    input  logic                          shadow_all_i,
     output unit_mask_t                    free_o,
     output logic                          parity_error_o,
     // commands
@@ -154,7 +155,8 @@ module cel_seq_issue
 
     shake_next = '0;
     shake_next.shake256 = (cfg_i.desc.lambda != LAMBDA_128);
-    shake_next.secret = word_i.secret;
+    // KEYGEN, SIGN and PRESIGN keep the shadow state on all but the message hash
+    shake_next.secret = word_i.secret || (shadow_all_i && (word_i.src != ABS_DMA));
     shake_next.resume = (word_i.resume == RES_ALWAYS) ||
                         ((word_i.resume == RES_AFTER_FIRST) && (round != '0));
     shake_next.suspend = word_i.suspend;

@@ -154,6 +154,8 @@ module cel_top
   logic                                                                tree_shake_cmd_valid;
   logic                                                                tree_shake_cmd_ready;
   shake_cmd_t                                                          tree_shake_cmd;
+  shake_cmd_t                                                          tree_shake_cmd_shadowed;
+  logic                                                                shadow_all;
   logic                                                                tree_shake_done;
   logic                                                                sample_cmd_valid;
   logic                                                                sample_cmd_ready;
@@ -593,6 +595,7 @@ module cel_top
       .shake_cmd_ready_i (shake_cmd_ready),
       .shake_cmd_o       (shake_cmd),
       .shake_done_i      (shake_done),
+      .shadow_all_o      (shadow_all),
       .sample_cmd_valid_o(sample_cmd_valid),
       .sample_cmd_ready_i(sample_cmd_ready),
       .sample_cmd_o      (sample_cmd),
@@ -701,7 +704,7 @@ module cel_top
       .seq_done_o        (shake_done),
       .tree_cmd_valid_i  (tree_shake_cmd_valid),
       .tree_cmd_ready_o  (tree_shake_cmd_ready),
-      .tree_cmd_i        (tree_shake_cmd),
+      .tree_cmd_i        (tree_shake_cmd_shadowed),
       .tree_done_o       (tree_shake_done),
       .dma_valid_i       (rd_shake_valid),
       .dma_ready_o       (rd_shake_ready),
@@ -923,6 +926,12 @@ module cel_top
       .ded_o            (tree_ded),
       .sec_o            (tree_sec)
   );
+
+  // the verify-side sponges of verify-after-sign are part of the Sign job
+  always_comb begin
+    tree_shake_cmd_shadowed = tree_shake_cmd;
+    tree_shake_cmd_shadowed.secret = tree_shake_cmd.secret || shadow_all;
+  end
 
   cel_pack u_pack (
       .clk_i            (clk_i),
