@@ -74,11 +74,16 @@ must reach zero. A word whose ``prev`` bit is set issues its command for round
 one starts.
 
 The program counter is three base-15 digits, each held as a ``D3_CODE`` word,
-so the ROM has room for 3,375 words (about 320 are used). The job state and
+so the ROM has room for 3,375 words (about 320 are used). The ROM is read from
+a linear copy of the address kept beside the digits, so the digit decode is off
+the fetch path, and a mismatch of the two copies is an illegal state. The job state and
 the loop state are encoded at distance three as well. The round counter, the
 write cursor, the scoreboard counts, the command holding registers, the job
 descriptor and its derived constants, and the presign binding carry parity
-checked on use. The query results (tag hit, equal, invalid) are kept with a
+checked on use. The parity of a scoreboard count is carried from its old value
+rather than recomputed, and it is checked in every cycle of a job from its
+start. The parity of a command holding register covers its valid bit and is
+checked every cycle, held or not; the abort that follows recomputes it. The query results (tag hit, equal, invalid) are kept with a
 complement copy. The job descriptor is held twice, each copy with its own
 parity. A parity error of either ends the job with FAULT, and the clean-up
 then takes slot, set and buffer from the copy that passes its check. With
@@ -335,7 +340,10 @@ Merkle node of the fast tree. A fast-forward input is padded and loaded in
 one cycle. ``busy_o`` is high in every cycle in which the core permutes or
 moves a word into or out of the state. With ``secret`` set, the shadow
 state runs in lockstep and the two next states are compared every cycle; a
-mismatch raises ``fault_o``.
+mismatch raises ``fault_o``. cel_seq sets ``secret`` on every sponge command of
+KEYGEN, SIGN (verify after sign included) and PRESIGN except the message hash,
+and the top level does the same for the sponge commands of cel_tree. VERIFY
+jobs set it only where the microcode word asks for it.
 
 Everything else that both cores share carries parity, so an upset there
 raises ``parity_fault_o`` (ALARM_CAUSE.PARITY) instead of a wrong digest:

@@ -43,7 +43,8 @@ module cel_seq_board
       count_d[u] = count_q[u];
       if (issue_onehot[u] && !done_i[u]) count_d[u] = count_q[u] + 1'b1;
       if (!issue_onehot[u] && done_i[u]) count_d[u] = count_q[u] - 1'b1;
-      parity_d[u] = ^count_d[u];
+      // carried from the stored parity, so a flipped count bit stays flagged
+      parity_d[u] = parity_q[u] ^ (^(count_d[u] ^ count_q[u]));
     end
 
     // a done can only follow a command that the unit already holds

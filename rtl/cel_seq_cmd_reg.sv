@@ -29,18 +29,22 @@ module cel_seq_cmd_reg #(
       data_q   <= '0;
       parity_q <= 1'b0;
     end else if (clear_i) begin
-      valid_q <= 1'b0;
+      // recomputed, so a flagged register is clean again after the abort
+      valid_q  <= 1'b0;
+      parity_q <= ^data_q;
     end else if (load_i) begin
       valid_q  <= 1'b1;
       data_q   <= data_i;
-      parity_q <= ^data_i;
+      parity_q <= !(^data_i);
     end else if (ready_i) begin
-      valid_q <= 1'b0;
+      valid_q  <= 1'b0;
+      parity_q <= parity_q ^ valid_q;
     end
   end
 
-  // checked while the command waits for its unit
-  assign parity_error_o = valid_q && ((^data_q) != parity_q);
+  // The parity covers the valid bit too and is checked every cycle, so a
+  // flipped valid bit cannot offer or drop a command unseen.
+  assign parity_error_o = ((^data_q) ^ valid_q) != parity_q;
 
   `CEL_ASSERT(CmdLoadWhenFree, load_i |-> free_o)
   `CEL_ASSERT_HANDSHAKE(CmdHold, valid_o, ready_i, data_o, clear_i)
