@@ -217,7 +217,7 @@ complete in one wait state or none.
    * - 0x050
      - ALARM_CAUSE
      - RW1C
-     - [0] KECCAK, [1] SRAM_DED, [2] ILLEGAL_STATE, [3] BUDGET, [4] WATCHDOG, [5] PARITY, [6] LC_CHANGE, [7] LC_INVALID
+     - [0] KECCAK, [1] SRAM_DED, [2] ILLEGAL_STATE, [3] BUDGET, [4] WATCHDOG, [5] PARITY, [6] LC_CHANGE, [7] LC_INVALID, [8] VERIFY_REJECT
    * - 0x054
      - LC_STATE
      - RO
@@ -790,8 +790,8 @@ write has its response, expands V^T and W again whatever the matrix cache
 holds, and takes the path seeds from the engine's own seed tree. The path
 seeds are written only when that check accepts; if it rejects, the job ends
 with FAULT like any other fault of a signing job: the bytes written are
-overwritten with zeros, zero output bytes are reported and the job's slot is
-zeroized.
+overwritten with zeros, zero output bytes are reported, the job's slot is
+zeroized and ALARM_CAUSE.VERIFY_REJECT is set.
 
 Entropy
 -------

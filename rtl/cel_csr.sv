@@ -235,7 +235,7 @@ module cel_csr
       REG_IRQ_ENABLE: rdata = {28'b0, irq_enable_q};
       REG_COAL_COUNT: rdata = {24'b0, coal_count_q};
       REG_COAL_TIMER: rdata = {16'b0, coal_timer_q};
-      REG_ALARM_CAUSE: rdata = {24'b0, alarm_cause_q};
+      REG_ALARM_CAUSE: rdata = 32'(alarm_cause_q);
       REG_LC_STATE: rdata = {24'b0, lc_q};
       REG_SEC_COUNT: rdata = sec_count;
       REG_CYCLES_LO: rdata = cycles[31:0];
@@ -489,7 +489,7 @@ module cel_csr
   // ---------------------------------------------------------------------------
   alarm_cause_t cause_set;
   irq_t irq_set;
-  logic [7:0] alarm_clear;
+  alarm_cause_t alarm_clear;
   logic [3:0] irq_clear;
 
   always_comb begin
@@ -502,6 +502,7 @@ module cel_csr
       cause_set.watchdog = fault_i.watchdog;
       cause_set.parity = fault_i.parity;
       cause_set.lc_change = fault_i.lc_change;
+      cause_set.verify_reject = fault_i.verify_reject;
     end
     if (lc_event) cause_set.lc_change = 1'b1;
     if ((lc_event || lc_boot_invalid) && lc_class_in == LC_CLASS_INVALID) begin
@@ -515,7 +516,7 @@ module cel_csr
     irq_set.load_done = sets_finish;
   end
 
-  assign alarm_clear = (wr && index == REG_ALARM_CAUSE) ? pwdata_i[7:0] : 8'b0;
+  assign alarm_clear = (wr && index == REG_ALARM_CAUSE) ? pwdata_i[$bits(alarm_cause_t)-1:0] : '0;
   assign irq_clear   = (wr && index == REG_IRQ_STATUS) ? pwdata_i[3:0] : 4'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

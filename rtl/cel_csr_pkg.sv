@@ -86,6 +86,7 @@ package cel_csr_pkg;
   } irq_t;
 
   typedef struct packed {
+    logic verify_reject;
     logic lc_invalid;
     logic lc_change;
     logic parity;

@@ -214,6 +214,7 @@ package cel_pkg;
     logic watchdog;
     logic parity;
     logic lc_change;
+    logic verify_reject;    // verify-after-sign rejected the signature
   } fault_t;
 
   localparam int unsigned FAULT_CAUSES = $bits(fault_t);

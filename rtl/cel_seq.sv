@@ -497,6 +497,7 @@ module cel_seq
   logic   own_illegal;
   logic   own_parity;
   logic   own_watchdog;
+  logic   verify_reject;
   logic   own_fault;
   logic   any_fault;
   logic   stop_fault;
@@ -516,6 +517,8 @@ module cel_seq
                       ((in_start || in_run) && (job_parity_error || job_copy_parity_error)) ||
                       (in_run && const_parity_error);
   assign own_watchdog = executing && (watchdog_q == '1);
+  // the only program end with FAULT inside a running job
+  assign verify_reject = in_run && advance && (word.kind == UOP_END) && (word.status == ST_FAULT);
   assign own_fault = own_illegal || own_parity || own_watchdog;
   assign any_fault = own_fault || (unit_fault_i != '0);
 
@@ -528,6 +531,7 @@ module cel_seq
     fault_d.illegal_state = unit_fault_i.illegal_state || own_illegal;
     fault_d.parity = unit_fault_i.parity || own_parity;
     fault_d.watchdog = unit_fault_i.watchdog || own_watchdog;
+    fault_d.verify_reject = verify_reject;
   end
 
   // cursor steps

@@ -120,6 +120,7 @@
 #define CEL_ALARM_PARITY        (1u << 5)
 #define CEL_ALARM_LC_CHANGE     (1u << 6)
 #define CEL_ALARM_LC_INVALID    (1u << 7)
+#define CEL_ALARM_VERIFY_REJECT (1u << 8)
 
 /* LIFECYCLE */
 #define CEL_LC_STATE_MASK       0xFFu
