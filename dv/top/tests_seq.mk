@@ -1,0 +1,1 @@
+TOP_TESTS += top_sign_reject
