@@ -75,15 +75,30 @@ one starts.
 
 The program counter is three base-15 digits, each held as a ``D3_CODE`` word,
 so the ROM has room for 3,375 words (about 320 are used). The ROM is read from
-a linear copy of the address kept beside the digits, so the digit decode is off
-the fetch path, and a mismatch of the two copies is an illegal state. The job state and
+a linear copy of the address kept beside the digits, and branch targets are
+stored in both forms, so the digit decode is off the fetch path. A digit with
+an illegal code is an illegal state at once. A mismatch of the two copies is
+one too, registered and so flagged a cycle later, which lets one wrong word
+run before the abort.
+
+Three more registers keep wide adders off the fetch and command paths. The
+cursor's next values (plus 3 LB, plus the response size) are added a cycle
+ahead, so a cursor step only selects one, and it waits a cycle after a cursor
+move. The cursor addresses of reads and writes and the tail length are built
+in two registered steps behind the cursor, so a read or write waits two cycles
+after a cursor move. The microcode never places these words that close, so no
+cycle is lost. The job checks are registered and taken on the last start
+cycle. Each of these registers has a parity or complement copy checked every
+cycle. The job state and
 the loop state are encoded at distance three as well. The round counter, the
 write cursor, the scoreboard counts, the command holding registers, the job
 descriptor and its derived constants, and the presign binding carry parity
 checked on use. The parity of a scoreboard count is carried from its old value
 rather than recomputed, and it is checked in every cycle of a job from its
 start. The parity of a command holding register covers its valid bit and is
-checked every cycle, held or not; the abort that follows recomputes it. The query results (tag hit, equal, invalid) are kept with a
+checked every cycle, held or not. The registers are cleared, and their parity
+recomputed, in an abort and while the sequencer is idle, so an upset between
+jobs is reported as a fault outside a job and does not end the next one. The query results (tag hit, equal, invalid) are kept with a
 complement copy. The job descriptor is held twice, each copy with its own
 parity. A parity error of either ends the job with FAULT, and the clean-up
 then takes slot, set and buffer from the copy that passes its check. With

@@ -111,6 +111,8 @@ module cel_seq
   logic        [CURSOR_W-1:0] cursor_q;
   logic        [CURSOR_W-1:0] cursor_d;
   logic                       cursor_parity_q;
+  logic        [         1:0] cursor_moved_q;
+  logic        [         1:0] tail_empty_q;  // cursor at sig_bytes, with a complement copy  // the issue stage sees an old cursor
   logic        [ ROUND_W-1:0] round_q;
   logic        [ ROUND_W-1:0] round_d;
   logic                       round_parity_q;
@@ -208,6 +210,7 @@ module cel_seq
       .advance_i    (advance),
       .taken_i      (taken),
       .target_i     (word.target),
+      .target_addr_i(word.target_addr),
       .load_i       (pc_load),
       .load_digits_i(pc_load_digits),
       .uaddr_o      (uaddr),
@@ -255,7 +258,8 @@ module cel_seq
   end
 
   // no sponge command while cel_tree holds one that issues its own
-  assign issue_ok = unit_free && !((word.unit == UNIT_SHAKE) && sponge_pending);
+  assign issue_ok = unit_free && !((word.unit == UNIT_SHAKE) && sponge_pending) &&
+      !((cursor_moved_q != '0) && ((word.unit == UNIT_READ) || (word.unit == UNIT_WRITE)));
 
   cel_seq_board u_board (
       .clk_i           (clk_i),
@@ -284,6 +288,7 @@ module cel_seq
       .cursor_i          (cursor_q),
       .seed_pk_i         (seed_pk_i),
       .shadow_all_i      (shadow_all_o),
+      .sig_addr_i        (job_q.sig_addr),
       .free_o            (free),
       .parity_error_o    (cmd_parity_error),
       .key_cmd_valid_o   (key_cmd_valid_o),
@@ -322,6 +327,8 @@ module cel_seq
   // JOB CHECKS AND CONSTANTS
   // ---------------------------------------------------------------------------
   job_status_e check_status;
+  job_status_e check_status_q;  // taken on the last start cycle, inputs steady since the first
+  logic        check_parity_q;
   pc_digits_t  entry_digits;
   logic        presign_match;
 
@@ -385,8 +392,13 @@ module cel_seq
   logic       job_parity_error;
   logic       const_parity_error;
 
+  // the carry into the high bits of the body address is selected late
+  localparam int unsigned BODY_LOW_W = 12;
+
   always_comb begin
     logic [8:0] lambda_bytes;
+    logic [BODY_LOW_W:0] body_low;
+    logic [AXI_ADDR_W-BODY_LOW_W-1:0] body_high;
     lambda_bytes = 9'(cfg_i.lambda_bytes);
     const_d.lb2 = 8'(lambda_bytes << 1);
     const_d.lb3 = 8'(lambda_bytes + (lambda_bytes << 1));
@@ -396,7 +408,12 @@ module cel_seq
     const_d.ds_round_base = DS_W'({cfg_i.desc.t, 1'b0}) - 1'b1;
     const_d.ds_c3t = DS_W'({cfg_i.desc.t, 1'b0}) + DS_W'(cfg_i.desc.t);
     const_d.round_before_last = ROUND_W'(cfg_i.desc.t - 2'd2);
-    const_d.sig_body_addr = job.sig_addr + AXI_ADDR_W'(const_d.lb6);
+    // from the first job copy, because its parity error stops the job before
+    // the body is read
+    body_low = (BODY_LOW_W + 1)'(job_q.sig_addr[BODY_LOW_W-1:0]) + (BODY_LOW_W + 1)'(const_d.lb6);
+    body_high = job_q.sig_addr[AXI_ADDR_W-1:BODY_LOW_W];
+    if (body_low[BODY_LOW_W]) body_high = body_high + 1'b1;
+    const_d.sig_body_addr = {body_high, body_low[BODY_LOW_W-1:0]};
     // VERIFY starts only when sig_len equals sig_bytes, and verify after sign
     // reads back exactly sig_bytes
     const_d.sig_body_len = cfg_i.sig_bytes - LEN_W'(const_d.lb6);
@@ -478,7 +495,7 @@ module cel_seq
       COND_SLOT_SECRET:  condition = op_keygen || op_sign || op_presign;
       COND_WRITTEN:      condition = written;
       COND_FIRST_ROUND:  condition = (loop_q == LOOP_FIRST);
-      COND_TAIL_EMPTY:   condition = (LEN_W'(cursor_q) == cfg_i.sig_bytes);
+      COND_TAIL_EMPTY:   condition = tail_empty_q[0];
       COND_VERIFY_AFTER: condition = job.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
       COND_BUS_ERROR:    condition = (status_q == ST_BUS_ERROR);
       COND_USE_PRESIGN:  condition = job.flags[JOB_FLAG_USE_PRESIGN];
@@ -514,6 +531,8 @@ module cel_seq
                       ((in_start || executing) && presign_parity_error) ||
                       (in_run && ((^round_q) != round_parity_q)) ||
                       (in_run && ((^cursor_q) != cursor_parity_q)) ||
+                      (in_run && (tail_empty_q[0] == tail_empty_q[1])) ||
+                      (in_start && ((^check_status_q) != check_parity_q)) ||
                       ((in_start || in_run) && (job_parity_error || job_copy_parity_error)) ||
                       (in_run && const_parity_error);
   assign own_watchdog = executing && (watchdog_q == '1);
@@ -535,7 +554,36 @@ module cel_seq
   end
 
   // cursor steps
+  // The sums are registered a cycle ahead with their own parity, so the
+  // micro-instruction only selects one; a cursor step waits a cycle after a
+  // move. A flipped sum bit then shows as a cursor parity error.
+  logic [CURSOR_W-1:0] cursor_lb3_q;
+  logic [CURSOR_W-1:0] cursor_lb3_d;
+  logic                cursor_lb3_parity_q;
+  logic [CURSOR_W-1:0] cursor_resp_q;
+  logic [CURSOR_W-1:0] cursor_resp_d;
+  logic                cursor_resp_parity_q;
   logic [CURSOR_W-1:0] cursor_value;
+  logic [CURSOR_W-1:0] cursor_step;
+  logic                cursor_step_parity;
+  logic                cursor_parity_d;
+
+  assign cursor_lb3_d  = cursor_q + CURSOR_W'(const_q.lb3);
+  assign cursor_resp_d = cursor_q + CURSOR_W'(cfg_i.resp_bytes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cursor_lb3_q         <= '0;
+      cursor_lb3_parity_q  <= 1'b0;
+      cursor_resp_q        <= '0;
+      cursor_resp_parity_q <= 1'b0;
+    end else begin
+      cursor_lb3_q         <= cursor_lb3_d;
+      cursor_lb3_parity_q  <= ^cursor_lb3_d;
+      cursor_resp_q        <= cursor_resp_d;
+      cursor_resp_parity_q <= ^cursor_resp_d;
+    end
+  end
 
   always_comb begin
     unique case (word.len0)
@@ -544,6 +592,21 @@ module cel_seq
       VAL_RESP_BYTES: cursor_value = CURSOR_W'(cfg_i.resp_bytes);
       default:        cursor_value = '0;
     endcase
+  end
+
+  always_comb begin
+    cursor_step = cursor_q;
+    cursor_step_parity = cursor_parity_q;
+    if (word.restart) begin
+      cursor_step = cursor_value;
+      cursor_step_parity = ^cursor_value;
+    end else if (word.len0 == VAL_LB3) begin
+      cursor_step = cursor_lb3_q;
+      cursor_step_parity = cursor_lb3_parity_q;
+    end else if (word.len0 == VAL_RESP_BYTES) begin
+      cursor_step = cursor_resp_q;
+      cursor_step_parity = cursor_resp_parity_q;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -560,6 +623,7 @@ module cel_seq
     pc_load = 1'b0;
     pc_load_digits = entry_digits;
     cursor_d = cursor_q;
+    cursor_parity_d = cursor_parity_q;
     loop_d = loop_q;
     round_d = round_q;
     advance = 1'b0;
@@ -589,8 +653,11 @@ module cel_seq
           loop_next = 1'b1;
         end
         UOP_CURSOR: begin
-          advance  = 1'b1;
-          cursor_d = word.restart ? cursor_value : cursor_q + cursor_value;
+          advance = !cursor_moved_q[0];
+          if (!cursor_moved_q[0]) begin
+            cursor_d = cursor_step;
+            cursor_parity_d = cursor_step_parity;
+          end
         end
         default: advance = 1'b0;
       endcase
@@ -634,13 +701,13 @@ module cel_seq
       end
       JOB_START: begin
         if (start_count_q == 2'd2) begin
-          if (check_status == ST_OK) begin
+          if (check_status_q == ST_OK) begin
             state_d = JOB_RUN;
             pc_load = 1'b1;
             loop_d  = LOOP_OFF;
           end else begin
             state_d  = JOB_RESULT;
-            status_d = check_status;
+            status_d = check_status_q;
           end
         end
       end
@@ -699,7 +766,9 @@ module cel_seq
     end
   end
 
-  assign cmd_clear = (state_d == JOB_ABORT);
+  // Also held clear while idle, so an upset between jobs is reported as a fault
+  // outside a job and does not carry into the next one.
+  assign cmd_clear = (state_d == JOB_ABORT) || (state_q == JOB_IDLE);
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -712,6 +781,10 @@ module cel_seq
       round_parity_q  <= 1'b0;
       cursor_q        <= '0;
       cursor_parity_q <= 1'b0;
+      cursor_moved_q  <= '0;
+      tail_empty_q    <= 2'b10;
+      check_status_q  <= ST_OK;
+      check_parity_q  <= 1'b0;
       held_q          <= '0;
       written_q       <= '0;
       scrub_q         <= '0;
@@ -730,12 +803,18 @@ module cel_seq
         round_parity_q <= 1'b0;
         cursor_q <= '0;
         cursor_parity_q <= 1'b0;
+        cursor_moved_q <= {cursor_moved_q[0], cursor_q != '0};
+        tail_empty_q <= (cfg_i.sig_bytes == '0) ? 2'b01 : 2'b10;
       end else begin
         round_q <= round_d;
         round_parity_q <= round_parity_q ^ (^(round_d ^ round_q));
         cursor_q <= cursor_d;
-        cursor_parity_q <= cursor_parity_q ^ (^(cursor_d ^ cursor_q));
+        cursor_parity_q <= cursor_parity_d;
+        cursor_moved_q <= {cursor_moved_q[0], cursor_d != cursor_q};
+        tail_empty_q <= (LEN_W'(cursor_d) == cfg_i.sig_bytes) ? 2'b01 : 2'b10;
       end
+      check_status_q <= check_status;
+      check_parity_q <= ^check_status;
       held_q <= {3{held_d}};
       if (scrub_set) scrub_q <= '1;
       else if (in_scrub) scrub_q <= '0;

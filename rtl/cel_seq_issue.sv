@@ -3,51 +3,52 @@ module cel_seq_issue
   import cel_pkg::*;
   import cel_seq_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          clear_i,
-    input  logic                          load_i,
-    input  uword_t                        word_i,
-    input  job_t                          job_i,
-    input  job_const_t                    const_i,
-    input  set_cfg_t                      cfg_i,
-    input  logic           [ ROUND_W-1:0] round_i,
-    input  logic           [CURSOR_W-1:0] cursor_i,
-    input  logic           [DIGEST_W-1:0] seed_pk_i,
-    input  logic                          shadow_all_i,
-    output unit_mask_t                    free_o,
-    output logic                          parity_error_o,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            clear_i,
+    input  logic                            load_i,
+    input  uword_t                          word_i,
+    input  job_t                            job_i,
+    input  job_const_t                      const_i,
+    input  set_cfg_t                        cfg_i,
+    input  logic           [   ROUND_W-1:0] round_i,
+    input  logic           [  CURSOR_W-1:0] cursor_i,
+    input  logic           [  DIGEST_W-1:0] seed_pk_i,
+    input  logic                            shadow_all_i,
+    input  logic           [AXI_ADDR_W-1:0] sig_addr_i,          // from the first job copy
+    output unit_mask_t                      free_o,
+    output logic                            parity_error_o,
     // commands
-    output logic                          key_cmd_valid_o,
-    input  logic                          key_cmd_ready_i,
-    output key_cmd_t                      key_cmd_o,
-    output logic                          shake_cmd_valid_o,
-    input  logic                          shake_cmd_ready_i,
-    output shake_cmd_t                    shake_cmd_o,
-    output logic                          sample_cmd_valid_o,
-    input  logic                          sample_cmd_ready_i,
-    output sample_cmd_t                   sample_cmd_o,
-    output logic                          arith_cmd_valid_o,
-    input  logic                          arith_cmd_ready_i,
-    output arith_cmd_t                    arith_cmd_o,
-    output logic                          mat_cmd_valid_o,
-    input  logic                          mat_cmd_ready_i,
-    output mat_cmd_t                      mat_cmd_o,
-    output logic                          tree_cmd_valid_o,
-    input  logic                          tree_cmd_ready_i,
-    output tree_cmd_t                     tree_cmd_o,
-    output logic                          pack_cmd_valid_o,
-    input  logic                          pack_cmd_ready_i,
-    output pack_cmd_t                     pack_cmd_o,
-    output logic                          rd_cmd_valid_o,
-    input  logic                          rd_cmd_ready_i,
-    output dma_read_cmd_t                 rd_cmd_o,
-    output logic                          wr_cmd_valid_o,
-    input  logic                          wr_cmd_ready_i,
-    output dma_write_cmd_t                wr_cmd_o,
-    output logic                          rng_req_valid_o,
-    input  logic                          rng_req_ready_i,
-    output rng_req_t                      rng_req_o
+    output logic                            key_cmd_valid_o,
+    input  logic                            key_cmd_ready_i,
+    output key_cmd_t                        key_cmd_o,
+    output logic                            shake_cmd_valid_o,
+    input  logic                            shake_cmd_ready_i,
+    output shake_cmd_t                      shake_cmd_o,
+    output logic                            sample_cmd_valid_o,
+    input  logic                            sample_cmd_ready_i,
+    output sample_cmd_t                     sample_cmd_o,
+    output logic                            arith_cmd_valid_o,
+    input  logic                            arith_cmd_ready_i,
+    output arith_cmd_t                      arith_cmd_o,
+    output logic                            mat_cmd_valid_o,
+    input  logic                            mat_cmd_ready_i,
+    output mat_cmd_t                        mat_cmd_o,
+    output logic                            tree_cmd_valid_o,
+    input  logic                            tree_cmd_ready_i,
+    output tree_cmd_t                       tree_cmd_o,
+    output logic                            pack_cmd_valid_o,
+    input  logic                            pack_cmd_ready_i,
+    output pack_cmd_t                       pack_cmd_o,
+    output logic                            rd_cmd_valid_o,
+    input  logic                            rd_cmd_ready_i,
+    output dma_read_cmd_t                   rd_cmd_o,
+    output logic                            wr_cmd_valid_o,
+    input  logic                            wr_cmd_ready_i,
+    output dma_write_cmd_t                  wr_cmd_o,
+    output logic                            rng_req_valid_o,
+    input  logic                            rng_req_ready_i,
+    output rng_req_t                        rng_req_o
 );
 
   // ---------------------------------------------------------------------------
@@ -55,7 +56,7 @@ module cel_seq_issue
   // ---------------------------------------------------------------------------
   function automatic logic [LEN_W-1:0] value(input val_e sel, input set_cfg_t cfg,
                                              input job_const_t jc, input job_t job,
-                                             input logic [CURSOR_W-1:0] cursor);
+                                             input logic [LEN_W-1:0] sig_tail);
     unique case (sel)
       VAL_ZERO:          return '0;
       VAL_LB2:           return LEN_W'(jc.lb2);
@@ -80,24 +81,98 @@ module cel_seq_issue
       VAL_LB:            return LEN_W'(cfg.lambda_bytes);
       VAL_RESP_BYTES:    return LEN_W'(cfg.resp_bytes);
       VAL_SIG_BYTES:     return cfg.sig_bytes;
-      VAL_SIG_TAIL:      return cfg.sig_bytes - LEN_W'(cursor);
+      VAL_SIG_TAIL:      return sig_tail;
       VAL_SIG_BODY_SET:  return cfg.sig_bytes - LEN_W'(jc.lb6);
       default:           return '0;
     endcase
   endfunction
 
-  function automatic logic [AXI_ADDR_W-1:0] address(input addr_e sel, input job_const_t jc,
-                                                    input job_t job, input set_cfg_t cfg,
-                                                    input logic [CURSOR_W-1:0] cursor);
+  function automatic logic [AXI_ADDR_W-1:0] address(
+      input addr_e sel, input job_const_t jc, input job_t job,
+      input logic [AXI_ADDR_W-1:0] cursor_addr, input logic [AXI_ADDR_W-1:0] cursor_lb_addr);
     unique case (sel)
       ADDR_MSG:       return job.msg_addr;
       ADDR_SIG:       return job.sig_addr;
       ADDR_SIG_BODY:  return jc.sig_body_addr;
-      ADDR_CURSOR:    return job.sig_addr + AXI_ADDR_W'(cursor);
-      ADDR_CURSOR_LB: return job.sig_addr + AXI_ADDR_W'(cursor) + AXI_ADDR_W'(cfg.lambda_bytes);
+      ADDR_CURSOR:    return cursor_addr;
+      ADDR_CURSOR_LB: return cursor_lb_addr;
       default:        return job.pk_addr;
     endcase
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // CURSOR ADDRESSES
+  // ---------------------------------------------------------------------------
+  // Built in two registered steps behind the cursor, the low bits first and the
+  // carry into the high bits second, to keep the wide adders off the command
+  // path. cel_seq holds a read or write for two cycles after a cursor move.
+  // Each step has a parity checked in every cycle, so a flipped bit is flagged
+  // before a command can take it. The signature address comes from the first
+  // job copy, not from the copy selected by the parity checks, because a parity
+  // error in it stops the job first and the clean-up writes no cursor address.
+  localparam int unsigned LOW_W = CURSOR_W + 2;  // two carries or a borrow
+  localparam int unsigned ADDR_HIGH_W = AXI_ADDR_W - CURSOR_W;
+  localparam int unsigned LEN_HIGH_W = LEN_W - CURSOR_W;
+
+  logic [     LOW_W-1:0] addr_low_q;
+  logic [     LOW_W-1:0] addr_low_d;
+  logic [     LOW_W-1:0] lb_low_q;
+  logic [     LOW_W-1:0] lb_low_d;
+  logic [     LOW_W-1:0] tail_low_q;
+  logic [     LOW_W-1:0] tail_low_d;
+  logic [           2:0] low_parity_q;
+  logic [AXI_ADDR_W-1:0] cursor_addr_q;
+  logic [AXI_ADDR_W-1:0] cursor_addr_d;
+  logic [AXI_ADDR_W-1:0] cursor_lb_addr_q;
+  logic [AXI_ADDR_W-1:0] cursor_lb_addr_d;
+  logic [     LEN_W-1:0] sig_tail_q;
+  logic [     LEN_W-1:0] sig_tail_d;
+  logic                  cursor_parity_q;
+  logic                  cursor_parity_error;
+
+  // low bits
+  assign addr_low_d = LOW_W'(sig_addr_i[CURSOR_W-1:0]) + LOW_W'(cursor_i);
+  assign lb_low_d = LOW_W'(sig_addr_i[CURSOR_W-1:0]) + LOW_W'(cursor_i) +
+      LOW_W'(cfg_i.lambda_bytes);
+  assign tail_low_d = LOW_W'(cfg_i.sig_bytes[CURSOR_W-1:0]) - LOW_W'(cursor_i);
+
+  // carry into the high bits
+  assign cursor_addr_d = {
+    sig_addr_i[AXI_ADDR_W-1:CURSOR_W] + ADDR_HIGH_W'(addr_low_q[LOW_W-1:CURSOR_W]),
+    addr_low_q[CURSOR_W-1:0]
+  };
+  assign cursor_lb_addr_d = {
+    sig_addr_i[AXI_ADDR_W-1:CURSOR_W] + ADDR_HIGH_W'(lb_low_q[LOW_W-1:CURSOR_W]),
+    lb_low_q[CURSOR_W-1:0]
+  };
+  assign sig_tail_d = {
+    cfg_i.sig_bytes[LEN_W-1:CURSOR_W] - LEN_HIGH_W'(tail_low_q[LOW_W-1]), tail_low_q[CURSOR_W-1:0]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_low_q       <= '0;
+      lb_low_q         <= '0;
+      tail_low_q       <= '0;
+      low_parity_q     <= '0;
+      cursor_addr_q    <= '0;
+      cursor_lb_addr_q <= '0;
+      sig_tail_q       <= '0;
+      cursor_parity_q  <= 1'b0;
+    end else begin
+      addr_low_q       <= addr_low_d;
+      lb_low_q         <= lb_low_d;
+      tail_low_q       <= tail_low_d;
+      low_parity_q     <= {^addr_low_d, ^lb_low_d, ^tail_low_d};
+      cursor_addr_q    <= cursor_addr_d;
+      cursor_lb_addr_q <= cursor_lb_addr_d;
+      sig_tail_q       <= sig_tail_d;
+      cursor_parity_q  <= ^{cursor_addr_d, cursor_lb_addr_d, sig_tail_d};
+    end
+  end
+
+  assign cursor_parity_error = ({^addr_low_q, ^lb_low_q, ^tail_low_q} != low_parity_q) ||
+      ((^{cursor_addr_q, cursor_lb_addr_q, sig_tail_q}) != cursor_parity_q);
 
   logic [DS_W-1:0] ds_round;
   logic [DS_W-1:0] ds_value;
@@ -110,11 +185,11 @@ module cel_seq_issue
   // the pipelined round loops finish round i - 1 while round i starts
   assign round = word_i.prev ? round_i - 1'b1 : round_i;
   assign ds_round = const_i.ds_round_base + DS_W'(round);
-  assign len0 = value(word_i.len0, cfg_i, const_i, job_i, cursor_i);
-  assign len1 = BUDGET_W'(value(word_i.len1, cfg_i, const_i, job_i, cursor_i));
+  assign len0 = value(word_i.len0, cfg_i, const_i, job_i, sig_tail_q);
+  assign len1 = BUDGET_W'(value(word_i.len1, cfg_i, const_i, job_i, sig_tail_q));
 
   for (genvar j = 0; j < 3; j++) begin : g_sec
-    assign sec_count[j] = value(word_i.sec[j].count, cfg_i, const_i, job_i, cursor_i);
+    assign sec_count[j] = value(word_i.sec[j].count, cfg_i, const_i, job_i, sig_tail_q);
   end
 
   always_comb begin
@@ -203,13 +278,13 @@ module cel_seq_issue
     end
 
     rd_next = '{
-        addr: address(word_i.addr, const_i, job_i, cfg_i, cursor_i),
+        addr: address(word_i.addr, const_i, job_i, cursor_addr_q, cursor_lb_addr_q),
         len: len0,
         dst: read_dst_e'(word_i.dst[1:0])
     };
 
     wr_next = '{
-        addr: address(word_i.addr, const_i, job_i, cfg_i, cursor_i),
+        addr: address(word_i.addr, const_i, job_i, cursor_addr_q, cursor_lb_addr_q),
         len: len0,
         zero: word_i.zero
     };
@@ -382,5 +457,5 @@ module cel_seq_issue
       .parity_error_o(parity_error[UNIT_RNG])
   );
 
-  assign parity_error_o = |parity_error;
+  assign parity_error_o = (|parity_error) || cursor_parity_error;
 endmodule

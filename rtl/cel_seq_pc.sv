@@ -8,6 +8,7 @@ module cel_seq_pc
     input  logic                     advance_i,
     input  logic                     taken_i,
     input  pc_digits_t               target_i,
+    input  logic       [UADDR_W-1:0] target_addr_i,
     input  logic                     load_i,         // wins over advance_i
     input  pc_digits_t               load_digits_i,
     output logic       [UADDR_W-1:0] uaddr_o,
@@ -56,9 +57,20 @@ module cel_seq_pc
   end
 
   // The ROM is fetched from the linear copy, so the digit decode stays off the
-  // fetch path. The two copies are compared every cycle.
+  // fetch path. The two copies are compared every cycle, and the result is
+  // registered because the decode and compare would otherwise end on the next
+  // address through the fault stop. A flipped linear bit is therefore flagged a
+  // cycle late, and a flipped digit at once by its code check.
+  logic mismatch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) mismatch_q <= 1'b0;
+    else if (load_i) mismatch_q <= 1'b0;  // a load rewrites both copies
+    else mismatch_q <= (linear({digit[2], digit[1], digit[0]}) != uaddr_q);
+  end
+
   assign uaddr_o   = uaddr_q;
-  assign illegal_o = (|digit_illegal) || (linear({digit[2], digit[1], digit[0]}) != uaddr_q);
+  assign illegal_o = (|digit_illegal) || mismatch_q;
 
   // NEXT ADDRESS
   always_comb begin
@@ -82,7 +94,7 @@ module cel_seq_pc
       uaddr_d = linear(load_digits_i);
     end else if (advance_i) begin
       pc_d = taken_i ? pc_code(target_i) : pc_code(next_digits);
-      uaddr_d = taken_i ? linear(target_i) : uaddr_q + 1'b1;
+      uaddr_d = taken_i ? target_addr_i : uaddr_q + 1'b1;
     end
   end
 

@@ -40,6 +40,7 @@ package cel_seq_pkg;
   localparam int unsigned PC_DIGITS = 15;  // D3_CODE[1..15] carry digits 0..14
   localparam int unsigned PC_DIGIT_W = 4;
   localparam int unsigned PC_LEVELS = 3;
+  localparam int unsigned UADDR_W = 12;  // linear microcode address, every digit value reachable
 
   // ---------------------------------------------------------------------------
   // MICRO-INSTRUCTIONS
@@ -148,6 +149,7 @@ package cel_seq_pkg;
     cond_e                           cond;
     logic                            negate;
     logic [PC_DIGIT_W*PC_LEVELS-1:0] target;   // base-15 digits
+    logic [UADDR_W-1:0]              target_addr;  // the same target, linear
     job_status_e                     status;
     absorb_src_e                     src;
     logic                            secret;   // sponge input is secret-derived
@@ -191,7 +193,6 @@ package cel_seq_pkg;
   // ---------------------------------------------------------------------------
   // CODED STATE
   // ---------------------------------------------------------------------------
-  localparam int unsigned UADDR_W = 12;  // linear microcode address, every digit value reachable
 
   typedef enum logic [D3_W-1:0] {
     JOB_IDLE = D3_CODE[1],

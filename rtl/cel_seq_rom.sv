@@ -99,6 +99,7 @@ module cel_seq_rom
     w.cond = cond;
     w.negate = negate;
     w.target = pc_digits(target);
+    w.target_addr = UADDR_W'(target);
     return w;
   endfunction
 
@@ -124,6 +125,7 @@ module cel_seq_rom
     w.kind = UOP_LOOP_NEXT;
     w.in_loop = 1'b1;
     w.target = pc_digits(target);
+    w.target_addr = UADDR_W'(target);
     return w;
   endfunction
 
