@@ -87,6 +87,11 @@ Top-level tests
      - on both tree shapes the seed nodes leave after every other signature
        byte, and with verify after sign only after the signature was read
        back (row R6)
+   * - ``top_sign_reject``
+     - a signature byte changed in host memory after the engine wrote it makes
+       verify after sign reject: FAULT, no signature bytes left, the slot
+       erased, ALARM_CAUSE.VERIFY_REJECT alone, and the next SIGN on another
+       slot passes
    * - ``top_r1`` to ``top_r13`` rows
      - the design-review cases named in ``design_review.rst``
    * - ``top_sign``, ``top_r10_presign_parked``
@@ -202,13 +207,6 @@ chall2 ones clustered at either end of a non-power-of-two t
 Planned
 -------
 
-These wait for the Sign program and presign. The presign, policy, build and
-seed-latch tests above are written and stay known issues until then.
-
-* a SIGN with use presign that fails still consumes the presign (row R9);
-* a lost seed-tree write in SIGN with verify after sign ends in FAULT, not OK
-  (row R14, shown today at unit level by ``tree_sign_faults``);
-* the fault campaign of 2,000 single-bit upsets in Keccak state, matrix and
-  tree words and sequencer flops, printing every escape (row R8).
-* a parked presign survives VERIFY and an ABORTED job of another slot
-  discards it, so SIGN with use presign ends NO_PRESIGN (rows R10 and R16).
+* A lost seed-tree write in SIGN with verify after sign (row R14) is shown at
+  unit level by ``tree_sign_faults``. No top-level test drops a write, and
+  the campaign's tree group flips bits of written words only.
