@@ -62,12 +62,12 @@ so.
      - A SIGN with use-presign that ends in BUS_ERROR keeps the presign bound, so a retry gives two challenges on one commitment.
      - high
      - A SIGN with use-presign consumes the presign whatever its outcome.
-     - ``top_r10_presign_parked`` (a second SIGN with use presign ends with NO_PRESIGN); no test ends one with BUS_ERROR
+     - ``top_r10_presign_parked`` (a second SIGN with use presign ends with NO_PRESIGN), ``top_r9_presign_consumed`` (after BUS_ERROR and after an abort)
    * - R10
      - Any VERIFY between PRESIGN and SIGN destroyed the presign, because Verify wrote the tree memories.
      - medium
      - Verify rebuilds leaves and the root depth first with stacks and its own registers, and touches neither tree memory nor the e' store.
-     - ``tree_sign_small`` (Verify cases between the Sign-side build, the root and the path release, unit); ``top_r10_presign_parked``
+     - ``tree_sign_small`` (Verify cases between the Sign-side build, the root and the path release, unit); ``top_r10_presign_parked``, ``top_presign_binding``
    * - R11
      - IMPORT_PK reads a buffer that the previous KEYGEN wrote while those writes are still unacknowledged.
      - medium
@@ -97,7 +97,7 @@ so.
      - Aborting an unrelated VERIFY clears a parked presign's working memory but leaves it bound, so a later SIGN with use-presign runs on zeroed seeds.
      - high
      - Every job that ends with FAULT or ABORTED discards the presign binding before working memory is cleared.
-     - ``fault_presign_discard_verify`` (a VERIFY of another slot ends in FAULT, then SIGN with use presign ends NO_PRESIGN)
+     - ``fault_presign_discard_verify`` (a VERIFY of another slot ends in FAULT, then SIGN with use presign ends NO_PRESIGN), ``top_r16_presign_discard`` (PRESIGN on slot 3, a VERIFY on slot 5 aborted, then NO_PRESIGN and slot 3 still signs)
    * - R17
      - The post-reset sweep can erase a g^x table that firmware loaded right after reset, and every later signature is wrong while Sign and Verify on the engine agree.
      - high
