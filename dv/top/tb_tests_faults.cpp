@@ -757,7 +757,7 @@ std::function<bool(Env&)> after_first_write() {
 
 Register r_sign_job("fault_parity_job_sign", [](Env& env) {
   sign_fault(env, "a job register bit flipped after the first signature write", CEL_ALARM_PARITY,
-             flop(kDut + ".u_seq.job_q", fixed({171}), after_first_write()));
+             flop(kDut + ".u_seq.u_job.job_q", fixed({171}), after_first_write()));
 });
 Register r_sign_board("fault_parity_board_sign", [](Env& env) {
   auto unit = std::make_shared<int>(-1);

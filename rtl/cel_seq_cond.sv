@@ -1,0 +1,99 @@
+// Branch conditions of the sequencer, with the query results they test.
+module cel_seq_cond
+  import cel_pkg::*;
+  import cel_seq_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      executing_i,
+    input  logic                      issue_i,
+    input  unit_e                     unit_i,
+    input  logic        [        3:0] op_i,
+    input  cond_e                     cond_i,
+    input  logic                      negate_i,
+    // query results
+    input  logic                      mat_done_i,
+    input  logic                      tree_done_i,
+    input  logic                      pack_done_i,
+    input  logic                      mat_tag_hit_i,
+    input  logic                      tree_equal_i,
+    input  logic                      pack_invalid_i,
+    // job and round
+    input  job_t                      job_i,
+    input  logic                      job_bad_i,       // both job copies fail their parity
+    input  set_cfg_t                  cfg_i,
+    input  job_status_e               status_i,
+    input  logic        [  MAX_T-1:0] chall2_i,
+    input  loop_state_e               loop_i,
+    input  logic        [ROUND_W-1:0] round_i,
+    input  logic                      written_i,
+    input  logic                      tail_empty_i,
+    output logic                      condition_o,
+    output logic                      armed_o,
+    output logic                      illegal_o
+);
+
+  `include "cel_assert.svh"
+
+  logic op_keygen;
+  logic op_sign;
+  logic op_presign;
+
+  assign op_keygen = (job_i.opcode == 8'(OP_KEYGEN));
+  assign op_sign = (job_i.opcode == 8'(OP_SIGN));
+  assign op_presign = (job_i.opcode == 8'(OP_PRESIGN));
+
+  // query results
+  logic result_tag_hit;
+  logic result_equal;
+  logic result_invalid;
+
+  cel_seq_result u_result (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .executing_i   (executing_i),
+      .issue_i       (issue_i),
+      .unit_i        (unit_i),
+      .op_i          (op_i),
+      .mat_done_i    (mat_done_i),
+      .tree_done_i   (tree_done_i),
+      .pack_done_i   (pack_done_i),
+      .mat_tag_hit_i (mat_tag_hit_i),
+      .tree_equal_i  (tree_equal_i),
+      .pack_invalid_i(pack_invalid_i),
+      .tag_hit_o     (result_tag_hit),
+      .equal_o       (result_equal),
+      .invalid_o     (result_invalid),
+      .armed_o       (armed_o),
+      .illegal_o     (illegal_o)
+  );
+
+  logic condition;
+
+  always_comb begin
+    unique case (cond_i)
+      COND_TAG_HIT:      condition = result_tag_hit;
+      COND_REVEALED:     condition = chall2_i[round_i];
+      COND_EQUAL:        condition = result_equal;
+      COND_INVALID:      condition = result_invalid;
+      COND_VARIANT_G:    condition = (cfg_i.desc.variant == VARIANT_RSDPG);
+      COND_MSG_EMPTY:    condition = (job_i.msg_len == '0);
+      COND_FAULT:        condition = (status_i == ST_FAULT);
+      COND_SLOT_SECRET:  condition = op_keygen || op_sign || op_presign;
+      COND_WRITTEN:      condition = written_i;
+      COND_FIRST_ROUND:  condition = (loop_i == LOOP_FIRST);
+      COND_TAIL_EMPTY:   condition = tail_empty_i;
+      COND_VERIFY_AFTER: condition = job_i.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
+      COND_BUS_ERROR:    condition = (status_i == ST_BUS_ERROR);
+      COND_USE_PRESIGN:  condition = job_i.flags[JOB_FLAG_USE_PRESIGN];
+      COND_JOB_BAD:      condition = job_bad_i;
+      COND_PRESIGN:      condition = op_presign;
+      COND_SIGNING:      condition = op_sign || op_presign;
+      default:           condition = 1'b1;
+    endcase
+  end
+
+  assign condition_o = condition ^ negate_i;
+
+  `CEL_ASSERT_KNOWN(SeqConditionKnown, condition_o)
+endmodule

@@ -1,0 +1,99 @@
+// Own fault checks, watchdog and stop decisions of the sequencer.
+module cel_seq_fault
+  import cel_pkg::*;
+(
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    input  logic   in_start_i,
+    input  logic   in_run_i,
+    input  logic   executing_i,
+    // illegal states and codes
+    input  logic   state_illegal_i,
+    input  logic   exec_illegal_i,          // PC, loop or micro-instruction
+    input  logic   count_error_i,
+    input  logic   status_illegal_i,        // of a held job
+    input  logic   result_illegal_i,
+    // parity errors
+    input  logic   board_parity_error_i,
+    input  logic   cmd_parity_error_i,
+    input  logic   presign_parity_error_i,
+    input  logic   run_parity_error_i,      // round, cursor and constants
+    input  logic   check_parity_error_i,
+    input  logic   job_parity_error_i,
+    // watchdog
+    input  logic   progress_i,
+    input  logic   dma_bus_wait_i,
+    input  logic   rng_wait_i,
+    // events
+    input  logic   verify_reject_i,
+    input  fault_t unit_fault_i,
+    input  logic   lc_change_i,
+    input  logic   rd_error_i,
+    input  logic   wr_error_i,
+    input  logic   abort_i,
+    output logic   own_fault_o,
+    output logic   any_fault_o,
+    output logic   stop_fault_o,
+    output logic   stop_bus_o,
+    output logic   stop_abort_o,
+    output logic   fault_valid_o,
+    output fault_t fault_o
+);
+
+  `include "cel_assert.svh"
+
+  logic          own_illegal;
+  logic          own_parity;
+  logic          own_watchdog;
+  logic          own_fault;
+  logic          any_fault;
+  logic   [15:0] watchdog_q;
+  fault_t        fault_d;
+  fault_t        fault_q;
+  logic          fault_valid_q;
+
+  assign own_illegal = state_illegal_i || (executing_i && exec_illegal_i) ||
+                       (executing_i && count_error_i) || status_illegal_i || result_illegal_i;
+  assign own_parity = board_parity_error_i || cmd_parity_error_i ||
+                      ((in_start_i || executing_i) && presign_parity_error_i) ||
+                      (in_run_i && run_parity_error_i) ||
+                      (in_start_i && check_parity_error_i) ||
+                      ((in_start_i || in_run_i) && job_parity_error_i);
+  assign own_watchdog = executing_i && (watchdog_q == '1);
+  assign own_fault = own_illegal || own_parity || own_watchdog;
+  assign any_fault = own_fault || (unit_fault_i != '0);
+
+  assign stop_fault_o = (in_start_i || in_run_i) && (any_fault || lc_change_i);
+  assign stop_bus_o = (in_start_i || in_run_i) && (rd_error_i || wr_error_i);
+  assign stop_abort_o = (in_start_i || in_run_i) && abort_i;
+
+  always_comb begin
+    fault_d = unit_fault_i;
+    fault_d.illegal_state = unit_fault_i.illegal_state || own_illegal;
+    fault_d.parity = unit_fault_i.parity || own_parity;
+    fault_d.watchdog = unit_fault_i.watchdog || own_watchdog;
+    fault_d.verify_reject = verify_reject_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watchdog_q    <= '0;
+      fault_q       <= '0;
+      fault_valid_q <= 1'b0;
+    end else begin
+      // A slow bus or a TRNG that stops must not end the job, so the
+      // watchdog holds while the DMA waits on the bus or random bytes are due.
+      if (!executing_i || progress_i) watchdog_q <= '0;
+      else if (!dma_bus_wait_i && !rng_wait_i) watchdog_q <= watchdog_q + 1'b1;
+      fault_q       <= fault_d;
+      fault_valid_q <= (fault_d != '0);
+    end
+  end
+
+  assign own_fault_o = own_fault;
+  assign any_fault_o = any_fault;
+  assign fault_valid_o = fault_valid_q;
+  assign fault_o = fault_q;
+
+  `CEL_ASSERT_KNOWN(SeqFaultValidKnown, fault_valid_o)
+endmodule

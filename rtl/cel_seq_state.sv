@@ -1,0 +1,200 @@
+// Next job state of the sequencer, with the coded status and the job flags.
+module cel_seq_state
+  import cel_pkg::*;
+  import cel_seq_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  job_state_e  state_i,
+    input  logic        state_illegal_i,
+    input  logic        job_valid_i,
+    input  logic        result_ready_i,
+    input  logic        scrub_set_i,
+    input  logic        slot_secret_i,     // KEYGEN, SIGN or PRESIGN
+    input  job_status_e check_status_i,
+    input  pc_digits_t  entry_digits_i,
+    // program end
+    input  logic        end_i,
+    input  job_status_e end_status_i,
+    // faults and stops
+    input  logic        any_fault_i,
+    input  logic        own_fault_i,
+    input  logic        lc_change_i,
+    input  logic        stop_fault_i,
+    input  logic        stop_bus_i,
+    input  logic        stop_abort_i,
+    input  logic        wr_idle_i,
+    output job_state_e  state_o,
+    output job_status_e status_o,
+    output logic        status_illegal_o,
+    output logic        scrub_o,
+    output logic        start_last_o,
+    output logic        pc_load_o,
+    output pc_digits_t  pc_load_digits_o,
+    output logic        kill_o             // no command issues this cycle
+);
+
+  `include "cel_assert.svh"
+
+  job_state_e             state_d;
+  logic        [D3_W-1:0] status_code_q;  // status as a distance-three code
+  job_status_e            status_q;
+  job_status_e            status_d;
+  logic                   status_illegal;
+  logic        [     1:0] start_count_q;
+  logic        [     1:0] abort_count_q;
+  logic                   cleaned_q;
+  logic                   cleaned_d;
+  logic        [     2:0] held_q;  // a job is owed a result, three copies
+  logic                   held_d;
+  logic                   held;
+  logic        [     2:0] scrub_q;  // a scrub is due, three copies
+  logic                   scrub;
+  logic                   in_start;
+  logic                   in_abort;
+  logic                   in_scrub;
+
+  assign held = (held_q[0] & held_q[1]) | (held_q[0] & held_q[2]) | (held_q[1] & held_q[2]);
+  assign scrub = (scrub_q[0] & scrub_q[1]) | (scrub_q[0] & scrub_q[2]) | (scrub_q[1] & scrub_q[2]);
+  assign in_start = (state_i == JOB_START);
+  assign in_abort = (state_i == JOB_ABORT);
+  assign in_scrub = (state_i == JOB_SCRUB);
+
+  // an upset status reads as FAULT
+  always_comb begin
+    status_q = ST_FAULT;
+    status_illegal = 1'b1;
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (status_code_q == D3_CODE[i+1]) begin
+        status_q = job_status_e'(i);
+        status_illegal = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // NEXT STATE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    state_d = state_i;
+    status_d = status_q;
+    cleaned_d = cleaned_q;
+    held_d = held;
+    pc_load_o = 1'b0;
+    pc_load_digits_o = entry_digits_i;
+    kill_o = 1'b0;
+
+    if (end_i) begin
+      state_d = in_scrub ? JOB_IDLE : JOB_RESULT;
+      if (state_i == JOB_RUN) status_d = end_status_i;
+    end
+
+    unique case (state_i)
+      JOB_IDLE: begin
+        if (scrub) begin
+          state_d = JOB_SCRUB;
+          pc_load_o = 1'b1;
+          pc_load_digits_o = pc_digits(ENTRY_SCRUB);
+        end else if (job_valid_i) begin
+          state_d = JOB_START;
+          status_d = ST_OK;
+          cleaned_d = 1'b0;
+          held_d = 1'b1;
+        end
+      end
+      JOB_START: begin
+        if (start_count_q == 2'd2) begin
+          if (check_status_i == ST_OK) begin
+            state_d   = JOB_RUN;
+            pc_load_o = 1'b1;
+          end else begin
+            state_d  = JOB_RESULT;
+            status_d = check_status_i;
+          end
+        end
+      end
+      JOB_ABORT: begin
+        if (any_fault_i || lc_change_i) status_d = ST_FAULT;
+        if ((abort_count_q == 2'd3) && wr_idle_i) begin
+          // a bus error leaves nothing to clear unless a key slot is being built
+          if (cleaned_q || ((status_d == ST_BUS_ERROR) && !slot_secret_i)) begin
+            state_d = JOB_RESULT;
+          end else begin
+            state_d = JOB_CLEAN;
+            cleaned_d = 1'b1;
+            pc_load_o = 1'b1;
+            pc_load_digits_o = pc_digits(ENTRY_CLEAN);
+          end
+        end
+      end
+      JOB_CLEAN: begin
+        // cleaning goes on after a unit fault and stops after an own fault
+        if (any_fault_i || lc_change_i) status_d = ST_FAULT;
+        if (own_fault_i) state_d = JOB_ABORT;
+      end
+      // an own fault ends the scrub, and the fault is reported as one outside a job
+      JOB_SCRUB: begin
+        if (own_fault_i) state_d = JOB_IDLE;
+      end
+      JOB_RESULT: begin
+        if (result_ready_i) begin
+          state_d = JOB_IDLE;
+          held_d  = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+
+    // a stop wins over the micro-instruction of the same cycle
+    if (stop_fault_i || stop_bus_i || stop_abort_i) begin
+      state_d = JOB_ABORT;
+      kill_o  = 1'b1;
+      if (stop_fault_i) status_d = ST_FAULT;
+      else if (stop_bus_i) status_d = ST_BUS_ERROR;
+      else status_d = ST_ABORTED;
+    end
+
+    // an illegal job state ends a held job with FAULT, else returns to idle
+    if (state_illegal_i) begin
+      kill_o = 1'b1;
+      if (held) begin
+        state_d  = JOB_ABORT;
+        status_d = ST_FAULT;
+      end else begin
+        state_d = JOB_IDLE;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REGISTERS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q        <= '0;
+      scrub_q       <= '0;
+      status_code_q <= D3_CODE[1];
+      cleaned_q     <= 1'b0;
+      start_count_q <= '0;
+      abort_count_q <= '0;
+    end else begin
+      held_q <= {3{held_d}};
+      if (scrub_set_i) scrub_q <= '1;
+      else if (in_scrub) scrub_q <= '0;
+      else scrub_q <= {3{scrub}};
+      status_code_q <= D3_CODE[4'(status_d)+1'b1];
+      cleaned_q <= cleaned_d;
+      start_count_q <= in_start ? start_count_q + 1'b1 : '0;
+      abort_count_q  <= (in_abort && (abort_count_q != 2'd3)) ? abort_count_q + 1'b1 :
+                        (in_abort ? abort_count_q : '0);
+    end
+  end
+
+  assign state_o = state_d;
+  assign status_o = status_q;
+  assign status_illegal_o = held && status_illegal;
+  assign scrub_o = scrub;
+  assign start_last_o = in_start && (start_count_q == 2'd2);
+
+  `CEL_ASSERT_KNOWN(SeqStatusCodeKnown, status_code_q)
+endmodule
