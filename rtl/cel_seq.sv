@@ -501,7 +501,7 @@ module cel_seq
       .stop_bus_i      (stop_bus),
       .stop_abort_i    (stop_abort),
       .wr_idle_i       (wr_idle_i),
-      .state_o         (state_d),
+      .next_state_o    (state_d),
       .status_o        (status_q),
       .status_illegal_o(status_illegal),
       .scrub_o         (scrub),

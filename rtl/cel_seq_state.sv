@@ -24,7 +24,7 @@ module cel_seq_state
     input  logic        stop_bus_i,
     input  logic        stop_abort_i,
     input  logic        wr_idle_i,
-    output job_state_e  state_o,
+    output job_state_e  next_state_o,
     output job_status_e status_o,
     output logic        status_illegal_o,
     output logic        scrub_o,
@@ -190,7 +190,7 @@ module cel_seq_state
     end
   end
 
-  assign state_o = state_d;
+  assign next_state_o = state_d;
   assign status_o = status_q;
   assign status_illegal_o = held && status_illegal;
   assign scrub_o = scrub;
