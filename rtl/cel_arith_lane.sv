@@ -118,8 +118,15 @@ module cel_arith_lane
     end
 
     // DRAIN
-    always_ff @(posedge clk_i) begin
-      if (drain_valid_i[h]) drain_value_q[h] <= acc_q[h][drain_slot_i[h]][drain_col_i[h]];
+    if (SLOTS > 1) begin : g_drain_slots
+      always_ff @(posedge clk_i) begin
+        if (drain_valid_i[h]) drain_value_q[h] <= acc_q[h][drain_slot_i[h]][drain_col_i[h]];
+      end
+    end else begin : g_drain_one
+      // A one-slot build keeps a one-bit select that is always zero.
+      always_ff @(posedge clk_i) begin
+        if (drain_valid_i[h]) drain_value_q[h] <= acc_q[h][0][drain_col_i[h]];
+      end
     end
   end
 

@@ -80,3 +80,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_load.sv" -match "*'quot_*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_elem.sv" -match "*'meta4_q'*"
 // Port A of a two-port macro only writes, so its read data is left open.
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/prim/cel_sram_2p_tile.sv" -match "*A_DOUT*"
+// Arithmetic: a one-slot build (LANES 16) drains slot 0 and leaves the slot select unread.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_arith_lane.sv" -match "*'drain_slot_i'*"
