@@ -120,6 +120,10 @@ invalid, since the shadow state does not run for public data.
 Results
 -------
 
+Both campaigns ran on the design with SIGN, PRESIGN and verify after sign,
+before ``cel_seq.sv`` was split into modules of its own. The split moved no
+logic, and every test gives the same results and cycle counts after it.
+
 .. list-table::
    :header-rows: 1
 
@@ -138,46 +142,38 @@ Results
    * - tiny-g-f128 (RSDP(G), fast)
      - 2,000
      - 8,624
-     - 2,000 (100.00%)
+     - 1,999 (99.95%)
      - 99.5%
-     - ``make fault-campaign FAULT_SET=tiny-g-f128``, run in two parts, the
-       second with ``FAULT_RESUME=1``
+     - ``make fault-campaign FAULT_SET=tiny-g-f128``
 
-On tiny-r-t128 the outcomes by group were:
+The outcomes by group were:
 
 .. list-table::
    :header-rows: 1
 
    * - Group
-     - ok
-     - fault
-     - escape
+     - tiny-r-t128 ok / fault / escape
+     - tiny-g-f128 ok / fault / escape
    * - Keccak state
-     - 303
-     - 197
-     - 0
+     - 229 / 271 / 0
+     - 222 / 278 / 0
    * - matrix memories
-     - 500
-     - 0
-     - 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
    * - tree memories
-     - 500
-     - 0
-     - 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
    * - sequencer flops
-     - 250
-     - 250
-     - 0
+     - 36 / 464 / 0
+     - 36 / 463 / 1
 
-Both sets meet the target with no escape. On tiny-g-f128 the groups split
-as 283 ok and 217 fault for the Keccak state, 500 ok for each memory group,
-and 250 ok and 250 fault for the sequencer flops.
-
-Two runs on tiny-r-t128 ended the SIGN correctly, but the jobs after it
-failed: a set valid bit of the DMA read command register (bit 0 at cycles
-5,111 and 7,826) leaves a stale read, so the next IMPORT_PK ends INVALID and
-the VERIFY after it KEY_POLICY. The requirement counts these runs as handled,
-and we list them as a known weakness.
+The one escape flips the parity bit of the arithmetic command register
+(``u_seq.u_issue.u_arith_reg.parity_q``, bit 0) 13 cycles after the doorbell,
+while the job is still in its start checks. The sequencer reports it as a
+fault outside a job, which zeroizes every slot and raises the alarm, so the
+start check then finds the slot empty and the job ends with KEY_POLICY. No
+signature byte is written, but the status is neither OK nor FAULT, so the
+campaign counts it as an escape. No run left the ring broken or hung.
 
 Single-bit errors in the memories are corrected by SECDED, so none of them
 ended in a fault or an escape. Their double-bit errors are covered by the
@@ -185,9 +181,4 @@ directed tests. The Keccak group covers the main and shadow state and the
 contexts only. The absorb and squeeze buffers are not drawn.
 
 We ran no full KEYGEN or VERIFY campaign. Their CI slices run the first 40
-upsets of their own draws. The KEYGEN slice on tiny-g-f128 has one escape, a
-main state bit flipped in a permutation that runs without the shadow state
-(``fault_keccak_unshadowed_keygen``). The VERIFY slice on tiny-r-t128, with a
-mutated signature, has two: a scoreboard count bit flipped 8 cycles into the
-job ends it with KEY_POLICY, and a set valid bit of the DMA write command
-register leaves it without a completion.
+upsets of their own draws and pass with no escape.
