@@ -1,6 +1,5 @@
 +incdir+${CEL_ROOT}/rtl
 ${CEL_ROOT}/rtl/cel_pkg.sv
-${CEL_ROOT}/rtl/prim/cel_fifo.sv
 ${CEL_ROOT}/rtl/prim/cel_par_check.sv
 ${CEL_ROOT}/rtl/cel_shake_pkg.sv
 ${CEL_ROOT}/rtl/cel_shake_round.sv

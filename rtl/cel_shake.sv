@@ -381,6 +381,7 @@ module cel_shake
       .out_dst_o  (out_dst),
       .done_o     (squeeze_done),
       .empty_o    (out_empty),
+      .stop_i     (fault_q || parity_fault_o),
       .check_i    (awake_q),
       .error_o    (squeeze_error)
   );
@@ -417,7 +418,7 @@ module cel_shake
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  // handshakes
+  // handshakes, where a fault flag withdraws an output beat
   `CEL_ASSERT_HANDSHAKE(DmaInHold, dma_valid_i, dma_ready_o, dma_i, abort_i)
   `CEL_ASSERT_HANDSHAKE(PackInHold, pack_valid_i, pack_ready_o, pack_i, abort_i)
   `CEL_ASSERT_HANDSHAKE(TreeInHold, tree_valid_i, tree_ready_o, tree_i, abort_i)
@@ -426,11 +427,16 @@ module cel_shake
                         abort_i)
   `CEL_ASSERT_HANDSHAKE(KeyPublicInHold, key_public_valid_i, key_public_ready_o, key_public_i,
                         abort_i)
-  `CEL_ASSERT_HANDSHAKE(FifoPOutHold, fifo_p_valid_o, fifo_p_ready_i, fifo_p_o, abort_i)
-  `CEL_ASSERT_HANDSHAKE(FifoZOutHold, fifo_z_valid_o, fifo_z_ready_i, fifo_z_o, abort_i)
-  `CEL_ASSERT_HANDSHAKE(FifoCOutHold, fifo_c_valid_o, fifo_c_ready_i, fifo_c_o, abort_i)
-  `CEL_ASSERT_HANDSHAKE(TreeSqzOutHold, tree_sqz_valid_o, tree_sqz_ready_i, tree_sqz_o, abort_i)
-  `CEL_ASSERT_HANDSHAKE(KeysSqzOutHold, keys_sqz_valid_o, keys_sqz_ready_i, keys_sqz_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(FifoPOutHold, fifo_p_valid_o, fifo_p_ready_i, fifo_p_o,
+                        abort_i || fault_o || parity_fault_o)
+  `CEL_ASSERT_HANDSHAKE(FifoZOutHold, fifo_z_valid_o, fifo_z_ready_i, fifo_z_o,
+                        abort_i || fault_o || parity_fault_o)
+  `CEL_ASSERT_HANDSHAKE(FifoCOutHold, fifo_c_valid_o, fifo_c_ready_i, fifo_c_o,
+                        abort_i || fault_o || parity_fault_o)
+  `CEL_ASSERT_HANDSHAKE(TreeSqzOutHold, tree_sqz_valid_o, tree_sqz_ready_i, tree_sqz_o,
+                        abort_i || fault_o || parity_fault_o)
+  `CEL_ASSERT_HANDSHAKE(KeysSqzOutHold, keys_sqz_valid_o, keys_sqz_ready_i, keys_sqz_o,
+                        abort_i || fault_o || parity_fault_o)
 
   // byte-stream beats: 1 to 8 bytes, short only on the last
   `CEL_ASSERT_DIS(

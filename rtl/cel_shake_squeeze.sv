@@ -27,6 +27,7 @@ module cel_shake_squeeze
     output squeeze_dst_e                  out_dst_o,
     output logic                          done_o,       // last beat taken by its sink
     output logic                          empty_o,
+    input  logic                          stop_i,       // a fault flag is up
     // parity of the buffer, the output queue or the part control failed
     input  logic                          check_i,
     output logic                          error_o
@@ -36,6 +37,7 @@ module cel_shake_squeeze
   // The beats pass a two-entry queue, so a sink ready never reaches the
   // buffer, core and state controls in the same cycle.
   localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
     bs_beat_t     beat;
@@ -80,8 +82,12 @@ module cel_shake_squeeze
   logic [63:0] beat_data;
   logic [3:0] residue_next;
   out_entry_t entry_in;
-  out_entry_t entry_out;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_level;
+  out_entry_t queue_q[OUT_DEPTH];  // entry 0 is the head
+  logic [OUT_LEVEL_W-1:0] queue_level_q;
+  logic [OUT_DEPTH-1:0] entry_bad;
+  logic queue_push;
+  logic queue_pop;
+  logic head_valid;
 
   assign last_word = shake256_i ? WORD_IDX_W'(RATE256_WORDS - 1) : WORD_IDX_W'(RATE128_WORDS - 1);
 
@@ -189,33 +195,47 @@ module cel_shake_squeeze
     entry_in.parity             = ^entry_in.fields;
   end
 
-  cel_fifo #(
-      .WIDTH($bits(out_entry_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (abort_i),
-      .in_valid_i (emit),
-      .in_ready_o (out_free),
-      .in_data_i  (entry_in),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (entry_out),
-      .level_o    (out_level)
-  );
+  // Entry 0 is always the head, so each entry has one fixed name, and the
+  // parity of every entry is checked in every cycle, not only at the head.
+  assign out_free   = (queue_level_q != OUT_LEVEL_W'(OUT_DEPTH));
+  assign queue_push = emit;
+  assign queue_pop  = out_valid_o && out_ready_i;
 
-  assign out_o = entry_out.fields.beat;
-  assign out_dst_o = entry_out.fields.dst;
-  assign done_o = out_valid_o && out_ready_i && entry_out.fields.final_beat;
-  assign empty_o = (out_level == '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) queue_level_q <= '0;
+    else if (abort_i) queue_level_q <= '0;
+    else queue_level_q <= queue_level_q + OUT_LEVEL_W'(queue_push) - OUT_LEVEL_W'(queue_pop);
+  end
+
+  // storage needs no reset, the level guards every read
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) queue_q[0] <= queue_q[1];
+    if (queue_push && !abort_i) begin
+      if (queue_level_q == OUT_LEVEL_W'(queue_pop)) queue_q[0] <= entry_in;
+      else queue_q[1] <= entry_in;
+    end
+  end
+
+  for (genvar e = 0; e < OUT_DEPTH; e++) begin : g_entry_check
+    assign entry_bad[e] = (queue_level_q > OUT_LEVEL_W'(e)) &&
+        (^queue_q[e].fields != queue_q[e].parity);
+  end
+
+  // A head that fails its parity is never offered, and no beat is offered
+  // once a fault flag is up, because the sink would take it a cycle or more
+  // before the abort arrives.
+  assign head_valid = (queue_level_q != '0) && !entry_bad[0] && !stop_i;
+  assign out_valid_o = head_valid;
+  assign out_o = queue_q[0].fields.beat;
+  assign out_dst_o = queue_q[0].fields.dst;
+  assign done_o = out_valid_o && out_ready_i && queue_q[0].fields.final_beat;
+  assign empty_o = (queue_level_q == '0);
 
   // CHECKS
-  // Buffer bytes, part control and the residue are checked in every cycle,
-  // a queued beat while it waits at the head.
+  // Buffer bytes, part control, the residue and every queued beat are checked
+  // in every cycle.
   logic buffer_error;
   logic part_error;
-  logic entry_error;
 
   (* keep_hierarchy = "yes" *)
   cel_par_check #(
@@ -243,8 +263,7 @@ module cel_shake_squeeze
       .error_o(part_error)
   );
 
-  assign entry_error = out_valid_o && (^entry_out.fields != entry_out.parity);
-  assign error_o = buffer_error || part_error || entry_error;
+  assign error_o = buffer_error || part_error || (entry_bad != '0);
 
   `CEL_ASSERT_DIS(SqueezeLoadWhenFree, load_i |-> can_load_o, abort_i)
   `CEL_ASSERT_DIS(SqueezeStartIdle, start_i |-> !part_q.active, abort_i)
@@ -252,4 +271,8 @@ module cel_shake_squeeze
   `CEL_ASSERT(SqueezeShortIsLast, (out_valid_o && out_o.nbytes != 4'd8) |-> out_o.last)
   `CEL_ASSERT_DIS(SqueezeResidueFits, emit |-> (residue_next < 4'd8), abort_i)
   `CEL_ASSERT_DIS(SqueezeStartLength, start_i |-> (len0_i != '0 || len1_i != '0), abort_i)
+  `CEL_ASSERT(SqueezeQueueLevel, queue_level_q <= OUT_LEVEL_W'(OUT_DEPTH))
+  `CEL_ASSERT(SqueezeQueueHold,
+              (out_valid_o && !out_ready_i && !abort_i) |=> (out_valid_o && $stable(out_o)
+              && $stable(out_dst_o)) || stop_i || (entry_bad != '0))
 endmodule

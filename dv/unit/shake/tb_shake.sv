@@ -118,6 +118,7 @@ module tb_shake;
   bit fault_expected = 1'b0;
   bit parity_expected = 1'b0;
   int output_seen = 0;  // beats delivered while an upset is planted
+  bs_beat_t upset_beats[$];  // and those beats
   bit verbose = 1'b0;
   int errors = 0;
 
@@ -357,7 +358,10 @@ module tb_shake;
     end
     if (part_left[d] == 0) part_left[d] = expect_parts[d][0];
     n = (part_left[d] >= 8) ? 8 : part_left[d];
-    if (parity_expected) output_seen++;
+    if (parity_expected) begin
+      output_seen++;
+      upset_beats.push_back(beat);
+    end
     if (beat.nbytes !== $bits(beat.nbytes)'(n) && !parity_expected)
       fail($sformatf("sink %0d: %0d bytes, expected %0d", d, beat.nbytes, n));
     if (beat.last !== (part_left[d] == n) && !parity_expected)
@@ -872,6 +876,7 @@ module tb_shake;
     if (parity_fault) fail("parity_fault_o not cleared by abort");
     parity_expected = 1'b0;
     output_seen = 0;
+    upset_beats.delete();
     source_gap = 0;
     sink_stall = 0;
     add_job(1'b0, one_shot(1'b1, ABS_DMA, 100, 0), 77);
@@ -923,7 +928,7 @@ module tb_shake;
   logic absorbing;
   logic queue_full;
   assign absorbing  = dut.src_ready && (dut.u_absorb.pos_q > 8'd40);
-  assign queue_full = (dut.u_squeeze.u_out.level_q == 2);
+  assign queue_full = (dut.u_squeeze.queue_level_q == 2);
 
   task automatic run_upsets();
     shake_cmd_t cmd;
@@ -991,16 +996,13 @@ module tb_shake;
         1: `SHAKE_FLIP(dut.u_squeeze.part_q, $urandom_range($bits(dut.u_squeeze.part_q) - 1))
         2: begin
           // The entry behind the head is flipped, because a changed head
-          // would break the hold assertions. It is seen only as it leaves.
-          if (dut.u_squeeze.u_out.rd_ptr_q == 1'b0)
-            `SHAKE_FLIP(dut.u_squeeze.u_out.mem_q[1], $urandom_range(70))
-          else `SHAKE_FLIP(dut.u_squeeze.u_out.mem_q[0], $urandom_range(70))
+          // would break the hold assertions.
+          `SHAKE_FLIP(dut.u_squeeze.queue_q[1], $urandom_range($bits(dut.u_squeeze.queue_q[1]) - 1))
           sink_stall = 0;
         end
         default: `SHAKE_FLIP(dut.u_ctrl.squeeze_left_q, $urandom_range(10))
       endcase
-      expect_parity($sformatf("squeeze store %0d", trial), (trial == 2) ? 6 : 2,
-                    (trial == 2) ? 2 : 0);
+      expect_parity($sformatf("squeeze store %0d", trial), 2);
     end
 
     // command, phase and round counter while permuting
@@ -1015,6 +1017,63 @@ module tb_shake;
         default: `SHAKE_FLIP(dut.u_ctrl.cycle_q, $urandom_range(3))
       endcase
       expect_parity($sformatf("control register %0d", trial), 2);
+    end
+  endtask
+
+  // QUEUED OUTPUT BEAT
+  // The beat behind the head of the full output queue is flipped, with the
+  // sink stalled or with the sink taking the head in the next cycle, so the
+  // flipped beat becomes the head at the edge where the flag rises. The clean
+  // head may leave, the flipped beat must never be offered.
+  task automatic run_queue_upsets();
+    shake_cmd_t cmd;
+    bs_beat_t head;
+    int seen;
+    int offered;
+    int bit_index;
+    for (int trial = 0; trial < 6; trial++) begin
+      cmd = one_shot(1'b0, ABS_TREE, 500, 0);
+      cmd.secret = 1'b1;
+      cmd.dst0 = SQZ_FIFO_P;
+      add_job(1'b0, cmd, 30);
+      sink_stall = 100;
+      wait_for("full output queue", queue_full);
+      if (trial % 2 == 1) begin
+        sink_stall = 0;
+        @(posedge clk);
+        #1;
+        if (!queue_full || !sink_ready[0]) fail("queue not full with the sink ready");
+      end
+      head = dut.u_squeeze.queue_q[0].fields.beat;
+      // a data bit in the first two trials, any bit of the entry after that
+      bit_index = (trial < 2) ? $bits(dut.u_squeeze.queue_q[1]) - 1 - $urandom_range(63) :
+          $urandom_range($bits(dut.u_squeeze.queue_q[1]) - 1);
+      parity_expected = 1'b1;
+      `SHAKE_FLIP(dut.u_squeeze.queue_q[1], bit_index)
+      sink_stall = 0;
+      seen = -1;
+      offered = 0;
+      for (int c = 0; c <= 8; c++) begin
+        if (parity_fault && seen < 0) seen = c;
+        @(posedge clk);
+        if (sink_valid[0] && seen >= 0) offered++;
+        #2;
+      end
+      if (seen < 0) fail($sformatf("queued beat bit %0d: no flag", bit_index));
+      else if (seen > 1)
+        fail($sformatf("queued beat bit %0d: flag after %0d cycles", bit_index, seen));
+      if (offered != 0) fail($sformatf("queued beat bit %0d: %0d beats offered after the flag",
+                                       bit_index, offered));
+      if (upset_beats.size() > ((trial % 2 == 1) ? 1 : 0))
+        fail($sformatf("queued beat bit %0d: %0d beats taken after the flip", bit_index,
+                       upset_beats.size()));
+      foreach (upset_beats[i]) begin
+        if (upset_beats[i] !== head)
+          fail($sformatf("queued beat bit %0d: the flipped beat was taken", bit_index));
+      end
+      $display("queued beat: bit %0d flagged after %0d cycles, %0d clean beats taken", bit_index,
+               seen, upset_beats.size());
+      expect_parity($sformatf("queued beat bit %0d", bit_index), 0, upset_beats.size());
     end
   endtask
 
@@ -1049,6 +1108,7 @@ module tb_shake;
       end
       "fault": begin
         run_fault();
+        run_queue_upsets();
       end
       "upsets": begin
         run_upsets();
