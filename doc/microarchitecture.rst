@@ -370,15 +370,21 @@ raises ``parity_fault_o`` (ALARM_CAUSE.PARITY) instead of a wrong digest:
   absorb position, the command, phase and handshake flags, the round counter
   and the squeeze counters carry parity compared in every cycle, whatever
   the command, so an upset while idle is flagged too;
-* each beat in the two-entry output queue carries a parity bit, checked while
-  it is at the head.
+* each beat in the two-entry output queue carries a parity bit, and both
+  entries are checked in every cycle, the one behind the head included.
 
-An upset in a queued beat behind the head is seen only as it leaves, so the
-sink may already have taken it when the flag rises one cycle later. The job
-still ends with FAULT. Both flags stay high until ``abort_i``. The parity
-registers sit in separate instances (``cel_par_check``) kept apart in
-synthesis, as the shadow core is. ``make test-shake_upsets`` plants one upset
-of each kind and sees the flag.
+The output queue keeps its head in entry 0 and moves entry 1 up when the head
+leaves. A head that fails its parity is not offered, and no sink sees a valid
+beat while ``fault_o`` or ``parity_fault_o`` is high. A beat flipped behind the
+head therefore raises the flag at the edge where it could move up, and it is
+never taken. The abort follows the flag by a cycle or more, so the sticky
+flags also hold back beats formed from a flipped buffer word or state bit,
+whose own parity is good. Both flags stay high until ``abort_i``.
+The parity registers sit in separate instances (``cel_par_check``) kept apart
+in synthesis, as the shadow core is. ``make test-shake_upsets`` plants one
+upset of each kind and sees the flag, and ``make test-shake_fault`` flips a
+beat behind the head with the sink stalled and with the sink taking the head
+in the same cycle, and checks that only clean beats leave.
 
 cel_sample
 ----------
