@@ -8,5 +8,6 @@ ${CEL_ROOT}/rtl/prim/cel_sram_1p_tile.sv
 ${CEL_ROOT}/rtl/prim/cel_ram_1p.sv
 ${CEL_ROOT}/rtl/cel_arith_elem_in.sv
 ${CEL_ROOT}/rtl/prim/cel_fifo.sv
+${CEL_ROOT}/rtl/prim/cel_par_check.sv
 ${CEL_ROOT}/rtl/cel_mat_estore.sv
 ${CEL_ROOT}/rtl/cel_mat.sv

@@ -64,6 +64,8 @@ module cel_mat_estore
   // ---------------------------------------------------------------------------
   logic [N_W-1:0] pos_q;
   logic [ROUND_W-1:0] round_q;
+  logic [ROUND_W-1:0] round_d;
+  logic round_error;
   logic reading_q;
   elem_t [EST_ELEMS-1:0] collect_q, collect_d;
   logic word_full;
@@ -95,9 +97,9 @@ module cel_mat_estore
       wr_go_q <= 1'b0;
     end else begin
       wr_go_q <= word_full && !kill_i;
+      round_q <= round_d;
       if (start_i) begin
         pos_q <= '0;
-        round_q <= round_i;
         reading_q <= start_read_i;
       end else if (wr_valid_i) begin
         pos_q <= pos_q + N_W'(wr_count_i);
@@ -108,6 +110,24 @@ module cel_mat_estore
       end
     end
   end
+
+  assign round_d = start_i ? round_i : round_q;
+
+  // The round register gives both the macro address and the address stored
+  // with each word, so an upset in it would read or write another round's
+  // words with matching addresses. Its parity is compared in every cycle.
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (ROUND_W),
+      .GROUP_W(ROUND_W)
+  ) u_round_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (round_d),
+      .q_i    (round_q),
+      .check_i(1'b1),
+      .error_o(round_error)
+  );
 
   always_ff @(posedge clk_i) begin
     if (start_i || word_full) collect_q <= '0;
@@ -278,7 +298,7 @@ module cel_mat_estore
       fault_q <= 1'b0;
     end else begin
       sec_q   <= rd_stage_q[1] && single && !word_fault;
-      fault_q <= rd_stage_q[1] && word_fault;
+      fault_q <= (rd_stage_q[1] && word_fault) || round_error;
     end
   end
 

@@ -275,6 +275,51 @@ task automatic expect_store_fault(tset_t s, int set, int round, string what);
   check_results = 1'b1;
 endtask
 
+// An e' vector with one bit of the store's round register flipped once the
+// vector has started, which must raise the fault. Both rounds that the
+// register can then name hold written words, so only the round's own check
+// can tell. The forced value is a static variable, as a force expression
+// must be.
+logic [ROUND_W-1:0] round_flipped;
+
+task automatic expect_round_flip(tset_t s, int set, int round, int bit_index, bit write,
+                                 string what);
+  int fault_before = fault_count;
+  check_results = 1'b0;
+  fork
+    begin
+      fork
+        ar_command(write ? AR_COMMIT : AR_RESPONSE_STORED, set, round);
+        if (write) drive_ar_fz(random_vec(nv_of(s), s.z));
+        drive_ar_fp(random_vec(s.n, s.p));
+      join
+    end
+    begin
+      if (write) while (!u_mat.u_estore.wr_valid_i) @(posedge clk);
+      else while (!u_mat.u_estore.rd_active_q) @(posedge clk);
+      @(posedge clk);
+      #1;
+      round_flipped = u_mat.u_estore.round_q;
+      round_flipped[bit_index] = !round_flipped[bit_index];
+      force u_mat.u_estore.round_q = round_flipped;
+      #1 release u_mat.u_estore.round_q;
+      while (fault_count == fault_before) @(posedge clk);
+    end
+    begin
+      repeat (2000) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  if (fault_count == fault_before) begin
+    $error("%s: no fault", what);
+    errors++;
+  end else begin
+    $display("%s: fault raised", what);
+  end
+  pulse_abort();
+  check_results = 1'b1;
+endtask
+
 task automatic test_store_faults(tset_t s, int set);
   int rounds[$];
   int sec_before, fault_before;
@@ -316,6 +361,16 @@ task automatic test_store_faults(tset_t s, int set);
   // a word written at another address reads as a fault, not as data
   est_copy(rounds[0], rounds[3]);
   expect_store_fault(s, set, rounds[3], "misaddressed e' word");
+
+  // the round register flipped in a read and in a write, between two written rounds
+  begin
+    int pair[$];
+    pair.push_back(2 * ($urandom % (((s.t < 32) ? s.t : 32) / 2)));
+    pair.push_back(pair[0] + 1);
+    commit_rounds(s, set, pair);
+    expect_round_flip(s, set, pair[0], 0, 1'b0, "round flipped in an e' read");
+    expect_round_flip(s, set, pair[1], 0, 1'b1, "round flipped in an e' write");
+  end
 
   // the clear resets every written flag
   mat_command(MAT_CLEAR);
