@@ -90,9 +90,11 @@ module tb;
   bs_beat_t sqz_beat;
   logic abs_valid;
   logic abs_ready;
+  logic abs_ready_q;
   bs_beat_t abs_beat;
   logic ff_valid;
   logic ff_ready;
+  logic ff_ready_q;
   ff_beat_t ff_beat;
   logic out_valid;
   logic out_ready;
@@ -268,9 +270,9 @@ module tb;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abs_ready <= 1'b0;
+      abs_ready_q <= 1'b0;
       out_ready <= 1'b0;
-      ff_ready <= 1'b0;
+      ff_ready_q <= 1'b0;
       shake_cmd_ready <= 1'b0;
     end else begin
       if (abs_valid && abs_ready) begin
@@ -287,12 +289,41 @@ module tb;
       end
       if (ff_valid && ff_ready) ff_beats.push_back(ff_beat);
       if (shake_cmd_valid && shake_cmd_ready) sponge_cmds.push_back(shake_cmd);
-      abs_ready <= !stall();
+      abs_ready_q <= !stall();
       out_ready <= !stall();
-      ff_ready <= !stall();
+      ff_ready_q <= !stall();
       // like the sponge, take a command only once the last output has left
       shake_cmd_ready <= !stall() && (rs_state == RS_IDLE) && (sponge_cmds.size() == 0) &&
           (sqz_bytes.size() == 0) && !sqz_valid && !(shake_cmd_valid && shake_cmd_ready);
+    end
+  end
+
+  // POP MEETS A READ RETURN
+  // In the meet suite the sponge holds back a tree-builder beat that would pop
+  // a node until the operand queue holds one node and the next node's read
+  // returns in the same cycle, or until MEET_PATIENCE cycles have passed.
+  localparam int MEET_PATIENCE = 24;
+  bit meet_mode = 1'b0;
+  int meet_wait = 0;
+  int meets = 0;
+  logic meet_now;
+  logic build_ff;
+  logic build_abs_pop;
+
+  assign meet_now = dut.u_sign.u_build.mem_rvalid_i && (dut.u_sign.u_build.fifo_count_q == 2'd1);
+  assign build_ff = dut.u_sign.u_build.ff_valid_o && !dut.u_sign.u_build.need_two;
+  assign build_abs_pop = dut.u_sign.u_build.abs_valid_o && dut.u_sign.u_build.node_end;
+  assign ff_ready = ff_ready_q && (!meet_mode || !build_ff || meet_now || (meet_wait >= MEET_PATIENCE));
+  assign abs_ready = abs_ready_q &&
+      (!meet_mode || !build_abs_pop || meet_now || (meet_wait >= MEET_PATIENCE));
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      meet_wait <= 0;
+    end else begin
+      if ((build_ff && !ff_ready) || (build_abs_pop && !abs_ready)) meet_wait <= meet_wait + 1;
+      else meet_wait <= 0;
+      if (dut.u_sign.u_build.pop_one && meet_now) meets++;
     end
   end
 
@@ -1516,6 +1547,20 @@ module tb;
     add_sign(0, 1, 32, 1024, 900, 0, seed++, 0);
   endfunction
 
+  // every round count of a SeedLeaves or TreeRoot with pops held for a read return
+  function automatic void suite_sign_meet();
+    int tl[] = '{2, 3, 5, 16, 21};
+    int seed = 700;
+    foreach (lb_list[l]) begin
+      for (int fast = 0; fast < 2; fast++) begin
+        foreach (tl[n]) begin
+          if (fast && tl[n] < 4) continue;
+          add_sign(0, fast, lb_list[l], tl[n], (tl[n] + 1) / 2, 0, seed++, 0);
+        end
+      end
+    end
+  endfunction
+
   // quick: the shorter list that the Verilator run takes
   function automatic void suite_sign_faults(input bit quick);
     int tl[] = quick ? '{5, 21} : '{5, 16, 21};
@@ -1561,6 +1606,10 @@ module tb;
       "sign_large": suite_sign_large();
       "sign_faults": suite_sign_faults(1'b0);
       "sign_faults_quick": suite_sign_faults(1'b1);
+      "sign_meet": begin
+        meet_mode = 1'b1;
+        suite_sign_meet();
+      end
       default: fail($sformatf("unknown suite %s", suite));
     endcase
     foreach (cases[n]) begin
@@ -1593,6 +1642,11 @@ module tb;
       endcase
     end
     if (!sweep_done) fail("sweep_done_o low after reset");
+    if (meet_mode) begin
+      $display("meet: %0d pops met a read return", meets);
+      checks++;
+      if (meets == 0) fail("no pop met a read return");
+    end
     if (errors == 0 && checks > 0) begin
       $display("PASS suite %s: %0d checks", suite, checks);
     end else begin

@@ -2,7 +2,7 @@ TREE_DIR    := $(CEL_ROOT)/dv/unit/tree
 TREE_BUILD  := $(BUILD)/tree
 TREE_SRCS   := -f $(CEL_ROOT)/rtl/cel_tree.f $(CEL_ROOT)/dv/sram/cel_sram_models.sv $(TREE_DIR)/tb_tree.sv $(TREE_DIR)/tree_ref.c
 TREE_CRYPTO := $(basename $(shell $(CC) -print-file-name=libcrypto.so))
-TREE_SUITES := small fast large large_fast corrupt parity sign_small sign_large sign_faults
+TREE_SUITES := small fast large large_fast corrupt parity sign_small sign_large sign_faults sign_meet
 
 TESTS += $(addprefix tree_,$(TREE_SUITES)) tree_verilator
 
@@ -21,6 +21,7 @@ $(eval $(call TREE_SIM_RULE,parity,6))
 $(eval $(call TREE_SIM_RULE,sign_small,7))
 $(eval $(call TREE_SIM_RULE,sign_large,8))
 $(eval $(call TREE_SIM_RULE,sign_faults,9))
+$(eval $(call TREE_SIM_RULE,sign_meet,11))
 
 .PHONY: test-tree_verilator
 test-tree_verilator:
@@ -33,6 +34,7 @@ test-tree_verilator:
 	$(TREE_BUILD)/verilator/Vtb +suite=parity +seed=6
 	$(TREE_BUILD)/verilator/Vtb +suite=sign_small +seed=7
 	$(TREE_BUILD)/verilator/Vtb +suite=sign_faults_quick +seed=9
+	$(TREE_BUILD)/verilator/Vtb +suite=sign_meet +seed=11
 
 # Sign-side builds against the SHAKE core, with cycle counts
 TREE_SHAKE_SRCS := -f $(CEL_ROOT)/rtl/cel_tree.f $(CEL_ROOT)/dv/sram/cel_sram_models.sv \
