@@ -86,7 +86,6 @@ module cel_tree_sign
   logic [1:0] parts_q;
   emit_kind_e emit_kind_q;
   logic emit_to_pack_q;
-  logic emit_secret_q;  // a seed-tree node is on the stream
   ff_kind_e ff_kind_q;
   logic read_merkle_q;
   logic [NODE_IDX_W-1:0] node_addr_q;
@@ -414,7 +413,6 @@ module cel_tree_sign
       parts_q <= '0;
       emit_kind_q <= EK_REG;
       emit_to_pack_q <= 1'b0;
-      emit_secret_q <= 1'b0;
       ff_kind_q <= FK_CMT_IN;
       read_merkle_q <= 1'b0;
       node_addr_q <= '0;
@@ -427,16 +425,14 @@ module cel_tree_sign
       part_q <= '0;
       commit_q <= 1'b0;
       build_start_q <= 1'b0;
-      emit_secret_q <= 1'b0;
     end else begin
       commit_q <= rx_fire && rx_last_word;
       build_start_q <= 1'b0;
       unique case (state_q)
         S_IDLE: begin
-          word_q <= '0;
-          part_q <= '0;
+          word_q  <= '0;
+          part_q  <= '0;
           parts_q <= '0;
-          emit_secret_q <= 1'b0;
           if (accept) begin
             cmd_q   <= cmd_i;
             equal_q <= 1'b0;
@@ -544,7 +540,6 @@ module cel_tree_sign
             state_q <= S_EMIT;
             emit_kind_q <= EK_LEAF;
             emit_to_pack_q <= cmd_q.to_pack || cmd_q.to_path;
-            emit_secret_q <= !read_merkle_q;
             words_q <= read_merkle_q ? dig_words : seed_words;
           end
         end
@@ -629,7 +624,8 @@ module cel_tree_sign
   `CEL_ASSERT_DIS(SignOneStreamOwner,
                   !(build_busy && (emitting || receiving || (state_q == S_FF))), abort_i)
   // a seed-tree node leaves only when the reference tree marks it revealed
-  `CEL_ASSERT_DIS(SignSeedReleasedRevealed, (emitting && emit_secret_q) |-> ref_probe, abort_i)
+  `CEL_ASSERT_DIS(SignSeedReleasedRevealed,
+                  (emitting && (emit_kind_q == EK_LEAF) && !read_merkle_q) |-> ref_probe, abort_i)
   `CEL_ASSERT_DIS(
       SignNoSecretRegOut,
       out_valid_o && (emit_kind_q == EK_REG) |-> !(cmd_q.reg_sel inside {TREG_SEED, TREG_SEED_E}),
