@@ -97,6 +97,8 @@ def main():
     parser.add_argument("--count", type=int, required=True, help="rows to add")
     parser.add_argument("--unit", action="append", required=True,
                         help="UNIT=TEST: unit name and the test that should catch its mutants")
+    parser.add_argument("--kind", choices=["control", "datapath"],
+                        help="draw lines of this kind only, to replace a row of that kind")
     args = parser.parse_args()
     tests = dict(item.split("=", 1) for item in args.unit)
 
@@ -117,6 +119,10 @@ def main():
     datapath = [k for k in datapath if tuple(k.split("|")[1:]) not in taken]
 
     half = args.count // 2
+    if args.kind == "control":
+        half = 0
+    elif args.kind == "datapath":
+        half = args.count
     drawn = [(k, "control") for k in shuf(control, args.count - half)]
     drawn += [(k, "datapath") for k in shuf(datapath, half)]
 
