@@ -777,8 +777,8 @@ written flag, and its check bits also cover the word's address. A clear
 resets the flags. Reading a word that was not written since the last clear,
 or one whose address check fails, is a fault. A lost or misdirected write can
 therefore never leave a valid-looking zero seed behind. The e' store's round
-register carries a parity bit, and a mismatch ends the job with FAULT and
-SRAM_DED like a double-bit error in the store.
+register and read word index carry parity, and a mismatch ends the job with
+FAULT and SRAM_DED like a double-bit error in the store.
 
 A lifecycle change (``lc_state_i`` moving between TEST and PROD, or to an
 invalid value) aborts the running job with FAULT, discards the presign and

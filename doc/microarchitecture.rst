@@ -541,14 +541,15 @@ correction the stored address is compared with the read address, so a read
 of an unwritten word, or of a word written at any other address, is a fault.
 One round register gives both the macro address and the address stored with
 each word, so a flip there would read or write another round's words with
-matching addresses. That register carries a parity bit compared in every
-cycle, and a mismatch raises the store's fault (SRAM_DED) at the next edge,
-before the first word of the other round leaves the read pipeline. The round
-given on the start port is taken as it comes, so a wrong round in cel_arith's
-command register still reads as a right one. That case rests on the parity of
-the sequencer's round counters and on verify-after-sign. ``make
-test-arith_sign_l8`` flips the round register in a read and in a write
-between two written rounds. MAT_CLEAR zeroes the store, e and both v buffers.
+matching addresses. The read word index does the same within a round. Both
+carry a parity bit compared in every cycle, and a mismatch raises the store's
+fault (SRAM_DED) at the next edge, before the first wrong word leaves the
+read pipeline. The round given on the start port is taken as it comes, so a
+wrong round in cel_arith's command register still reads as a right one. That
+case rests on the parity of the sequencer's round counters and on
+verify-after-sign. ``make test-arith_sign_l8`` flips the round register in a
+read and in a write between two written rounds, and the read word index in a
+read. MAT_CLEAR zeroes the store, e and both v buffers.
 
 cel_tree
 --------

@@ -167,6 +167,8 @@ module cel_mat_estore
   // READ ISSUE
   // ---------------------------------------------------------------------------
   logic [N_W-1:0] rd_word_q;
+  logic [N_W-1:0] rd_word_d;
+  logic rd_word_error;
   logic rd_active_q;
   logic rd_issue;
   logic [1:0] rd_stage_q;
@@ -181,6 +183,12 @@ module cel_mat_estore
   assign rd_issue = rd_active_q && !sweep_busy_q && !kill_i && (rd_word_q < words) &&
       (32'(fifo_level) + 32'(rd_stage_q[0]) + 32'(rd_stage_q[1]) < FIFO_DEPTH);
 
+  always_comb begin
+    rd_word_d = rd_word_q;
+    if (start_i) rd_word_d = '0;
+    else if (rd_issue) rd_word_d = rd_word_q + 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_word_q   <= '0;
@@ -188,19 +196,29 @@ module cel_mat_estore
       rd_stage_q  <= '0;
     end else begin
       rd_stage_q <= {rd_stage_q[0], rd_issue};
-      if (start_i) begin
-        rd_word_q   <= '0;
-        rd_active_q <= start_read_i;
-      end else if (rd_issue) begin
-        rd_word_q <= rd_word_q + 1'b1;
-        if (rd_word_q + 1'b1 == words) rd_active_q <= 1'b0;
-      end
+      rd_word_q  <= rd_word_d;
+      if (start_i) rd_active_q <= start_read_i;
+      else if (rd_issue && (rd_word_q + 1'b1 == words)) rd_active_q <= 1'b0;
       if (kill_i) begin
         rd_active_q <= 1'b0;
         rd_stage_q  <= '0;
       end
     end
   end
+
+  // The read word index also gives both addresses, so it is checked the same way.
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (N_W),
+      .GROUP_W(N_W)
+  ) u_word_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (rd_word_d),
+      .q_i    (rd_word_q),
+      .check_i(1'b1),
+      .error_o(rd_word_error)
+  );
 
   always_ff @(posedge clk_i) begin
     rd_addr_q  <= {rd_addr_q[0], rd_addr};
@@ -298,7 +316,7 @@ module cel_mat_estore
       fault_q <= 1'b0;
     end else begin
       sec_q   <= rd_stage_q[1] && single && !word_fault;
-      fault_q <= (rd_stage_q[1] && word_fault) || round_error;
+      fault_q <= (rd_stage_q[1] && word_fault) || round_error || rd_word_error;
     end
   end
 

@@ -275,15 +275,16 @@ task automatic expect_store_fault(tset_t s, int set, int round, string what);
   check_results = 1'b1;
 endtask
 
-// An e' vector with one bit of the store's round register flipped once the
-// vector has started, which must raise the fault. Both rounds that the
-// register can then name hold written words, so only the round's own check
-// can tell. The forced value is a static variable, as a force expression
-// must be.
+// An e' vector with one bit of the store's round register (or of its read
+// word index) flipped once the vector has started, which must raise the
+// fault. Both rounds that the register can then name hold written words, so
+// only the register's own check can tell. The forced values are static
+// variables, as a force expression must be.
 logic [ROUND_W-1:0] round_flipped;
+logic [N_W-1:0] word_flipped;
 
 task automatic expect_round_flip(tset_t s, int set, int round, int bit_index, bit write,
-                                 string what);
+                                 string what, input bit flip_word = 1'b0);
   int fault_before = fault_count;
   check_results = 1'b0;
   fork
@@ -299,10 +300,17 @@ task automatic expect_round_flip(tset_t s, int set, int round, int bit_index, bi
       else while (!u_mat.u_estore.rd_active_q) @(posedge clk);
       @(posedge clk);
       #1;
-      round_flipped = u_mat.u_estore.round_q;
-      round_flipped[bit_index] = !round_flipped[bit_index];
-      force u_mat.u_estore.round_q = round_flipped;
-      #1 release u_mat.u_estore.round_q;
+      if (flip_word) begin
+        word_flipped = u_mat.u_estore.rd_word_q;
+        word_flipped[bit_index] = !word_flipped[bit_index];
+        force u_mat.u_estore.rd_word_q = word_flipped;
+        #1 release u_mat.u_estore.rd_word_q;
+      end else begin
+        round_flipped = u_mat.u_estore.round_q;
+        round_flipped[bit_index] = !round_flipped[bit_index];
+        force u_mat.u_estore.round_q = round_flipped;
+        #1 release u_mat.u_estore.round_q;
+      end
       while (fault_count == fault_before) @(posedge clk);
     end
     begin
@@ -370,6 +378,7 @@ task automatic test_store_faults(tset_t s, int set);
     commit_rounds(s, set, pair);
     expect_round_flip(s, set, pair[0], 0, 1'b0, "round flipped in an e' read");
     expect_round_flip(s, set, pair[1], 0, 1'b1, "round flipped in an e' write");
+    expect_round_flip(s, set, pair[0], 1, 1'b0, "read word index flipped in an e' read", 1'b1);
   end
 
   // the clear resets every written flag
