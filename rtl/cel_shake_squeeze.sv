@@ -87,7 +87,6 @@ module cel_shake_squeeze
   logic [OUT_DEPTH-1:0] entry_bad;
   logic queue_push;
   logic queue_pop;
-  logic head_valid;
 
   assign last_word = shake256_i ? WORD_IDX_W'(RATE256_WORDS - 1) : WORD_IDX_W'(RATE128_WORDS - 1);
 
@@ -224,8 +223,7 @@ module cel_shake_squeeze
   // A head that fails its parity is never offered, and no beat is offered
   // once a fault flag is up, because the sink would take it a cycle or more
   // before the abort arrives.
-  assign head_valid = (queue_level_q != '0) && !entry_bad[0] && !stop_i;
-  assign out_valid_o = head_valid;
+  assign out_valid_o = (queue_level_q != '0) && !entry_bad[0] && !stop_i;
   assign out_o = queue_q[0].fields.beat;
   assign out_dst_o = queue_q[0].fields.dst;
   assign done_o = out_valid_o && out_ready_i && queue_q[0].fields.final_beat;
