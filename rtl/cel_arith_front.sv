@@ -693,8 +693,22 @@ module cel_arith_front
   assign b_cfg_o = b_cfg;
   assign id_ready_o = id_ready_q;
 
+  // The round's parity is taken from the command while the sequencer's register still
+  // checks it, and goes with the round to the e' store, which compares the two at the start.
+  logic round_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) round_parity_q <= 1'b0;
+    else if (cmd_fire) round_parity_q <= ^cmd_i.round;
+  end
+
   assign ep_start_o = take_start && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
-  assign ep_start_cfg_o = '{read: src_store, round: round_q, buffer: slot_claim_ptr_i};
+  assign ep_start_cfg_o = '{
+          read: src_store,
+          round: round_q,
+          round_parity: round_parity_q,
+          buffer: slot_claim_ptr_i
+      };
   assign e_we_o = e_we_q && !kill_i;
   assign e_write_o = e_write_q;
 

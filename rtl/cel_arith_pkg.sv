@@ -116,6 +116,7 @@ package cel_arith_pkg;
   typedef struct packed {
     logic read;  // from the store to cel_arith, else from cel_arith into the store
     logic [ROUND_W-1:0] round;
+    logic round_parity;  // taken with the command, checked by the store
     logic buffer;  // v buffer that receives e - e'
   } ep_start_t;
 
