@@ -435,24 +435,25 @@ module cel_mat
   assign e_offset = rsdpg ? cfg_i.n_minus_m : '0;
 
   cel_mat_estore u_estore (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .kill_i      (kill),
-      .count_i     (cfg_i.v_count),
-      .clear_i     (ep_clear),
-      .sweep_busy_o(est_sweep_busy),
-      .start_i     (ep_start_i),
-      .start_read_i(ep_start_cfg_i.read),
-      .round_i     (ep_start_cfg_i.round),
-      .wr_valid_i  (ep_wr_valid_i),
-      .wr_count_i  (ep_wr_i.count),
-      .wr_elem_i   (ep_wr_i.elem),
-      .rd_valid_o  (ep_rd_valid_o),
-      .rd_ready_i  (ep_rd_ready_i),
-      .rd_o        (ep_rd_o),
-      .busy_o      (),
-      .sec_o       (est_sec),
-      .fault_o     (est_fault)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .kill_i        (kill),
+      .count_i       (cfg_i.v_count),
+      .clear_i       (ep_clear),
+      .sweep_busy_o  (est_sweep_busy),
+      .start_i       (ep_start_i),
+      .start_read_i  (ep_start_cfg_i.read),
+      .round_i       (ep_start_cfg_i.round),
+      .round_parity_i(ep_start_cfg_i.round_parity),
+      .wr_valid_i    (ep_wr_valid_i),
+      .wr_count_i    (ep_wr_i.count),
+      .wr_elem_i     (ep_wr_i.elem),
+      .rd_valid_o    (ep_rd_valid_o),
+      .rd_ready_i    (ep_rd_ready_i),
+      .rd_o          (ep_rd_o),
+      .busy_o        (),
+      .sec_o         (est_sec),
+      .fault_o       (est_fault)
   );
 
   // e' elements entering or leaving the store, in vector order

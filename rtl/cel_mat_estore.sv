@@ -14,6 +14,7 @@ module cel_mat_estore
     input  logic                     start_i,
     input  logic                     start_read_i,
     input  logic     [  ROUND_W-1:0] round_i,
+    input  logic                     round_parity_i,
     // elements to store, in order and never across a word boundary
     input  logic                     wr_valid_i,
     input  logic     [    EPB_W-1:0] wr_count_i,
@@ -66,6 +67,7 @@ module cel_mat_estore
   logic [ROUND_W-1:0] round_q;
   logic [ROUND_W-1:0] round_d;
   logic round_error;
+  logic start_error;
   logic reading_q;
   elem_t [EST_ELEMS-1:0] collect_q, collect_d;
   logic word_full;
@@ -112,6 +114,10 @@ module cel_mat_estore
   end
 
   assign round_d = start_i ? round_i : round_q;
+
+  // The round arrives with the parity taken where the command was still checked,
+  // so a round changed in cel_arith's command register is caught as it starts.
+  assign start_error = start_i && ((^round_i) != round_parity_i);
 
   // The round register gives both the macro address and the address stored
   // with each word, so an upset in it would read or write another round's
@@ -316,7 +322,7 @@ module cel_mat_estore
       fault_q <= 1'b0;
     end else begin
       sec_q   <= rd_stage_q[1] && single && !word_fault;
-      fault_q <= (rd_stage_q[1] && word_fault) || round_error || rd_word_error;
+      fault_q <= (rd_stage_q[1] && word_fault) || round_error || rd_word_error || start_error;
     end
   end
 

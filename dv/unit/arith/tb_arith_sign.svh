@@ -328,6 +328,45 @@ task automatic expect_round_flip(tset_t s, int set, int round, int bit_index, bi
   check_results = 1'b1;
 endtask
 
+// The round in cel_arith's command register flipped after the take and before
+// the e' vector starts. The store must see it against the parity sent with the
+// start, since the other round named holds written words.
+task automatic expect_command_round_flip(tset_t s, int set, int round, int bit_index, bit write,
+                                         string what);
+  int fault_before = fault_count;
+  check_results = 1'b0;
+  fork
+    begin
+      fork
+        ar_command(write ? AR_COMMIT : AR_RESPONSE_STORED, set, round);
+        if (write) drive_ar_fz(random_vec(nv_of(s), s.z));
+        drive_ar_fp(random_vec(s.n, s.p));
+      join
+    end
+    begin
+      do @(posedge clk); while (!(ar_cmd_valid && ar_cmd_ready));
+      #1;
+      round_flipped = u_arith.u_front.round_q;
+      round_flipped[bit_index] = !round_flipped[bit_index];
+      force u_arith.u_front.round_q = round_flipped;
+      #1 release u_arith.u_front.round_q;
+      while (fault_count == fault_before) @(posedge clk);
+    end
+    begin
+      repeat (2000) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  if (fault_count == fault_before) begin
+    $error("%s: no fault", what);
+    errors++;
+  end else begin
+    $display("%s: fault raised", what);
+  end
+  pulse_abort();
+  check_results = 1'b1;
+endtask
+
 task automatic test_store_faults(tset_t s, int set);
   int rounds[$];
   int sec_before, fault_before;
@@ -379,6 +418,8 @@ task automatic test_store_faults(tset_t s, int set);
     expect_round_flip(s, set, pair[0], 0, 1'b0, "round flipped in an e' read");
     expect_round_flip(s, set, pair[1], 0, 1'b1, "round flipped in an e' write");
     expect_round_flip(s, set, pair[0], 1, 1'b0, "read word index flipped in an e' read", 1'b1);
+    expect_command_round_flip(s, set, pair[0], 0, 1'b0, "command round flipped before an e' read");
+    expect_command_round_flip(s, set, pair[1], 0, 1'b1, "command round flipped before an e' write");
   end
 
   // the clear resets every written flag
