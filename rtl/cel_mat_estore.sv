@@ -287,7 +287,7 @@ module cel_mat_estore
   word_t stored;
   logic [EST_CODE_W-1:0] decoded;
   logic single, double;
-  logic addr_bad, unwritten, word_fault;
+  logic addr_bad, unwritten, index_bad, word_fault;
   logic [N_W-1:0] remain;
   logic sec_q, fault_q;
 
@@ -305,7 +305,11 @@ module cel_mat_estore
 
   assign addr_bad = (decoded[EST_CODE_W-1-:EST_ADDR_W] != rd_addr_q[1]);
   assign unwritten = !decoded[EST_DATA_W];
-  assign word_fault = double || addr_bad || unwritten;
+
+  // The index that sets the beat's count and last flag is a second copy of the
+  // word index, so it must match the address just checked against the stored one.
+  assign index_bad = (rd_index_q[1] != N_W'(rd_addr_q[1][EST_WORD_IDX_W-1:0]));
+  assign word_fault = double || addr_bad || unwritten || index_bad;
   assign remain = count_i - (rd_index_q[1] << $clog2(EST_ELEMS));
 
   always_comb begin

@@ -367,6 +367,47 @@ task automatic expect_command_round_flip(tset_t s, int set, int round, int bit_i
   check_results = 1'b1;
 endtask
 
+// The index carried beside a read, which sets the beat's count and last flag,
+// flipped at one stage of the read pipeline while that stage holds a word.
+logic [1:0][N_W-1:0] index_flipped;
+
+task automatic expect_index_flip(tset_t s, int set, int round, int stage, int bit_index,
+                                 string what);
+  int fault_before = fault_count;
+  check_results = 1'b0;
+  fork
+    begin
+      fork
+        ar_command(AR_RESPONSE_STORED, set, round);
+        drive_ar_fp(random_vec(s.n, s.p));
+      join
+    end
+    begin
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!u_mat.u_estore.rd_stage_q[stage]);
+      index_flipped = u_mat.u_estore.rd_index_q;
+      index_flipped[stage][bit_index] = !index_flipped[stage][bit_index];
+      force u_mat.u_estore.rd_index_q = index_flipped;
+      #1 release u_mat.u_estore.rd_index_q;
+      while (fault_count == fault_before) @(posedge clk);
+    end
+    begin
+      repeat (2000) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  if (fault_count == fault_before) begin
+    $error("%s: no fault", what);
+    errors++;
+  end else begin
+    $display("%s: fault raised", what);
+  end
+  pulse_abort();
+  check_results = 1'b1;
+endtask
+
 task automatic test_store_faults(tset_t s, int set);
   int rounds[$];
   int sec_before, fault_before;
@@ -420,6 +461,8 @@ task automatic test_store_faults(tset_t s, int set);
     expect_round_flip(s, set, pair[0], 1, 1'b0, "read word index flipped in an e' read", 1'b1);
     expect_command_round_flip(s, set, pair[0], 0, 1'b0, "command round flipped before an e' read");
     expect_command_round_flip(s, set, pair[1], 0, 1'b1, "command round flipped before an e' write");
+    expect_index_flip(s, set, pair[0], 1, 0, "read index flipped beside a stored word");
+    expect_index_flip(s, set, pair[0], 0, 1, "read index flipped beside a requested word");
   end
 
   // the clear resets every written flag
