@@ -544,12 +544,24 @@ each word, so a flip there would read or write another round's words with
 matching addresses. The read word index does the same within a round. Both
 carry a parity bit compared in every cycle, and a mismatch raises the store's
 fault (SRAM_DED) at the next edge, before the first wrong word leaves the
-read pipeline. The round given on the start port is taken as it comes, so a
-wrong round in cel_arith's command register still reads as a right one. That
-case rests on the parity of the sequencer's round counters and on
-verify-after-sign. ``make test-arith_sign_l8`` flips the round register in a
-read and in a write between two written rounds, and the read word index in a
-read. MAT_CLEAR zeroes the store, e and both v buffers.
+read pipeline.
+
+The round reaches the store from cel_arith's command register. cel_arith
+takes the round's parity from the command as it is accepted, while the
+sequencer's command register still checks its own parity, and sends it with
+the round in ``ep_start_t``. The store compares the two when the vector
+starts, so a round changed in cel_arith between the take and the start
+raises the same fault in the cycle after the start. The read pipeline also
+carries a copy of the word index beside each read, which sets the beat's
+element count and last flag. When the word leaves the decoder that copy must
+equal the word bits of the read address, which has just been compared with
+the stored address, and a mismatch is the same fault.
+
+``make test-arith_sign_l8`` flips the round register in a read and in a
+write between two written rounds, the read word index in a read, the round
+of cel_arith's command register between the take and the start of a read and
+of a write, and the carried index at both stages of the read pipeline. Each
+flip must raise the fault. MAT_CLEAR zeroes the store, e and both v buffers.
 
 cel_tree
 --------
