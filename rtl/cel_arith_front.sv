@@ -271,8 +271,7 @@ module cel_arith_front
   logic id_ready_q;
   logic [2:0] chal_wait_q;
   logic [CHALL1_ADDR_W:0] clear_q;
-  logic [N_W-1:0] ready_limit;
-  logic [N_W-1:0] need_low, need_high;
+  logic [N_W-1:0] ready_limit, ready_limit_q, resp_limit_q;
   logic pair_low_ok, pair_high_ok;
   logic [1:0] resp_count;
   logic elem_done;
@@ -299,14 +298,49 @@ module cel_arith_front
     end else if (!rsdpg && issue_zin_op) begin
       ready_limit = zin_pos_q;
     end
-    need_low  = ((low_q + 1'b1) < k) ? low_q + N_W'(2) : low_q + 1'b1;
-    need_high = ((high_q + 1'b1) < n) ? high_q + N_W'(2) : high_q + 1'b1;
   end
 
-  assign pair_low_ok = (low_q < k) && ((INFLIGHT_W'(ufifo_level_i) + fifo_credit_q) <
-      INFLIGHT_W'(UFIFO_DEPTH)) && (need_low <= ready_limit);
+  // The element picks are registered, so an element written in one cycle is picked in the next
+  // and can be issued only in the one after. The arrival limits are registered to match.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_limit_q <= '0;
+      resp_limit_q  <= '0;
+    end else begin
+      ready_limit_q <= ready_limit;
+      resp_limit_q  <= rsdpg ? n : zin_pos_q;
+    end
+  end
+
+  // Index flags of a MAC command, kept for the index registers and for the pair two elements on,
+  // so the issue decision compares registers only.
+  typedef struct packed {
+    logic live;  // the index is inside its part
+    logic pair;  // the next element is inside it too
+    logic [N_W-1:0] need;  // elements that the pair needs
+  } index_flags_t;
+
+  function automatic index_flags_t index_flags(input logic [N_W-1:0] index,
+                                               input logic [N_W-1:0] limit);
+    index_flags_t flags;
+    flags.live = (index < limit);
+    flags.pair = ((index + 1'b1) < limit);
+    flags.need = flags.pair ? index + N_W'(2) : index + 1'b1;
+    return flags;
+  endfunction
+
+  index_flags_t low_flags_q, high_flags_q;
+  index_flags_t low_first, high_first, low_on, high_on;
+
+  assign low_first = index_flags('0, k);
+  assign high_first = index_flags(k, n);
+  assign low_on = index_flags(low_q + N_W'(2), k);
+  assign high_on = index_flags(high_q + N_W'(2), n);
+
+  assign pair_low_ok = low_flags_q.live && ((INFLIGHT_W'(ufifo_level_i) + fifo_credit_q) <
+      INFLIGHT_W'(UFIFO_DEPTH)) && (low_flags_q.need <= ready_limit_q);
   // The identity part waits for the pass of this command, since the previous pass reads it.
-  assign pair_high_ok = (high_q < n) && (need_high <= ready_limit) && b_started_q;
+  assign pair_high_ok = high_flags_q.live && (high_flags_q.need <= ready_limit_q) && b_started_q;
   assign elem_done = issue_mac ? ((low_q >= k) && (high_q >= n) &&
                                 ((issue_op_q != AR_COMMIT) || rsdpg || (ep_pos_q == nv))) :
       (low_q >= n);
@@ -315,19 +349,26 @@ module cel_arith_front
   always_comb begin
     logic [EPB_W-1:0] avail;
     logic [  N_W-1:0] resp_limit;
-    resp_limit = rsdpg ? n : zin_pos_q;
+    resp_limit = resp_limit_q;
     avail = fp_avail_i;
     if (avail > EPB_W'(2)) avail = EPB_W'(2);
     if (32'(avail) > 32'(resp_limit - low_q)) avail = EPB_W'(resp_limit - low_q);
     resp_count = 2'(avail);
   end
 
-  // Both candidate pairs are picked with one-hot copies of the index registers, which keeps
-  // the select fan-out of the 256-way picks small, and the issue decision selects between
-  // them last.
+  // The candidate pairs are picked a cycle early with one-hot copies of the index registers,
+  // four elements from each index, and registered. The issue decision then only selects
+  // between the registered pairs and steps each window by the elements it issued.
+  localparam int unsigned SPAN = 4;
+  localparam int unsigned STEP_W = 2;
+  localparam int unsigned INDEX_W = $clog2(MAX_N);
+
   logic [MAX_N-1:0] low_hot_q, high_hot_q;
   elem_t [MAX_N-1:0] x_vector;
-  elem_t [1:0] x_low, x_high, b_low, b_high;
+  elem_t [SPAN-1:0] x_low_span, x_high_span, b_low_span, b_high_span;
+  elem_t [1:0] x_low_q, x_high_q, b_low_q, b_high_q;
+  logic [STEP_W-1:0] low_step;
+  logic high_step;
 
   function automatic elem_t pick_hot(input elem_t [MAX_N-1:0] vector, input logic [MAX_N-1:0] hot,
                                      input int unsigned offset);
@@ -343,11 +384,47 @@ module cel_arith_front
     if (!rsdpg && (issue_op_q == AR_COMMIT)) x_vector = v_buf_i[issue_slot_q];
     else if (!rsdpg && (issue_op_q == AR_VERIFY_ZERO)) x_vector = v_i;
     else x_vector = zvec_i[issue_slot_q];
-    for (int unsigned e = 0; e < 2; e++) begin
-      x_low[e]  = pick_hot(x_vector, low_hot_q, e);
-      x_high[e] = pick_hot(x_vector, high_hot_q, e);
-      b_low[e]  = pick_hot(ybank_i[issue_slot_q], low_hot_q, e);
-      b_high[e] = pick_hot(ybank_i[issue_slot_q], high_hot_q, e);
+    for (int unsigned e = 0; e < SPAN; e++) begin
+      x_low_span[e]  = pick_hot(x_vector, low_hot_q, e);
+      x_high_span[e] = pick_hot(x_vector, high_hot_q, e);
+      b_low_span[e]  = pick_hot(ybank_i[issue_slot_q], low_hot_q, e);
+      b_high_span[e] = pick_hot(ybank_i[issue_slot_q], high_hot_q, e);
+    end
+  end
+
+  // elements issued from each index this cycle
+  always_comb begin
+    low_step  = '0;
+    high_step = 1'b0;
+    if (elem_valid) begin
+      if (elem_dest == DEST_ID_ROW) high_step = 1'b1;
+      else low_step = issue_mac ? STEP_W'(2) : STEP_W'(resp_count);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_low_q  <= '0;
+      x_high_q <= '0;
+      b_low_q  <= '0;
+      b_high_q <= '0;
+    end else begin
+      case (low_step)
+        STEP_W'(1): begin
+          x_low_q <= x_low_span[2:1];
+          b_low_q <= b_low_span[2:1];
+        end
+        STEP_W'(2): begin
+          x_low_q <= x_low_span[3:2];
+          b_low_q <= b_low_span[3:2];
+        end
+        default: begin
+          x_low_q <= x_low_span[1:0];
+          b_low_q <= b_low_span[1:0];
+        end
+      endcase
+      x_high_q <= high_step ? x_high_span[3:2] : x_high_span[1:0];
+      b_high_q <= high_step ? b_high_span[3:2] : b_high_span[1:0];
     end
   end
 
@@ -457,17 +534,17 @@ module cel_arith_front
             elem_valid = 1'b1;
             if (pair_low_ok) begin
               elem_index = low_q;
-              elem_pair  = {(low_q + 1'b1) < k, 1'b1};
+              elem_pair  = {low_flags_q.pair, 1'b1};
               elem_dest  = DEST_FIFO;
             end else begin
               elem_index = high_q;
-              elem_pair  = {(high_q + 1'b1) < n, 1'b1};
+              elem_pair  = {high_flags_q.pair, 1'b1};
               elem_dest  = DEST_ID_ROW;
             end
             for (int unsigned e = 0; e < 2; e++) begin
-              elem_x[e] = pair_low_ok ? x_low[e] : x_high[e];
+              elem_x[e] = pair_low_ok ? x_low_q[e] : x_high_q[e];
               elem_b[e] = (issue_op_q == AR_KEYGEN_SYN) ? ELEM_W'(1) :
-                  pair_low_ok ? b_low[e] : b_high[e];
+                  pair_low_ok ? b_low_q[e] : b_high_q[e];
             end
           end
         end else if (resp_count != '0) begin
@@ -476,7 +553,7 @@ module cel_arith_front
           elem_pair = {resp_count == 2'd2, 1'b1};
           fp_take = EPB_W'(resp_count);
           for (int unsigned e = 0; e < 2; e++) begin
-            elem_x[e]   = x_low[e];
+            elem_x[e]   = x_low_q[e];
             elem_b[e]   = issue_chal_q;
             elem_add[e] = fp_elem_i[e];
           end
@@ -549,6 +626,8 @@ module cel_arith_front
       high_q <= '0;
       low_hot_q <= MAX_N'(1);
       high_hot_q <= MAX_N'(1);
+      low_flags_q <= '0;
+      high_flags_q <= '0;
       inflight_q <= '0;
       fifo_credit_q <= '0;
       id_ready_q <= 1'b0;
@@ -588,6 +667,8 @@ module cel_arith_front
         high_q <= k;
         low_hot_q <= MAX_N'(1);
         high_hot_q <= MAX_N'(1) << k;
+        low_flags_q <= low_first;
+        high_flags_q <= high_first;
       end else begin
         issue_u_pos_q <= issue_u_pos_q + N_W'(issue_u_take);
         if (b_start) b_started_q <= 1'b1;
@@ -603,9 +684,11 @@ module cel_arith_front
         if (elem_dest == DEST_ID_ROW) begin
           high_q <= high_q + N_W'(2);
           high_hot_q <= high_hot_q << 2;
+          high_flags_q <= high_on;
         end else begin
-          low_q <= low_q + (issue_mac ? N_W'(2) : N_W'(resp_count));
-          low_hot_q <= low_hot_q << (issue_mac ? 2 : resp_count);
+          low_q <= low_q + N_W'(low_step);
+          low_hot_q <= low_hot_q << low_step;
+          low_flags_q <= low_on;
         end
       end
       inflight_q <= inflight_q + INFLIGHT_W'(elem_valid) - INFLIGHT_W'(out_valid_i);
@@ -712,6 +795,26 @@ module cel_arith_front
                   kill_i)
   `CEL_ASSERT(FrontLowHot, low_hot_q == ((low_q < N_W'(MAX_N)) ? MAX_N'(1) << low_q : '0))
   `CEL_ASSERT(FrontHighHot, high_hot_q == ((high_q < N_W'(MAX_N)) ? MAX_N'(1) << high_q : '0))
+  `CEL_ASSERT_DIS(FrontLowFlags,
+                  (issue_mac && (issue_q == IssueElem)) |-> (low_flags_q == index_flags(low_q, k)),
+                  kill_i)
+  `CEL_ASSERT_DIS(FrontHighFlags,
+                  (issue_mac && (issue_q == IssueElem)) |-> (high_flags_q == index_flags(high_q, n
+                  )), kill_i)
+  `CEL_ASSERT_DIS(FrontPickX0,
+                  (elem_valid && elem_pair[0]) |-> (elem_x[0] == x_vector[INDEX_W'(elem_index)]),
+                  kill_i)
+  `CEL_ASSERT_DIS(
+      FrontPickX1,
+      (elem_valid && elem_pair[1]) |-> (elem_x[1] == x_vector[INDEX_W'(elem_index+1'b1)]), kill_i)
+  `CEL_ASSERT_DIS(
+      FrontPickB0,
+      (elem_valid && elem_pair[0] && issue_mac && (issue_op_q != AR_KEYGEN_SYN)) |-> (elem_b[0] == ybank_i[issue_slot_q][INDEX_W'(elem_index)]),
+      kill_i)
+  `CEL_ASSERT_DIS(
+      FrontPickB1,
+      (elem_valid && elem_pair[1] && issue_mac && (issue_op_q != AR_KEYGEN_SYN)) |-> (elem_b[1] == ybank_i[issue_slot_q][INDEX_W'(elem_index+1'b1)]),
+      kill_i)
   `CEL_ASSERT(FrontClaimSlot, claim |-> (slot_claim_ptr_i == take_slot_q))
   `CEL_ASSERT(FrontLateClaimAtHand, (claim && late_claim) |-> (take_q == TakeHand))
   `CEL_ASSERT(FrontEpBuffer, ep_start_o |-> (slot_claim_ptr_i == take_slot_q))
