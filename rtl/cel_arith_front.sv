@@ -701,7 +701,6 @@ module cel_arith_front
         v_avail_q <= '0;
         inflight_q <= '0;
         fifo_credit_q <= '0;
-        id_ready_q <= 1'b0;
       end
     end
   end
