@@ -190,6 +190,8 @@ module cel_arith_load
   assign ok_o = ok_q;
 
   `CEL_ASSERT(LoadNoStartWhileBusy, start_i |-> (state_q == LoadIdle))
+  // every g^x entry is written once, so no write repeats the one before it
+  `CEL_ASSERT(LoadTableWriteOnce, (tab_we_o && $past(tab_we_o)) |-> $changed(tab_addr_o))
   `CEL_ASSERT(
       LoadMuFits,
       const_we_o |-> (quot_p_q[RED_SHIFT-1:RED_MU_W-1] == '0) && (quot_z_q[RED_SHIFT-1:RED_MU_W-1] == '0))
