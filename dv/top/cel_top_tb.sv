@@ -1,4 +1,4 @@
-// Harness shell around cel_top with the SHAKE busy probe.
+// Harness shell around cel_top with the SHAKE busy and round loop probes.
 module cel_top_tb
   import cel_pkg::*;
 #(
@@ -54,7 +54,9 @@ module cel_top_tb
     input  logic [      LC_W-1:0] lc_state_i,
     output logic                  irq_o,
     output logic                  alarm_o,
-    output logic                  shake_busy_o
+    output logic                  shake_busy_o,
+    output logic                  shake_perm_o,
+    output logic                  seq_loop_o
 );
 
   cel_top #(
@@ -112,7 +114,9 @@ module cel_top_tb
       .alarm_o        (alarm_o)
   );
 
-  // the one internal signal the testbench may observe
+  // the internal signals the testbench may observe
   assign shake_busy_o = u_dut.u_shake.busy_o;
+  assign shake_perm_o = u_dut.u_shake.core_step;
+  assign seq_loop_o = (u_dut.u_seq.loop_q != cel_seq_pkg::LOOP_OFF);
 
 endmodule

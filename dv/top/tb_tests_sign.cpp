@@ -377,41 +377,25 @@ void watch_sign(Env& env, SignEvents& ev, uint64_t msg_addr, size_t msg_len, uin
 
 // SHAKE BUSY IN THE ROUND LOOPS
 
-uint64_t read_counter(Env& env, uint32_t lo, uint32_t hi) {
-  for (;;) {
-    uint32_t h1 = env.read(hi), l = env.read(lo), h2 = env.read(hi);
-    if (h1 == h2) return static_cast<uint64_t>(h1) << 32 | l;
-  }
-}
-
-struct CounterSample {
-  uint64_t at, cycles, busy;
+// Cycles of one round loop, and those in which the SHAKE works or permutes
+struct LoopCount {
+  uint64_t start = 0, cycles = 0, busy = 0, perm = 0;
+  std::vector<uint8_t> profile;  // bit 0 busy, bit 1 permutation, per cycle
 };
 
-// SHAKE-busy share between two harness cycles, from the samples just inside them
-double busy_share(const std::vector<CounterSample>& samples, uint64_t from, uint64_t to, uint64_t* span) {
-  const CounterSample* a = nullptr;
-  const CounterSample* b = nullptr;
-  for (const CounterSample& c : samples) {
-    if (!a && c.at >= from) a = &c;
-    if (c.at <= to) b = &c;
-  }
-  if (!a || !b || b->cycles <= a->cycles) {
-    *span = 0;
-    return 0.0;
-  }
-  *span = b->cycles - a->cycles;
-  return static_cast<double>(b->busy - a->busy) / static_cast<double>(b->cycles - a->cycles);
-}
+double share_of(uint64_t part, uint64_t whole) { return whole ? static_cast<double>(part) / static_cast<double>(whole) : 0.0; }
 
-// The engine's own CYCLES and SHAKE_BUSY counters are read every 500 cycles
-// while one SIGN runs. The bus shows where the loops end: the first loop
-// (with the seed tree before it and TreeRoot after it) runs from the job's
-// start to the first read of the message, and the second loop (with chall1
-// before it and chall2 and the reference trees after it) from the message read
-// to the first signature write. The figure of each loop is taken over the
-// middle of its span, from 20% to 85% of the first and from 25% to 75% of the
-// second, which the profile printed per tenth shows to lie inside the loops.
+// A SIGN without verify after sign runs four loops over the rounds: the
+// first and second round loops, then the body and path loops that write the
+// signature. Each is measured over every cycle in which the sequencer's loop
+// state is not LOOP_OFF, from the loop start before the first round's first
+// command to the loop step that ends the last round, so the finish of round
+// t - 1 that follows the loop is left out. The SHAKE busy probe counts
+// permutations, absorbs, fast-forwards, squeezes and context moves, and the
+// permutation probe counts permutations alone. The target applies to SHAKE
+// busy in the two round loops; the rest is printed for the record.
+const char* const kSignLoops[] = {"first loop", "second loop", "body loop", "path loop"};
+constexpr size_t kRoundLoops = 2;
 void shake_busy(Env& env, const ParamSet& ps) {
   env.cycle_limit = 4000000;
   env.wall_limit = std::max(env.wall_limit, 1500.0);
@@ -425,58 +409,59 @@ void shake_busy(Env& env, const ParamSet& ps) {
   Bytes msg = cel::test_bytes(990, 100);
   Bytes sig = cel::sign(ps, key, seeds.root(ps), seeds.salt_of(ps), msg);
   std::deque<SignJob> jobs;
-  SignJob& sj = post_sign(env, jobs, ps, 0, 0, 0, msg, [sig] { return sig; }, "SIGN under the counters");
-  SignEvents ev;
-  auto saved_ar = env.mem.on_ar;
-  auto saved_aw = env.mem.on_aw;
-  watch_sign(env, ev, desc_field(env, sj.index, CEL_DESC_MSG_ADDR, 8), msg.size(), sj.buf.addr, sj.buf.len);
+  post_sign(env, jobs, ps, 0, 0, 0, msg, [sig] { return sig; }, "SIGN under the loop probes");
 
-  env.write(CEL_REG_CNT_CTRL, CEL_CNT_CTRL_CLEAR);
-  env.write(CEL_REG_CNT_CTRL, CEL_CNT_CTRL_ENABLE);
-  std::vector<CounterSample> samples;
-  auto sample = [&] {
-    uint64_t at = env.cycle;
-    uint64_t cycles = read_counter(env, CEL_REG_CYCLES_LO, CEL_REG_CYCLES_HI);
-    uint64_t busy = read_counter(env, CEL_REG_SHAKE_BUSY_LO, CEL_REG_SHAKE_BUSY_HI);
-    samples.push_back({at, cycles, busy});
-  };
-  ev.doorbell = env.cycle;
+  std::vector<LoopCount> loops;
+  bool in_loop = false;
+  env.hooks.push_back([&] {
+    bool on = env.dut()->seq_loop_o;
+    if (on && !in_loop) {
+      loops.emplace_back();
+      loops.back().start = env.cycle;
+    }
+    if (on) {
+      LoopCount& l = loops.back();
+      bool busy = env.dut()->shake_busy_o, perm = env.dut()->shake_perm_o;
+      ++l.cycles;
+      l.busy += busy;
+      l.perm += perm;
+      l.profile.push_back(static_cast<uint8_t>(busy | perm << 1));
+    }
+    in_loop = on;
+  });
+  uint64_t doorbell = env.cycle;
   env.doorbell();
-  size_t before = env.completions.size();
-  while (env.completions.size() == before) {
-    if (env.cycle > ev.doorbell + 3000000) throw Fatal("SIGN under the counters did not complete");
-    sample();
-    env.run(500);
-  }
-  sample();
-  env.drain();
-  env.mem.on_ar = saved_ar;
-  env.mem.on_aw = saved_aw;
-  uint64_t total = env.completions.back().aw_cycle - ev.doorbell;
-  env.check(ev.msg_ar_first > ev.doorbell && ev.sig_aw_first > ev.msg_ar_last, "bus events of the measured SIGN");
-  if (!(ev.msg_ar_first > ev.doorbell && ev.sig_aw_first > ev.msg_ar_last)) return;
+  env.drain(3000000);
+  env.hooks.pop_back();
+  uint64_t total = env.completions.back().aw_cycle - doorbell;
 
-  uint64_t first_len = ev.msg_ar_first - ev.doorbell, second_len = ev.sig_aw_first - ev.msg_ar_last;
-  for (unsigned tenth = 0; tenth < 10; ++tenth) {
-    uint64_t span;
-    double share = busy_share(samples, ev.doorbell + first_len * tenth / 10, ev.doorbell + first_len * (tenth + 1) / 10, &span);
-    std::printf("%s first span, tenth %u: SHAKE busy %.1f%% over %" PRIu64 " cycles\n", ps.name.c_str(), tenth, 100 * share, span);
+  constexpr size_t kLoops = sizeof(kSignLoops) / sizeof(kSignLoops[0]);
+  env.check(loops.size() == kLoops, ps.name + ": the SIGN ran " + std::to_string(loops.size()) + " loops, not " +
+                                        std::to_string(kLoops));
+  auto name = [](size_t i) { return i < kLoops ? std::string(kSignLoops[i]) : "loop " + std::to_string(i + 1); };
+  for (size_t i = 0; i < loops.size(); ++i) {
+    const LoopCount& l = loops[i];
+    for (unsigned tenth = 0; tenth < 10; ++tenth) {
+      size_t from = l.profile.size() * tenth / 10, to = l.profile.size() * (tenth + 1) / 10;
+      uint64_t busy = 0, perm = 0;
+      for (size_t c = from; c < to; ++c) {
+        busy += l.profile[c] & 1;
+        perm += l.profile[c] >> 1 & 1;
+      }
+      std::printf("%s %s, tenth %u: SHAKE busy %.1f%%, permutation %.1f%% over %zu cycles\n", ps.name.c_str(),
+                  name(i).c_str(), tenth, 100 * share_of(busy, to - from), 100 * share_of(perm, to - from), to - from);
+    }
   }
-  for (unsigned tenth = 0; tenth < 10; ++tenth) {
-    uint64_t span;
-    double share = busy_share(samples, ev.msg_ar_last + second_len * tenth / 10,
-                              ev.msg_ar_last + second_len * (tenth + 1) / 10, &span);
-    std::printf("%s second span, tenth %u: SHAKE busy %.1f%% over %" PRIu64 " cycles\n", ps.name.c_str(), tenth, 100 * share, span);
+  for (size_t i = 0; i < loops.size(); ++i) {
+    const LoopCount& l = loops[i];
+    std::printf("figure %s: SIGN %" PRIu64 " cycles; %s from cycle %" PRIu64 " of the SIGN over %" PRIu64
+                " cycles: SHAKE busy %.1f%%%s, permutation %.1f%%\n",
+                ps.name.c_str(), total, name(i).c_str(), l.start - doorbell, l.cycles, 100 * share_of(l.busy, l.cycles),
+                i < kRoundLoops ? " (target 85%)" : "", 100 * share_of(l.perm, l.cycles));
+    if (i < kRoundLoops)
+      env.check(share_of(l.busy, l.cycles) >= 0.85, ps.name + ": SHAKE busy " + std::to_string(100 * share_of(l.busy, l.cycles)) +
+                                                         "% in the " + name(i) + ", target 85%");
   }
-  uint64_t span1, span2;
-  double loop1 = busy_share(samples, ev.doorbell + first_len / 5, ev.doorbell + first_len * 85 / 100, &span1);
-  double loop2 = busy_share(samples, ev.msg_ar_last + second_len / 4, ev.msg_ar_last + second_len * 3 / 4, &span2);
-  std::printf("figure %s: SIGN %" PRIu64 " cycles; SHAKE busy %.1f%% in the first loop (%" PRIu64
-              " cycles measured) and %.1f%% in the second loop (%" PRIu64 " cycles measured), target 85%%\n",
-              ps.name.c_str(), total, 100 * loop1, span1, 100 * loop2, span2);
-  env.check(span1 > first_len / 2 && span2 > second_len / 3, "the counter samples cover the loops");
-  env.check(loop1 >= 0.85, ps.name + ": SHAKE busy " + std::to_string(100 * loop1) + "% in the first round loop, target 85%");
-  env.check(loop2 >= 0.85, ps.name + ": SHAKE busy " + std::to_string(100 * loop2) + "% in the second round loop, target 85%");
 }
 
 Register r_r4("top_r4_shake_busy_large_r", [](Env& env) { shake_busy(env, cel::test_set("large-r")); });
