@@ -759,7 +759,15 @@ Faults and abort
 These faults abort the running job with FAULT and set the matching
 ALARM_CAUSE bit: a Keccak main-shadow mismatch, an SRAM double-bit error, an
 illegal sequencer state, an exhausted squeeze budget, a watchdog expiry and a
-parity error on a sequencer counter. The DMA's read buffer is an SRAM
+parity error on a sequencer counter or register.
+
+A job is running from the cycle in which the engine takes it from the ring,
+which is the cycle before RUNNING first shows it, until its status is
+decided. Any fault in that time, including one raised during the start
+checks, ends the job with FAULT, whatever the checks would have found.
+A fault raised before that cycle is a fault outside a job (see below). It
+zeroizes every slot, so a SIGN, PRESIGN or VERIFY taken after it ends with
+KEY_POLICY. The DMA's read buffer is an SRAM
 like the others, so a double-bit error in a buffered read beat ends the job
 with FAULT (not BUS_ERROR), and its corrected single-bit errors count in
 SEC_COUNT. An abort stops every unit, lets the DMA

@@ -95,15 +95,26 @@ write cursor, the scoreboard counts, the command holding registers, the job
 descriptor and its derived constants, and the presign binding carry parity
 checked on use. The parity of a scoreboard count is carried from its old value
 rather than recomputed, and it is checked in every cycle of a job from its
-start. The parity of a command holding register covers its valid bit and is
-checked every cycle, held or not. The registers are cleared, and their parity
-recomputed, in an abort and while the sequencer is idle, so an upset between
-jobs is reported as a fault outside a job and does not end the next one. The query results (tag hit, equal, invalid) are kept with a
+start. The parity of a command holding register is checked every cycle, held or
+not. Its valid bit is held as a complementary pair, and the unit sees the
+command only while the two agree, so a flipped bit can withhold a command but
+never offer one. A pair that disagrees counts as a parity error. The
+registers are cleared, and their parity recomputed, in an abort and while the
+sequencer is idle, so an upset between jobs is reported as a fault outside a
+job and does not end the next one. The query results (tag hit, equal, invalid) are kept with a
 complement copy. The job descriptor is held twice, each copy with its own
 parity. A parity error of either ends the job with FAULT, and the clean-up
 then takes slot, set and buffer from the copy that passes its check. With
 both copies bad it clears only the working memories. The round counter and
 the cursor restart for the clean-up, so an upset in them cannot stop it.
+
+A fault ends the job with FAULT from the cycle in which cel_seq takes it.
+The fault alarm is registered, so a fault raised in that cycle reaches
+cel_csr in the first start cycle, when the job already shows as running. The
+sequencer stops the job on that report as well, and cel_csr does not treat
+it as a fault outside a job. A fault raised before that cycle is one outside
+a job, and its zeroize of every slot can fall into the start checks of the
+job that follows. That job then finds its slot empty.
 
 Every wait, and every command that its unit does not take, has a watchdog of
 65,536 cycles. The count pauses only while the DMA waits on the bus

@@ -16,35 +16,43 @@ module cel_seq_cmd_reg #(
   `include "cel_assert.svh"
 
   logic             valid_q;
+  logic             valid_n_q;  // complement of valid_q
   logic [WIDTH-1:0] data_q;
   logic             parity_q;
+  logic             valid;
 
-  assign free_o  = !valid_q || ready_i;
-  assign valid_o = valid_q;
+  // The valid bit is held as a complementary pair, and the unit sees a command
+  // only while both agree. A single flipped bit can then withhold a command
+  // but never offer one, also while the register is held clear between jobs.
+  assign valid   = valid_q && !valid_n_q;
+  assign free_o  = !valid || ready_i;
+  assign valid_o = valid;
   assign data_o  = data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= 1'b0;
-      data_q   <= '0;
-      parity_q <= 1'b0;
+      valid_q   <= 1'b0;
+      valid_n_q <= 1'b1;
+      data_q    <= '0;
+      parity_q  <= 1'b0;
     end else if (clear_i) begin
       // recomputed, so a flagged register is clean again after the abort
-      valid_q  <= 1'b0;
-      parity_q <= ^data_q;
+      valid_q   <= 1'b0;
+      valid_n_q <= 1'b1;
+      parity_q  <= ^data_q;
     end else if (load_i) begin
-      valid_q  <= 1'b1;
-      data_q   <= data_i;
-      parity_q <= !(^data_i);
+      valid_q   <= 1'b1;
+      valid_n_q <= 1'b0;
+      data_q    <= data_i;
+      parity_q  <= ^data_i;
     end else if (ready_i) begin
-      valid_q  <= 1'b0;
-      parity_q <= parity_q ^ valid_q;
+      valid_q   <= 1'b0;
+      valid_n_q <= 1'b1;
     end
   end
 
-  // The parity covers the valid bit too and is checked every cycle, so a
-  // flipped valid bit cannot offer or drop a command unseen.
-  assign parity_error_o = ((^data_q) ^ valid_q) != parity_q;
+  // checked every cycle
+  assign parity_error_o = ((^data_q) != parity_q) || (valid_q == valid_n_q);
 
   `CEL_ASSERT(CmdLoadWhenFree, load_i |-> free_o)
   `CEL_ASSERT_HANDSHAKE(CmdHold, valid_o, ready_i, data_o, clear_i)

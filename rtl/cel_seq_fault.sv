@@ -63,7 +63,10 @@ module cel_seq_fault
   assign own_fault = own_illegal || own_parity || own_watchdog;
   assign any_fault = own_fault || (unit_fault_i != '0);
 
-  assign stop_fault_o = (in_start_i || in_run_i) && (any_fault || lc_change_i);
+  // A fault raised in the cycle that takes the job is reported in its first
+  // start cycle, when the job is already active, so it stops that job too.
+  assign stop_fault_o = ((in_start_i || in_run_i) && (any_fault || lc_change_i)) ||
+      (in_start_i && fault_valid_q);
   assign stop_bus_o = (in_start_i || in_run_i) && (rd_error_i || wr_error_i);
   assign stop_abort_o = (in_start_i || in_run_i) && abort_i;
 
