@@ -75,11 +75,15 @@ one starts.
 
 The program counter is three base-15 digits, each held as a ``D3_CODE`` word,
 so the ROM has room for 3,375 words (about 320 are used). The ROM is read from
-a linear copy of the address kept beside the digits, and branch targets are
-stored in both forms, so the digit decode is off the fetch path. A digit with
-an illegal code is an illegal state at once. A mismatch of the two copies is
-one too, registered and so flagged a cycle later, which lets one wrong word
-run before the abort.
+a linear copy of the address kept beside the digits. Branch targets and
+program entry points are given in both forms, so the digit decode is off the
+fetch path and off the path into the linear address. A digit with an illegal
+code is an illegal state at once. The linear copy has a parity bit, taken
+before the next-address select and checked in the fetch cycle, so a flipped
+micro-address bit stops the job before the word it selects can issue a
+command or end the program. A mismatch of the two copies is an illegal state
+too. That compare is registered, so it is flagged a cycle later, and it
+catches a wrong address that still has the right parity.
 
 Three more registers keep wide adders off the fetch and command paths. The
 cursor's next values (plus 3 LB, plus the response size) are added a cycle
@@ -101,7 +105,15 @@ command only while the two agree, so a flipped bit can withhold a command but
 never offer one. A pair that disagrees counts as a parity error. The
 registers are cleared, and their parity recomputed, in an abort and while the
 sequencer is idle, so an upset between jobs is reported as a fault outside a
-job and does not end the next one. The query results (tag hit, equal, invalid) are kept with a
+job and does not end the next one.
+
+The start and abort counts, the watchdog count and the cursor-moved flags
+carry a parity bit as well. The start count is checked in the start cycles,
+where an error ends the job with FAULT before the checks are taken. The abort
+count is checked in the abort cycles, and an error sets FAULT and starts the
+four abort cycles again, so an upset never shortens the abort. The watchdog
+count is checked while a program runs, and the moved flags with the cursor
+during the job's program. The query results (tag hit, equal, invalid) are kept with a
 complement copy. The job descriptor is held twice, each copy with its own
 parity. A parity error of either ends the job with FAULT, and the clean-up
 then takes slot, set and buffer from the copy that passes its check. With

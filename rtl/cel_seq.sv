@@ -111,6 +111,7 @@ module cel_seq
   logic                       round_parity_q;
   logic                       pc_load;
   pc_digits_t                 pc_load_digits;
+  logic        [ UADDR_W-1:0] pc_load_addr;
   logic        [CURSOR_W-1:0] cursor;
   logic        [         1:0] cursor_moved;
   logic                       tail_empty;
@@ -206,6 +207,7 @@ module cel_seq
       .target_addr_i(word.target_addr),
       .load_i       (pc_load),
       .load_digits_i(pc_load_digits),
+      .load_addr_i  (pc_load_addr),
       .uaddr_o      (uaddr),
       .illegal_o    (pc_illegal)
   );
@@ -301,6 +303,7 @@ module cel_seq
   job_status_e check_status_q;
   logic        check_parity_error;
   pc_digits_t  entry_digits;
+  logic [UADDR_W-1:0] entry_addr;
   logic        presign_parity_error;
   logic        presign_park;
 
@@ -324,6 +327,7 @@ module cel_seq
       .status_o              (check_status_q),
       .parity_error_o        (check_parity_error),
       .entry_o               (entry_digits),
+      .entry_addr_o          (entry_addr),
       .scrub_set_o           (scrub_set),
       .presign_parity_error_o(presign_parity_error),
       .presign_valid_o       (presign_valid_o),
@@ -379,6 +383,7 @@ module cel_seq
 
   logic exec_illegal;
   logic run_parity_error;
+  logic count_parity_error;
 
   assign exec_illegal = pc_illegal || loop_illegal || (word.kind == UOP_TRAP) ||
       (word.in_loop != (loop_q != LOOP_OFF));
@@ -404,6 +409,7 @@ module cel_seq
       .run_parity_error_i    (run_parity_error),
       .check_parity_error_i  (check_parity_error),
       .job_parity_error_i    (job_parity_error),
+      .count_parity_error_i  (count_parity_error),
       .progress_i            (advance || (state_d != state_q)),
       .dma_bus_wait_i        (dma_bus_wait_i),
       .rng_wait_i            (rng_wait_i),
@@ -492,6 +498,7 @@ module cel_seq
       .slot_secret_i   (op_keygen || op_sign || op_presign),
       .check_status_i  (check_status_q),
       .entry_digits_i  (entry_digits),
+      .entry_addr_i    (entry_addr),
       .end_i           (executing && advance && (word.kind == UOP_END)),
       .end_status_i    (word.status),
       .any_fault_i     (any_fault),
@@ -508,7 +515,9 @@ module cel_seq
       .start_last_o    (start_last),
       .pc_load_o       (pc_load),
       .pc_load_digits_o(pc_load_digits),
-      .kill_o          (kill)
+      .pc_load_addr_o  (pc_load_addr),
+      .kill_o          (kill),
+      .count_error_o   (count_parity_error)
   );
 
   // Also held clear while idle, so an upset between jobs is reported as a fault

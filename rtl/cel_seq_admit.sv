@@ -19,6 +19,7 @@ module cel_seq_admit
     output job_status_e                  status_o,
     output logic                         parity_error_o,
     output pc_digits_t                   entry_o,
+    output logic        [   UADDR_W-1:0] entry_addr_o,
     output logic                         scrub_set_o,
     output logic                         presign_parity_error_o,
     output logic                         presign_valid_o,
@@ -45,7 +46,8 @@ module cel_seq_admit
       .slot_info_i    (slot_info_i),
       .presign_match_i(presign_match),
       .status_o       (check_status),
-      .entry_o        (entry_o)
+      .entry_o        (entry_o),
+      .entry_addr_o   (entry_addr_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -11,7 +11,8 @@ module cel_seq_check
     input  slot_info_t  [ KEY_SLOTS-1:0] slot_info_i,
     input  logic                         presign_match_i,
     output job_status_e                  status_o,
-    output pc_digits_t                   entry_o
+    output pc_digits_t                   entry_o,
+    output logic        [   UADDR_W-1:0] entry_addr_o      // the same entry, linear
 );
   logic       op_keygen;
   logic       op_verify;
@@ -81,10 +82,21 @@ module cel_seq_check
   end
 
   always_comb begin
-    if (op_keygen) entry_o = pc_digits(ENTRY_KEYGEN);
-    else if (op_sign || op_presign) entry_o = pc_digits(ENTRY_SIGN);
-    else if (op_verify) entry_o = pc_digits(ENTRY_VERIFY);
-    else if (op_import) entry_o = pc_digits(ENTRY_IMPORT);
-    else entry_o = pc_digits(ENTRY_ZEROIZE);
+    if (op_keygen) begin
+      entry_o = pc_digits(ENTRY_KEYGEN);
+      entry_addr_o = UADDR_W'(ENTRY_KEYGEN);
+    end else if (op_sign || op_presign) begin
+      entry_o = pc_digits(ENTRY_SIGN);
+      entry_addr_o = UADDR_W'(ENTRY_SIGN);
+    end else if (op_verify) begin
+      entry_o = pc_digits(ENTRY_VERIFY);
+      entry_addr_o = UADDR_W'(ENTRY_VERIFY);
+    end else if (op_import) begin
+      entry_o = pc_digits(ENTRY_IMPORT);
+      entry_addr_o = UADDR_W'(ENTRY_IMPORT);
+    end else begin
+      entry_o = pc_digits(ENTRY_ZEROIZE);
+      entry_addr_o = UADDR_W'(ENTRY_ZEROIZE);
+    end
   end
 endmodule

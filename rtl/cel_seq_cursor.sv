@@ -27,6 +27,8 @@ module cel_seq_cursor
   logic                cursor_parity_q;
   logic                cursor_parity_d;
   logic [         1:0] cursor_moved_q;  // the issue stage sees an old cursor
+  logic [         1:0] cursor_moved_d;
+  logic                cursor_moved_parity_q;
   logic [         1:0] tail_empty_q;  // cursor at sig_bytes, with a complement copy
   logic [         2:0] written_q;  // a signature write was issued, three copies
   logic                written;
@@ -98,25 +100,32 @@ module cel_seq_cursor
     end
   end
 
+  // A cleared moved flag would let a read or write take a stale cursor
+  // address, so the flags carry a parity that the run checks every cycle.
+  assign cursor_moved_d = {
+    cursor_moved_q[0], restart_i ? (cursor_q != '0) : (cursor_d != cursor_q)
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cursor_q        <= '0;
-      cursor_parity_q <= 1'b0;
-      cursor_moved_q  <= '0;
-      tail_empty_q    <= 2'b10;
-      written_q       <= '0;
+      cursor_q              <= '0;
+      cursor_parity_q       <= 1'b0;
+      cursor_moved_q        <= '0;
+      cursor_moved_parity_q <= 1'b0;
+      tail_empty_q          <= 2'b10;
+      written_q             <= '0;
     end else begin
       if (restart_i) begin
         cursor_q <= '0;
         cursor_parity_q <= 1'b0;
-        cursor_moved_q <= {cursor_moved_q[0], cursor_q != '0};
         tail_empty_q <= (cfg_i.sig_bytes == '0) ? 2'b01 : 2'b10;
       end else begin
         cursor_q <= cursor_d;
         cursor_parity_q <= cursor_parity_d;
-        cursor_moved_q <= {cursor_moved_q[0], cursor_d != cursor_q};
         tail_empty_q <= (LEN_W'(cursor_d) == cfg_i.sig_bytes) ? 2'b01 : 2'b10;
       end
+      cursor_moved_q <= cursor_moved_d;
+      cursor_moved_parity_q <= ^cursor_moved_d;
       if (start_i) written_q <= '0;
       else if (write_issue_i) written_q <= '1;
       else written_q <= {3{written}};
@@ -127,7 +136,8 @@ module cel_seq_cursor
   assign moved_o = cursor_moved_q;
   assign tail_empty_o = tail_empty_q[0];
   assign written_o = written;
-  assign parity_error_o = ((^cursor_q) != cursor_parity_q) || (tail_empty_q[0] == tail_empty_q[1]);
+  assign parity_error_o = ((^cursor_q) != cursor_parity_q) || (tail_empty_q[0] == tail_empty_q[1]) ||
+      ((^cursor_moved_q) != cursor_moved_parity_q);
 
   `CEL_ASSERT_KNOWN(SeqCursorKnown, cursor_q)
 endmodule

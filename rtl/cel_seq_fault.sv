@@ -20,6 +20,7 @@ module cel_seq_fault
     input  logic   run_parity_error_i,      // round, cursor and constants
     input  logic   check_parity_error_i,
     input  logic   job_parity_error_i,
+    input  logic   count_parity_error_i,    // start and abort counts, in their states
     // watchdog
     input  logic   progress_i,
     input  logic   dma_bus_wait_i,
@@ -48,6 +49,9 @@ module cel_seq_fault
   logic          own_fault;
   logic          any_fault;
   logic   [15:0] watchdog_q;
+  logic   [15:0] watchdog_d;
+  logic          watchdog_parity_q;
+  logic          watchdog_error;
   fault_t        fault_d;
   fault_t        fault_q;
   logic          fault_valid_q;
@@ -58,7 +62,8 @@ module cel_seq_fault
                       ((in_start_i || executing_i) && presign_parity_error_i) ||
                       (in_run_i && run_parity_error_i) ||
                       (in_start_i && check_parity_error_i) ||
-                      ((in_start_i || in_run_i) && job_parity_error_i);
+                      ((in_start_i || in_run_i) && job_parity_error_i) ||
+                      count_parity_error_i || (executing_i && watchdog_error);
   assign own_watchdog = executing_i && (watchdog_q == '1);
   assign own_fault = own_illegal || own_parity || own_watchdog;
   assign any_fault = own_fault || (unit_fault_i != '0);
@@ -78,18 +83,29 @@ module cel_seq_fault
     fault_d.verify_reject = verify_reject_i;
   end
 
+  // WATCHDOG
+  // A slow bus or a TRNG that stops must not end the job, so the watchdog
+  // holds while the DMA waits on the bus or random bytes are due. Its parity
+  // is checked while a program runs, so an upset cannot delay the expiry.
+  assign watchdog_error = (^watchdog_q) != watchdog_parity_q;
+
+  always_comb begin
+    watchdog_d = watchdog_q;
+    if (!executing_i || progress_i) watchdog_d = '0;
+    else if (!dma_bus_wait_i && !rng_wait_i) watchdog_d = watchdog_q + 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      watchdog_q    <= '0;
-      fault_q       <= '0;
-      fault_valid_q <= 1'b0;
+      watchdog_q        <= '0;
+      watchdog_parity_q <= 1'b0;
+      fault_q           <= '0;
+      fault_valid_q     <= 1'b0;
     end else begin
-      // A slow bus or a TRNG that stops must not end the job, so the
-      // watchdog holds while the DMA waits on the bus or random bytes are due.
-      if (!executing_i || progress_i) watchdog_q <= '0;
-      else if (!dma_bus_wait_i && !rng_wait_i) watchdog_q <= watchdog_q + 1'b1;
-      fault_q       <= fault_d;
-      fault_valid_q <= (fault_d != '0);
+      watchdog_q        <= watchdog_d;
+      watchdog_parity_q <= ^watchdog_d;
+      fault_q           <= fault_d;
+      fault_valid_q     <= (fault_d != '0);
     end
   end
 

@@ -11,6 +11,7 @@ module cel_seq_pc
     input  logic       [UADDR_W-1:0] target_addr_i,
     input  logic                     load_i,         // wins over advance_i
     input  pc_digits_t               load_digits_i,
+    input  logic       [UADDR_W-1:0] load_addr_i,    // the same address, linear
     output logic       [UADDR_W-1:0] uaddr_o,
     output logic                     illegal_o
 );
@@ -20,6 +21,9 @@ module cel_seq_pc
   logic [PC_LEVELS-1:0][D3_W-1:0] pc_d;
   logic [UADDR_W-1:0] uaddr_q;
   logic [UADDR_W-1:0] uaddr_d;
+  logic [UADDR_W-1:0] uaddr_next;
+  logic uaddr_parity_q;
+  logic uaddr_parity_d;
   logic [PC_LEVELS-1:0] digit_illegal;
   logic [PC_LEVELS-1:0][PC_DIGIT_W-1:0] digit;
   pc_digits_t next_digits;
@@ -57,10 +61,10 @@ module cel_seq_pc
   end
 
   // The ROM is fetched from the linear copy, so the digit decode stays off the
-  // fetch path. The two copies are compared every cycle, and the result is
-  // registered because the decode and compare would otherwise end on the next
-  // address through the fault stop. A flipped linear bit is therefore flagged a
-  // cycle late, and a flipped digit at once by its code check.
+  // fetch path. The linear copy carries a parity checked in the fetch cycle,
+  // so a flipped address bit stops the micro-instruction it selects. The two
+  // copies are also compared in full, registered, because the decode and
+  // compare would otherwise end on the next address through the fault stop.
   logic mismatch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,7 +74,7 @@ module cel_seq_pc
   end
 
   assign uaddr_o   = uaddr_q;
-  assign illegal_o = (|digit_illegal) || mismatch_q;
+  assign illegal_o = (|digit_illegal) || ((^uaddr_q) != uaddr_parity_q) || mismatch_q;
 
   // NEXT ADDRESS
   always_comb begin
@@ -86,15 +90,23 @@ module cel_seq_pc
     end
   end
 
+  // The entry address comes in linear beside its digits, and each parity is
+  // taken before the select, to keep the digit decode and the parity tree off
+  // the path into uaddr_q.
+  assign uaddr_next = uaddr_q + 1'b1;
+
   always_comb begin
     pc_d = pc_q;
     uaddr_d = uaddr_q;
+    uaddr_parity_d = uaddr_parity_q;
     if (load_i) begin
       pc_d = pc_code(load_digits_i);
-      uaddr_d = linear(load_digits_i);
+      uaddr_d = load_addr_i;
+      uaddr_parity_d = ^load_addr_i;
     end else if (advance_i) begin
       pc_d = taken_i ? pc_code(target_i) : pc_code(next_digits);
-      uaddr_d = taken_i ? target_addr_i : uaddr_q + 1'b1;
+      uaddr_d = taken_i ? target_addr_i : uaddr_next;
+      uaddr_parity_d = taken_i ? (^target_addr_i) : (^uaddr_next);
     end
   end
 
@@ -102,12 +114,15 @@ module cel_seq_pc
     if (!rst_ni) begin
       pc_q <= pc_code(pc_digits(ENTRY_CLEAN));
       uaddr_q <= UADDR_W'(ENTRY_CLEAN);
+      uaddr_parity_q <= ^(UADDR_W'(ENTRY_CLEAN));
     end else begin
       pc_q <= pc_d;
       uaddr_q <= uaddr_d;
+      uaddr_parity_q <= uaddr_parity_d;
     end
   end
 
   `CEL_ASSERT(PcLoadKnown, load_i |-> !$isunknown(load_digits_i))
+  `CEL_ASSERT(PcLoadAgrees, load_i |-> (load_addr_i == linear(load_digits_i)))
   `CEL_ASSERT_KNOWN(PcKnown, pc_q)
 endmodule

@@ -3,35 +3,38 @@ module cel_seq_state
   import cel_pkg::*;
   import cel_seq_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  job_state_e  state_i,
-    input  logic        state_illegal_i,
-    input  logic        job_valid_i,
-    input  logic        result_ready_i,
-    input  logic        scrub_set_i,
-    input  logic        slot_secret_i,     // KEYGEN, SIGN or PRESIGN
-    input  job_status_e check_status_i,
-    input  pc_digits_t  entry_digits_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  job_state_e                state_i,
+    input  logic                      state_illegal_i,
+    input  logic                      job_valid_i,
+    input  logic                      result_ready_i,
+    input  logic                      scrub_set_i,
+    input  logic                      slot_secret_i,     // KEYGEN, SIGN or PRESIGN
+    input  job_status_e               check_status_i,
+    input  pc_digits_t                entry_digits_i,
+    input  logic        [UADDR_W-1:0] entry_addr_i,
     // program end
-    input  logic        end_i,
-    input  job_status_e end_status_i,
+    input  logic                      end_i,
+    input  job_status_e               end_status_i,
     // faults and stops
-    input  logic        any_fault_i,
-    input  logic        own_fault_i,
-    input  logic        lc_change_i,
-    input  logic        stop_fault_i,
-    input  logic        stop_bus_i,
-    input  logic        stop_abort_i,
-    input  logic        wr_idle_i,
-    output job_state_e  next_state_o,
-    output job_status_e status_o,
-    output logic        status_illegal_o,
-    output logic        scrub_o,
-    output logic        start_last_o,
-    output logic        pc_load_o,
-    output pc_digits_t  pc_load_digits_o,
-    output logic        kill_o             // no command issues this cycle
+    input  logic                      any_fault_i,
+    input  logic                      own_fault_i,
+    input  logic                      lc_change_i,
+    input  logic                      stop_fault_i,
+    input  logic                      stop_bus_i,
+    input  logic                      stop_abort_i,
+    input  logic                      wr_idle_i,
+    output job_state_e                next_state_o,
+    output job_status_e               status_o,
+    output logic                      status_illegal_o,
+    output logic                      scrub_o,
+    output logic                      start_last_o,
+    output logic                      pc_load_o,
+    output pc_digits_t                pc_load_digits_o,
+    output logic        [UADDR_W-1:0] pc_load_addr_o,
+    output logic                      kill_o,            // no command issues this cycle
+    output logic                      count_error_o      // start or abort count fails its parity
 );
 
   `include "cel_assert.svh"
@@ -42,7 +45,13 @@ module cel_seq_state
   job_status_e            status_d;
   logic                   status_illegal;
   logic        [     1:0] start_count_q;
+  logic        [     1:0] start_count_d;
+  logic                   start_parity_q;
+  logic                   start_error;
   logic        [     1:0] abort_count_q;
+  logic        [     1:0] abort_count_d;
+  logic                   abort_parity_q;
+  logic                   abort_error;
   logic                   cleaned_q;
   logic                   cleaned_d;
   logic        [     2:0] held_q;  // a job is owed a result, three copies
@@ -59,6 +68,26 @@ module cel_seq_state
   assign in_start = (state_i == JOB_START);
   assign in_abort = (state_i == JOB_ABORT);
   assign in_scrub = (state_i == JOB_SCRUB);
+
+  // ---------------------------------------------------------------------------
+  // START AND ABORT COUNTS
+  // ---------------------------------------------------------------------------
+  // Each count carries its parity, checked in its own state. A flagged abort
+  // count starts the four abort cycles again, so an upset can shorten neither
+  // the start checks nor the abort. Outside their states both counts rest at
+  // zero, which also clears a flag.
+  assign start_error = (^start_count_q) != start_parity_q;
+  assign abort_error = (^abort_count_q) != abort_parity_q;
+
+  always_comb begin
+    start_count_d = '0;
+    if (in_start) start_count_d = start_count_q + 1'b1;
+
+    abort_count_d = '0;
+    if (in_abort && abort_error) abort_count_d = '0;
+    else if (in_abort && (abort_count_q != 2'd3)) abort_count_d = abort_count_q + 1'b1;
+    else if (in_abort) abort_count_d = abort_count_q;
+  end
 
   // an upset status reads as FAULT
   always_comb begin
@@ -82,6 +111,7 @@ module cel_seq_state
     held_d = held;
     pc_load_o = 1'b0;
     pc_load_digits_o = entry_digits_i;
+    pc_load_addr_o = entry_addr_i;
     kill_o = 1'b0;
 
     if (end_i) begin
@@ -95,6 +125,7 @@ module cel_seq_state
           state_d = JOB_SCRUB;
           pc_load_o = 1'b1;
           pc_load_digits_o = pc_digits(ENTRY_SCRUB);
+          pc_load_addr_o = UADDR_W'(ENTRY_SCRUB);
         end else if (job_valid_i) begin
           state_d = JOB_START;
           status_d = ST_OK;
@@ -103,7 +134,7 @@ module cel_seq_state
         end
       end
       JOB_START: begin
-        if (start_count_q == 2'd2) begin
+        if ((start_count_q == 2'd2) && !start_error) begin
           if (check_status_i == ST_OK) begin
             state_d   = JOB_RUN;
             pc_load_o = 1'b1;
@@ -115,7 +146,7 @@ module cel_seq_state
       end
       JOB_ABORT: begin
         if (any_fault_i || lc_change_i) status_d = ST_FAULT;
-        if ((abort_count_q == 2'd3) && wr_idle_i) begin
+        if ((abort_count_q == 2'd3) && !abort_error && wr_idle_i) begin
           // a bus error leaves nothing to clear unless a key slot is being built
           if (cleaned_q || ((status_d == ST_BUS_ERROR) && !slot_secret_i)) begin
             state_d = JOB_RESULT;
@@ -124,17 +155,24 @@ module cel_seq_state
             cleaned_d = 1'b1;
             pc_load_o = 1'b1;
             pc_load_digits_o = pc_digits(ENTRY_CLEAN);
+            pc_load_addr_o = UADDR_W'(ENTRY_CLEAN);
           end
         end
       end
       JOB_CLEAN: begin
         // cleaning goes on after a unit fault and stops after an own fault
         if (any_fault_i || lc_change_i) status_d = ST_FAULT;
-        if (own_fault_i) state_d = JOB_ABORT;
+        if (own_fault_i) begin
+          state_d = JOB_ABORT;
+          kill_o  = 1'b1;
+        end
       end
       // an own fault ends the scrub, and the fault is reported as one outside a job
       JOB_SCRUB: begin
-        if (own_fault_i) state_d = JOB_IDLE;
+        if (own_fault_i) begin
+          state_d = JOB_IDLE;
+          kill_o  = 1'b1;
+        end
       end
       JOB_RESULT: begin
         if (result_ready_i) begin
@@ -171,12 +209,14 @@ module cel_seq_state
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q        <= '0;
-      scrub_q       <= '0;
-      status_code_q <= D3_CODE[1];
-      cleaned_q     <= 1'b0;
-      start_count_q <= '0;
-      abort_count_q <= '0;
+      held_q         <= '0;
+      scrub_q        <= '0;
+      status_code_q  <= D3_CODE[1];
+      cleaned_q      <= 1'b0;
+      start_count_q  <= '0;
+      start_parity_q <= 1'b0;
+      abort_count_q  <= '0;
+      abort_parity_q <= 1'b0;
     end else begin
       held_q <= {3{held_d}};
       if (scrub_set_i) scrub_q <= '1;
@@ -184,9 +224,10 @@ module cel_seq_state
       else scrub_q <= {3{scrub}};
       status_code_q <= D3_CODE[4'(status_d)+1'b1];
       cleaned_q <= cleaned_d;
-      start_count_q <= in_start ? start_count_q + 1'b1 : '0;
-      abort_count_q  <= (in_abort && (abort_count_q != 2'd3)) ? abort_count_q + 1'b1 :
-                        (in_abort ? abort_count_q : '0);
+      start_count_q <= start_count_d;
+      start_parity_q <= ^start_count_d;
+      abort_count_q <= abort_count_d;
+      abort_parity_q <= ^abort_count_d;
     end
   end
 
@@ -194,7 +235,8 @@ module cel_seq_state
   assign status_o = status_q;
   assign status_illegal_o = held && status_illegal;
   assign scrub_o = scrub;
-  assign start_last_o = in_start && (start_count_q == 2'd2);
+  assign start_last_o = in_start && (start_count_q == 2'd2) && !start_error;
+  assign count_error_o = (in_start && start_error) || (in_abort && abort_error);
 
   `CEL_ASSERT_KNOWN(SeqStatusCodeKnown, status_code_q)
 endmodule
