@@ -52,55 +52,6 @@ module cel_seq_issue
 );
 
   // ---------------------------------------------------------------------------
-  // FIELD SELECTION
-  // ---------------------------------------------------------------------------
-  function automatic logic [LEN_W-1:0] value(input val_e sel, input set_cfg_t cfg,
-                                             input job_const_t jc, input job_t job,
-                                             input logic [LEN_W-1:0] sig_tail);
-    unique case (sel)
-      VAL_ZERO:          return '0;
-      VAL_LB2:           return LEN_W'(jc.lb2);
-      VAL_LB3:           return LEN_W'(jc.lb3);
-      VAL_LB6:           return LEN_W'(jc.lb6);
-      VAL_N:             return LEN_W'(cfg.desc.n);
-      VAL_NV:            return LEN_W'(cfg.v_count);
-      VAL_N_MINUS_K:     return LEN_W'(cfg.n_minus_k);
-      VAL_T:             return LEN_W'(cfg.desc.t);
-      VAL_V_ELEMS:       return LEN_W'(jc.v_elems);
-      VAL_W_ELEMS:       return LEN_W'(jc.w_elems);
-      VAL_BUDGET_V:      return LEN_W'(cfg.desc.budget.mat_v);
-      VAL_BUDGET_W:      return LEN_W'(cfg.desc.budget.mat_w);
-      VAL_BUDGET_E:      return LEN_W'(cfg.desc.budget.err);
-      VAL_BUDGET_EROUND: return LEN_W'(cfg.desc.budget.err_round);
-      VAL_BUDGET_UROUND: return LEN_W'(cfg.desc.budget.u_round);
-      VAL_BUDGET_C1:     return LEN_W'(cfg.desc.budget.chall1);
-      VAL_BUDGET_C2:     return LEN_W'(cfg.desc.budget.chall2);
-      VAL_PK_BYTES:      return LEN_W'(cfg.pk_bytes);
-      VAL_MSG_LEN:       return job.msg_len;
-      VAL_SIG_BODY:      return jc.sig_body_len;
-      VAL_LB:            return LEN_W'(cfg.lambda_bytes);
-      VAL_RESP_BYTES:    return LEN_W'(cfg.resp_bytes);
-      VAL_SIG_BYTES:     return cfg.sig_bytes;
-      VAL_SIG_TAIL:      return sig_tail;
-      VAL_SIG_BODY_SET:  return cfg.sig_bytes - LEN_W'(jc.lb6);
-      default:           return '0;
-    endcase
-  endfunction
-
-  function automatic logic [AXI_ADDR_W-1:0] address(
-      input addr_e sel, input job_const_t jc, input job_t job,
-      input logic [AXI_ADDR_W-1:0] cursor_addr, input logic [AXI_ADDR_W-1:0] cursor_lb_addr);
-    unique case (sel)
-      ADDR_MSG:       return job.msg_addr;
-      ADDR_SIG:       return job.sig_addr;
-      ADDR_SIG_BODY:  return jc.sig_body_addr;
-      ADDR_CURSOR:    return cursor_addr;
-      ADDR_CURSOR_LB: return cursor_lb_addr;
-      default:        return job.pk_addr;
-    endcase
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // CURSOR ADDRESSES
   // ---------------------------------------------------------------------------
   // Built in two registered steps behind the cursor, the low bits first and the
@@ -174,22 +125,81 @@ module cel_seq_issue
   assign cursor_parity_error = ({^addr_low_q, ^lb_low_q, ^tail_low_q} != low_parity_q) ||
       ((^{cursor_addr_q, cursor_lb_addr_q, sig_tail_q}) != cursor_parity_q);
 
+  // ---------------------------------------------------------------------------
+  // FIELD SELECTION
+  // ---------------------------------------------------------------------------
+  localparam int unsigned VALUE_SELS = 5;  // len0, len1 and three pack sections
+
   logic [DS_W-1:0] ds_round;
   logic [DS_W-1:0] ds_value;
   logic [LEN_W-1:0] len0;
   logic [BUDGET_W-1:0] len1;
   logic [2:0][LEN_W-1:0] sec_count;
+  val_e value_sel[VALUE_SELS];
+  logic [VALUE_SELS-1:0][LEN_W-1:0] value;
+  logic [AXI_ADDR_W-1:0] address;
 
   logic [ROUND_W-1:0] round;
 
   // the pipelined round loops finish round i - 1 while round i starts
   assign round = word_i.prev ? round_i - 1'b1 : round_i;
   assign ds_round = const_i.ds_round_base + DS_W'(round);
-  assign len0 = value(word_i.len0, cfg_i, const_i, job_i, sig_tail_q);
-  assign len1 = BUDGET_W'(value(word_i.len1, cfg_i, const_i, job_i, sig_tail_q));
 
+  assign value_sel[0] = word_i.len0;
+  assign value_sel[1] = word_i.len1;
   for (genvar j = 0; j < 3; j++) begin : g_sec
-    assign sec_count[j] = value(word_i.sec[j].count, cfg_i, const_i, job_i, sig_tail_q);
+    assign value_sel[2+j] = word_i.sec[j].count;
+  end
+
+  // lengths, counts and budgets
+  always_comb begin
+    for (int unsigned i = 0; i < VALUE_SELS; i++) begin
+      unique case (value_sel[i])
+        VAL_LB2:           value[i] = LEN_W'(const_i.lb2);
+        VAL_LB3:           value[i] = LEN_W'(const_i.lb3);
+        VAL_LB6:           value[i] = LEN_W'(const_i.lb6);
+        VAL_N:             value[i] = LEN_W'(cfg_i.desc.n);
+        VAL_NV:            value[i] = LEN_W'(cfg_i.v_count);
+        VAL_N_MINUS_K:     value[i] = LEN_W'(cfg_i.n_minus_k);
+        VAL_T:             value[i] = LEN_W'(cfg_i.desc.t);
+        VAL_V_ELEMS:       value[i] = LEN_W'(const_i.v_elems);
+        VAL_W_ELEMS:       value[i] = LEN_W'(const_i.w_elems);
+        VAL_BUDGET_V:      value[i] = LEN_W'(cfg_i.desc.budget.mat_v);
+        VAL_BUDGET_W:      value[i] = LEN_W'(cfg_i.desc.budget.mat_w);
+        VAL_BUDGET_E:      value[i] = LEN_W'(cfg_i.desc.budget.err);
+        VAL_BUDGET_EROUND: value[i] = LEN_W'(cfg_i.desc.budget.err_round);
+        VAL_BUDGET_UROUND: value[i] = LEN_W'(cfg_i.desc.budget.u_round);
+        VAL_BUDGET_C1:     value[i] = LEN_W'(cfg_i.desc.budget.chall1);
+        VAL_BUDGET_C2:     value[i] = LEN_W'(cfg_i.desc.budget.chall2);
+        VAL_PK_BYTES:      value[i] = LEN_W'(cfg_i.pk_bytes);
+        VAL_MSG_LEN:       value[i] = job_i.msg_len;
+        VAL_SIG_BODY:      value[i] = const_i.sig_body_len;
+        VAL_LB:            value[i] = LEN_W'(cfg_i.lambda_bytes);
+        VAL_RESP_BYTES:    value[i] = LEN_W'(cfg_i.resp_bytes);
+        VAL_SIG_BYTES:     value[i] = cfg_i.sig_bytes;
+        VAL_SIG_TAIL:      value[i] = sig_tail_q;
+        VAL_SIG_BODY_SET:  value[i] = cfg_i.sig_bytes - LEN_W'(const_i.lb6);
+        default:           value[i] = '0;  // VAL_ZERO
+      endcase
+    end
+  end
+
+  assign len0 = value[0];
+  assign len1 = BUDGET_W'(value[1]);
+  for (genvar j = 0; j < 3; j++) begin : g_count
+    assign sec_count[j] = value[2+j];
+  end
+
+  // read and write addresses
+  always_comb begin
+    unique case (word_i.addr)
+      ADDR_MSG:       address = job_i.msg_addr;
+      ADDR_SIG:       address = job_i.sig_addr;
+      ADDR_SIG_BODY:  address = const_i.sig_body_addr;
+      ADDR_CURSOR:    address = cursor_addr_q;
+      ADDR_CURSOR_LB: address = cursor_lb_addr_q;
+      default:        address = job_i.pk_addr;  // ADDR_PK
+    endcase
   end
 
   always_comb begin
@@ -277,17 +287,9 @@ module cel_seq_issue
       pack_next.sec[j].count = sec_count[j][N_W-1:0];
     end
 
-    rd_next = '{
-        addr: address(word_i.addr, const_i, job_i, cursor_addr_q, cursor_lb_addr_q),
-        len: len0,
-        dst: read_dst_e'(word_i.dst[1:0])
-    };
+    rd_next = '{addr: address, len: len0, dst: read_dst_e'(word_i.dst[1:0])};
 
-    wr_next = '{
-        addr: address(word_i.addr, const_i, job_i, cursor_addr_q, cursor_lb_addr_q),
-        len: len0,
-        zero: word_i.zero
-    };
+    wr_next = '{addr: address, len: len0, zero: word_i.zero};
 
     rng_next = '{
         kind: rng_kind_e'(word_i.op[1:0]),

@@ -20,10 +20,10 @@ lint_off -rule SYNCASYNCNET -file "*/rtl/cel_jobq*"
 lint_off -rule SYNCASYNCNET -file "*/rtl/cel_shake*.sv" -match "*rst_ni*"
 // Shake: the stored command keeps its secret and resume bits, which act only at accept.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_shake.sv" -match "*'cmd_q'*"
-// Sequencer blocks take the shared job, set and micro-instruction structs whole and use a part of each.
+// Sequencer blocks take the shared job, set, job constant and micro-instruction structs whole and use a part of each.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'cfg*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'job*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_*.sv" -match "*'jc'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_issue.sv" -match "*'const_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/cel_seq_issue.sv" -match "*'word_i'*"
 // Unit masks are defined for every unit, whether or not a program waits on it.
 lint_off -rule UNUSEDPARAM -file "*/rtl/cel_seq_pkg.sv"
