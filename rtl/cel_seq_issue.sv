@@ -85,7 +85,7 @@ module cel_seq_issue
   assign addr_low_d = LOW_W'(sig_addr_i[CURSOR_W-1:0]) + LOW_W'(cursor_i);
   assign lb_low_d = LOW_W'(sig_addr_i[CURSOR_W-1:0]) + LOW_W'(cursor_i) +
       LOW_W'(cfg_i.lambda_bytes);
-  assign tail_low_d = LOW_W'(cfg_i.sig_bytes[CURSOR_W-1:0]) - LOW_W'(cursor_i);
+  assign tail_low_d = LOW_W'(const_i.sig_bytes[CURSOR_W-1:0]) - LOW_W'(cursor_i);
 
   // carry into the high bits
   assign cursor_addr_d = {
@@ -97,7 +97,7 @@ module cel_seq_issue
     lb_low_q[CURSOR_W-1:0]
   };
   assign sig_tail_d = {
-    cfg_i.sig_bytes[LEN_W-1:CURSOR_W] - LEN_HIGH_W'(tail_low_q[LOW_W-1]), tail_low_q[CURSOR_W-1:0]
+    const_i.sig_bytes[LEN_W-1:CURSOR_W] - LEN_HIGH_W'(tail_low_q[LOW_W-1]), tail_low_q[CURSOR_W-1:0]
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

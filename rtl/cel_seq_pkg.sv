@@ -186,6 +186,7 @@ package cel_seq_pkg;
     logic [ROUND_W-1:0]    round_before_last;  // t - 2
     logic [AXI_ADDR_W-1:0] sig_body_addr;
     logic [LEN_W-1:0]      sig_body_len;
+    logic [LEN_W-1:0]      sig_bytes;
   } job_const_t;
 
   localparam int unsigned CURSOR_W = 20;  // byte offset into the signature
