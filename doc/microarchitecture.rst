@@ -74,16 +74,24 @@ must reach zero. A word whose ``prev`` bit is set issues its command for round
 one starts.
 
 The program counter is three base-15 digits, each held as a ``D3_CODE`` word,
-so the ROM has room for 3,375 words (about 320 are used). The ROM is read from
-a linear copy of the address kept beside the digits. Branch targets and
-program entry points are given in both forms, so the digit decode is off the
-fetch path and off the path into the linear address. A digit with an illegal
-code is an illegal state at once. The linear copy has a parity bit, taken
-before the next-address select and checked in the fetch cycle, so a flipped
-micro-address bit stops the job before the word it selects can issue a
-command or end the program. A mismatch of the two copies is an illegal state
-too. That compare is registered, so it is flagged a cycle later, and it
-catches a wrong address that still has the right parity.
+so the ROM has room for 3,375 words (about 320 are used). A linear copy of the
+address is kept beside the digits, and branch targets and program entry
+points are given in both forms, so the digit decode is off the fetch path.
+The current word is held in a register. Two copies of the ROM read the next
+word and the branch target word from registers while the current word is
+decoded, and the decode only selects one of them, so the ROM is off the paths
+into the address and the word. A program load leaves one cycle without a
+word, in which the target copy reads the entry point, so every program (a
+job, a clean-up or a scrub) starts one cycle after its load. The load parks a
+trap word in the register, so a flipped fetch flag cannot run the word of the
+previous program.
+
+A digit with an illegal code is an illegal state at once. The linear address
+and the word carry a parity bit each, taken before the select and checked
+every cycle, so a flipped bit stops the job before the word fetched with it
+runs. A mismatch of the two address copies is an illegal state too. That
+compare is registered, but the word fetched from the compared address runs a
+cycle later, so the compare still comes first.
 
 Three more registers keep wide adders off the fetch and command paths. The
 cursor's next values (plus 3 LB, plus the response size) are added a cycle

@@ -193,29 +193,26 @@ module cel_seq
   // ---------------------------------------------------------------------------
   // MICROCODE FETCH
   // ---------------------------------------------------------------------------
-  logic   [UADDR_W-1:0] uaddr;
-  uword_t               word;
-  logic                 advance;
-  logic                 taken;
+  uword_t word;
+  logic   fetch;
+  logic   stepping;  // a program runs and its word is in the register
+  logic   advance;
+  logic   taken;
 
   cel_seq_pc u_pc (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .advance_i    (advance),
       .taken_i      (taken),
-      .target_i     (word.target),
-      .target_addr_i(word.target_addr),
       .load_i       (pc_load),
       .load_digits_i(pc_load_digits),
       .load_addr_i  (pc_load_addr),
-      .uaddr_o      (uaddr),
+      .word_o       (word),
+      .fetch_o      (fetch),
       .illegal_o    (pc_illegal)
   );
 
-  cel_seq_rom u_rom (
-      .addr_i(uaddr),
-      .word_o(word)
-  );
+  assign stepping = executing && !fetch;
 
   // ---------------------------------------------------------------------------
   // SCOREBOARD AND COMMAND ISSUE
@@ -385,8 +382,8 @@ module cel_seq
   logic run_parity_error;
   logic count_parity_error;
 
-  assign exec_illegal = pc_illegal || loop_illegal || (word.kind == UOP_TRAP) ||
-      (word.in_loop != (loop_q != LOOP_OFF));
+  assign exec_illegal = pc_illegal || loop_illegal ||
+      (!fetch && ((word.kind == UOP_TRAP) || (word.in_loop != (loop_q != LOOP_OFF))));
   assign run_parity_error = ((^round_q) != round_parity_q) || cursor_parity_error ||
       const_parity_error;
   // the only program end with FAULT inside a running job
@@ -441,7 +438,7 @@ module cel_seq
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .restart_i     (restart),
-      .step_i        (executing && (word.kind == UOP_CURSOR)),
+      .step_i        (stepping && (word.kind == UOP_CURSOR)),
       .len_i         (word.len0),
       .restart_at_i  (word.restart),
       .job_const_i   (const_q),
@@ -461,7 +458,7 @@ module cel_seq
   logic issue_word;
 
   cel_seq_exec u_exec (
-      .executing_i        (executing),
+      .executing_i        (stepping),
       .kind_i             (word.kind),
       .unit_i             (word.unit),
       .side_i             (word.side),
@@ -499,7 +496,7 @@ module cel_seq
       .check_status_i  (check_status_q),
       .entry_digits_i  (entry_digits),
       .entry_addr_i    (entry_addr),
-      .end_i           (executing && advance && (word.kind == UOP_END)),
+      .end_i           (stepping && advance && (word.kind == UOP_END)),
       .end_status_i    (word.status),
       .any_fault_i     (any_fault),
       .own_fault_i     (own_fault),

@@ -1,19 +1,18 @@
-// Microcode program counter as coded base-15 digits beside a linear fetch address.
+// Microcode program counter as coded base-15 digits, with the fetched word registered beside it.
 module cel_seq_pc
   import cel_pkg::*;
   import cel_seq_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     advance_i,
-    input  logic                     taken_i,
-    input  pc_digits_t               target_i,
-    input  logic       [UADDR_W-1:0] target_addr_i,
-    input  logic                     load_i,         // wins over advance_i
-    input  pc_digits_t               load_digits_i,
-    input  logic       [UADDR_W-1:0] load_addr_i,    // the same address, linear
-    output logic       [UADDR_W-1:0] uaddr_o,
-    output logic                     illegal_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic advance_i,
+    input logic taken_i,
+    input logic load_i,  // wins over advance_i
+    input pc_digits_t load_digits_i,
+    input logic [UADDR_W-1:0] load_addr_i,  // the same address, linear
+    output uword_t word_o,
+    output logic fetch_o,  // no word this cycle, the ROM is read after a load
+    output logic illegal_o
 );
   `include "cel_assert.svh"
 
@@ -27,6 +26,22 @@ module cel_seq_pc
   logic [PC_LEVELS-1:0] digit_illegal;
   logic [PC_LEVELS-1:0][PC_DIGIT_W-1:0] digit;
   pc_digits_t next_digits;
+  uword_t word_q;
+  uword_t word_d;
+  logic word_parity_q;
+  logic word_parity_d;
+  logic fetch_q;
+  logic [UADDR_W-1:0] target_addr;
+  uword_t next_word;
+  uword_t target_word;
+
+  // unused-address word, parked in the register by a load and at reset
+  function automatic uword_t trap_word();
+    uword_t w;
+    w = '0;
+    w.kind = UOP_TRAP;
+    return w;
+  endfunction
 
   // DIGIT DECODE
   function automatic logic [PC_DIGIT_W-1:0] digit_value(input logic [D3_W-1:0] code);
@@ -60,11 +75,35 @@ module cel_seq_pc
     assign digit[l] = digit_value(pc_q[l]);
   end
 
-  // The ROM is fetched from the linear copy, so the digit decode stays off the
-  // fetch path. The linear copy carries a parity checked in the fetch cycle,
-  // so a flipped address bit stops the micro-instruction it selects. The two
-  // copies are also compared in full, registered, because the decode and
-  // compare would otherwise end on the next address through the fault stop.
+  // ---------------------------------------------------------------------------
+  // FETCH
+  // ---------------------------------------------------------------------------
+  // The word is registered. Two ROM copies read the next word and the branch
+  // target from registers while the current word is decoded, so the ROM is
+  // off the path into the address and the word. A load leaves one cycle
+  // without a word, in which the target copy reads the new address. The load
+  // parks a trap word in the register, so a flipped fetch flag cannot run the
+  // word of the previous program.
+  assign target_addr = fetch_q ? uaddr_q : word_q.target_addr;
+  assign uaddr_next  = uaddr_q + 1'b1;
+
+  cel_seq_rom u_rom_next (
+      .addr_i(uaddr_next),
+      .word_o(next_word)
+  );
+
+  cel_seq_rom u_rom_target (
+      .addr_i(target_addr),
+      .word_o(target_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  // The linear address and the word carry a parity each, checked in every
+  // cycle, so a flipped bit stops the job before the word runs. The two
+  // address copies are also compared in full. That compare is registered, and
+  // it still comes before the word fetched from the compared address runs.
   logic mismatch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,8 +112,10 @@ module cel_seq_pc
     else mismatch_q <= (linear({digit[2], digit[1], digit[0]}) != uaddr_q);
   end
 
-  assign uaddr_o   = uaddr_q;
-  assign illegal_o = (|digit_illegal) || ((^uaddr_q) != uaddr_parity_q) || mismatch_q;
+  assign illegal_o = (|digit_illegal) || ((^uaddr_q) != uaddr_parity_q) || mismatch_q ||
+      (!fetch_q && ((^word_q) != word_parity_q));
+  assign word_o = word_q;
+  assign fetch_o = fetch_q;
 
   // NEXT ADDRESS
   always_comb begin
@@ -91,22 +132,29 @@ module cel_seq_pc
   end
 
   // The entry address comes in linear beside its digits, and each parity is
-  // taken before the select, to keep the digit decode and the parity tree off
-  // the path into uaddr_q.
-  assign uaddr_next = uaddr_q + 1'b1;
-
+  // taken before the select, to keep the digit decode and the parity trees off
+  // the paths into uaddr_q and word_q.
   always_comb begin
     pc_d = pc_q;
     uaddr_d = uaddr_q;
     uaddr_parity_d = uaddr_parity_q;
+    word_d = word_q;
+    word_parity_d = word_parity_q;
     if (load_i) begin
       pc_d = pc_code(load_digits_i);
       uaddr_d = load_addr_i;
       uaddr_parity_d = ^load_addr_i;
+      word_d = trap_word();
+      word_parity_d = ^trap_word();
+    end else if (fetch_q) begin
+      word_d = target_word;
+      word_parity_d = ^target_word;
     end else if (advance_i) begin
-      pc_d = taken_i ? pc_code(target_i) : pc_code(next_digits);
-      uaddr_d = taken_i ? target_addr_i : uaddr_next;
-      uaddr_parity_d = taken_i ? (^target_addr_i) : (^uaddr_next);
+      pc_d = taken_i ? pc_code(word_q.target) : pc_code(next_digits);
+      uaddr_d = taken_i ? word_q.target_addr : uaddr_next;
+      uaddr_parity_d = taken_i ? (^word_q.target_addr) : (^uaddr_next);
+      word_d = taken_i ? target_word : next_word;
+      word_parity_d = taken_i ? (^target_word) : (^next_word);
     end
   end
 
@@ -115,14 +163,21 @@ module cel_seq_pc
       pc_q <= pc_code(pc_digits(ENTRY_CLEAN));
       uaddr_q <= UADDR_W'(ENTRY_CLEAN);
       uaddr_parity_q <= ^(UADDR_W'(ENTRY_CLEAN));
+      word_q <= trap_word();
+      word_parity_q <= ^trap_word();
+      fetch_q <= 1'b1;
     end else begin
       pc_q <= pc_d;
       uaddr_q <= uaddr_d;
       uaddr_parity_q <= uaddr_parity_d;
+      word_q <= word_d;
+      word_parity_q <= word_parity_d;
+      fetch_q <= load_i;
     end
   end
 
   `CEL_ASSERT(PcLoadKnown, load_i |-> !$isunknown(load_digits_i))
   `CEL_ASSERT(PcLoadAgrees, load_i |-> (load_addr_i == linear(load_digits_i)))
+  `CEL_ASSERT(PcNoAdvanceInFetch, fetch_q |-> !advance_i)
   `CEL_ASSERT_KNOWN(PcKnown, pc_q)
 endmodule
