@@ -15,7 +15,11 @@ module cel_seq_cmd_reg #(
 );
   `include "cel_assert.svh"
 
+  // Synthesis would join equal or complementary registers, which removes the
+  // check they exist for, so the copies are kept.
+  (* keep *)
   logic             valid_q;
+  (* keep *)
   logic             valid_n_q;  // complement of valid_q
   logic [WIDTH-1:0] data_q;
   logic             parity_q;

@@ -29,7 +29,10 @@ module cel_seq_cursor
   logic [         1:0] cursor_moved_q;  // the issue stage sees an old cursor
   logic [         1:0] cursor_moved_d;
   logic                cursor_moved_parity_q;
+  // copies kept apart in synthesis
+  (* keep *)
   logic [         1:0] tail_empty_q;  // cursor at sig_bytes, with a complement copy
+  (* keep *)
   logic [         2:0] written_q;  // a signature write was issued, three copies
   logic                written;
 

@@ -20,9 +20,14 @@ module cel_seq_job
 
   `include "cel_assert.svh"
 
+  // copies kept apart in synthesis
+  (* keep *)
   job_t job_q;
+  (* keep *)
   job_t job_copy_q;  // second copy, used when job_q fails its parity
+  (* keep *)
   logic job_parity_q;
+  (* keep *)
   logic job_copy_parity_q;
   logic job_copy_parity_error;
   logic job_parity_error;

@@ -26,6 +26,8 @@ module cel_seq_presign
     logic [GEN_W-1:0]  gen;
   } binding_t;
 
+  // copies kept apart in synthesis
+  (* keep *)
   logic     [2:0] valid_q;  // three copies
   logic           valid;
   binding_t       binding_q;

@@ -23,7 +23,10 @@ module cel_seq_result
 );
   `include "cel_assert.svh"
 
+  // copies kept apart in synthesis
+  (* keep *)
   logic [2:0] result_q;  // tag hit, equal, invalid
+  (* keep *)
   logic [2:0] result_n_q;  // complement copy
   logic [2:0] result_d;
   logic       arm_mat;

@@ -54,9 +54,12 @@ module cel_seq_state
   logic                   abort_error;
   logic                   cleaned_q;
   logic                   cleaned_d;
+  // copies kept apart in synthesis
+  (* keep *)
   logic        [     2:0] held_q;  // a job is owed a result, three copies
   logic                   held_d;
   logic                   held;
+  (* keep *)
   logic        [     2:0] scrub_q;  // a scrub is due, three copies
   logic                   scrub;
   logic                   in_start;
