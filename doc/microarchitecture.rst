@@ -121,12 +121,19 @@ where an error ends the job with FAULT before the checks are taken. The abort
 count is checked in the abort cycles, and an error sets FAULT and starts the
 four abort cycles again, so an upset never shortens the abort. The watchdog
 count is checked while a program runs, and the moved flags with the cursor
-during the job's program. The query results (tag hit, equal, invalid) are kept with a
-complement copy. The job descriptor is held twice, each copy with its own
-parity. A parity error of either ends the job with FAULT, and the clean-up
-then takes slot, set and buffer from the copy that passes its check. With
-both copies bad it clears only the working memories. The round counter and
-the cursor restart for the clean-up, so an upset in them cannot stop it.
+during the job's program.
+
+The query results (tag hit, equal, invalid) are kept with a complement copy.
+The job descriptor is held twice, each copy with its own parity. A parity
+error of either ends the job with FAULT, and the clean-up then takes slot,
+set and buffer from the copy that passes its check. With both copies bad it
+clears only the working memories. The round counter and the cursor restart
+for the clean-up, so an upset in them cannot stop it.
+
+Synthesis joins registers that always hold equal or complementary values,
+which would take the second copy and its check out of the netlist. The job
+copies, the triple flags, the complement pairs and the command valid pairs
+are therefore marked to be kept.
 
 A fault ends the job with FAULT from the cycle in which cel_seq takes it.
 The fault alarm is registered, so a fault raised in that cycle reaches
