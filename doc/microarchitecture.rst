@@ -74,12 +74,24 @@ must reach zero. A word whose ``prev`` bit is set issues its command for round
 one starts.
 
 The program counter is three base-15 digits, each held as a ``D3_CODE`` word,
-so the ROM has room for 3,375 words (about 320 are used). The ROM is read from
-a linear copy of the address kept beside the digits, and branch targets are
-stored in both forms, so the digit decode is off the fetch path. A digit with
-an illegal code is an illegal state at once. A mismatch of the two copies is
-one too, registered and so flagged a cycle later, which lets one wrong word
-run before the abort.
+so the ROM has room for 3,375 words (about 320 are used). A linear copy of the
+address is kept beside the digits, and branch targets and program entry
+points are given in both forms, so the digit decode is off the fetch path.
+The current word is held in a register. Two copies of the ROM read the next
+word and the branch target word from registers while the current word is
+decoded, and the decode only selects one of them, so the ROM is off the paths
+into the address and the word. A program load leaves one cycle without a
+word, in which the target copy reads the entry point, so every program (a
+job, a clean-up or a scrub) starts one cycle after its load. The load parks a
+trap word in the register, so a flipped fetch flag cannot run the word of the
+previous program.
+
+A digit with an illegal code is an illegal state at once. The linear address
+and the word carry a parity bit each, taken before the select and checked
+every cycle, so a flipped bit stops the job before the word fetched with it
+runs. A mismatch of the two address copies is an illegal state too. That
+compare is registered, but the word fetched from the compared address runs a
+cycle later, so the compare still comes first.
 
 Three more registers keep wide adders off the fetch and command paths. The
 cursor's next values (plus 3 LB, plus the response size) are added a cycle
@@ -95,15 +107,41 @@ write cursor, the scoreboard counts, the command holding registers, the job
 descriptor and its derived constants, and the presign binding carry parity
 checked on use. The parity of a scoreboard count is carried from its old value
 rather than recomputed, and it is checked in every cycle of a job from its
-start. The parity of a command holding register covers its valid bit and is
-checked every cycle, held or not. The registers are cleared, and their parity
-recomputed, in an abort and while the sequencer is idle, so an upset between
-jobs is reported as a fault outside a job and does not end the next one. The query results (tag hit, equal, invalid) are kept with a
-complement copy. The job descriptor is held twice, each copy with its own
-parity. A parity error of either ends the job with FAULT, and the clean-up
-then takes slot, set and buffer from the copy that passes its check. With
-both copies bad it clears only the working memories. The round counter and
-the cursor restart for the clean-up, so an upset in them cannot stop it.
+start. The parity of a command holding register is checked every cycle, held or
+not. Its valid bit is held as a complementary pair, and the unit sees the
+command only while the two agree, so a flipped bit can withhold a command but
+never offer one. A pair that disagrees counts as a parity error. The
+registers are cleared, and their parity recomputed, in an abort and while the
+sequencer is idle, so an upset between jobs is reported as a fault outside a
+job and does not end the next one.
+
+The start and abort counts, the watchdog count and the cursor-moved flags
+carry a parity bit as well. The start count is checked in the start cycles,
+where an error ends the job with FAULT before the checks are taken. The abort
+count is checked in the abort cycles, and an error sets FAULT and starts the
+four abort cycles again, so an upset never shortens the abort. The watchdog
+count is checked while a program runs, and the moved flags with the cursor
+during the job's program.
+
+The query results (tag hit, equal, invalid) are kept with a complement copy.
+The job descriptor is held twice, each copy with its own parity. A parity
+error of either ends the job with FAULT, and the clean-up then takes slot,
+set and buffer from the copy that passes its check. With both copies bad it
+clears only the working memories. The round counter and the cursor restart
+for the clean-up, so an upset in them cannot stop it.
+
+Synthesis joins registers that always hold equal or complementary values,
+which would take the second copy and its check out of the netlist. The job
+copies, the triple flags, the complement pairs and the command valid pairs
+are therefore marked to be kept.
+
+A fault ends the job with FAULT from the cycle in which cel_seq takes it.
+The fault alarm is registered, so a fault raised in that cycle reaches
+cel_csr in the first start cycle, when the job already shows as running. The
+sequencer stops the job on that report as well, and cel_csr does not treat
+it as a fault outside a job. A fault raised before that cycle is one outside
+a job, and its zeroize of every slot can fall into the start checks of the
+job that follows. That job then finds its slot empty.
 
 Every wait, and every command that its unit does not take, has a watchdog of
 65,536 cycles. The count pauses only while the DMA waits on the bus

@@ -111,6 +111,7 @@ module cel_seq
   logic                       round_parity_q;
   logic                       pc_load;
   pc_digits_t                 pc_load_digits;
+  logic        [ UADDR_W-1:0] pc_load_addr;
   logic        [CURSOR_W-1:0] cursor;
   logic        [         1:0] cursor_moved;
   logic                       tail_empty;
@@ -192,28 +193,26 @@ module cel_seq
   // ---------------------------------------------------------------------------
   // MICROCODE FETCH
   // ---------------------------------------------------------------------------
-  logic   [UADDR_W-1:0] uaddr;
-  uword_t               word;
-  logic                 advance;
-  logic                 taken;
+  uword_t word;
+  logic   fetch;
+  logic   stepping;  // a program runs and its word is in the register
+  logic   advance;
+  logic   taken;
 
   cel_seq_pc u_pc (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .advance_i    (advance),
       .taken_i      (taken),
-      .target_i     (word.target),
-      .target_addr_i(word.target_addr),
       .load_i       (pc_load),
       .load_digits_i(pc_load_digits),
-      .uaddr_o      (uaddr),
+      .load_addr_i  (pc_load_addr),
+      .word_o       (word),
+      .fetch_o      (fetch),
       .illegal_o    (pc_illegal)
   );
 
-  cel_seq_rom u_rom (
-      .addr_i(uaddr),
-      .word_o(word)
-  );
+  assign stepping = executing && !fetch;
 
   // ---------------------------------------------------------------------------
   // SCOREBOARD AND COMMAND ISSUE
@@ -301,6 +300,7 @@ module cel_seq
   job_status_e check_status_q;
   logic        check_parity_error;
   pc_digits_t  entry_digits;
+  logic [UADDR_W-1:0] entry_addr;
   logic        presign_parity_error;
   logic        presign_park;
 
@@ -324,6 +324,7 @@ module cel_seq
       .status_o              (check_status_q),
       .parity_error_o        (check_parity_error),
       .entry_o               (entry_digits),
+      .entry_addr_o          (entry_addr),
       .scrub_set_o           (scrub_set),
       .presign_parity_error_o(presign_parity_error),
       .presign_valid_o       (presign_valid_o),
@@ -379,9 +380,10 @@ module cel_seq
 
   logic exec_illegal;
   logic run_parity_error;
+  logic count_parity_error;
 
-  assign exec_illegal = pc_illegal || loop_illegal || (word.kind == UOP_TRAP) ||
-      (word.in_loop != (loop_q != LOOP_OFF));
+  assign exec_illegal = pc_illegal || loop_illegal ||
+      (!fetch && ((word.kind == UOP_TRAP) || (word.in_loop != (loop_q != LOOP_OFF))));
   assign run_parity_error = ((^round_q) != round_parity_q) || cursor_parity_error ||
       const_parity_error;
   // the only program end with FAULT inside a running job
@@ -404,6 +406,7 @@ module cel_seq
       .run_parity_error_i    (run_parity_error),
       .check_parity_error_i  (check_parity_error),
       .job_parity_error_i    (job_parity_error),
+      .count_parity_error_i  (count_parity_error),
       .progress_i            (advance || (state_d != state_q)),
       .dma_bus_wait_i        (dma_bus_wait_i),
       .rng_wait_i            (rng_wait_i),
@@ -435,7 +438,7 @@ module cel_seq
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .restart_i     (restart),
-      .step_i        (executing && (word.kind == UOP_CURSOR)),
+      .step_i        (stepping && (word.kind == UOP_CURSOR)),
       .len_i         (word.len0),
       .restart_at_i  (word.restart),
       .job_const_i   (const_q),
@@ -455,7 +458,7 @@ module cel_seq
   logic issue_word;
 
   cel_seq_exec u_exec (
-      .executing_i        (executing),
+      .executing_i        (stepping),
       .kind_i             (word.kind),
       .unit_i             (word.unit),
       .side_i             (word.side),
@@ -492,7 +495,8 @@ module cel_seq
       .slot_secret_i   (op_keygen || op_sign || op_presign),
       .check_status_i  (check_status_q),
       .entry_digits_i  (entry_digits),
-      .end_i           (executing && advance && (word.kind == UOP_END)),
+      .entry_addr_i    (entry_addr),
+      .end_i           (stepping && advance && (word.kind == UOP_END)),
       .end_status_i    (word.status),
       .any_fault_i     (any_fault),
       .own_fault_i     (own_fault),
@@ -508,7 +512,9 @@ module cel_seq
       .start_last_o    (start_last),
       .pc_load_o       (pc_load),
       .pc_load_digits_o(pc_load_digits),
-      .kill_o          (kill)
+      .pc_load_addr_o  (pc_load_addr),
+      .kill_o          (kill),
+      .count_error_o   (count_parity_error)
   );
 
   // Also held clear while idle, so an upset between jobs is reported as a fault
