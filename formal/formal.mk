@@ -2,7 +2,8 @@ FORMAL_DIR   := $(CEL_ROOT)/formal
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 SBY          ?= sby
 YOSYS        ?= yosys
-FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys
+SECDED_RUNS  := full_10 full_20 full_40 full_57 full_64 full_65 clean_160 zero_160 clean_269 zero_269
+FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys $(addprefix secded_,$(SECDED_RUNS)) d3
 
 # the keys miter reads the same sources as its proof; the proof takes the
 # generated state lemma from the build folder named in CEL_KEYS_STATE
@@ -39,3 +40,11 @@ formal-keys:
 	python3 $(FORMAL_DIR)/keys_state.py $(FORMAL_BUILD)/keys_netlist.json $(FORMAL_BUILD)/cel_keys_state.svh
 	cd $(FORMAL_DIR) && CEL_KEYS_STATE=$(FORMAL_BUILD)/cel_keys_state.svh \
 	  $(SBY) -f -d $(FORMAL_BUILD)/keys cel_keys.sby > $(FORMAL_BUILD)/keys.log
+
+$(addprefix formal-secded_,$(SECDED_RUNS)): formal-secded_%:
+	@mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/secded_$* cel_secded.sby $* > $(FORMAL_BUILD)/secded_$*.log
+
+formal-d3:
+	@mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/d3 cel_d3.sby > $(FORMAL_BUILD)/d3.log
