@@ -5,8 +5,7 @@ full_40 full
 full_57 full pdr
 full_64 full pdr
 full_65 full pdr
-clean_160 split
-zero_160 split
+full_160 full pdr
 clean_269 split
 zero_269 split
 
@@ -25,8 +24,7 @@ full_40: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_secded_pkg.sv cel_secded_
 full_57: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_secded_formal.sv --top cel_secded_formal -G DATA_W=57 -G SPLIT=0
 full_64: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_secded_formal.sv --top cel_secded_formal -G DATA_W=64 -G SPLIT=0
 full_65: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_secded_formal.sv --top cel_secded_formal -G DATA_W=65 -G SPLIT=0
-clean_160: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_secded_formal.sv --top cel_secded_formal -G DATA_W=160 -G SPLIT=1
-zero_160: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_secded_formal.sv --top cel_secded_formal -G DATA_W=160 -G SPLIT=2
+full_160: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_secded_formal.sv --top cel_secded_formal -G DATA_W=160 -G SPLIT=0
 clean_269: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_secded_formal.sv --top cel_secded_formal -G DATA_W=269 -G SPLIT=1
 zero_269: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_secded_formal.sv --top cel_secded_formal -G DATA_W=269 -G SPLIT=2
 prep -top cel_secded_formal

@@ -2,8 +2,10 @@ FORMAL_DIR   := $(CEL_ROOT)/formal
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 SBY          ?= sby
 YOSYS        ?= yosys
-SECDED_RUNS  := full_10 full_20 full_40 full_57 full_64 full_65 clean_160 zero_160 clean_269 zero_269
-FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys $(addprefix secded_,$(SECDED_RUNS)) d3
+SECDED_RUNS  := full_10 full_20 full_40 full_57 full_64 full_65 full_160 clean_269 zero_269
+DMA_RUNS     := read write client cover
+FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys $(addprefix secded_,$(SECDED_RUNS)) d3 \
+                $(addprefix dma_,$(DMA_RUNS))
 
 # the keys miter reads the same sources as its proof; the proof takes the
 # generated state lemma from the build folder named in CEL_KEYS_STATE
@@ -48,3 +50,7 @@ $(addprefix formal-secded_,$(SECDED_RUNS)): formal-secded_%:
 formal-d3:
 	@mkdir -p $(FORMAL_BUILD)
 	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/d3 cel_d3.sby > $(FORMAL_BUILD)/d3.log
+
+$(addprefix formal-dma_,$(DMA_RUNS)): formal-dma_%:
+	@mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/dma_$* cel_dma.sby $* > $(FORMAL_BUILD)/dma_$*.log
