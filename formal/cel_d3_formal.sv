@@ -21,26 +21,27 @@ module cel_d3_formal
   `include "cel_assert.svh"
 
   // LEGAL WORDS
-  // Job and loop states are walked through their enums, so a state added
-  // without a row here fails the count checks below. The PC digits take
+  // The job and loop states are listed by name, and the count checks below
+  // fail once an enum holds a state that is not listed. The PC digits take
   // D3_CODE[1] to D3_CODE[PC_DIGITS].
   typedef logic [CODES-1:0][D3_W-1:0] code_list_t;
 
+  localparam job_state_e JOB_LIST[JOB_CODES] = '{
+      JOB_IDLE,
+      JOB_START,
+      JOB_RUN,
+      JOB_ABORT,
+      JOB_CLEAN,
+      JOB_RESULT,
+      JOB_SCRUB
+  };
+  localparam loop_state_e LOOP_LIST[LOOP_CODES] = '{LOOP_OFF, LOOP_FIRST, LOOP_MID, LOOP_LAST};
+
   function automatic code_list_t design_codes();
-    code_list_t  list;
-    job_state_e  job;
-    loop_state_e loop;
+    code_list_t list;
     list = '0;
-    job  = job.first();
-    for (int unsigned i = 0; i < JOB_CODES; i++) begin
-      list[i] = job;
-      job = job.next();
-    end
-    loop = loop.first();
-    for (int unsigned i = 0; i < LOOP_CODES; i++) begin
-      list[JOB_CODES+i] = loop;
-      loop = loop.next();
-    end
+    for (int unsigned i = 0; i < JOB_CODES; i++) list[i] = JOB_LIST[i];
+    for (int unsigned i = 0; i < LOOP_CODES; i++) list[JOB_CODES+i] = LOOP_LIST[i];
     for (int unsigned i = 0; i < PC_DIGITS; i++) list[JOB_CODES+LOOP_CODES+i] = D3_CODE[i+1];
     return list;
   endfunction

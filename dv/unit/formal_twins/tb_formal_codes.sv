@@ -46,8 +46,11 @@ module tb_formal_secded_width #(
   // STIMULUS
   // Data is drawn 32 bits at a time, and the two positions are mostly
   // distinct so that every weight is frequent.
+  logic [DATA_W+31:0] draws;
+
   always @(negedge clk_i) begin
-    for (int unsigned i = 0; i < DATA_W; i += 32) data[i+:32] = $urandom;
+    for (int unsigned i = 0; i < DATA_W; i += 32) draws[i+:32] = $urandom;
+    data   = draws[DATA_W-1:0];
     flip_a = below(4) != 0;
     flip_b = below(2) != 0;
     pos_a  = POS_W'(below(CODE_W));
