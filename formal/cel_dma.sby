@@ -1,4 +1,5 @@
 [tasks]
+reads check
 read check
 write check
 client check
@@ -6,6 +7,7 @@ cover
 
 [options]
 check: mode bmc
+reads: depth 18
 read: depth 14
 write: depth 15
 client: depth 24
@@ -17,6 +19,7 @@ check: abc bmc3
 cover: smtbmc yices
 
 [script]
+reads: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_pkg.sv cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_fifo.sv cel_ram_2p_formal.sv cel_dma_rd_buf.sv cel_dma_rd_client.sv cel_dma_rd_track.sv cel_dma_wr_client.sv cel_dma_wr_track.sv cel_dma.sv cel_dma_formal.sv --top cel_dma_formal -DDMA_CHECK_READS
 read: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_pkg.sv cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_fifo.sv cel_ram_2p_formal.sv cel_dma_rd_buf.sv cel_dma_rd_client.sv cel_dma_rd_track.sv cel_dma_wr_client.sv cel_dma_wr_track.sv cel_dma.sv cel_dma_formal.sv --top cel_dma_formal -DDMA_CHECK_READ
 write: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_pkg.sv cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_fifo.sv cel_ram_2p_formal.sv cel_dma_rd_buf.sv cel_dma_rd_client.sv cel_dma_rd_track.sv cel_dma_wr_client.sv cel_dma_wr_track.sv cel_dma.sv cel_dma_formal.sv --top cel_dma_formal -DDMA_CHECK_WRITE
 client: read_slang -DSYNTHESIS -DFORMAL +incdir+. cel_pkg.sv cel_secded_pkg.sv cel_secded_enc.sv cel_secded_dec.sv cel_fifo.sv cel_ram_2p_formal.sv cel_dma_rd_buf.sv cel_dma_rd_client.sv cel_dma_rd_track.sv cel_dma_wr_client.sv cel_dma_wr_track.sv cel_dma.sv cel_dma_formal.sv --top cel_dma_formal -DDMA_CHECK_CLIENT

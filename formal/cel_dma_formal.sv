@@ -560,12 +560,15 @@ module cel_dma_formal
     else assume (rst_ni);
   end
 
-  // The read, write and client checks run as separate tasks, so that each
-  // proof keeps only the logic in the cone of its own checks.
+  // The outstanding count, the read, write and client checks run as separate
+  // tasks, so that each proof keeps only the logic in the cone of its own
+  // checks.
   always @(posedge clk_i) begin
     if (rst_ni) begin
-`ifdef DMA_CHECK_READ
+`ifdef DMA_CHECK_READS
       ReadsMax : assert (chk_reads_max);
+`endif
+`ifdef DMA_CHECK_READ
       ReadRouted : assert (chk_read_routed);
       ReadDropped : assert (chk_read_dropped);
       ReadOrder : assert (chk_read_order);

@@ -3,7 +3,7 @@ FORMAL_BUILD := $(abspath $(BUILD))/formal
 SBY          ?= sby
 YOSYS        ?= yosys
 SECDED_RUNS  := full_10 full_20 full_40 full_57 full_64 full_65 full_160 clean_269 zero_269
-DMA_RUNS     := read write client cover
+DMA_RUNS     := reads read write client cover
 FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys $(addprefix secded_,$(SECDED_RUNS)) d3 \
                 $(addprefix dma_,$(DMA_RUNS))
 
