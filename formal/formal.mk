@@ -15,7 +15,7 @@ KEYS_FORMAL_SRC := $(CEL_ROOT)/rtl/cel_pkg.sv $(CEL_ROOT)/rtl/prim/cel_secded_pk
   $(CEL_ROOT)/rtl/cel_keys_mem.sv $(CEL_ROOT)/rtl/cel_keys_gather.sv $(CEL_ROOT)/rtl/cel_keys.sv \
   $(FORMAL_DIR)/cel_keys_formal.sv
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
+.PHONY: formal mutant-proofs $(addprefix formal-,$(FORMAL_RUNS))
 
 # Every run goes ahead even when another fails, and the summary fails the
 # target unless each run reports PASS.
@@ -54,3 +54,8 @@ formal-d3:
 $(addprefix formal-dma_,$(DMA_RUNS)): formal-dma_%:
 	@mkdir -p $(FORMAL_BUILD)
 	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/dma_$* cel_dma.sby $* > $(FORMAL_BUILD)/dma_$*.log
+
+# equivalent mutants: every row of dv/mutants/proved.txt through eqy, also run by the mutants target
+mutant-proofs:
+	python3 $(CEL_ROOT)/dv/mutants/run.py --jobs $(JOBS) --work $(BUILD)/mutants --proofs-only \
+	  $(addprefix --unit ,$(MUTANT_UNITS))
