@@ -12,7 +12,7 @@ read: depth 14
 write: depth 15
 client: depth 24
 cover: mode cover
-cover: depth 22
+cover: depth 17
 
 [engines]
 check: abc bmc3

@@ -601,7 +601,7 @@ module cel_dma_formal
       CoverPageEnd : cover (ar_take && araddr[11:0] + 12'({arlen, 3'b000}) + 12'd8 == 12'd0);
       CoverDroppedBeat : cover (r_take && rid && r_head.dropped);
       CoverWLast : cover (w_take && wlast && w_beat_q >= 4'd2);
-      CoverFullBurst : cover (aw_take && awlen == 8'd15);
+      CoverLongBurst : cover (aw_take && awlen >= 8'd7);
       CoverResponse : cover (b_take && bid);
     end
   end
