@@ -3,51 +3,51 @@ module cel_dma_formal
   import cel_pkg::*;
 #(
     localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - 3,
-    localparam int unsigned BURST_W     = $clog2(AXI_MAX_BEATS + 1),
-    localparam int unsigned QUEUE       = 16,                         // bursts held by each model queue
-    localparam int unsigned QPTR_W      = $clog2(QUEUE),
-    localparam int unsigned COUNT_W     = $clog2(QUEUE + 1)
+    localparam int unsigned BURST_W = $clog2(AXI_MAX_BEATS + 1),
+    localparam int unsigned QUEUE = 16,  // bursts held by each model queue
+    localparam int unsigned QPTR_W = $clog2(QUEUE),
+    localparam int unsigned COUNT_W = $clog2(QUEUE + 1)
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  abort_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  abort_i,
     // read clients: command fields and readies
-    input  logic                  desc_cmd_valid_i,
-    input  logic [AXI_ADDR_W-1:0] desc_addr_i,
-    input  logic [           7:0] desc_len_i,
-    input  logic                  desc_ready_i,
-    input  logic                  rd_cmd_valid_i,
-    input  logic [AXI_ADDR_W-1:0] rd_addr_i,
-    input  logic [           7:0] rd_len_i,
-    input  logic                  rd_pack_i,
-    input  logic                  rd_shake_ready_i,
-    input  logic                  rd_pack_ready_i,
+    input logic                  desc_cmd_valid_i,
+    input logic [AXI_ADDR_W-1:0] desc_addr_i,
+    input logic [           7:0] desc_len_i,
+    input logic                  desc_ready_i,
+    input logic                  rd_cmd_valid_i,
+    input logic [AXI_ADDR_W-1:0] rd_addr_i,
+    input logic [           7:0] rd_len_i,
+    input logic                  rd_pack_i,
+    input logic                  rd_shake_ready_i,
+    input logic                  rd_pack_ready_i,
     // write clients: command fields and byte streams
-    input  logic                  cpl_cmd_valid_i,
-    input  logic [AXI_ADDR_W-1:0] cpl_addr_i,
-    input  logic [           7:0] cpl_len_i,
-    input  logic                  cpl_valid_i,
-    input  logic [          63:0] cpl_data_i,
-    input  logic [           2:0] cpl_bytes_i,
-    input  logic                  cpl_last_i,
-    input  logic                  wr_cmd_valid_i,
-    input  logic [AXI_ADDR_W-1:0] wr_addr_i,
-    input  logic [           7:0] wr_len_i,
-    input  logic                  wr_zero_i,
-    input  logic                  wr_valid_i,
-    input  logic [          63:0] wr_data_i,
-    input  logic [           2:0] wr_bytes_i,
-    input  logic                  wr_last_i,
+    input logic                  cpl_cmd_valid_i,
+    input logic [AXI_ADDR_W-1:0] cpl_addr_i,
+    input logic [           7:0] cpl_len_i,
+    input logic                  cpl_valid_i,
+    input logic [          63:0] cpl_data_i,
+    input logic [           2:0] cpl_bytes_i,
+    input logic                  cpl_last_i,
+    input logic                  wr_cmd_valid_i,
+    input logic [AXI_ADDR_W-1:0] wr_addr_i,
+    input logic [           7:0] wr_len_i,
+    input logic                  wr_zero_i,
+    input logic                  wr_valid_i,
+    input logic [          63:0] wr_data_i,
+    input logic [           2:0] wr_bytes_i,
+    input logic                  wr_last_i,
     // AXI subordinate choices
-    input  logic                  arready_i,
-    input  logic                  awready_i,
-    input  logic                  wready_i,
-    input  logic                  rvalid_i,
-    input  logic                  rid_i,
-    input  logic [           1:0] rresp_i,
-    input  logic                  bvalid_i,
-    input  logic                  bid_i,
-    input  logic [           1:0] bresp_i
+    input logic                  arready_i,
+    input logic                  awready_i,
+    input logic                  wready_i,
+    input logic                  rvalid_i,
+    input logic                  rid_i,
+    input logic [           1:0] rresp_i,
+    input logic                  bvalid_i,
+    input logic                  bid_i,
+    input logic [           1:0] bresp_i
 );
   `include "cel_assert.svh"
 
@@ -64,49 +64,61 @@ module cel_dma_formal
   bs_beat_t       wr_beat;
 
   assign desc_cmd = '{addr: desc_addr_i, len: LEN_W'(desc_len_i) + 1'b1, dst: RDST_SHAKE};
-  assign rd_cmd = '{addr: rd_addr_i, len: LEN_W'(rd_len_i) + 1'b1, dst: rd_pack_i ? RDST_PACK : RDST_SHAKE};
+  assign rd_cmd = '{
+          addr: rd_addr_i,
+          len: LEN_W'(rd_len_i) + 1'b1,
+          dst: rd_pack_i ? RDST_PACK : RDST_SHAKE
+      };
   assign cpl_cmd = '{addr: cpl_addr_i, len: LEN_W'(cpl_len_i) + 1'b1, zero: 1'b0};
   assign wr_cmd = '{addr: wr_addr_i, len: LEN_W'(wr_len_i) + 1'b1, zero: wr_zero_i};
-  assign cpl_beat = '{data: cpl_data_i, nbytes: cpl_last_i ? 4'(cpl_bytes_i) + 4'd1 : 4'd8, last: cpl_last_i};
-  assign wr_beat = '{data: wr_data_i, nbytes: wr_last_i ? 4'(wr_bytes_i) + 4'd1 : 4'd8, last: wr_last_i};
+  assign cpl_beat = '{
+          data: cpl_data_i,
+          nbytes: cpl_last_i ? 4'(cpl_bytes_i) + 4'd1 : 4'd8,
+          last: cpl_last_i
+      };
+  assign wr_beat = '{
+          data: wr_data_i,
+          nbytes: wr_last_i ? 4'(wr_bytes_i) + 4'd1 : 4'd8,
+          last: wr_last_i
+      };
 
   // ---------------------------------------------------------------------------
   // DESIGN UNDER PROOF
   // ---------------------------------------------------------------------------
-  logic                  desc_cmd_ready;
-  logic                  desc_valid;
-  bs_beat_t              desc_beat;
-  logic                  rd_cmd_ready;
-  logic                  rd_shake_valid;
-  bs_beat_t              rd_shake_beat;
-  logic                  rd_pack_valid;
-  bs_beat_t              rd_pack_beat;
-  logic                  cpl_cmd_ready;
-  logic                  cpl_ready;
-  logic                  wr_cmd_ready;
-  logic                  wr_ready;
-  logic [  AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [ AXI_LEN_W-1:0] awlen;
-  logic                  awvalid;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic                  wlast;
-  logic                  wvalid;
-  logic                  bready;
-  logic [  AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [ AXI_LEN_W-1:0] arlen;
-  logic                  arvalid;
-  logic                  rready;
-  logic                  rvalid;
-  logic                  rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [           1:0] rresp;
-  logic                  rlast;
-  logic                  bvalid;
-  logic                  bid;
-  logic [           1:0] bresp;
+  logic                      desc_cmd_ready;
+  logic                      desc_valid;
+  bs_beat_t                  desc_beat;
+  logic                      rd_cmd_ready;
+  logic                      rd_shake_valid;
+  bs_beat_t                  rd_shake_beat;
+  logic                      rd_pack_valid;
+  bs_beat_t                  rd_pack_beat;
+  logic                      cpl_cmd_ready;
+  logic                      cpl_ready;
+  logic                      wr_cmd_ready;
+  logic                      wr_ready;
+  logic     [  AXI_ID_W-1:0] awid;
+  logic     [AXI_ADDR_W-1:0] awaddr;
+  logic     [ AXI_LEN_W-1:0] awlen;
+  logic                      awvalid;
+  logic     [AXI_DATA_W-1:0] wdata;
+  logic     [AXI_STRB_W-1:0] wstrb;
+  logic                      wlast;
+  logic                      wvalid;
+  logic                      bready;
+  logic     [  AXI_ID_W-1:0] arid;
+  logic     [AXI_ADDR_W-1:0] araddr;
+  logic     [ AXI_LEN_W-1:0] arlen;
+  logic                      arvalid;
+  logic                      rready;
+  logic                      rvalid;
+  logic                      rid;
+  logic     [AXI_DATA_W-1:0] rdata;
+  logic     [           1:0] rresp;
+  logic                      rlast;
+  logic                      bvalid;
+  logic                      bid;
+  logic     [           1:0] bresp;
 
   cel_dma u_dma (
       .clk_i           (clk_i),
@@ -191,10 +203,10 @@ module cel_dma_formal
   logic b_take;
 
   assign ar_take = arvalid && arready_i;
-  assign r_take = rvalid && rready;
+  assign r_take  = rvalid && rready;
   assign aw_take = awvalid && awready_i;
-  assign w_take = wvalid && wready_i;
-  assign b_take = bvalid && bready;
+  assign w_take  = wvalid && wready_i;
+  assign b_take  = bvalid && bready;
 
   // ---------------------------------------------------------------------------
   // READ SUBORDINATE
@@ -219,18 +231,18 @@ module cel_dma_formal
     logic [3:0]       beat;
   } tag_t;
 
-  logic [1:0][SEQ_W-1:0] ar_seq_q;
+  logic      [        1:0][  SEQ_W-1:0] ar_seq_q;
 
-  ar_entry_t [1:0][QUEUE-1:0] ar_q;
-  logic      [1:0][COUNT_W-1:0] ar_count_q;
-  logic      [1:0][3:0]         r_beat_q;
-  logic                         ar_drop_pending_q;
-  logic                         r_hold_q;
-  logic                         r_id_q;
-  logic      [1:0]              r_resp_q;
-  logic      [COUNT_W-1:0]      reads_out_q;
-  ar_entry_t                    r_head;
-  logic                         r_end;
+  ar_entry_t [        1:0][  QUEUE-1:0] ar_q;
+  logic      [        1:0][COUNT_W-1:0] ar_count_q;
+  logic      [        1:0][        3:0] r_beat_q;
+  logic                                 ar_drop_pending_q;
+  logic                                 r_hold_q;
+  logic                                 r_id_q;
+  logic      [        1:0]              r_resp_q;
+  logic      [COUNT_W-1:0]              reads_out_q;
+  ar_entry_t                            r_head;
+  logic                                 r_end;
 
   assign rvalid = r_hold_q || (rvalid_i && (ar_count_q[rid_i] != '0));
   assign rid = r_hold_q ? r_id_q : rid_i;
@@ -303,19 +315,19 @@ module cel_dma_formal
     logic [3:0] len;
   } aw_entry_t;
 
-  aw_entry_t [QUEUE-1:0]     aw_q;
-  logic [COUNT_W-1:0]        aw_count_q;
-  logic signed [COUNT_W:0]   aw_ahead_q;  // AW handshakes minus closed W bursts
-  logic [1:0][COUNT_W-1:0]   owed_q;      // complete bursts without a response, per ID
-  logic                      aw_hold_q;
-  logic [3:0]                w_beat_q;
-  logic                      b_hold_q;
-  logic                      b_id_q;
-  logic [1:0]                b_resp_q;
-  logic                      aw_new;
-  logic                      w_close;
-  logic                      w_has_aw;
-  logic [3:0]                w_len;
+  aw_entry_t   [  QUEUE-1:0]              aw_q;
+  logic        [COUNT_W-1:0]              aw_count_q;
+  logic signed [  COUNT_W:0]              aw_ahead_q;  // AW handshakes minus closed W bursts
+  logic        [        1:0][COUNT_W-1:0] owed_q;  // complete bursts without a response, per ID
+  logic                                   aw_hold_q;
+  logic        [        3:0]              w_beat_q;
+  logic                                   b_hold_q;
+  logic                                   b_id_q;
+  logic        [        1:0]              b_resp_q;
+  logic                                   aw_new;
+  logic                                   w_close;
+  logic                                   w_has_aw;
+  logic        [        3:0]              w_len;
 
   assign aw_new = awvalid && !aw_hold_q;
   assign w_close = w_take && wlast;
@@ -338,14 +350,14 @@ module cel_dma_formal
       b_id_q     <= 1'b0;
       b_resp_q   <= '0;
     end else begin
-      logic [COUNT_W-1:0]      count;
-      logic [1:0][COUNT_W-1:0] owed;
+      logic [COUNT_W-1:0]              count;
+      logic [        1:0][COUNT_W-1:0] owed;
       count = aw_count_q;
       owed  = owed_q;
 
       // a burst is complete at the later of its AW handshake and its last W beat
       if (w_close && (aw_ahead_q > 0 || (aw_ahead_q == 0 && aw_take))) begin
-        owed[(aw_count_q != '0) ? aw_q[0].id : awid[0]] += 1'b1;
+        owed[(aw_count_q!='0)?aw_q[0].id : awid[0]] += 1'b1;
       end
       if (aw_take && aw_ahead_q < 0) owed[awid[0]] += 1'b1;
       if (b_take) owed[bid] -= 1'b1;
@@ -362,7 +374,7 @@ module cel_dma_formal
       aw_count_q <= count;
       owed_q     <= owed;
 
-      aw_hold_q <= awvalid && !awready_i;
+      aw_hold_q  <= awvalid && !awready_i;
       if (w_take) w_beat_q <= wlast ? 4'd0 : w_beat_q + 1'b1;
       b_hold_q <= bvalid && !bready;
       b_id_q   <= bid;
@@ -382,25 +394,27 @@ module cel_dma_formal
     logic [BURST_W-1:0] beats;
   } req_entry_t;
 
-  logic [1:0][SEQ_W-1:0]  req_seq_q;
-  logic                   grant_id_q;
-  logic [BEAT_ADDR_W-1:0] grant_addr_q;
-  logic [BURST_W-1:0]     grant_beats_q;
+  logic       [            1:0][     SEQ_W-1:0] req_seq_q;
+  logic                                         grant_id_q;
+  logic       [BEAT_ADDR_W-1:0]                 grant_addr_q;
+  logic       [    BURST_W-1:0]                 grant_beats_q;
 
-  req_entry_t [1:0][QUEUE-1:0] req_q;
-  logic       [1:0][COUNT_W-1:0] req_count_q;
-  logic       [1:0][3:0]         got_q;
-  logic       [1:0]              req_take;
-  logic       [1:0]              beat_valid;
-  logic       [AXI_DATA_W-1:0]   beat_data;
-  logic       [1:0][AXI_DATA_W-1:0] expect_data;
+  req_entry_t [            1:0][     QUEUE-1:0] req_q;
+  logic       [            1:0][   COUNT_W-1:0] req_count_q;
+  logic       [            1:0][           3:0] got_q;
+  logic       [            1:0]                 req_take;
+  logic       [            1:0]                 beat_valid;
+  logic       [ AXI_DATA_W-1:0]                 beat_data;
+  logic       [            1:0][AXI_DATA_W-1:0] expect_data;
 
-  assign req_take = u_dma.rd_req_valid & u_dma.rd_req_ready;
+  assign req_take   = u_dma.rd_req_valid & u_dma.rd_req_ready;
   assign beat_valid = u_dma.u_rd_track.beat_valid_o;
-  assign beat_data = u_dma.u_rd_track.beat_data_o;
+  assign beat_data  = u_dma.u_rd_track.beat_data_o;
 
   for (genvar c = 0; c < 2; c++) begin : g_expect
-    assign expect_data[c] = AXI_DATA_W'(tag_t'{id: 1'(c), seq: req_q[c][0].seq, beat: got_q[c]});
+    assign expect_data[c] = AXI_DATA_W'(tag_t
+'{id: 1'(c), seq: req_q[c][0].seq, beat: got_q[c]}
+        );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -422,7 +436,7 @@ module cel_dma_formal
         logic [COUNT_W-1:0] count;
         logic               pop;
         count = req_count_q[c];
-        pop = beat_valid[c] && (5'(got_q[c]) + 5'd1 == req_q[c][0].beats);
+        pop   = beat_valid[c] && (5'(got_q[c]) + 5'd1 == req_q[c][0].beats);
         if (beat_valid[c]) got_q[c] <= pop ? 4'd0 : got_q[c] + 1'b1;
         if (pop) begin
           for (int unsigned e = 0; e + 1 < QUEUE; e++) req_q[c][e] <= req_q[c][e+1];
@@ -448,20 +462,20 @@ module cel_dma_formal
   // Each check has a twin below: an immediate assertion for the proof and a
   // concurrent one for the simulator. The hold checks compare with the
   // previous cycle, kept in registers for the proof.
-  logic                  past_valid_q;
-  logic                  ar_wait_q;
-  logic                  aw_wait_q;
-  logic                  w_wait_q;
-  logic                  desc_wait_q;
-  logic                  shake_wait_q;
-  logic                  pack_wait_q;
-  logic                  abort_q;
-  logic [AXI_ID_W+AXI_ADDR_W+AXI_LEN_W-1:0] ar_payload_q;
-  logic [AXI_ID_W+AXI_ADDR_W+AXI_LEN_W-1:0] aw_payload_q;
-  logic [AXI_DATA_W+AXI_STRB_W:0]           w_payload_q;
-  bs_beat_t              desc_beat_q;
-  bs_beat_t              shake_beat_q;
-  bs_beat_t              pack_beat_q;
+  logic                                         past_valid_q;
+  logic                                         ar_wait_q;
+  logic                                         aw_wait_q;
+  logic                                         w_wait_q;
+  logic                                         desc_wait_q;
+  logic                                         shake_wait_q;
+  logic                                         pack_wait_q;
+  logic                                         abort_q;
+  logic     [AXI_ID_W+AXI_ADDR_W+AXI_LEN_W-1:0] ar_payload_q;
+  logic     [AXI_ID_W+AXI_ADDR_W+AXI_LEN_W-1:0] aw_payload_q;
+  logic     [          AXI_DATA_W+AXI_STRB_W:0] w_payload_q;
+  bs_beat_t                                     desc_beat_q;
+  bs_beat_t                                     shake_beat_q;
+  bs_beat_t                                     pack_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -539,10 +553,8 @@ module cel_dma_formal
   assign chk_shake_hold = !shake_wait_q || abort_i || abort_q ||
       (rd_shake_valid && rd_shake_beat == shake_beat_q);
   assign chk_pack_hold = !pack_wait_q || abort_i || abort_q || (rd_pack_valid && rd_pack_beat == pack_beat_q);
-  assign chk_ar_4k = !arvalid ||
-      ({1'b0, araddr[11:0]} + 13'({arlen, 3'b000}) + 13'd8 <= 13'd4096);
-  assign chk_aw_4k = !awvalid ||
-      ({1'b0, awaddr[11:0]} + 13'({awlen, 3'b000}) + 13'd8 <= 13'd4096);
+  assign chk_ar_4k = !arvalid || ({1'b0, araddr[11:0]} + 13'({arlen, 3'b000}) + 13'd8 <= 13'd4096);
+  assign chk_aw_4k = !awvalid || ({1'b0, awaddr[11:0]} + 13'({awlen, 3'b000}) + 13'd8 <= 13'd4096);
   assign chk_w_after_aw = !w_take || w_has_aw;
   assign chk_wlast = !w_take || !w_has_aw || (wlast == (w_beat_q == w_len));
   assign chk_read_room = (ar_count_q[0] < COUNT_W'(QUEUE)) && (ar_count_q[1] < COUNT_W'(QUEUE)) &&
@@ -556,8 +568,9 @@ module cel_dma_formal
 
   // reset in the first cycle only, since the subordinate model is not reset with the DMA
   always_comb begin
-    if (first_q) assume (!rst_ni);
-    else assume (rst_ni);
+    if (first_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
   end
 
   // The outstanding count, the read, write and client checks run as separate
@@ -608,21 +621,26 @@ module cel_dma_formal
 `else
   // concurrent twins for the simulator
   `CEL_ASSERT(ReadsMaxSva, reads_out_q <= COUNT_W'(AXI_MAX_READS))
-  `CEL_ASSERT(ReadRoutedSva, (r_take && !(rid && (r_head.dropped || abort_i))) |->
-                             (beat_valid == (rid ? 2'b10 : 2'b01)) && (beat_data == rdata))
-  `CEL_ASSERT(ReadNoOtherSva, !(r_take && !(rid && (r_head.dropped || abort_i))) |-> (beat_valid == '0))
+  `CEL_ASSERT(
+      ReadRoutedSva,
+      (r_take && !(rid && (r_head.dropped || abort_i))) |-> (beat_valid == (rid ? 2'b10 : 2'b01)) && (beat_data == rdata))
+  `CEL_ASSERT(ReadNoOtherSva,
+              !(r_take && !(rid && (r_head.dropped || abort_i))) |-> (beat_valid == '0))
   `CEL_ASSERT(ReadDroppedSva, (r_take && rid && r_head.dropped) |-> (beat_valid == '0))
   `CEL_ASSERT(ReadOrderSva, chk_read_order)
-  `CEL_ASSERT(ArRequestSva, arvalid |-> (arid == AXI_ID_W'(grant_id_q)) && (araddr == {grant_addr_q, 3'b000}) &&
-                            (arlen == AXI_LEN_W'(grant_beats_q - 1'b1)))
+  `CEL_ASSERT(
+      ArRequestSva,
+      arvalid |-> (arid == AXI_ID_W'(grant_id_q)) && (araddr == {grant_addr_q, 3'b000}) && (arlen == AXI_LEN_W'(grant_beats_q - 1'b1)))
   `CEL_ASSERT_HANDSHAKE(ArHoldSva, arvalid, arready_i, {arid, araddr, arlen}, 1'b0)
   `CEL_ASSERT_HANDSHAKE(AwHoldSva, awvalid, awready_i, {awid, awaddr, awlen}, 1'b0)
   `CEL_ASSERT_HANDSHAKE(WHoldSva, wvalid, wready_i, {wdata, wstrb, wlast}, 1'b0)
   `CEL_ASSERT_HANDSHAKE(DescHoldSva, desc_valid, desc_ready_i, desc_beat, 1'b0)
   `CEL_ASSERT_HANDSHAKE(ShakeHoldSva, rd_shake_valid, rd_shake_ready_i, rd_shake_beat, abort_i)
   `CEL_ASSERT_HANDSHAKE(PackHoldSva, rd_pack_valid, rd_pack_ready_i, rd_pack_beat, abort_i)
-  `CEL_ASSERT(Ar4kSva, arvalid |-> ({1'b0, araddr[11:0]} + 13'({arlen, 3'b000}) + 13'd8 <= 13'd4096))
-  `CEL_ASSERT(Aw4kSva, awvalid |-> ({1'b0, awaddr[11:0]} + 13'({awlen, 3'b000}) + 13'd8 <= 13'd4096))
+  `CEL_ASSERT(Ar4kSva,
+              arvalid |-> ({1'b0, araddr[11:0]} + 13'({arlen, 3'b000}) + 13'd8 <= 13'd4096))
+  `CEL_ASSERT(Aw4kSva,
+              awvalid |-> ({1'b0, awaddr[11:0]} + 13'({awlen, 3'b000}) + 13'd8 <= 13'd4096))
   `CEL_ASSERT(WAfterAwSva, w_take |-> w_has_aw)
   `CEL_ASSERT(WLastSva, (w_take && w_has_aw) |-> (wlast == (w_beat_q == w_len)))
   `CEL_ASSERT(ReadRoomSva, chk_read_room)

@@ -12,7 +12,7 @@ module cel_ram_2p #(
     input  logic [ADDR_W-1:0] raddr_i,
     output logic [ WIDTH-1:0] rdata_o
 );
-  logic [WIDTH-1:0] mem_q  [DEPTH];
+  logic [WIDTH-1:0] mem_q[DEPTH];
   logic [WIDTH-1:0] rdata_q;
 
   always_ff @(posedge clk_i) begin

@@ -118,7 +118,7 @@ module tb;
   logic [2:0] pos;
   logic       clean_illegal;
   logic       flipped_illegal;
-  bit         pair_seen[CODES][D3_W];
+  bit         pair_seen       [CODES][D3_W];
 
   cel_d3_formal u_d3 (
       .clk_i            (clk),
@@ -152,8 +152,8 @@ module tb;
     repeat (CYCLES) @(negedge clk);
 
     for (int w = 0; w < WIDTHS; w++) begin
-      $display("width %0d: %0d clean, %0d single, %0d double, %0d single in a check bit", WIDTH_LIST[w],
-               clean[w], single[w], double[w], check_bit[w]);
+      $display("width %0d: %0d clean, %0d single, %0d double, %0d single in a check bit",
+               WIDTH_LIST[w], clean[w], single[w], double[w], check_bit[w]);
       if (clean[w] < 100 || single[w] < 100 || double[w] < 100 || check_bit[w] == 0) begin
         $error("width %0d: a weight or a check-bit error was not reached", WIDTH_LIST[w]);
       end
@@ -163,7 +163,8 @@ module tb;
       for (int p = 0; p < D3_W; p++) pairs += pair_seen[c][p];
     end
     $display("distance-three code and bit pairs: %0d of %0d", pairs, CODES * D3_W);
-    if (u_d3.CODES != CODES) $error("the harness lists %0d codes, the testbench %0d", u_d3.CODES, CODES);
+    if (u_d3.CODES != CODES)
+      $error("the harness lists %0d codes, the testbench %0d", u_d3.CODES, CODES);
     if (pairs != CODES * D3_W) $error("not every code was flipped at every bit");
     $display("PASS formal_twin_codes");
     $finish;

@@ -185,9 +185,10 @@ module tb;
       drive();
     end
 
-    $display("read beats: %0d descriptor, %0d data, %0d dropped after an abort", desc_beats, data_beats,
-             dropped);
-    $display("cycles with 8 reads outstanding: %0d, bursts ending at a page end: %0d", eight_out, page_splits);
+    $display("read beats: %0d descriptor, %0d data, %0d dropped after an abort", desc_beats,
+             data_beats, dropped);
+    $display("cycles with 8 reads outstanding: %0d, bursts ending at a page end: %0d", eight_out,
+             page_splits);
     $display("write bursts closed: %0d, responses: %0d", wlasts, responses);
     if (desc_beats < 100 || data_beats < 100) $error("too few read beats");
     if (dropped == 0) $error("no beat of a dropped burst");
