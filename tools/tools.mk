@@ -24,7 +24,7 @@ EQUIV         ?= eqcheck
 PNR_EXE       ?= /usr/local/bin/laypnr
 
 # every tool the per-landing targets call must be on PATH
-TOOLS_REQUIRED := poppy gatesyn verilator verilator_coverage slang verible-verilog-format sby yosys
+TOOLS_REQUIRED := poppy gatesyn verilator verilator_coverage slang verible-verilog-format sby yosys eqy
 .PHONY: tools-check
 tools-check:
 	@for t in $(TOOLS_REQUIRED); do \
