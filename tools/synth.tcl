@@ -83,7 +83,12 @@ set_design_rules -same_polarity
 read_sdc $sdc_file
 
 # BUILD
-synthesize
+# With SYNTH_STAGES set, the inner stages that guide the equivalence check go to stages/.
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # REPORTS

@@ -1,0 +1,71 @@
+# Equivalence of the synthesized and routed netlists against the RTL, with eqcheck on netlists of gatesyn.
+#   make equiv                                   every unit synthesized alone and proved against its RTL
+#   make equiv-unit UNIT=cel_dma                 one unit
+#   make equiv-top                               the whole design, once, within EQUIV_TOP_WALL seconds
+#   make equiv-routed UNIT=cel_jobq PNR_DIR=dir  the final netlist of one unit from layout
+#   make equiv-planted                           a netlist with one gate changed must fail
+# Only exit 0 of eqcheck with an EQUIVALENT verdict passes. Results go to build/equiv/<name>/.
+
+EQUIV_DIR       = $(BUILD)/equiv
+EQUIV_THREADS  ?= 3
+EQUIV_WALL     ?= 3600
+EQUIV_TOP_WALL ?= 3600
+EQUIV_TOP_RSS  ?= 12
+EQUIV_UNITS    ?= $(SYNTH_UNITS)
+EQUIV_LIBS      = $(SYNTH_STD_LIB) $(SYNTH_MACRO_LIBS)
+# cells without function that layout adds, dropped from the routed netlist only where the proof refuses them
+EQUIV_ROUTED_IGNORE ?=
+# the final netlist of the layout flow, in PNR_DIR itself or in the flow's results folder
+PNR_NETLIST ?= $(firstword $(wildcard $(PNR_DIR)/6_final.v $(PNR_DIR)/results/ihp-sg13g2/$(UNIT)/base/6_final.v \
+                 $(PNR_DIR)/$(UNIT).v) $(PNR_DIR)/6_final.v)
+
+# $(call equiv_run,top,file list,netlist,stage folder or nothing,work folder,wall seconds,extra options)
+equiv_run = python3 $(CEL_ROOT)/tools/equiv.py --top $(1) --file-list $(2) --netlist $(3) \
+            $(if $(4),--stages $(4)) --work $(5) --wall $(6) --threads $(EQUIV_THREADS) \
+            --gatesyn $(SYNTH) --eqcheck $(EQUIV) \
+            $(addprefix --lib ,$(EQUIV_LIBS)) $(7)
+
+# Each proof takes the netlist and the stage folder of its own synthesis run, so the unit is synthesized again.
+.PHONY: equiv equiv-unit equiv-top equiv-routed $(addprefix equiv-unit-,$(EQUIV_UNITS))
+equiv:
+	-@$(MAKE) --no-print-directory -k $(addprefix equiv-unit-,$(EQUIV_UNITS))
+	@python3 $(CEL_ROOT)/tools/equiv_table.py --dir $(EQUIV_DIR) $(EQUIV_UNITS)
+
+$(addprefix equiv-unit-,$(EQUIV_UNITS)): equiv-unit-%:
+	@$(MAKE) --no-print-directory synth-unit UNIT=$* SYNTH_STAGES=1 SYNTH_THREADS=$(EQUIV_THREADS)
+	$(call equiv_run,$*,$(CEL_ROOT)/rtl/$*.f,$(SYNTH_DIR)/$*/$*.v,$(SYNTH_DIR)/$*/stages,$(EQUIV_DIR)/$*,$(EQUIV_WALL))
+
+equiv-unit:
+	@test -n "$(UNIT)" || { echo "usage: make equiv-unit UNIT=<module>"; exit 1; }
+	@$(MAKE) --no-print-directory equiv-unit-$(UNIT)
+
+# the whole design, with a memory budget because it shares the machine
+equiv-top:
+	@$(MAKE) --no-print-directory synth-top SYNTH_STAGES=1 SYNTH_THREADS=$(EQUIV_THREADS)
+	$(call equiv_run,cel_top,$(TOP_F),$(SYNTH_DIR)/cel_top/cel_top.v,$(SYNTH_DIR)/cel_top/stages,$(EQUIV_DIR)/cel_top,$(EQUIV_TOP_WALL),--rss $(EQUIV_TOP_RSS))
+
+# the routed netlist comes from layout, whose stage folders are not kept, so the proof runs without hints
+equiv-routed:
+	@test -n "$(UNIT)" -a -n "$(PNR_DIR)" || { echo "usage: make equiv-routed UNIT=<module> PNR_DIR=<folder>"; exit 1; }
+	$(call equiv_run,$(UNIT),$(CEL_ROOT)/rtl/$(UNIT).f,$(PNR_NETLIST),,$(EQUIV_DIR)/routed_$(UNIT),$(EQUIV_WALL),\
+	  $(addprefix --ignore-cells ,$(EQUIV_ROUTED_IGNORE)))
+
+# GATE-LEVEL SIMULATION
+# cell models of the kit, with their timing paths and checks off
+GATE_CELL_MODELS = $(SYNTH_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v $(SYNTH_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+GATE_SIM_FLAGS   = -nospecify
+
+# CHECK OF THE CHECK
+# One AND gate of a copy of the cel_jobq netlist becomes an OR, a deliberate test bug, and the proof must fail.
+.PHONY: equiv-planted
+equiv-planted:
+	@$(MAKE) --no-print-directory synth-unit UNIT=cel_jobq SYNTH_STAGES=1 SYNTH_THREADS=$(EQUIV_THREADS)
+	@mkdir -p $(EQUIV_DIR)/planted_net
+	awk '!done && /^  sg13g2_and2_1 / { sub(/sg13g2_and2_1/, "sg13g2_or2_1"); done = 1 } { print }' \
+	  $(SYNTH_DIR)/cel_jobq/cel_jobq.v > $(EQUIV_DIR)/planted_net/cel_jobq.v
+	@! cmp -s $(SYNTH_DIR)/cel_jobq/cel_jobq.v $(EQUIV_DIR)/planted_net/cel_jobq.v || { echo "no gate was changed"; exit 1; }
+	@if $(call equiv_run,cel_jobq,$(CEL_ROOT)/rtl/cel_jobq.f,$(EQUIV_DIR)/planted_net/cel_jobq.v,$(SYNTH_DIR)/cel_jobq/stages,$(EQUIV_DIR)/planted,$(EQUIV_WALL)); \
+	then echo "equiv-planted: FAIL, the changed netlist passed"; exit 1; fi
+	@grep -q '"verdict": "NOT-EQUIVALENT"' $(EQUIV_DIR)/planted/result.json || \
+	  { echo "equiv-planted: FAIL, the proof ended without finding the difference"; exit 1; }
+	@echo "equiv-planted: PASS, the changed netlist was found not equivalent"

@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+VERDICT = re.compile(r"Verdict: (\S+) \(exit (\d+)\)(.*)")
+FINDING_KINDS = ("x", "z", "undriven", "init", "latch", "async", "full_case", "parallel_case",
+                 "case_equality", "timing", "checks", "library", "warning", "stop")
+
+
+def run(command, log, cwd, timeout=None):
+    with open(log, "w") as out:
+        try:
+            return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nkilled after {timeout} s\n")
+            return None
+
+
+def quoted(path):
+    return "'" + str(path).replace("'", "''") + "'"
+
+
+def findings_summary(path):
+    kinds = {}
+    for line in path.read_text().splitlines():
+        kind = line.split(" ", 1)[0]
+        if kind in FINDING_KINDS:
+            kinds[kind] = kinds.get(kind, 0) + 1
+    return kinds
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--file-list", type=pathlib.Path, required=True)
+    parser.add_argument("--netlist", type=pathlib.Path, required=True)
+    parser.add_argument("--stages", type=pathlib.Path, help="stage folder of the same synthesis run")
+    parser.add_argument("--lib", action="append", default=[], help="Liberty file, standard cells first")
+    parser.add_argument("--work", type=pathlib.Path, required=True)
+    parser.add_argument("--wall", type=int, required=True, help="budget_wall_s of the proof")
+    parser.add_argument("--rss", type=int, help="budget_rss_gb of the proof")
+    parser.add_argument("--threads", type=int, default=1)
+    parser.add_argument("--gatesyn", default="gatesyn")
+    parser.add_argument("--eqcheck", default="eqcheck")
+    parser.add_argument("--ignore-cells", action="append", default=[],
+                        help="cells without function in a routed netlist, such as fillers")
+    args = parser.parse_args()
+
+    for path in [args.file_list, args.netlist, *map(pathlib.Path, args.lib)]:
+        if not path.is_file():
+            print(f"{args.top}: FAIL, missing {path}")
+            return 1
+    if args.stages and not args.stages.is_dir():
+        print(f"{args.top}: FAIL, missing stage folder {args.stages}")
+        return 1
+
+    # Inputs lie one folder below the working folder, on a path without links.
+    work = args.work.resolve()
+    inputs = work / "in"
+    if work.exists():
+        shutil.rmtree(work)
+    inputs.mkdir(parents=True)
+    shutil.copyfile(args.netlist, inputs / "net.v")
+    hints = []
+    if args.stages:
+        shutil.copytree(args.stages, inputs / "stages")
+        hints = ["in/stages"]
+
+    # REFERENCE
+    reference = [args.gatesyn, "ref", "--top", args.top, "-o", str(inputs / "ref.v"),
+                 "--findings", str(inputs / "findings.txt"), "--threads", str(args.threads)]
+    for lib in args.lib:
+        reference += ["--lib", lib]
+    reference += ["-f", str(args.file_list.resolve())]
+    status = run(reference, work / "ref.log", work)
+    if status != 0 or not (inputs / "ref.v").is_file():
+        print(f"{args.top}: FAIL, gatesyn ref exited with {status}, see {work / 'ref.log'}")
+        return 1
+    kinds = findings_summary(inputs / "findings.txt")
+    if "stop" in kinds:
+        print(f"{args.top}: FAIL, gatesyn ref wrote no reference")
+        return 1
+
+    # JOB
+    job = [
+        "input_paths:",
+        "  - ['in/ref.v', 'in/ref.v.boxes']",
+        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"verilog_design1_top: '{args.top}'",
+        f"verilog_design2_top: '{args.top}'",
+        "liberty_files: [" + ", ".join(quoted(lib) for lib in args.lib) + "]",
+        "mode: replace",
+        "golden_x: free",
+        "coarse_cells: true",
+        "clock: ['clk_i']",
+        f"threads: {args.threads}",
+        f"budget_wall_s: {args.wall}",
+        "report_json: 'report.json'",
+        "log_file: 'eqcheck.log'",
+    ]
+    if args.rss:
+        job.append(f"budget_rss_gb: {args.rss}")
+    if hints:
+        job.append("hints: [" + ", ".join(quoted(h) for h in hints) + "]")
+    if args.ignore_cells:
+        job.append("ignored_cells: [" + ", ".join(quoted(c) for c in args.ignore_cells) + "]")
+    (work / "job.yaml").write_text("\n".join(job) + "\n")
+
+    # PROOF
+    # The tool keeps its own budget, and the margin here only catches a hang past it.
+    start = time.monotonic()
+    status = run([args.eqcheck, "--config", "job.yaml"], work / "eqcheck.out", work, timeout=args.wall + 600)
+    seconds = time.monotonic() - start
+    verdicts = [VERDICT.search(line) for line in (work / "eqcheck.out").read_text(errors="replace").splitlines()]
+    verdicts = [v for v in verdicts if v]
+    verdict = verdicts[-1].group(1) if verdicts else "none"
+    result = {
+        "top": args.top,
+        "netlist": str(args.netlist),
+        "exit": status,
+        "verdict": verdict,
+        "seconds": round(seconds),
+        "findings": kinds,
+        "claim": verdicts[-1].group(3).strip(" :") if verdicts else "",
+    }
+    (work / "result.json").write_text(json.dumps(result, indent=1) + "\n")
+    (work / "result.txt").write_text(f"{args.top} exit {status} {verdict} {round(seconds)} s\n")
+
+    # Only exit 0 with an EQUIVALENT verdict passes, so an undecided proof or a missing verdict fails.
+    passed = status == 0 and verdict == "EQUIVALENT"
+    word = "PASS" if passed else "FAIL"
+    print(f"{args.top}: {word}, eqcheck exit {status}, verdict {verdict}, {round(seconds)} s")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
