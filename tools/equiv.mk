@@ -25,14 +25,21 @@ equiv_run = python3 $(CEL_ROOT)/tools/equiv.py --top $(1) --file-list $(2) --net
             --gatesyn $(SYNTH) --eqcheck $(EQUIV) \
             $(addprefix --lib ,$(EQUIV_LIBS)) $(7)
 
-# Each proof takes the netlist and the stage folder of its own synthesis run, so the unit is synthesized again.
+# A netlist is synthesized again, with its stage folder, unless it is newer than every RTL file and has one.
+EQUIV_RTL = $(wildcard $(CEL_ROOT)/rtl/*.sv $(CEL_ROOT)/rtl/*.svh $(CEL_ROOT)/rtl/*.f $(CEL_ROOT)/rtl/prim/*.sv)
+# $(call equiv_synth,top,synthesis target and its variables)
+equiv_synth = if [ ! -f $(SYNTH_DIR)/$(1)/$(1).v ] || [ ! -d $(SYNTH_DIR)/$(1)/stages ] || \
+                [ -n "$$(find $(EQUIV_RTL) -newer $(SYNTH_DIR)/$(1)/$(1).v -print -quit)" ]; then \
+                $(MAKE) --no-print-directory $(2) SYNTH_STAGES=1 SYNTH_THREADS=$(EQUIV_THREADS) || exit 1; \
+              else echo "$(1): netlist newer than the RTL, not synthesized again"; fi
+
 .PHONY: equiv equiv-unit equiv-top equiv-routed $(addprefix equiv-unit-,$(EQUIV_UNITS))
 equiv:
 	-@$(MAKE) --no-print-directory -k $(addprefix equiv-unit-,$(EQUIV_UNITS))
 	@python3 $(CEL_ROOT)/tools/equiv_table.py --dir $(EQUIV_DIR) $(EQUIV_UNITS)
 
 $(addprefix equiv-unit-,$(EQUIV_UNITS)): equiv-unit-%:
-	@$(MAKE) --no-print-directory synth-unit UNIT=$* SYNTH_STAGES=1 SYNTH_THREADS=$(EQUIV_THREADS)
+	@$(call equiv_synth,$*,synth-unit UNIT=$*)
 	$(call equiv_run,$*,$(CEL_ROOT)/rtl/$*.f,$(SYNTH_DIR)/$*/$*.v,$(SYNTH_DIR)/$*/stages,$(EQUIV_DIR)/$*,$(EQUIV_WALL))
 
 equiv-unit:
@@ -41,7 +48,7 @@ equiv-unit:
 
 # the whole design, with a memory budget because it shares the machine
 equiv-top:
-	@$(MAKE) --no-print-directory synth-top SYNTH_STAGES=1 SYNTH_THREADS=$(EQUIV_THREADS)
+	@$(call equiv_synth,cel_top,synth-top)
 	$(call equiv_run,cel_top,$(TOP_F),$(SYNTH_DIR)/cel_top/cel_top.v,$(SYNTH_DIR)/cel_top/stages,$(EQUIV_DIR)/cel_top,$(EQUIV_TOP_WALL),--rss $(EQUIV_TOP_RSS))
 
 # the routed netlist comes from layout, whose stage folders are not kept, so the proof runs without hints
@@ -59,7 +66,7 @@ GATE_SIM_FLAGS   = -nospecify
 # One AND gate of a copy of the cel_jobq netlist becomes an OR, a deliberate test bug, and the proof must fail.
 .PHONY: equiv-planted
 equiv-planted:
-	@$(MAKE) --no-print-directory synth-unit UNIT=cel_jobq SYNTH_STAGES=1 SYNTH_THREADS=$(EQUIV_THREADS)
+	@$(call equiv_synth,cel_jobq,synth-unit UNIT=cel_jobq)
 	@mkdir -p $(EQUIV_DIR)/planted_net
 	awk '!done && /^  sg13g2_and2_1 / { sub(/sg13g2_and2_1/, "sg13g2_or2_1"); done = 1 } { print }' \
 	  $(SYNTH_DIR)/cel_jobq/cel_jobq.v > $(EQUIV_DIR)/planted_net/cel_jobq.v
