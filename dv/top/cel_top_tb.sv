@@ -112,7 +112,11 @@ module cel_top_tb
       .alarm_o        (alarm_o)
   );
 
-  // the one internal signal the testbench may observe
+  // the one internal signal the testbench may observe, absent from a netlist
+`ifdef CEL_NETLIST
+  assign shake_busy_o = 1'b0;
+`else
   assign shake_busy_o = u_dut.u_shake.busy_o;
+`endif
 
 endmodule
