@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import hashlib
 import json
 import pathlib
 import re
@@ -124,6 +125,7 @@ def main():
     result = {
         "top": args.top,
         "netlist": str(args.netlist),
+        "netlist_sha256": hashlib.sha256(args.netlist.read_bytes()).hexdigest(),
         "exit": status,
         "verdict": verdict,
         "seconds": round(seconds),
