@@ -51,11 +51,20 @@ equiv-top:
 	@$(call equiv_synth,cel_top,synth-top)
 	$(call equiv_run,cel_top,$(TOP_F),$(SYNTH_DIR)/cel_top/cel_top.v,$(SYNTH_DIR)/cel_top/stages,$(EQUIV_DIR)/cel_top,$(EQUIV_TOP_WALL),--rss $(EQUIV_TOP_RSS))
 
-# the routed netlist comes from layout, whose stage folders are not kept, so the proof runs without hints
+# Layout keeps no stage folder. Where the netlist that layout started from is the one of make synth-unit, byte
+# for byte, that run's stage folder guides the proof; else the proof runs without hints.
+PNR_INPUT ?= $(firstword $(wildcard $(PNR_DIR)/1_2_yosys.v $(PNR_DIR)/results/ihp-sg13g2/$(UNIT)/base/1_2_yosys.v))
 equiv-routed:
 	@test -n "$(UNIT)" -a -n "$(PNR_DIR)" || { echo "usage: make equiv-routed UNIT=<module> PNR_DIR=<folder>"; exit 1; }
-	$(call equiv_run,$(UNIT),$(CEL_ROOT)/rtl/$(UNIT).f,$(PNR_NETLIST),,$(EQUIV_DIR)/routed_$(UNIT),$(EQUIV_WALL),\
-	  $(addprefix --ignore-cells ,$(EQUIV_ROUTED_IGNORE)))
+	@if [ -n "$(PNR_INPUT)" ] && [ -d $(SYNTH_DIR)/$(UNIT)/stages ] && cmp -s $(PNR_INPUT) $(SYNTH_DIR)/$(UNIT)/$(UNIT).v; then \
+	  echo "$(UNIT): layout started from the netlist of make synth-unit, its stages guide the proof"; \
+	  $(call equiv_run,$(UNIT),$(CEL_ROOT)/rtl/$(UNIT).f,$(PNR_NETLIST),$(SYNTH_DIR)/$(UNIT)/stages,$(EQUIV_DIR)/routed_$(UNIT),$(EQUIV_WALL),\
+	    $(addprefix --ignore-cells ,$(EQUIV_ROUTED_IGNORE))); \
+	else \
+	  echo "$(UNIT): no stages of the netlist that layout started from, the proof runs without hints"; \
+	  $(call equiv_run,$(UNIT),$(CEL_ROOT)/rtl/$(UNIT).f,$(PNR_NETLIST),,$(EQUIV_DIR)/routed_$(UNIT),$(EQUIV_WALL),\
+	    $(addprefix --ignore-cells ,$(EQUIV_ROUTED_IGNORE))); \
+	fi
 
 # GATE-LEVEL SIMULATION
 # cell models of the kit, with their timing paths and checks off

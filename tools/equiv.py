@@ -130,6 +130,7 @@ def main():
         "verdict": verdict,
         "seconds": round(seconds),
         "findings": kinds,
+        "hints": bool(hints),
         "claim": verdicts[-1].group(3).strip(" :") if verdicts else "",
     }
     (work / "result.json").write_text(json.dumps(result, indent=1) + "\n")
