@@ -29,18 +29,18 @@ $(GATE_RENAMED): $(GATE_NETLIST)
 
 gate-reset: gate-netlist $(GATE_RENAMED)
 	@mkdir -p $(GATE_BUILD)/reset
-	cd $(GATE_BUILD)/reset && /usr/bin/time -f "gate-reset: %e s, %M KB" \
+	cd $(GATE_BUILD)/reset && \
 	  $(SIM_RUN) $(SIM_FLAGS) $(GATE_SIM_FLAGS) $(GATE_SOURCES) $(SRAM_MODELS) $(GATE_DIR)/cel_gate_reset_tb.sv \
 	  --top cel_gate_reset_tb --seed 1 > run.log 2>&1; status=$$?; tail -n 20 run.log; \
 	  test $$status -eq 0 && grep -q "^PASS cel_gate_reset_tb" run.log
 
 $(GATE_SIM_BIN): $(GATE_RENAMED) $(GATE_DEPS)
 	@mkdir -p $(GATE_BUILD)/top
-	cd $(GATE_BUILD)/top && /usr/bin/time -f "gate-sim build: %e s, %M KB" \
+	cd $(GATE_BUILD)/top && \
 	  $(SIM_VERILATE) $(GATE_VFLAGS) -Mdir $(GATE_BUILD)/top > build.log 2>&1 || { tail -n 40 build.log; exit 1; }
 	@tail -n 1 $(GATE_BUILD)/top/build.log
 
 gate-sim: gate-netlist $(GATE_SIM_BIN)
-	cd $(GATE_BUILD)/top && /usr/bin/time -f "gate-sim run: %e s, %M KB" \
+	cd $(GATE_BUILD)/top && \
 	  $(GATE_SIM_BIN) +test=$(GATE_TEST) +wall=$(GATE_WALL) $(TOP_RUN_ARGS) > run.log 2>&1; status=$$?; \
 	  tail -n 30 run.log; test $$status -eq 0
