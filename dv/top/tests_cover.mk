@@ -1,0 +1,1 @@
+TOP_TESTS += top_cover_sets top_cover_buffers
