@@ -4,13 +4,22 @@ COV_LOG   := $(COV_BUILD)/logs
 COV_KNOWN := $(shell sed -e '/^[[:space:]]*$$/d' -e '/^\#/d' -e 's/[[:space:]].*//' $(CEL_ROOT)/dv/known_issues.txt)
 
 # TOP-LEVEL HARNESS
-COV_TOP     := $(COV_BUILD)/top/Vcel_top_tb
-COV_TOP_ALL := $(TOP_TESTS) top_verify_random_seed2 top_verify_random_seed3
-COV_TOP_RUN := $(filter-out $(COV_KNOWN),$(COV_TOP_ALL))
+# The harness with line and branch points and the covergroups of cel_cover.sv,
+# which binds itself into cel_top_tb. The large sets take ten minutes or more
+# each and stay out; the small sets run the same programs.
+COV_TOP      := $(COV_BUILD)/top/Vcel_top_tb
+COV_TOP_SKIP := top_r3_sign_large_r top_sign_large_g top_r4_shake_busy_large_r top_r5_shake_busy_large_g
+COV_TOP_ALL  := $(filter-out $(COV_TOP_SKIP),$(TOP_TESTS) top_verify_random_seed2 top_verify_random_seed3)
+COV_TOP_RUN  := $(filter-out $(COV_KNOWN),$(COV_TOP_ALL))
+COV_COVER_SV := $(TOP_DIR)/cel_cover.sv
+# split the generated C++ so the compile runs on every job slot
+COV_TOP_VFLAGS = --coverage-line --coverage-user --output-split 20000 --build-jobs $(JOBS) \
+                 -MAKEFLAGS "VM_PARALLEL_BUILDS=1 OPT_FAST=-O1 OPT_SLOW=-O0"
 
-$(COV_TOP): $(TOP_DEPS)
+$(COV_TOP): $(TOP_DEPS) $(COV_COVER_SV)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VFLAGS) --coverage-line -Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -30 $(@D)/build.log; exit 1)
+	$(VERILATOR) $(TOP_VFLAGS) $(COV_TOP_VFLAGS) $(COV_COVER_SV) -Mdir $(@D) > $(@D)/build.log 2>&1 || \
+	  (tail -30 $(@D)/build.log; exit 1)
 
 # $(call cov_top_rule,run name,test,seed)
 define cov_top_rule
@@ -23,6 +32,31 @@ endef
 COV_SEEDED = $(filter top_verify_random_seed%,$(1))
 $(foreach t,$(COV_TOP_RUN),$(eval $(call cov_top_rule,$(t),$(if $(call COV_SEEDED,$(t)),top_verify_random,$(t)),\
   $(if $(call COV_SEEDED,$(t)),$(patsubst top_verify_random_seed%,%,$(t)),1))))
+
+# FAULT HARNESS
+# The fault build with the same points, so the upsets of the directed fault
+# tests reach the fault paths and the fault cover points. The slow-bus test
+# waits out read latencies of 70,000 cycles, which the instrumented build
+# does not finish inside the test's wall-clock limit.
+COV_FAULT      := $(COV_BUILD)/fault/Vcel_top_tb
+COV_FAULT_SKIP := fault_slow_bus_verify
+COV_FAULT_RUN  := $(filter-out $(COV_KNOWN) $(COV_FAULT_SKIP),$(FAULT_TESTS))
+
+$(COV_FAULT): $(FAULT_DEPS) $(COV_COVER_SV)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(filter-out --assert,$(TOP_VFLAGS)) --vpi --public-flat-rw \
+	  -CFLAGS "-DCEL_FAULT_BUILD -I$(CEL_ROOT)/dv/fault" $(FAULT_CPP) $(COV_TOP_VFLAGS) $(COV_COVER_SV) \
+	  -Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -30 $(@D)/build.log; exit 1)
+
+# $(call cov_fault_rule,test)
+define cov_fault_rule
+$(COV_DAT)/$(1).dat: $(COV_FAULT)
+	@mkdir -p $(COV_DAT) $(COV_LOG)
+	cd $(COV_BUILD)/fault && ./Vcel_top_tb +test=$(1) +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	  +verilator+coverage+file+$$@.part > $(COV_LOG)/$(1).log 2>&1 && mv $$@.part $$@ || \
+	  { tail -20 $(COV_LOG)/$(1).log; rm -f $$@.part; exit 1; }
+endef
+$(foreach t,$(COV_FAULT_RUN),$(eval $(call cov_fault_rule,$(t))))
 
 # UNIT TESTBENCHES
 # The units' own Verilator builds with line and branch points added, from their file lists.
@@ -105,12 +139,17 @@ $(eval $(call cov_run_rule,tree,sign_faults_quick,+suite=sign_faults_quick +seed
 endif
 
 # MERGE AND REPORT
-COV_DATS := $(addprefix $(COV_DAT)/,$(addsuffix .dat,$(COV_TOP_RUN))) $(COV_UNIT_DATS)
+COV_DATS := $(addprefix $(COV_DAT)/,$(addsuffix .dat,$(COV_TOP_RUN) $(COV_FAULT_RUN))) $(COV_UNIT_DATS)
 
-.PHONY: coverage coverage-clean
-coverage: $(COV_DATS)
+# The runs go on after one fails, so the report shows every figure; a run
+# that leaves no data fails the target.
+.PHONY: coverage coverage-data coverage-clean
+coverage:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) coverage-data; \
 	python3 $(CEL_ROOT)/dv/coverage_summary.py --root $(CEL_ROOT) --out $(COV_BUILD) \
 	  --waivers $(CEL_ROOT)/dv/coverage_waivers.txt $(COV_DATS)
+
+coverage-data: $(COV_DATS)
 
 coverage-clean:
 	rm -rf $(COV_DAT) $(COV_LOG)

@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
-"""Merge coverage data and report line and branch coverage of every RTL file.
+"""Merge coverage data, report line and branch coverage per unit and the cover points.
 
 The runs are merged by verilator_coverage. Points of the same source statement
 seen in different builds, hierarchies or parameterizations are then folded into
-one point, so a line counts once whichever testbench reached it. The per-file
-and total figures are verilator_coverage's own summaries of the folded data.
+one point, so a line counts once whichever testbench reached it. The per-file,
+per-unit and total figures are verilator_coverage's own summaries of the folded
+data. Covergroup bins are read from the same merged data.
 """
 import argparse
+import fnmatch
 import pathlib
 import re
 import subprocess
@@ -14,6 +16,7 @@ import sys
 
 SEP_KEY, SEP_VAL = "\x01", "\x02"
 TARGET = 90.0
+UNITS = ("shake", "sample", "arith", "mat", "tree", "pack", "seq", "jobq", "dma", "keys", "csr")
 
 
 def parse_point(line):
@@ -33,19 +36,25 @@ def key_of(fields):
 
 
 def load_waivers(path, root):
-    waivers = []
+    """Line exclusions 'rtl/FILE.sv:LINE[-LINE] reason' and cover holes 'cover GROUP.POINT.BIN reason'."""
+    waivers, holes = [], []
     if not path.exists():
-        return waivers
+        sys.exit(f"{path} is missing")
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
+        m = re.match(r"cover\s+(\S+)\s+(\S.*)$", line)
+        if m:
+            holes.append([m.group(1), m.group(2), 0])
+            continue
         m = re.match(r"(rtl/\S+\.sv):(\d+)(?:-(\d+))?\s+(\S.*)$", line)
         if not m or not (root / m.group(1)).exists():
-            sys.exit(f"{path}:{number}: expected 'rtl/FILE.sv:LINE[-LINE] reason' naming an existing file")
+            sys.exit(f"{path}:{number}: expected 'rtl/FILE.sv:LINE[-LINE] reason' naming an existing file, "
+                     "or 'cover GROUP.POINT.BIN reason'")
         first = int(m.group(2))
         waivers.append((m.group(1), first, int(m.group(3) or first), m.group(4)))
-    return waivers
+    return waivers, holes
 
 
 def summary(tool, dat):
@@ -75,15 +84,19 @@ def main():
     out = args.out
     (out / "files").mkdir(parents=True, exist_ok=True)
 
-    # merge the runs
+    # merge the runs; a run that left no data is a failure, the rest still count
+    missing = [d for d in args.dats if not pathlib.Path(d).exists()]
+    dats = [d for d in args.dats if d not in missing]
+    if not dats:
+        sys.exit("no coverage data from any run")
     merged = out / "merged.dat"
-    run = subprocess.run([args.tool, "--write", str(merged)] + args.dats, capture_output=True, text=True)
+    run = subprocess.run([args.tool, "--write", str(merged)] + dats, capture_output=True, text=True)
     if run.returncode != 0:
         sys.exit(f"{args.tool} could not merge the runs:\n{run.stdout}{run.stderr}")
 
     # fold points onto source statements of rtl/
-    waivers = load_waivers(args.waivers, root)
-    folded, waived = {}, {}
+    waivers, holes = load_waivers(args.waivers, root)
+    folded, waived, bins = {}, {}, {}
     for line in merged.read_text(errors="replace").splitlines():
         if line.startswith("#") or not line.strip():
             continue
@@ -91,6 +104,12 @@ def main():
         if parsed is None:
             sys.exit(f"unparsed line in {merged}: {line!r}")
         fields, count = parsed
+        if fields.get("page", "").startswith("v_covergroup"):
+            name = fields.get("h", "")
+            if not name:
+                sys.exit(f"covergroup point without a name in {merged}: {line!r}")
+            bins[name] = bins.get(name, 0) + count
+            continue
         path = pathlib.Path(fields.get("f", ""))
         try:
             rel = (path if path.is_absolute() else root / path).resolve().relative_to(root)
@@ -131,7 +150,7 @@ def main():
     if annotate.returncode != 0:
         sys.exit(f"annotation failed:\n{annotate.stdout}{annotate.stderr}")
 
-    # units: cel_<unit>*.sv, and the primitives together
+    # units: rtl/cel_<unit>*.sv; the primitives, the top and the packages count in the total only
     units = {}
     for rel, fig in rows.items():
         name = pathlib.Path(rel).stem
@@ -141,48 +160,97 @@ def main():
             agg[kind][0] += fig[kind][0]
             agg[kind][1] += fig[kind][1]
 
+    def row(label, line, branch, width):
+        return (f"{label:{width}s} {pct(*line):6.1f}% {line[0]:5d}/{line[1]:<5d} "
+                f"{pct(*branch):6.1f}% {branch[0]:5d}/{branch[1]:<5d}")
+
     rtl_files = sorted(p.relative_to(root).as_posix() for p in (root / "rtl").rglob("*.sv"))
     unseen = [f for f in rtl_files if f not in rows]
+    failures = []
     lines = []
-    lines.append(f"Line and branch coverage of the RTL, target {TARGET:.0f}% each")
+    lines.append(f"Line and branch coverage of the RTL, target {TARGET:.0f}% each for every unit")
     lines.append("Lines are verilator_coverage's line points (statement blocks and case items),")
     lines.append("branches its if/else and ?: arms. Tests and models are not counted.")
     lines.append("")
-    lines.append(f"{'unit':12s} {'lines':>16s} {'branches':>16s}")
+    lines.append(f"{'unit':12s} {'lines':>17s} {'branches':>17s}")
+    for unit in UNITS:
+        agg = units.get(unit)
+        if agg is None or agg["line"][1] == 0:
+            lines.append(f"{unit:12s} no coverage points")
+            failures.append(f"unit {unit} has no coverage points")
+            continue
+        verdict = ""
+        if pct(*agg["line"]) < TARGET or pct(*agg["branch"]) < TARGET:
+            verdict = "  below target"
+            failures.append(f"unit {unit} below {TARGET:.0f}%")
+        lines.append(row(unit, agg["line"], agg["branch"], 12) + verdict)
     for unit, agg in sorted(units.items()):
-        l_hit, l_all = agg["line"]
-        b_hit, b_all = agg["branch"]
-        lines.append(f"{unit:12s} {pct(l_hit, l_all):6.1f}% {l_hit:4d}/{l_all:<5d} {pct(b_hit, b_all):6.1f}% {b_hit:4d}/{b_all:<5d}")
+        if unit not in UNITS:
+            lines.append(row(unit, agg["line"], agg["branch"], 12) + "  (total only)")
     lines.append("")
-    lines.append(f"{'file':32s} {'lines':>16s} {'branches':>16s}")
+    lines.append(f"{'file':32s} {'lines':>17s} {'branches':>17s}")
     for rel, fig in rows.items():
-        l_hit, l_all = fig["line"]
-        b_hit, b_all = fig["branch"]
-        lines.append(f"{rel:32s} {pct(l_hit, l_all):6.1f}% {l_hit:4d}/{l_all:<5d} {pct(b_hit, b_all):6.1f}% {b_hit:4d}/{b_all:<5d}")
+        lines.append(row(rel, fig["line"], fig["branch"], 32))
     for rel in unseen:
         lines.append(f"{rel:32s} no coverage points (no statements, or not built by any run)")
-    l_hit, l_all = total["line"]
-    b_hit, b_all = total["branch"]
-    line_pct, branch_pct = pct(l_hit, l_all), pct(b_hit, b_all)
     lines.append("")
-    lines.append(f"{'total':32s} {line_pct:6.1f}% {l_hit:4d}/{l_all:<5d} {branch_pct:6.1f}% {b_hit:4d}/{b_all:<5d}")
+    lines.append(row("total", total["line"], total["branch"], 32))
     lines.append("")
     if waivers:
-        lines.append("Waived points:")
+        lines.append("Excluded points:")
         for rel, first, last, reason in waivers:
             count = sum(1 for p in waived.get(rel, ()) if first <= p[0] <= last)
             lines.append(f"  {rel}:{first}-{last} ({count} points) {reason}")
     else:
-        lines.append("Waived points: none")
-    lines.append("Runs merged:")
-    lines.extend(f"  {pathlib.Path(d).name}" for d in args.dats)
-    passed = line_pct >= TARGET and branch_pct >= TARGET
+        lines.append("Excluded points: none")
+
+    # covergroup bins: every bin hit, or a hole listed with its reason
+    cover = []
+    if not bins:
+        failures.append("no covergroup points in the merged data")
+    groups = {}
+    for name in sorted(bins):
+        groups.setdefault(".".join(name.split(".")[:2]), []).append(name)
+    unlisted = []
+    for group, names in groups.items():
+        hit = sum(1 for n in names if bins[n] > 0)
+        cover.append(f"{group}: {hit} of {len(names)} bins hit")
+        for n in names:
+            if bins[n] > 0:
+                cover.append(f"  hit   {n} ({bins[n]})")
+                continue
+            listed = next((h for h in holes if fnmatch.fnmatchcase(n, h[0])), None)
+            if listed:
+                listed[2] += 1
+                cover.append(f"  hole  {n}: {listed[1]}")
+            else:
+                cover.append(f"  HOLE  {n}: not listed")
+                unlisted.append(n)
+    for pattern, reason, used in holes:
+        if not used:
+            failures.append(f"listed hole {pattern} matches no hole, remove it from the list")
+    if unlisted:
+        failures.append(f"{len(unlisted)} covergroup holes neither hit nor listed")
+    (out / "cover.txt").write_text("\n".join(cover) + "\n")
+
+    lines.append(f"Runs merged ({len(dats)}):")
+    lines.extend(f"  {pathlib.Path(d).name}" for d in dats)
+    for d in missing:
+        lines.append(f"  {pathlib.Path(d).name} MISSING")
+        failures.append(f"run {pathlib.Path(d).stem} left no coverage data (see its log)")
     lines.append("")
-    lines.append(f"RESULT {'PASS' if passed else 'FAIL'}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET:.0f}%")
+    lines.append("Cover points (every bin in cover.txt):")
+    lines.extend(c for c in cover if not c.startswith("  hit"))
+    lines.append("")
+    lines.extend(f"FAIL: {f}" for f in failures)
+    l_pct, b_pct = pct(*total["line"]), pct(*total["branch"])
+    lines.append(f"RESULT {'FAIL' if failures else 'PASS'}: total lines {l_pct:.1f}%, branches {b_pct:.1f}%, "
+                 f"every unit at {TARGET:.0f}% or more: {'no' if any('unit' in f for f in failures) else 'yes'}, "
+                 f"cover holes not listed: {len(unlisted)}")
     text = "\n".join(lines) + "\n"
     (out / "summary.txt").write_text(text)
     print(text, end="")
-    return 0 if passed else 1
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
