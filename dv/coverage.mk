@@ -25,7 +25,7 @@ $(COV_TOP): $(TOP_DEPS) $(COV_COVER_SV)
 define cov_top_rule
 $(COV_DAT)/$(1).dat: $(COV_TOP)
 	@mkdir -p $(COV_DAT) $(COV_LOG)
-	cd $(COV_BUILD)/top && ./Vcel_top_tb +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) \
+	cd $(COV_BUILD)/top && ./Vcel_top_tb +test=$(2) +seed=$(strip $(3)) +verilator+rand+reset+2 +verilator+seed+$(strip $(3)) \
 	  +verilator+coverage+file+$$@.part > $(COV_LOG)/$(1).log 2>&1 && mv $$@.part $$@ || \
 	  { tail -20 $(COV_LOG)/$(1).log; rm -f $$@.part; exit 1; }
 endef

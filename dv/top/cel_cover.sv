@@ -41,6 +41,7 @@ module cel_cover
     input job_t                  job_i,
     input logic                  result_valid_i,
     input logic                  result_ready_i,
+    input job_result_t           result_i,
     input logic                  unit_abort_i,
     input logic                  arith_valid_i,
     input logic                  arith_ready_i,
@@ -283,6 +284,7 @@ module cel_cover
 
   // alarm
   phase_e last_phase;
+  logic last_stopped;  // the last job ended in FAULT or through unit_abort_o
   int unsigned since_end;
   phase_e alarm_phase;
   logic [ALARM_BITS-1:0] alarm_sampled;
@@ -400,6 +402,7 @@ module cel_cover
       alarm_sampled <= '0;
       alarm_phase <= PH_IDLE;
       last_phase <= PH_IDLE;
+      last_stopped <= 1'b0;
       since_end <= AFTER_JOB;
       ring_prod <= '0;
       cpl_cons <= '0;
@@ -459,9 +462,10 @@ module cel_cover
       end
       alarm_last <= alarm_i;
       if (!alarm_i) alarm_sampled <= '0;
-      // a job raises some causes with its result, so the alarm may rise just after it
+      // a job stopped by a fault may raise its cause with its result, so the alarm can rise just after it
       if (alarm_i && !alarm_last)
-        alarm_phase <= in_job ? phase : (since_end < AFTER_JOB && since_lc >= RECENT) ? last_phase : PH_IDLE;
+        alarm_phase <= in_job ? phase :
+            (since_end < AFTER_JOB && last_stopped && since_lc >= RECENT) ? last_phase : PH_IDLE;
       if (since_end < AFTER_JOB) since_end <= since_end + 1;
 
       // DESCRIPTOR READS
@@ -530,6 +534,7 @@ module cel_cover
         in_job <= 1'b0;
         final_phase[job_index] <= phase;
         last_phase <= phase;
+        last_stopped <= frozen || result_i.status == ST_FAULT;
         since_end <= 0;
       end else if (in_job && unit_abort_i) begin
         frozen <= 1'b1;
@@ -583,6 +588,7 @@ bind cel_top_tb cel_cover u_cover (
     .job_i          (u_dut.u_seq.job_i),
     .result_valid_i (u_dut.u_seq.result_valid_o),
     .result_ready_i (u_dut.u_seq.result_ready_i),
+    .result_i       (u_dut.u_seq.result_o),
     .unit_abort_i   (u_dut.u_seq.unit_abort_o),
     .arith_valid_i  (u_dut.u_seq.arith_cmd_valid_o),
     .arith_ready_i  (u_dut.u_seq.arith_cmd_ready_i),
