@@ -193,9 +193,243 @@ proofs in ``formal/``.
 Cover points
 ------------
 
-The coverage target reads Verilator's line and branch points of every RTL file
-and needs 90% of each. The functional points we track by test are: both
-variants, both tree shapes and all three lambda values in VERIFY; a
+``make coverage`` builds the top-level harness and the fault harness with
+Verilator's line, branch and covergroup points, runs them together with the
+unit testbenches, and merges the results. Every unit (the files
+``rtl/<unit>*.sv`` of cel_shake, cel_sample, cel_arith, cel_mat, cel_tree,
+cel_pack, cel_seq, cel_jobq, cel_dma, cel_keys and cel_csr) needs 90% of its
+line points and 90% of its branch points on its own. The primitives, the top
+and the packages count in the total only. The target prints a table per unit
+and per file, and writes annotated sources for closure.
+
+The runs are every top-level test except the four on the large sets (ten
+minutes or more each, and the small sets run the same programs), every fault
+test except ``fault_slow_bus_verify`` (its 70,000-cycle read latencies do not
+finish inside the test's wall-clock limit in the instrumented build), and the
+unit testbenches' coverage runs. Tests listed in ``dv/known_issues.txt`` are
+left out.
+
+Exclusions and holes are listed in ``dv/coverage_waivers.txt``, one line each
+with its reason. A line exclusion names ``rtl/FILE.sv:LINE`` (or a range). A
+hole names a covergroup bin, or a pattern of bins. The target fails when a
+unit is below 90% in either figure, when a run leaves no data, when a bin is
+neither hit nor listed, and when a listed line matches no bin that is still a
+hole, so the list cannot go stale.
+
+Covergroups
+~~~~~~~~~~~
+
+``dv/top/cel_cover.sv`` binds itself into ``cel_top_tb`` in the coverage
+builds only. It decodes the APB writes (ring, parameter-set and ABORT
+registers), the descriptors as the engine reads them on AR and R with ID 0,
+the completions as it writes them on AW and W with ID 0, and the reads of
+ALARM_CAUSE. The job phase is the one internal state it reads, from the job
+and command ports of ``cel_seq`` (``u_dut.u_seq``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Sampled
+   * - ``cg_job``
+     - job kind (six opcodes, any other opcode, a failed descriptor read) x
+       completion status
+     - every completion write
+   * - ``cg_set``
+     - variant x tree shape x lambda
+     - SIGN and VERIFY completions with OK, from the set's PS_MODE at its load
+   * - ``cg_message``, ``cg_signature``
+     - buffer address mod 8 x length mod 8 (message length; sig_bytes written
+       by SIGN, sig_len read by VERIFY)
+     - SIGN and VERIFY completions with OK
+   * - ``cg_fault``
+     - ALARM_CAUSE bit x job phase (idle, start checks, expansion, round
+       loops, challenges, output, verify after sign)
+     - the first read of each ALARM_CAUSE bit while ``alarm_o`` is high
+   * - ``cg_abort``
+     - job phase at the abort
+     - completions with ABORTED
+   * - ``cg_ring``
+     - a completion past the last entry, a completion with the phase bit set,
+       a doorbell that leaves RING_SIZE jobs uncompleted, RING_SIZE
+       completions not consumed
+     - doorbells and completion writes
+   * - ``cg_presign``
+     - discard by KEYGEN, PRESIGN, plain SIGN, FAULT, ABORTED, ZEROIZE_SLOT
+       of the bound slot, a load of the bound set, a lifecycle change, and
+       consumption by SIGN with use presign
+     - the fall of ``presign_valid_o``
+
+The phase starts at the job handshake and moves on the sequencer's command
+handshakes, and it stops at the first ``unit_abort_o`` of the job:
+
+* start checks: from the job handshake to the first phase command;
+* expansion: KEY_SELECT, KEY_READ_SK, KEY_STORE_SK, MAT_TAG_CHECK,
+  MAT_EXPAND_V, MAT_EXPAND_W, AR_KEYGEN_SYN;
+* round loops: TR_SEED_LEAVES, TR_ROUND_SEED, TR_LEAF, AR_COMMIT,
+  AR_RESPONSE, AR_RESPONSE_STORED, AR_VERIFY_ZERO;
+* challenges: the message read, TR_EMIT_CHALL1_IN, AR_CHALL1_LOAD,
+  SMP_FP_STAR, SMP_CHALL2, TR_REF_BUILD;
+* output: the first DMA write that is not a zero fill, after which only
+  MAT_TAG_CLEAR of a SIGN with verify after sign moves on;
+* verify after sign: from that MAT_TAG_CLEAR to the next data write (the path
+  seeds).
+
+An alarm that rises within 64 cycles after a job's result, with no lifecycle
+change in that time, is given the phase the job ended in.
+
+Tests for the cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_cover_sets``
+     - the six variant, tree and lambda combinations that only the large
+       sets or no test set have, on small descriptors: KEYGEN, SIGN (with
+       verify after sign on every other set) and VERIFY of a valid and a
+       flipped signature against the model
+   * - ``top_cover_buffers``
+     - eight RSDP sets whose sig_bytes take every value mod 8, with the
+       message and the signature of VERIFY jobs at every offset mod 8 and
+       every message length mod 8, on a ring of eight that wraps past index 64
+   * - ``top_cover_abort_phases``
+     - SIGN aborted in its read-back for verify after sign, PRESIGN aborted in
+       its round loop and IMPORT_PK aborted in its key read: ABORTED, no
+       signature bytes, the signing slot zeroized, no alarm
+   * - ``top_cover_lifecycle_phases``
+     - TEST to PROD in the signature writes and in verify after sign, TEST to
+       an invalid value in the first loop, the message read, the signature
+       writes and verify after sign, and TEST to PROD in a PRESIGN and an
+       IMPORT_PK: FAULT, no signature bytes, LC_CHANGE (and LC_INVALID), every
+       slot zeroized
+   * - ``top_cover_presign_rules``
+     - ZEROIZE_SLOT and set loads of another slot or set keep a parked
+       presign and those of the bound slot or set discard it, and a PRESIGN parked
+       afterwards gives the model's signature
+   * - ``top_cover_presign_bus_error``
+     - a stray R beat ends a PRESIGN with BUS_ERROR, which keeps its slot and
+       parks nothing, so SIGN with use presign ends NO_PRESIGN. A new PRESIGN
+       then signs as the model does
+
+Results
+~~~~~~~
+
+Measured with ``make coverage JOBS=3``, after the exclusions below. The run
+of the 111 top-level and fault runs took 19 minutes with three jobs, with the
+unit testbenches already built. The cel_seq figure counts few of the case
+items of the instruction decode in ``cel_seq_issue.sv`` (16 of 48 lines),
+because Verilator counts no case item that returns from inside a function.
+Those items run in every job, and no exclusion covers them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - cel_shake
+     - 100.0% (104 of 104)
+     - 98.1% (151 of 154)
+   * - cel_sample
+     - 100.0% (42 of 42)
+     - 99.1% (113 of 114)
+   * - cel_arith
+     - 97.5% (154 of 158)
+     - 97.3% (393 of 404)
+   * - cel_mat
+     - 100.0% (75 of 75)
+     - 95.6% (130 of 136)
+   * - cel_tree
+     - 96.6% (225 of 233)
+     - 97.6% (322 of 330)
+   * - cel_pack
+     - 96.7% (87 of 90)
+     - 94.0% (126 of 134)
+   * - cel_seq
+     - 93.8% (514 of 548)
+     - 98.1% (159 of 162)
+   * - cel_jobq
+     - 93.0% (40 of 43)
+     - 95.7% (90 of 94)
+   * - cel_dma
+     - 100.0% (63 of 63)
+     - 97.3% (146 of 150)
+   * - cel_keys
+     - 96.2% (50 of 52)
+     - 100.0% (82 of 82)
+   * - cel_csr
+     - 100.0% (160 of 160)
+     - 98.3% (177 of 180)
+   * - total, with primitives, top and packages
+     - 95.8% (1550 of 1618)
+     - 97.0% (1924 of 1984)
+
+Exclusions and holes
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/coverage_waivers.txt`` holds 25 lines: 8 line exclusions and 17 covergroup holes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points or bins
+     - Reason
+   * - ``rtl/cel_tree_pkg.sv:30-32``
+     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
+   * - ``rtl/cel_tree_pkg.sv:38-40``
+     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
+   * - ``rtl/cel_tree_pkg.sv:48-50``
+     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
+   * - ``rtl/cel_tree_pkg.sv:58-60``
+     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
+   * - ``rtl/cel_tree_pkg.sv:68-70``
+     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
+   * - ``rtl/cel_tree_build.sv:73-75``
+     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
+   * - ``rtl/cel_pack_parse.sv:319``
+     - PK_PARSE_ZERO is issued by no sequencer program, and cel_pack has no testbench of its own
+   * - ``rtl/cel_pack_parse.sv:337-341``
+     - PK_PARSE_ZERO is issued by no sequencer program, and cel_pack has no testbench of its own
+   * - ``cg_job.kind_x_status.bad_opcode_x_[!b]*``
+     - An unknown opcode fails the first start check, so it ends BAD_JOB and with no other status
+   * - ``cg_job.kind_x_status.bad_opcode_x_bus_error``
+     - An unknown opcode fails the first start check, so it ends BAD_JOB and with no other status
+   * - ``cg_job.kind_x_status.unreadable_x_*``
+     - A descriptor read that fails ends BUS_ERROR with a zero tag, and with no other status
+   * - ``cg_job.kind_x_status.*_x_invalid``
+     - INVALID is a result of VERIFY and IMPORT_PK only
+   * - ``cg_job.kind_x_status.*_x_no_presign``
+     - NO_PRESIGN is a result of SIGN with use presign only, and the specification gives the flag no meaning for other opcodes
+   * - ``cg_job.kind_x_status.zeroize_slot_x_[afb]*``
+     - ZEROIZE_SLOT decides its status within a few cycles of its start, too soon for an ABORT write, a stray beat or a lifecycle change aimed from the harness
+   * - ``cg_job.kind_x_status.zeroize_slot_x_key_policy``
+     - ZEROIZE_SLOT has no slot-state check, so it does not end KEY_POLICY
+   * - ``cg_*.*start_checks``
+     - The start checks last a few cycles before the first command, and no ABORT write, lifecycle change or upset is aimed into them
+   * - ``cg_fault.cause_x_phase.*_x_idle``
+     - Not reached with no job running: budget, Keccak, watchdog and verify-after-sign faults need a running job, and no test plants a state or memory upset between jobs
+   * - ``cg_fault.cause_x_phase.budget_x_output_writes``
+     - The body loop resamples exactly the streams of the second loop, which already passed their budgets
+   * - ``cg_fault.cause_x_phase.budget_x_verify_after_sign``
+     - Verify after sign resamples the expansion and challenge streams that the SIGN already sampled within budget
+   * - ``cg_fault.cause_x_phase.verify_reject_x_[!v]*``
+     - VERIFY_REJECT is raised by verify after sign only
+   * - ``cg_fault.cause_x_phase.illegal_state_x_[cev]*``
+     - Not reached: the state and PC upset tests flip their bit in the round loops and the output writes only
+   * - ``cg_fault.cause_x_phase.keccak_x_[cov]*``
+     - Not reached: the Keccak upset tests flip the state during expansion and the round loops only
+   * - ``cg_fault.cause_x_phase.parity_x_challenges``
+     - Not reached: the parity upset tests flip their counter in expansion, the round loops, output and verify after sign only
+   * - ``cg_fault.cause_x_phase.watchdog_x_[cov]*``
+     - Not reached: the watchdog tests raise a count in expansion and the round loops only
+   * - ``cg_job.kind_x_status.presign_x_bus_error``
+     - Reached only by top_cover_presign_bus_error, which fails and is listed in dv/known_issues.txt, so the coverage run leaves it out
+
+The functional points we track by test, outside the covergroups, are: a
 revealed round that starts a cover node and one inside it; each malformed
 class; a budget consumed to its last byte (``top_budget``, ``top_sign_budget``);
 chall2 ones clustered at either end of a non-power-of-two t
