@@ -2,6 +2,7 @@
 import argparse
 import collections
 import concurrent.futures
+import itertools
 import pathlib
 import random
 import re
@@ -12,8 +13,11 @@ TARGET = 0.995
 UPSET_RE = re.compile(r"^UPSET .* outcome=(\S+) class=(handled|escape)$", re.M)
 
 
+BASE = ["+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"]
+
+
 def run(sim, plusargs, timeout):
-    cmd = [sim, "+test=fault_upset", "+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"] + plusargs
+    cmd = [sim, "+test=fault_upset"] + BASE + plusargs
     try:
         proc = subprocess.run(cmd, capture_output=True, text=True, timeout=timeout)
         return proc.stdout + proc.stderr
@@ -41,6 +45,43 @@ def golden(sim, common, timeout):
 # The job's own ending decides; "+ring-..." marks a next job that failed after it.
 def classed(outcome):
     return outcome, "handled" if outcome.split("+")[0] in ("ok", "fault") else "escape"
+
+
+# no result line is an escape too: a crash or a wall-clock limit proves nothing
+def result(text):
+    m = UPSET_RE.search(text)
+    return classed(m.group(1)) if m else ("no-result", "escape")
+
+
+# One simulator run forks a child at each upset's cycle (fault_batch) and
+# names each child it reaps; the child's log holds its result line.
+def batch(sim, common, todo, jobs, timeout, logs):
+    if not todo:
+        return
+    logs.mkdir(parents=True, exist_ok=True)
+    for old in logs.glob("*.log"):
+        old.unlink()
+    rows = logs / "upsets.txt"
+    rows.write_text("".join(f"{k} {u[1]} {u[2]} {u[3]} {u[4]}\n" for k, u in enumerate(todo)))
+    cmd = [sim, "+test=fault_batch"] + BASE + common + [f"+upsets={rows}", f"+logs={logs}", f"+jobs={jobs}",
+                                                        f"+wall={timeout}"]
+    seen = set()
+    tail = []
+    with subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True) as proc:
+        for line in proc.stdout:
+            tail = (tail + [line])[-40:]
+            f = line.split()
+            if len(f) == 2 and f[0] in ("DONE", "MISSED") and f[1].isdigit():
+                k = int(f[1])
+                seen.add(k)
+                log = logs / f"{k}.log"
+                yield todo[k], result(log.read_text(errors="replace") if log.exists() else "")
+    # the parent must end its own run like the golden run, or no child result is trusted
+    if proc.returncode != 0 or not any(re.match(r"BATCH .* outcome=ok$", t) for t in tail):
+        sys.exit("the batch run failed:\n" + "".join(tail))
+    for k, upset in enumerate(todo):
+        if k not in seen:
+            yield upset, ("no-result", "escape")
 
 
 # Groups take equal shares in turn; inside a group every bit is equally likely.
@@ -74,6 +115,9 @@ def main():
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--out", type=pathlib.Path)
     ap.add_argument("--resume", action="store_true")
+    ap.add_argument("--fresh", action="store_true", help="one process per upset instead of forks of one run")
+    ap.add_argument("--logs", type=pathlib.Path, help="folder for the logs of a batch's children")
+    ap.add_argument("--chunk", type=int, default=200, help="upsets forked from one run")
     args = ap.parse_args()
 
     common = [f"+job={args.job}", f"+set={args.set}", f"+sig={args.sig}"]
@@ -88,9 +132,7 @@ def main():
         group, name, word, bit, cycle = upset
         text = run(args.sim, common + [f"+target={name}", f"+word={word}", f"+bit={bit}", f"+cycle={cycle}"],
                    args.timeout)
-        m = UPSET_RE.search(text)
-        # no result line is an escape too: a crash or a wall-clock limit proves nothing
-        return upset, classed(m.group(1)) if m else ("no-result", "escape")
+        return upset, result(text)
 
     # results go to the CSV as they come, and --resume keeps the rows of an earlier run of the same draw
     done = {}
@@ -108,17 +150,26 @@ def main():
         for (group, name, word, bit, cycle), (outcome, cls) in results:
             out.write(f"{group},{name},{word},{bit},{cycle},{outcome},{cls}\n")
         out.flush()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for n, (upset, res) in enumerate(pool.map(one, todo), 1):
-            results.append((upset, res))
-            if out:
-                group, name, word, bit, cycle = upset
-                out.write(f"{group},{name},{word},{bit},{cycle},{res[0]},{res[1]}\n")
-                out.flush()
-            if res[1] != "handled":
-                print(f"escape: {res[0]} target={upset[1]} word={upset[2]} bit={upset[3]} cycle={upset[4]}", flush=True)
-            if n % 100 == 0:
-                print(f"{len(results)} runs done", flush=True)
+    if args.fresh:
+        finished = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs).map(one, todo)
+    else:
+        logs = args.logs or (args.out.with_suffix(".logs") if args.out else None)
+        if not logs:
+            sys.exit("a batch run needs --logs or --out for the logs of its children")
+        # chunks in draw order, so a campaign stopped early has run a plain prefix of the draw
+        finished = itertools.chain.from_iterable(
+            batch(args.sim, common, todo[k:k + args.chunk], args.jobs, args.timeout, logs / str(k // args.chunk))
+            for k in range(0, len(todo), args.chunk))
+    for n, (upset, res) in enumerate(finished, 1):
+        results.append((upset, res))
+        if out:
+            group, name, word, bit, cycle = upset
+            out.write(f"{group},{name},{word},{bit},{cycle},{res[0]},{res[1]}\n")
+            out.flush()
+        if res[1] != "handled":
+            print(f"escape: {res[0]} target={upset[1]} word={upset[2]} bit={upset[3]} cycle={upset[4]}", flush=True)
+        if n % 100 == 0:
+            print(f"{len(results)} runs done", flush=True)
     if out:
         out.close()
 

@@ -254,6 +254,7 @@ class Env {
   uint64_t cycle = 0;
   uint64_t cycle_limit = 2000000;
   double wall_limit = 110.0;  // seconds, keeps every test inside the suite's two minutes
+  void restart_wall_clock() { start_ = std::chrono::steady_clock::now(); }  // a forked run counts its own time
   unsigned errors = 0;
   uint8_t lc_state = 0xA5;
 

@@ -5,8 +5,12 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <set>
+
+#include <sys/wait.h>
+#include <unistd.h>
 
 #include "cel_fault.h"
 #include "tb_util.h"
@@ -950,22 +954,79 @@ struct Upset {
   int word;
   unsigned bit;
   uint64_t cycle;
+  unsigned index = 0;  // row of a batch
 };
 
-std::string run_upset(Env& env, const Upset& u) {
-  const std::string& job_name = u.job;
-  Bench b(env, u.set);
-  const std::string& target = u.target;
-  int word = u.word;
-  unsigned bit = u.bit;
-  uint64_t offset = u.cycle;
-  bool golden = target == "none";
+// A batch forks one child per upset at the upset's cycle, so each child holds
+// exactly the state a fresh run has there, and the boot, the KEYGEN and the
+// SIGN up to the upset run once. At most `jobs` children run at a time, and
+// the parent waits while they do.
+class Forker {
+ public:
+  Forker(unsigned jobs, std::string logs, unsigned wall, double child_wall)
+      : child_wall_limit(child_wall), jobs_(std::max(jobs, 1u)), logs_(std::move(logs)), wall_(wall) {}
+
+  double child_wall_limit;  // the harness's own limit, as in a fresh run
+
+  // true in the child, whose output goes to its own log
+  bool spawn(const Upset& u) {
+    while (running_.size() >= jobs_) reap(true);
+    std::fflush(stdout);
+    std::fflush(stderr);
+    pid_t pid = fork();
+    if (pid < 0) throw Fatal("fork failed for upset " + std::to_string(u.index));
+    if (pid == 0) {
+      std::string log = logs_ + "/" + std::to_string(u.index) + ".log";
+      if (!std::freopen(log.c_str(), "w", stdout)) _exit(3);
+      dup2(fileno(stdout), fileno(stderr));
+      alarm(wall_);
+      return true;
+    }
+    running_[pid] = u.index;
+    return false;
+  }
+
+  void reap(bool block) {
+    int status = 0;
+    pid_t pid = waitpid(-1, &status, block ? 0 : WNOHANG);
+    if (pid <= 0) return;
+    auto it = running_.find(pid);
+    if (it == running_.end()) return;
+    std::printf("DONE %u\n", it->second);
+    std::fflush(stdout);
+    running_.erase(it);
+  }
+
+  void wait_all() {
+    while (!running_.empty()) reap(true);
+  }
+
+ private:
+  unsigned jobs_;
+  std::string logs_;
+  unsigned wall_;
+  std::map<pid_t, unsigned> running_;
+};
+
+std::string run_upsets(Env& env, const std::string& job_name, const std::string& set, const std::string& sig,
+                       const std::vector<Upset>& upsets, Forker* forker) {
+  Bench b(env, set);
+  bool golden = upsets.empty();
   std::vector<Group> all = golden ? groups() : std::vector<Group>{};
   fault::Snapshot swept([&] {
     std::vector<fault::Target> arrays;
     for (const Group& g : all) arrays.insert(arrays.end(), g.arrays.begin(), g.arrays.end());
     return arrays;
   }());
+
+  // every name is checked here, so a bad row fails the run before any child starts
+  std::vector<const Upset*> order;
+  for (const Upset& u : upsets) {
+    fault::Signal check(u.target, u.word);
+    if (u.bit >= check.width()) throw Fatal(check.name() + " has no bit " + std::to_string(u.bit));
+    order.push_back(&u);
+  }
+  std::stable_sort(order.begin(), order.end(), [](const Upset* x, const Upset* y) { return x->cycle < y->cycle; });
 
   // the job before: a key in slot 0 for SIGN and VERIFY
   SignedMsg s = b.message(env.seed * 10 + 9, 97);
@@ -993,7 +1054,7 @@ std::string run_upset(Env& env, const Upset& u) {
     job.msg_addr = env.place(s.msg);
     job.msg_len = static_cast<uint32_t>(s.msg.size());
     // +sig=invalid verifies a mutated signature, so an accept is the escape to look for
-    if (u.sig == "invalid") {
+    if (sig == "invalid") {
       for (const cel::Mutant& mutant : cel::mutants(b.ps, s.sig, env.seed))
         if (mutant.sig.size() == s.sig.size() && mutant.name.find("y") != std::string::npos) {
           s.sig = mutant.sig;
@@ -1024,17 +1085,25 @@ std::string run_upset(Env& env, const Upset& u) {
   uint64_t start = 0;
   std::set<std::pair<int, int>> live;
   std::string outcome;
-  std::unique_ptr<fault::Signal> signal;
-  if (!golden) signal = std::make_unique<fault::Signal>(target, word);
+  const Upset* mine = nullptr;  // the upset this process runs; none in a batch's parent
+  size_t next = 0;
   auto poll = [&] {
     if (!start) start = env.cycle;
     uint64_t at = env.cycle - start;
     if (golden && at % 64 == 0)
       for (auto w : swept.changes()) live.insert(w);
-    if (!golden && at == offset) {
-      signal->flip(bit);
+    while (!mine && next < order.size() && order[next]->cycle <= at) {
+      const Upset& u = *order[next++];
+      if (forker && !forker->spawn(u)) continue;
+      mine = &u;
+      fault::Signal(u.target, u.word).flip(u.bit);
       env.dut()->eval();
+      if (forker) {
+        env.restart_wall_clock();
+        env.wall_limit = forker->child_wall_limit;
+      }
     }
+    if (forker && !mine && at % 64 == 0) forker->reap(false);
   };
   try {
     run_with(env, poll, 600000);
@@ -1043,6 +1112,11 @@ std::string run_upset(Env& env, const Upset& u) {
     std::printf("%s\n", f.what());
   }
   uint64_t length = env.cycle - start;
+  bool parent = forker && !mine;
+  if (parent) {
+    for (; next < order.size(); ++next) std::printf("MISSED %u\n", order[next]->index);
+    forker->wait_all();
+  }
 
   if (outcome.empty()) {
     const Completion& c = env.completions.at(completions_before);
@@ -1097,9 +1171,9 @@ std::string run_upset(Env& env, const Upset& u) {
       env.write(CEL_REG_ALARM_CAUSE, env.read(CEL_REG_ALARM_CAUSE));
       env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
       unsigned before = env.errors;
-      Key next = key_for(b.ps, env.seed * 10 + 11);
-      SignedMsg n = sign_for(b.ps, next, env.seed * 10 + 12, 33);
-      env.import_pk(0, 5, next.pk, Status::kOk, "IMPORT_PK after the upset");
+      Key next_key = key_for(b.ps, env.seed * 10 + 11);
+      SignedMsg n = sign_for(b.ps, next_key, env.seed * 10 + 12, 33);
+      env.import_pk(0, 5, next_key.pk, Status::kOk, "IMPORT_PK after the upset");
       env.verify_job(0, 5, n.msg, n.sig, Status::kOk, "VERIFY after the upset");
       ring_and_drain(env, 300000);
       if (env.errors != before) outcome += "+ring-broken";
@@ -1127,11 +1201,29 @@ std::string run_upset(Env& env, const Upset& u) {
     }
     return outcome;
   }
-  std::printf("UPSET job=%s target=%s word=%d bit=%u cycle=%" PRIu64 " outcome=%s class=%s\n", job_name.c_str(),
-              target.c_str(), word, bit, offset, outcome.c_str(), handled ? "handled" : "escape");
+  if (parent) {
+    // the parent ran the job with no upset, so it must end like the golden run
+    env.check(outcome == "ok", "the batch's run without an upset ends " + outcome);
+    std::printf("BATCH job=%s cycles=%" PRIu64 " upsets=%zu outcome=%s\n", job_name.c_str(), length, order.size(),
+                outcome.c_str());
+    return outcome;
+  }
+  if (!mine) throw Fatal("the upset's cycle was never reached");
+  std::printf("UPSET job=%s target=%s word=%d bit=%u cycle=%" PRIu64 " ended=%" PRIu64 " outcome=%s class=%s\n",
+              job_name.c_str(), mine->target.c_str(), mine->word, mine->bit, mine->cycle, env.cycle, outcome.c_str(),
+              handled ? "handled" : "escape");
+  if (forker) {
+    std::fflush(stdout);
+    _exit(0);
+  }
   // an escape is the campaign's finding, not a harness failure
   env.errors = std::min(env.errors, errors_before);
   return outcome;
+}
+
+std::string run_upset(Env& env, const Upset& u) {
+  if (u.target == "none") return run_upsets(env, u.job, u.set, u.sig, {}, nullptr);
+  return run_upsets(env, u.job, u.set, u.sig, {u}, nullptr);
 }
 
 Register r_upset("fault_upset", [](Env& env) {
@@ -1139,6 +1231,30 @@ Register r_upset("fault_upset", [](Env& env) {
                   plusarg(env, "target", "none"), std::stoi(plusarg(env, "word", "-1")),
                   static_cast<unsigned>(std::stoul(plusarg(env, "bit", "0"))),
                   std::stoull(plusarg(env, "cycle", "0"))});
+});
+
+// Rows of "index target word bit cycle" from +upsets, each in a child of its own.
+Register r_batch("fault_batch", [](Env& env) {
+  std::string job = plusarg(env, "job", "sign"), set = plusarg(env, "set", "tiny-r-t128");
+  std::string sig = plusarg(env, "sig", "valid"), file = plusarg(env, "upsets", "");
+  std::FILE* f = std::fopen(file.c_str(), "r");
+  if (!f) throw Fatal("cannot read the upset list " + file);
+  std::vector<Upset> upsets;
+  char target[512];
+  int word;
+  unsigned index, bit;
+  unsigned long long cycle;
+  while (std::fscanf(f, "%u %511s %d %u %llu", &index, target, &word, &bit, &cycle) == 5)
+    upsets.push_back({job, set, sig, target, word, bit, cycle, index});
+  bool whole = std::feof(f);
+  std::fclose(f);
+  if (!whole || upsets.empty()) throw Fatal("the upset list " + file + " has a row that does not parse, or none");
+  // the parent runs the whole campaign, so only the children keep the per-run wall-clock limit
+  double wall = env.wall_limit;
+  env.wall_limit = 1e9;
+  Forker forker(static_cast<unsigned>(std::stoul(plusarg(env, "jobs", "1"))), plusarg(env, "logs", "."),
+                static_cast<unsigned>(std::stoul(plusarg(env, "wall", "900"))), wall);
+  run_upsets(env, job, set, sig, upsets, &forker);
 });
 
 // Escapes the campaign and its slices found, kept as directed runs. The cycle
