@@ -899,6 +899,304 @@ Register r_presign_discard("fault_presign_discard_verify", [](Env& env) {
   expect_next_jobs(b, 1, "after the discarded presign");
 });
 
+// DROPPED SEED-TREE WRITE (ROW R14)
+
+// Holds one seed-tree node at its old value: the first write whose data holds
+// the node's seed is undone before the next clock edge, in every tile of the
+// word, so the memory looks as if the write never came.
+class DroppedWrite {
+ public:
+  DroppedWrite(Env& env, const Bytes& seed) : env_(env), seed_(seed), snapshot_(seed_tree()) {}
+  void arm() { snapshot_.take(); }
+  void poll() {
+    if (dropped_) return;
+    for (auto [array, word] : snapshot_.changes()) {
+      if (!holds_seed(word)) continue;
+      for (size_t a = 0; a < snapshot_.arrays().size(); ++a)
+        fault::Signal(snapshot_.arrays()[a].name, word).set(old_[a][word]);
+      env_.dut()->eval();
+      dropped_ = true;
+      where_ = word;
+      std::printf("[%" PRIu64 "] dropped the write of seed-tree word %d\n", env_.cycle, word);
+      return;
+    }
+  }
+  bool dropped() const { return dropped_; }
+
+  // the words before the job, kept once when armed
+  void keep_old() {
+    old_.clear();
+    for (const fault::Target& t : snapshot_.arrays()) {
+      old_.emplace_back();
+      for (unsigned w = 0; w < t.words; ++w) old_.back().push_back(fault::Signal(t.name, static_cast<int>(w)).get());
+    }
+  }
+
+ private:
+  // the node's seed bytes, in order, somewhere in the tiles of the word read low byte first
+  bool holds_seed(int word) const {
+    Bytes image;
+    for (const fault::Target& t : snapshot_.arrays()) {
+      std::vector<uint32_t> v = fault::Signal(t.name, word).get();
+      for (unsigned byte = 0; byte < t.width / 8; ++byte) image.push_back(static_cast<uint8_t>(v[byte / 4] >> (8 * (byte % 4))));
+    }
+    return std::search(image.begin(), image.end(), seed_.begin(), seed_.end()) != image.end();
+  }
+
+  Env& env_;
+  Bytes seed_;
+  fault::Snapshot snapshot_;
+  std::vector<std::vector<std::vector<uint32_t>>> old_;
+  bool dropped_ = false;
+  int where_ = -1;
+};
+
+// SIGNs with verify after sign, each with the write of one seed-tree node
+// dropped. Each must end in FAULT with nothing of the signature left, or in
+// the model's signature; another signature, accepted or not, is the R14 leak.
+void dropped_seed_write(Env& env, const std::string& set) {
+  Bench b(env, set);
+  SignedMsg s = b.message(env.seed * 10 + 21, 120);
+  Bytes seed(b.seed.begin(), b.seed.begin() + b.d.lb), salt(b.salt.begin(), b.salt.begin() + 2 * b.d.lb);
+  cel::SignTrace trace = cel::sign_trace(b.ps, b.key, seed, salt, s.msg);
+  env.check(trace.sig == cel::sign(b.ps, b.key, seed, salt, s.msg), "the model's trace gives its signature");
+
+  // the root, then a revealed and a hidden internal node, then a revealed and a hidden leaf
+  size_t nodes = trace.seed_node.size(), leaves = b.ps.t, first_leaf = nodes - leaves;
+  std::vector<std::pair<size_t, std::string>> picks = {{0, "the root"}};
+  auto pick = [&](size_t from, size_t to, bool revealed, const std::string& what) {
+    for (size_t n = from; n < to; ++n)
+      if (static_cast<bool>(trace.revealed[n]) == revealed) {
+        picks.push_back({n, what});
+        return;
+      }
+    std::printf("no %s in this signature\n", what.c_str());
+  };
+  pick(1, first_leaf, true, "a revealed internal node");
+  pick(1, first_leaf, false, "a hidden internal node");
+  pick(first_leaf, nodes, true, "a leaf on the path");
+  pick(first_leaf, nodes, false, "a leaf off the path");
+
+  for (auto [node, what] : picks) {
+    std::string name = set + ", " + what + " (node " + std::to_string(node) + ")";
+    if (!(env.read(CEL_REG_SLOT_VALID) & 1u)) {
+      b.keygen(0, 0, Status::kOk, name + ": KEYGEN");
+      ring_and_drain(env);
+    }
+    Job job = plain_job(env, CEL_OP_SIGN, 0, 0);
+    job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+    job.msg_addr = env.place(s.msg);
+    job.msg_len = static_cast<uint32_t>(s.msg.size());
+    job.sig_len = b.d.sig_bytes;
+    Bytes before(job.sig_len, 0xEE);
+    job.sig_addr = env.place(before);
+    Expect e = expect_status(Status::kOk, name, b.d.sig_bytes);
+    e.status = {Status::kOk, Status::kFault};
+    env.post(job, e);
+    size_t completions = env.completions.size();
+    unsigned errors = env.errors;
+    DroppedWrite drop(env, trace.seed_node[node]);
+    drop.keep_old();
+    drop.arm();
+    run_with(env, [&] { drop.poll(); });
+    env.check(drop.dropped(), name + ": no seed-tree write carried the node's seed");
+
+    const Completion& c = env.completions.at(completions);
+    Bytes got = env.mem.read(job.sig_addr, job.sig_len);
+    if (static_cast<Status>(c.status) == Status::kFault) {
+      // Env counted the output byte count against the OK expectation; the check below replaces it
+      if (env.errors == errors + 1 && c.out_bytes == 0) env.errors = errors;
+      size_t left = 0;
+      for (size_t j = 0; j < got.size(); ++j) left += got[j] != 0 && got[j] != before[j];
+      env.check(c.out_bytes == 0 && left == 0, name + ": FAULT with " + std::to_string(c.out_bytes) +
+                                                   " output bytes and " + std::to_string(left) + " signature bytes left");
+      uint32_t cause = env.read(CEL_REG_ALARM_CAUSE);
+      env.check(cause != 0 && env.dut()->alarm_o, name + ": FAULT without an alarm cause");
+      std::printf("%s: FAULT, ALARM_CAUSE %s\n", name.c_str(), hex32(cause).c_str());
+      env.write(CEL_REG_ALARM_CAUSE, cause);
+      env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
+      expect_cleared(b, name);
+    } else {
+      bool exact = got == trace.sig;
+      std::string verdict = exact ? "the model's signature"
+                            : cel::verify(b.ps, b.key.pk, s.msg, got) == Status::kOk ? "another accepted signature"
+                                                                                     : "a signature the model rejects";
+      env.check(exact, name + ": OK with " + verdict);
+      std::printf("%s: OK with %s\n", name.c_str(), verdict.c_str());
+    }
+  }
+  expect_next_jobs(b, 1, set + " after the dropped writes");
+}
+Register r_r14_truncated("fault_r14_seed_write_truncated", [](Env& env) { dropped_seed_write(env, "tiny-r-t128"); });
+Register r_r14_fast("fault_r14_seed_write_fast", [](Env& env) { dropped_seed_write(env, "tiny-g-f128"); });
+
+// FAULT OVER A FILLED BUFFER
+
+// A SIGN over a buffer filled with a pattern: OK writes exactly the model's
+// signature, zero tail included, and nothing past sig_bytes; FAULT leaves
+// every byte the engine wrote zero and every other byte as it was.
+struct PatternRun {
+  Job job;
+  Bytes before;
+  size_t writes_from = 0;
+};
+
+Bytes pattern(size_t len) {
+  Bytes p(len);
+  for (size_t j = 0; j < len; ++j) p[j] = static_cast<uint8_t>(0x81 + 37 * j);  // never zero
+  for (uint8_t& x : p)
+    if (!x) x = 0x5A;
+  return p;
+}
+
+void check_pattern(Env& env, const PatternRun& run, const Completion& c, const Bytes& want, const std::string& what) {
+  Bytes now = env.mem.read(run.job.sig_addr, run.job.sig_len);
+  std::vector<bool> written(run.job.sig_len, false);
+  size_t stray = 0;
+  for (size_t j = run.writes_from; j < env.mem.write_log.size(); ++j) {
+    const WriteBurst& wb = env.mem.write_log[j];
+    if (wb.id != 1) continue;
+    for (size_t k = 0; k < wb.strobe.size(); ++k) {
+      if (!wb.strobe[k]) continue;
+      uint64_t a = wb.addr + k;
+      if (a < run.job.sig_addr || a >= run.job.sig_addr + run.job.sig_len)
+        ++stray;
+      else
+        written[a - run.job.sig_addr] = true;
+    }
+  }
+  env.check(stray == 0, what + ": " + std::to_string(stray) + " bytes written outside the buffer");
+  size_t wrote = std::count(written.begin(), written.end(), true);
+  if (static_cast<Status>(c.status) == Status::kOk) {
+    env.check(c.out_bytes == want.size(), what + ": OK with " + std::to_string(c.out_bytes) + " output bytes");
+    env.check(std::equal(want.begin(), want.end(), now.begin()), what + ": signature differs from the model");
+    size_t past = 0;
+    for (size_t j = want.size(); j < now.size(); ++j) past += written[j] || now[j] != run.before[j];
+    env.check(past == 0, what + ": " + std::to_string(past) + " bytes past sig_bytes changed");
+  } else {
+    env.check(static_cast<Status>(c.status) == Status::kFault && c.out_bytes == 0,
+              what + ": status " + std::to_string(c.status) + " with " + std::to_string(c.out_bytes) + " output bytes");
+    size_t nonzero = 0, changed = 0;
+    for (size_t j = 0; j < now.size(); ++j) {
+      if (written[j]) nonzero += now[j] != 0;
+      else changed += now[j] != run.before[j];
+    }
+    env.check(nonzero == 0, what + ": " + std::to_string(nonzero) + " written bytes not zero after the FAULT");
+    env.check(changed == 0, what + ": " + std::to_string(changed) + " bytes changed that the engine never wrote");
+  }
+  std::printf("%s: status %u, %zu of %u buffer bytes written\n", what.c_str(), c.status, wrote, run.job.sig_len);
+}
+
+Register r_pattern("fault_pattern_sign", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  Bytes seed(b.seed.begin(), b.seed.begin() + b.d.lb), salt(b.salt.begin(), b.salt.begin() + 2 * b.d.lb);
+
+  // a message whose signature ends in a zero tail
+  SignedMsg s;
+  Bytes want;
+  size_t tail = 0;
+  for (uint64_t k = 0; k < 64 && !tail; ++k) {
+    s = b.message(env.seed * 100 + 30 + k, 90);
+    want = cel::sign(b.ps, b.key, seed, salt, s.msg);
+    for (const cel::Field& f : cel::layout(b.ps, want))
+      if (f.kind == cel::FieldKind::kTail) tail = f.length;
+  }
+  env.check(tail > 0, "no message of 64 gives a signature with a zero tail");
+  std::printf("zero tail of %zu bytes\n", tail);
+
+  auto post = [&](Status status, const std::string& what) {
+    PatternRun run;
+    run.job = plain_job(env, CEL_OP_SIGN, 0, 0);
+    run.job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+    run.job.msg_addr = env.place(s.msg);
+    run.job.msg_len = static_cast<uint32_t>(s.msg.size());
+    run.job.sig_len = b.d.sig_bytes + 21;
+    run.before = pattern(run.job.sig_len);
+    run.job.sig_addr = env.place(run.before);
+    run.writes_from = env.mem.write_log.size();
+    env.post(run.job, expect_status(status, what, status == Status::kOk ? b.d.sig_bytes : 0));
+    return run;
+  };
+  auto keygen = [&] {
+    if (env.read(CEL_REG_SLOT_VALID) & 1u) return;
+    b.keygen(0, 0, Status::kOk, "KEYGEN");
+    ring_and_drain(env);
+  };
+  auto clear_alarm = [&](uint32_t cause, const std::string& what) {
+    uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
+    env.check((got & cause) == cause, what + ": ALARM_CAUSE " + hex32(got) + ", expected bit " + hex32(cause));
+    env.write(CEL_REG_ALARM_CAUSE, got);
+    env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
+  };
+
+  // OK: the model's signature with its zero tail over the pattern
+  keygen();
+  size_t from = env.completions.size();
+  PatternRun ok = post(Status::kOk, "SIGN over a filled buffer");
+  ring_and_drain(env);
+  check_pattern(env, ok, env.completions.at(from), want, "OK over a filled buffer");
+
+  // FAULT before any signature write: a shadow Keccak bit in the round loop
+  keygen();
+  from = env.completions.size();
+  PatternRun early = post(Status::kFault, "SIGN with an early Keccak fault");
+  auto lockstep = std::make_shared<fault::Signal>(kDut + ".u_shake.lockstep_q");
+  unsigned seen = 0;
+  auto round1 = in_round(1);
+  FlopUpset keccak(env, kDut + ".u_shake.u_shadow.state_q", fixed({321}),
+                   [&] { return round1(env) && lockstep->bit(0) && ++seen == 2; });
+  run_with(env, [&] { keccak.poll(); });
+  env.check(keccak.fired(), "the early Keccak upset happened");
+  check_pattern(env, early, env.completions.at(from), want, "FAULT before the first write");
+  clear_alarm(CEL_ALARM_KECCAK, "early Keccak fault");
+
+  // FAULT between writes: a job register bit once the first data burst has its response
+  keygen();
+  from = env.completions.size();
+  PatternRun middle = post(Status::kFault, "SIGN with a job register fault after its first write");
+  FlopUpset job_bit(env, kDut + ".u_seq.u_job.job_q", fixed({171}), [&, first = after_first_write()] { return first(env); });
+  run_with(env, [&] { job_bit.poll(); });
+  env.check(job_bit.fired(), "the job register upset happened");
+  check_pattern(env, middle, env.completions.at(from), want, "FAULT after the first write");
+  clear_alarm(CEL_ALARM_PARITY, "job register fault");
+
+  // FAULT after the zero tail: verify after sign rejects a body byte changed in host memory
+  keygen();
+  from = env.completions.size();
+  PatternRun late = post(Status::kFault, "SIGN whose signature changes in host memory");
+  uint64_t flipped = 0;
+  auto chained = env.mem.on_write_done;
+  env.mem.on_write_done = [&, chained](const WriteBurst& wb) {
+    if (chained) chained(wb);
+    if (flipped || wb.id != 1) return;
+    for (size_t k = 0; k < wb.strobe.size(); ++k) {
+      uint64_t a = wb.addr + k;
+      if (!wb.strobe[k] || a < late.job.sig_addr || a >= late.job.sig_addr + b.d.sig_bytes) continue;
+      env.mem.write(a, Bytes{static_cast<uint8_t>(env.mem.byte(a) ^ 0x10)});
+      flipped = a;
+      return;
+    }
+  };
+  ring_and_drain(env);
+  env.mem.on_write_done = chained;
+  env.check(flipped != 0, "a signature byte was changed after its write");
+  check_pattern(env, late, env.completions.at(from), want, "FAULT by the verify after sign");
+  clear_alarm(CEL_ALARM_VERIFY_REJECT, "verify after sign reject");
+  // the tail was written before the check, so the FAULT had to zero it again
+  bool tail_written = false;
+  size_t tail_from = b.d.sig_bytes - tail;
+  for (size_t j = late.writes_from; j < env.mem.write_log.size() && !tail_written; ++j) {
+    const WriteBurst& wb = env.mem.write_log[j];
+    for (size_t k = 0; k < wb.strobe.size(); ++k)
+      if (wb.id == 1 && wb.strobe[k] && wb.addr + k >= late.job.sig_addr + tail_from &&
+          wb.addr + k < late.job.sig_addr + b.d.sig_bytes)
+        tail_written = true;
+  }
+  env.check(tail_written, "the rejected SIGN wrote no byte of its zero tail");
+
+  expect_next_jobs(b, 1, "after the filled-buffer SIGNs");
+});
+
 // HIERARCHY
 
 // Lists the macro memories and flops below +scope (default the whole design), to name targets.

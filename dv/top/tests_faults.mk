@@ -34,7 +34,8 @@ FAULT_TESTS := fault_list fault_keccak_keygen fault_keccak_main_keygen fault_kec
                fault_parity_board_sign fault_watchdog_sign fault_budget_sign fault_lifecycle_sign \
                fault_keccak_presign_sign fault_ded_estore_presign_sign fault_lifecycle_presign_idle \
                fault_presign_discard_verify \
-               fault_stale_read_sign fault_stale_write_verify fault_count_start_verify
+               fault_stale_read_sign fault_stale_write_verify fault_count_start_verify \
+               fault_r14_seed_write_truncated fault_r14_seed_write_fast fault_pattern_sign
 TESTS += $(FAULT_TESTS)
 
 define fault_test_rule
