@@ -899,6 +899,212 @@ Register r_presign_discard("fault_presign_discard_verify", [](Env& env) {
   expect_next_jobs(b, 1, "after the discarded presign");
 });
 
+// SEQUENCER HARDENING
+
+// true from the cycle in which the sequencer takes a job (valid and ready at
+// its job port), delayed by `cycles`
+std::function<bool(Env&)> after_take(unsigned cycles) {
+  auto valid = std::make_shared<fault::Signal>(kDut + ".u_seq.job_valid_i");
+  auto ready = std::make_shared<fault::Signal>(kDut + ".u_seq.job_ready_o");
+  auto taken = std::make_shared<uint64_t>(0);
+  return [=](Env& env) {
+    if (!*taken && valid->bit(0) && ready->bit(0)) *taken = env.cycle + 1;
+    return *taken && env.cycle + 1 - *taken == cycles;
+  };
+}
+
+// A fault from the cycle the sequencer takes the job ends that job with FAULT,
+// as a fault of the job: its slot goes, slot 3 stays.
+Register r_admit_take("fault_admit_take_sign", [](Env& env) {
+  sign_fault(env, "a command register parity bit flipped in the cycle the job is taken", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}), after_take(0)));
+});
+Register r_admit_start("fault_admit_start_sign", [](Env& env) {
+  sign_fault(env, "a command register parity bit flipped in the last start cycle", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}), after_take(3)));
+});
+
+// The campaign's upset on tiny-g-f128 lands while the descriptor is still
+// fetched, before the take: a fault outside a job, which zeroizes every slot,
+// so the SIGN then ends with KEY_POLICY and writes nothing.
+Register r_admit_before("fault_admit_before_sign", [](Env& env) {
+  Bench b(env, "tiny-g-f128");
+  b.keygen(0, 0, Status::kOk, "KEYGEN");
+  Key other = key_for(b.ps, env.seed * 10 + 13);
+  env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+  ring_and_drain(env);
+  SignedMsg s = b.message(env.seed * 10 + 14, 211);
+  Job job = plain_job(env, CEL_OP_SIGN, 0, 0);
+  job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+  job.msg_addr = env.place(s.msg);
+  job.msg_len = static_cast<uint32_t>(s.msg.size());
+  job.sig_len = b.d.sig_bytes;
+  job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
+  env.post(job, expect_status(Status::kKeyPolicy, "SIGN after a fault outside a job"));
+  size_t writes = env.mem.write_log.size();
+  auto take = after_take(0);
+  bool taken = false;
+  FlopUpset upset(env, kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}),
+                  [&env, at = after(13)] { return at(env); });
+  run_with(env, [&] {
+    upset.poll();
+    if (take(env)) {
+      taken = true;
+      env.check(upset.fired(), "the upset came after the take");
+    }
+  });
+  env.check(upset.fired() && taken, "the upset and the take both happened");
+  size_t data = 0;
+  for (size_t j = writes; j < env.mem.write_log.size(); ++j) data += env.mem.write_log[j].id == 1;
+  env.check(data == 0, "the SIGN wrote " + std::to_string(data) + " data bursts");
+  expect_alarm(env, CEL_ALARM_PARITY, "parity fault outside a job");
+  expect_slots(env, 0, "fault outside a job");
+  expect_next_jobs(b, 1, "after the fault outside a job");
+});
+
+Register r_start_count("fault_start_count_sign", [](Env& env) {
+  sign_fault(env, "the start count raised by two in the first start cycle", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_state.start_count_q", fixed({1}), after_take(1)));
+});
+Register r_watchdog_count("fault_watchdog_count_sign", [](Env& env) {
+  sign_fault(env, "a watchdog count bit flipped in round 2", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_fault.watchdog_q", fixed({6}), in_round(2)));
+});
+Register r_cursor_moved("fault_cursor_moved_sign", [](Env& env) {
+  auto moved = std::make_shared<fault::Signal>(kDut + ".u_seq.u_cursor.cursor_moved_q");
+  sign_fault(env, "the cursor-moved flag flipped while set", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_cursor.cursor_moved_q", fixed({0}), [=](Env&) { return !moved->zero(); }));
+});
+Register r_cursor_clear("fault_cursor_clear_sign", [](Env& env) {
+  auto moved = std::make_shared<fault::Signal>(kDut + ".u_seq.u_cursor.cursor_moved_q");
+  auto round2 = in_round(2);
+  sign_fault(env, "the cursor-moved flag flipped while clear in round 2", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_cursor.cursor_moved_q", fixed({1}),
+                  [=](Env& e) { return round2(e) && moved->zero(); }));
+});
+
+// An ABORT in round 2, with the abort count flipped in the first abort cycle:
+// the job ends with FAULT, and the abort cycles run again in full.
+Register r_abort_count("fault_abort_count_sign", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  b.keygen(0, 0, Status::kOk, "KEYGEN");
+  Key other = key_for(b.ps, env.seed * 10 + 13);
+  env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+  ring_and_drain(env);
+  SignedMsg s = b.message(env.seed * 10 + 14, 211);
+  Job job = plain_job(env, CEL_OP_SIGN, 0, 0);
+  job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+  job.msg_addr = env.place(s.msg);
+  job.msg_len = static_cast<uint32_t>(s.msg.size());
+  job.sig_len = b.d.sig_bytes;
+  job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
+  unsigned index = env.post(job, expect_status(Status::kFault, "SIGN aborted with its abort count flipped"));
+
+  fault::Signal unit_abort(kDut + ".u_seq.unit_abort_o");
+  fault::Signal count(kDut + ".u_seq.u_state.abort_count_q");
+  uint64_t flipped = 0, high_from_flip = 0;
+  bool run_on = true;
+  env.hooks.push_back([&] {
+    if (!flipped && unit_abort.bit(0)) {
+      count.flip(0);
+      env.dut()->eval();
+      flipped = env.cycle;
+      std::printf("[%" PRIu64 "] flipped bit 0 of the abort count\n", env.cycle);
+    }
+    if (flipped && run_on) {
+      if (unit_abort.bit(0))
+        ++high_from_flip;
+      else
+        run_on = false;
+    }
+  });
+  auto round2 = in_round(2);
+  env.doorbell();
+  env.wait_until([&] { return round2(env); }, 200000, "round 2 of the SIGN");
+  env.write(CEL_REG_ABORT, index & CEL_RING_IDX_MASK);
+  env.drain();
+  env.hooks.pop_back();
+  env.check(flipped != 0, "the abort never started");
+  std::printf("unit abort high for %" PRIu64 " cycles from the flip\n", high_from_flip);
+  env.check(high_from_flip >= 4, "unit abort high for only " + std::to_string(high_from_flip) + " cycles after the flip");
+  Bytes got = env.mem.read(job.sig_addr, job.sig_len);
+  size_t left = std::count_if(got.begin(), got.end(), [](uint8_t x) { return x != 0 && x != 0xEE; });
+  env.check(left == 0, std::to_string(left) + " signature bytes left in the buffer");
+  expect_alarm(env, CEL_ALARM_PARITY, "abort count");
+  expect_slots(env, 1u << 3, "abort count");
+  expect_cleared(b, "abort count");
+  expect_next_jobs(b, 1, "after the abort count fault");
+});
+
+// the valid flops of every command register of the issue stage
+std::vector<fault::Target> command_valids() {
+  return fault::find(kDut + ".u_seq.u_issue", [](const std::string& leaf, const std::string& full) {
+    return leaf == "valid_q" && full.find("_reg.") != std::string::npos;
+  });
+}
+
+// A micro-address bit flipped in the round loop ends in FAULT with
+// ILLEGAL_STATE, and no command register takes a new command in the flip
+// cycle or the one after it.
+void uaddr_flip(Env& env, const std::string& flop_name, unsigned bit) {
+  sign_fault(env, flop_name + " bit " + std::to_string(bit) + " flipped in round 3", CEL_ALARM_ILLEGAL_STATE,
+             [=](Bench& b) {
+               Env* envp = &b.env;
+               auto valids = std::make_shared<std::vector<fault::Signal>>();
+               for (const fault::Target& t : command_valids()) valids->emplace_back(t.name);
+               auto state = std::make_shared<std::vector<bool>>();
+               auto flipped = std::make_shared<uint64_t>(0);
+               auto round3 = in_round(3);
+               Injection inj;
+               inj.poll = [=] {
+                 if (!*flipped) {
+                   if (!round3(*envp)) return;
+                   for (const fault::Signal& v : *valids) state->push_back(v.bit(0));
+                   fault::Signal(kDut + ".u_seq." + flop_name).flip(bit);
+                   envp->dut()->eval();
+                   *flipped = envp->cycle;
+                   std::printf("[%" PRIu64 "] flipped bit %u of %s\n", envp->cycle, bit, flop_name.c_str());
+                   return;
+                 }
+                 if (envp->cycle > *flipped + 2) return;
+                 for (size_t k = 0; k < valids->size(); ++k)
+                   envp->check(!(*valids)[k].bit(0) || (*state)[k],
+                               (*valids)[k].name() + " took a command " + std::to_string(envp->cycle - *flipped) +
+                                   " cycles after the flip");
+               };
+               inj.fired = [flipped] { return *flipped != 0; };
+               return inj;
+             });
+}
+Register r_uaddr("fault_uaddr_sign", [](Env& env) { uaddr_flip(env, "u_pc.uaddr_q", 3); });
+Register r_uaddr_parity("fault_uaddr_parity_sign", [](Env& env) { uaddr_flip(env, "u_pc.uaddr_parity_q", 0); });
+
+// Each command register's valid bit set while the sequencer is idle: no unit
+// takes it, no bus request follows, and it is a fault outside a job.
+Register r_idle_valid("fault_idle_valid", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  std::vector<std::pair<std::string, unsigned>> flips;
+  for (const fault::Target& t : command_valids()) flips.push_back({t.name, 0});
+  flips.push_back({kDut + ".u_seq.u_issue.u_read_reg.valid_n_q", 0});
+  env.check(flips.size() > 3, "no command registers found");
+  for (auto [name, bit] : flips) {
+    b.keygen(0, 0, Status::kOk, "KEYGEN before " + name);
+    ring_and_drain(env);
+    env.run(50);
+    size_t reads = env.mem.ar_log.size(), writes = env.mem.write_log.size();
+    fault::Signal flop(name);
+    flop.flip(bit);
+    env.dut()->eval();
+    std::printf("[%" PRIu64 "] flipped bit %u of %s while idle\n", env.cycle, bit, name.c_str());
+    env.run(400);
+    env.check(env.mem.ar_log.size() == reads && env.mem.write_log.size() == writes,
+              name + " while idle: the engine went to the bus");
+    expect_alarm(env, CEL_ALARM_PARITY, name + " while idle");
+    expect_slots(env, 0, name + " while idle");
+  }
+  expect_next_jobs(b, 1, "after the idle flips");
+});
+
 // DROPPED SEED-TREE WRITE (ROW R14)
 
 // Holds one seed-tree node at its old value: the first write whose data holds
@@ -1230,11 +1436,19 @@ std::vector<Group> groups() {
   auto q_flop = [](const std::string& leaf, const std::string&) {
     return leaf.size() > 2 && leaf.compare(leaf.size() - 2, 2, "_q") == 0;
   };
+  // main and shadow state, the suspended contexts, the absorb and squeeze buffers and the output queue
   Group keccak{"keccak", {}, {}};
   for (const char* name : {".u_shake.u_main.state_q", ".u_shake.u_shadow.state_q"})
     keccak.flops.push_back({kDut + name, 1600, 0});
-  auto contexts = fault::find(kDut + ".u_shake", [](const std::string& leaf, const std::string&) { return leaf == "ctx_state_q"; });
-  keccak.flops.insert(keccak.flops.end(), contexts.begin(), contexts.end());
+  auto state = fault::find(kDut + ".u_shake", [](const std::string& leaf, const std::string& full) {
+    bool context = leaf == "state_q" && full.find(".u_ctx.") != std::string::npos;
+    bool buffer = leaf == "buffer_q" || leaf == "part_q" || leaf == "queue_q";
+    return context || buffer;
+  });
+  for (const char* part : {".u_ctx.", ".u_absorb.", ".u_squeeze."})
+    if (std::none_of(state.begin(), state.end(), [&](const fault::Target& t) { return t.name.find(part) != std::string::npos; }))
+      throw Fatal(std::string("no Keccak group flops in ") + part);
+  keccak.flops.insert(keccak.flops.end(), state.begin(), state.end());
   Group matrix{"matrix", matrix_bank(), {}};
   auto store = e_store();
   matrix.arrays.insert(matrix.arrays.end(), store.begin(), store.end());
@@ -1394,8 +1608,11 @@ std::string run_upsets(Env& env, const std::string& job_name, const std::string&
       const Upset& u = *order[next++];
       if (forker && !forker->spawn(u)) continue;
       mine = &u;
-      fault::Signal(u.target, u.word).flip(u.bit);
+      fault::Signal flop(u.target, u.word);
+      std::string before = flop.width() <= 64 ? fault::hex(flop.get()) : "wide";
+      flop.flip(u.bit);
       env.dut()->eval();
+      std::printf("[%" PRIu64 "] flipped bit %u of %s (was %s)\n", env.cycle, u.bit, flop.name().c_str(), before.c_str());
       if (forker) {
         env.restart_wall_clock();
         env.wall_limit = forker->child_wall_limit;
@@ -1570,6 +1787,21 @@ Register r_stale_write("fault_stale_write_verify", [](Env& env) {
 });
 Register r_count_start("fault_count_start_verify", [](Env& env) {
   escape_case(env, {"verify", "tiny-r-t128", "invalid", kDut + ".u_seq.u_board.count_q", -1, 17, 8});
+
+// SHAKE OUTPUT QUEUE
+
+// The queue never holds two beats in a SIGN of this harness, so a beat behind
+// the head is reached only in the unit test. Here its level is flipped from
+// empty to one beat, which offers a stale entry with good parity, and from one
+// beat to empty, which drops a beat. Either must end in FAULT or in the
+// model's signature.
+Register r_queue_phantom("fault_shake_queue_phantom_sign", [](Env& env) {
+  escape_case(env, {"sign", "tiny-r-t128", "valid", kDut + ".u_shake.u_squeeze.queue_level_q", -1, 0, 3001});
+});
+Register r_queue_lost("fault_shake_queue_lost_sign", [](Env& env) {
+  escape_case(env, {"sign", "tiny-r-t128", "valid", kDut + ".u_shake.u_squeeze.queue_level_q", -1, 0, 3004});
+});
+
 });
 
 }  // namespace
