@@ -582,7 +582,7 @@ struct Injection {
 // after sign under the injection. cause 0 means a corrected error: the SIGN
 // must match the model and SEC_COUNT count it.
 void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::function<Injection(Bench&)>& make,
-                bool every_slot = false, bool presign = false) {
+                bool every_slot = false, bool presign = false, bool verify_after = true) {
   Bench b(env, "tiny-r-t128");
   Injection inj = make(b);
   if (inj.setup) inj.setup();
@@ -598,7 +598,7 @@ void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::fu
 
   SignedMsg s = b.message(env.seed * 10 + 14, 211);
   Job job = plain_job(env, CEL_OP_SIGN, inj.set, 0);
-  job.flags = CEL_FLAG_VERIFY_AFTER_SIGN | (presign ? CEL_FLAG_USE_PRESIGN : 0);
+  job.flags = (verify_after ? CEL_FLAG_VERIFY_AFTER_SIGN : 0) | (presign ? CEL_FLAG_USE_PRESIGN : 0);
   job.msg_addr = env.place(s.msg);
   job.msg_len = static_cast<uint32_t>(s.msg.size());
   job.sig_len = b.d.sig_bytes + 16;
@@ -1103,6 +1103,60 @@ Register r_idle_valid("fault_idle_valid", [](Env& env) {
     expect_slots(env, 0, name + " while idle");
   }
   expect_next_jobs(b, 1, "after the idle flips");
+});
+
+// E' STORE ROUND
+
+// The e' store's round register flipped while it reads, while it writes, or
+// its parity bit alone: the store flags it as a memory fault, FAULT with
+// SRAM_DED. A read flip picks a bit whose other round is below t, so that
+// round holds written words.
+enum class StorePhase { kRead, kWrite, kParity };
+
+std::function<Injection(Bench&)> estore_round(StorePhase phase) {
+  return [phase](Bench& b) {
+    Env* envp = &b.env;
+    unsigned t = b.ps.t;
+    std::string store = kDut + ".u_mat.u_estore.";
+    auto round = std::make_shared<fault::Signal>(store + "round_q");
+    auto active = std::make_shared<fault::Signal>(store + (phase == StorePhase::kWrite ? "wr_valid_i" : "rd_active_q"));
+    auto reading = std::make_shared<fault::Signal>(store + "reading_q");
+    auto done = std::make_shared<bool>(false);
+    auto round2 = in_round(2);
+    Injection inj;
+    inj.poll = [=] {
+      if (*done || !round2(*envp) || !active->bit(0)) return;
+      if (phase == StorePhase::kRead && !reading->bit(0)) return;
+      if (phase == StorePhase::kParity) {
+        fault::Signal parity(store + "u_round_check.parity_q");
+        parity.flip(0);
+      } else {
+        uint32_t now = round->get()[0];
+        unsigned bit = 0;
+        while (bit < round->width() && (now ^ (1u << bit)) >= t) ++bit;
+        if (bit == round->width()) return;
+        round->flip(bit);
+        std::printf("[%" PRIu64 "] e' store round %u flipped to %u\n", envp->cycle, now, now ^ (1u << bit));
+      }
+      envp->dut()->eval();
+      *done = true;
+    };
+    inj.fired = [done] { return *done; };
+    return inj;
+  };
+}
+Register r_estore_read("fault_estore_round_read_sign", [](Env& env) {
+  sign_fault(env, "the e' store round flipped in a read", CEL_ALARM_SRAM_DED, estore_round(StorePhase::kRead));
+});
+Register r_estore_read_plain("fault_estore_round_read_plain_sign", [](Env& env) {
+  sign_fault(env, "the e' store round flipped in a read, without verify after sign", CEL_ALARM_SRAM_DED,
+             estore_round(StorePhase::kRead), false, false, false);
+});
+Register r_estore_write("fault_estore_round_write_sign", [](Env& env) {
+  sign_fault(env, "the e' store round flipped in a write", CEL_ALARM_SRAM_DED, estore_round(StorePhase::kWrite));
+});
+Register r_estore_parity("fault_estore_round_parity_sign", [](Env& env) {
+  sign_fault(env, "the e' store round parity flipped", CEL_ALARM_SRAM_DED, estore_round(StorePhase::kParity));
 });
 
 // DROPPED SEED-TREE WRITE (ROW R14)
