@@ -117,7 +117,7 @@ def main():
     ap.add_argument("--resume", action="store_true")
     ap.add_argument("--fresh", action="store_true", help="one process per upset instead of forks of one run")
     ap.add_argument("--logs", type=pathlib.Path, help="folder for the logs of a batch's children")
-    ap.add_argument("--chunk", type=int, default=200, help="upsets forked from one run")
+    ap.add_argument("--chunk", type=int, default=50, help="upsets forked from one run")
     args = ap.parse_args()
 
     common = [f"+job={args.job}", f"+set={args.set}", f"+sig={args.sig}"]

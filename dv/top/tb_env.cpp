@@ -830,7 +830,7 @@ void Env::on_write(const WriteBurst& wb) {
                          std::to_string(c.status) + "), model " + allowed);
     check(c.index_byte == want_byte, who + ": index byte " + std::to_string(c.index_byte) + ", expected " +
                                           std::to_string(want_byte));
-    check(c.out_bytes == e.out_bytes, who + ": output bytes " + std::to_string(c.out_bytes) + ", expected " +
+    check(e.out_bytes_free || c.out_bytes == e.out_bytes, who + ": output bytes " + std::to_string(c.out_bytes) + ", expected " +
                                           std::to_string(e.out_bytes));
     check(c.reserved_zero, who + ": reserved completion bytes not zero");
     if (status_ok && e.check) e.check();

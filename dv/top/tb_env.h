@@ -181,6 +181,7 @@ struct Expect {
   std::vector<cel::Status> status;  // accepted outcomes
   uint32_t out_bytes = 0;
   bool tag_zero = false;  // descriptor read failed
+  bool out_bytes_free = false;  // the test checks the output byte count itself
   std::string what;
   std::function<void()> check;  // output bytes, run after the completion
 };

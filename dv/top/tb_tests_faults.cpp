@@ -581,6 +581,9 @@ struct Injection {
 // KEYGEN into slot 0 and a key imported into slot 3, then a SIGN with verify
 // after sign under the injection. cause 0 means a corrected error: the SIGN
 // must match the model and SEC_COUNT count it.
+// a cause for sign_fault: OK with the model's signature or FAULT with any cause, both handled
+const uint32_t kEither = 0xFFFFFFFFu;
+
 void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::function<Injection(Bench&)>& make,
                 bool every_slot = false, bool presign = false, bool verify_after = true) {
   Bench b(env, "tiny-r-t128");
@@ -605,7 +608,12 @@ void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::fu
   job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
   Bytes want = cel::sign(b.ps, b.key, Bytes(b.seed.begin(), b.seed.begin() + b.d.lb),
                          Bytes(b.salt.begin(), b.salt.begin() + 2 * b.d.lb), s.msg);
+  bool either = cause == kEither;
   Expect e = expect_status(cause ? Status::kFault : Status::kOk, "SIGN with " + what, cause ? 0 : b.d.sig_bytes);
+  if (either) {
+    e.status = {Status::kOk, Status::kFault};
+    e.out_bytes_free = true;
+  }
   if (!cause) {
     uint64_t addr = job.sig_addr;
     Env* envp = &env;
@@ -622,6 +630,25 @@ void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::fu
   env.check(!inj.fired || inj.fired(), what + ": the injection never happened");
 
   uint32_t sec = env.read(CEL_REG_SEC_COUNT);
+  if (either) {
+    const Completion& c = env.completions.back();
+    bool faulted = static_cast<Status>(c.status) == Status::kFault;
+    std::printf("%s: %s\n", what.c_str(), faulted ? "FAULT" : "OK");
+    if (faulted) {
+      cause = env.read(CEL_REG_ALARM_CAUSE);
+      env.check(cause != 0 && c.out_bytes == 0, what + ": FAULT with ALARM_CAUSE " + hex32(cause) + " and " +
+                                                    std::to_string(c.out_bytes) + " output bytes");
+    } else {
+      Bytes got = env.mem.read(job.sig_addr, want.size());
+      env.check(c.out_bytes == b.d.sig_bytes && got == want,
+                what + ": OK with " + (cel::verify(b.ps, b.key.pk, s.msg, got) == Status::kOk
+                                           ? "another signature the model accepts"
+                                           : "a signature the model rejects"));
+      expect_no_alarm(env, what);
+      expect_slots(env, 1u | 1u << 3, what);
+      cause = 0;
+    }
+  }
   if (cause) {
     Bytes got = env.mem.read(job.sig_addr, job.sig_len);
     size_t left = std::count_if(got.begin(), got.end(), [](uint8_t x) { return x != 0 && x != 0xEE; });
@@ -630,7 +657,7 @@ void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::fu
     expect_slots(env, every_slot ? 0 : 1u << 3, what);
     env.check(!(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED), what + ": a presign is still parked");
     expect_cleared(b, what);
-  } else {
+  } else if (!either) {
     env.check(sec >= 1, what + ": SEC_COUNT " + std::to_string(sec) + " after a corrected error");
     expect_no_alarm(env, what);
     expect_slots(env, 1u | 1u << 3, what);
@@ -1044,8 +1071,8 @@ std::vector<fault::Target> command_valids() {
 }
 
 // A micro-address bit flipped in the round loop ends in FAULT with
-// ILLEGAL_STATE, and no command register takes a new command in the flip
-// cycle or the one after it.
+// ILLEGAL_STATE, and no command register takes a new command in the two
+// cycles after the flip.
 void uaddr_flip(Env& env, const std::string& flop_name, unsigned bit) {
   sign_fault(env, flop_name + " bit " + std::to_string(bit) + " flipped in round 3", CEL_ALARM_ILLEGAL_STATE,
              [=](Bench& b) {
@@ -1159,6 +1186,60 @@ Register r_estore_parity("fault_estore_round_parity_sign", [](Env& env) {
   sign_fault(env, "the e' store round parity flipped", CEL_ALARM_SRAM_DED, estore_round(StorePhase::kParity));
 });
 
+// Flops the e' store and the arithmetic front end do not check: a word index
+// flipped in a read, and the round of the arithmetic command register. Without
+// verify after sign, nothing but FAULT or the model's signature is handled.
+Register r_estore_word("fault_estore_word_read_plain_sign", [](Env& env) {
+  sign_fault(env, "the e' store read word flipped, without verify after sign", kEither, [](Bench& b) {
+    Env* envp = &b.env;
+    std::string store = kDut + ".u_mat.u_estore.";
+    auto active = std::make_shared<fault::Signal>(store + "rd_active_q");
+    auto reading = std::make_shared<fault::Signal>(store + "reading_q");
+    auto done = std::make_shared<bool>(false);
+    auto round2 = in_round(2);
+    Injection inj;
+    inj.poll = [=] {
+      if (*done || !round2(*envp) || !active->bit(0) || !reading->bit(0)) return;
+      fault::Signal word(store + "rd_word_q");
+      word.flip(0);
+      envp->dut()->eval();
+      *done = true;
+      std::printf("[%" PRIu64 "] flipped bit 0 of %s\n", envp->cycle, word.name().c_str());
+    };
+    inj.fired = [done] { return *done; };
+    return inj;
+  }, false, false, false);
+});
+// flipped in the cycle after cel_arith takes a command of round 2, before the
+// command's round reaches the store
+Register r_arith_round("fault_arith_round_plain_sign", [](Env& env) {
+  sign_fault(env, "the arithmetic command round flipped, without verify after sign", kEither, [](Bench& b) {
+    Env* envp = &b.env;
+    unsigned t = b.ps.t;
+    auto valid = std::make_shared<fault::Signal>(kDut + ".u_seq.u_issue.u_arith_reg.valid_q");
+    auto round = std::make_shared<fault::Signal>(kDut + ".u_arith.u_front.round_q");
+    auto was = std::make_shared<bool>(false);
+    auto done = std::make_shared<bool>(false);
+    auto round2 = in_round(2);
+    Injection inj;
+    inj.poll = [=] {
+      bool now = valid->bit(0);
+      bool taken = *was && !now;
+      *was = now;
+      if (*done || !taken || !round2(*envp)) return;
+      uint32_t value = round->get()[0];
+      unsigned bit = 0;
+      while (bit + 1 < round->width() && (value ^ (1u << bit)) >= t) ++bit;
+      round->flip(bit);
+      envp->dut()->eval();
+      *done = true;
+      std::printf("[%" PRIu64 "] arithmetic round %u flipped to %u\n", envp->cycle, value, value ^ (1u << bit));
+    };
+    inj.fired = [done] { return *done; };
+    return inj;
+  }, false, false, false);
+});
+
 // DROPPED SEED-TREE WRITE (ROW R14)
 
 // Holds one seed-tree node at its old value: the first write whose data holds
@@ -1252,9 +1333,9 @@ void dropped_seed_write(Env& env, const std::string& set) {
     job.sig_addr = env.place(before);
     Expect e = expect_status(Status::kOk, name, b.d.sig_bytes);
     e.status = {Status::kOk, Status::kFault};
+    e.out_bytes_free = true;
     env.post(job, e);
     size_t completions = env.completions.size();
-    unsigned errors = env.errors;
     DroppedWrite drop(env, trace.seed_node[node]);
     drop.keep_old();
     drop.arm();
@@ -1264,8 +1345,6 @@ void dropped_seed_write(Env& env, const std::string& set) {
     const Completion& c = env.completions.at(completions);
     Bytes got = env.mem.read(job.sig_addr, job.sig_len);
     if (static_cast<Status>(c.status) == Status::kFault) {
-      // Env counted the output byte count against the OK expectation; the check below replaces it
-      if (env.errors == errors + 1 && c.out_bytes == 0) env.errors = errors;
       size_t left = 0;
       for (size_t j = 0; j < got.size(); ++j) left += got[j] != 0 && got[j] != before[j];
       env.check(c.out_bytes == 0 && left == 0, name + ": FAULT with " + std::to_string(c.out_bytes) +
@@ -1277,6 +1356,7 @@ void dropped_seed_write(Env& env, const std::string& set) {
       env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
       expect_cleared(b, name);
     } else {
+      env.check(c.out_bytes == b.d.sig_bytes, name + ": OK with " + std::to_string(c.out_bytes) + " output bytes");
       bool exact = got == trace.sig;
       std::string verdict = exact ? "the model's signature"
                             : cel::verify(b.ps, b.key.pk, s.msg, got) == Status::kOk ? "another accepted signature"
@@ -1520,7 +1600,8 @@ struct Upset {
   int word;
   unsigned bit;
   uint64_t cycle;
-  unsigned index = 0;  // row of a batch
+  unsigned index = 0;           // row of a batch
+  std::function<bool()> when;   // a directed run: the first cycle from `cycle` on where this holds
 };
 
 // A batch forks one child per upset at the upset's cycle, so each child holds
@@ -1658,7 +1739,7 @@ std::string run_upsets(Env& env, const std::string& job_name, const std::string&
     uint64_t at = env.cycle - start;
     if (golden && at % 64 == 0)
       for (auto w : swept.changes()) live.insert(w);
-    while (!mine && next < order.size() && order[next]->cycle <= at) {
+    while (!mine && next < order.size() && order[next]->cycle <= at && (!order[next]->when || order[next]->when())) {
       const Upset& u = *order[next++];
       if (forker && !forker->spawn(u)) continue;
       mine = &u;
@@ -1841,6 +1922,7 @@ Register r_stale_write("fault_stale_write_verify", [](Env& env) {
 });
 Register r_count_start("fault_count_start_verify", [](Env& env) {
   escape_case(env, {"verify", "tiny-r-t128", "invalid", kDut + ".u_seq.u_board.count_q", -1, 17, 8});
+});
 
 // SHAKE OUTPUT QUEUE
 
@@ -1849,14 +1931,14 @@ Register r_count_start("fault_count_start_verify", [](Env& env) {
 // empty to one beat, which offers a stale entry with good parity, and from one
 // beat to empty, which drops a beat. Either must end in FAULT or in the
 // model's signature.
-Register r_queue_phantom("fault_shake_queue_phantom_sign", [](Env& env) {
-  escape_case(env, {"sign", "tiny-r-t128", "valid", kDut + ".u_shake.u_squeeze.queue_level_q", -1, 0, 3001});
-});
-Register r_queue_lost("fault_shake_queue_lost_sign", [](Env& env) {
-  escape_case(env, {"sign", "tiny-r-t128", "valid", kDut + ".u_shake.u_squeeze.queue_level_q", -1, 0, 3004});
-});
-
-});
+void queue_level(Env& env, uint32_t level) {
+  auto signal = std::make_shared<fault::Signal>(kDut + ".u_shake.u_squeeze.queue_level_q");
+  Upset u{"sign", "tiny-r-t128", "valid", signal->name(), -1, 0, 3000};
+  u.when = [signal, level] { return signal->get()[0] == level; };
+  escape_case(env, u);
+}
+Register r_queue_phantom("fault_shake_queue_phantom_sign", [](Env& env) { queue_level(env, 0); });
+Register r_queue_lost("fault_shake_queue_lost_sign", [](Env& env) { queue_level(env, 1); });
 
 }  // namespace
 }  // namespace tb
