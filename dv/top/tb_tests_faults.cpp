@@ -1210,35 +1210,43 @@ Register r_estore_word("fault_estore_word_read_plain_sign", [](Env& env) {
     return inj;
   }, false, false, false);
 });
-// flipped in the cycle after cel_arith takes a command of round 2, before the
-// command's round reaches the store
-Register r_arith_round("fault_arith_round_plain_sign", [](Env& env) {
-  sign_fault(env, "the arithmetic command round flipped, without verify after sign", kEither, [](Bench& b) {
-    Env* envp = &b.env;
-    unsigned t = b.ps.t;
-    auto valid = std::make_shared<fault::Signal>(kDut + ".u_seq.u_issue.u_arith_reg.valid_q");
-    auto round = std::make_shared<fault::Signal>(kDut + ".u_arith.u_front.round_q");
-    auto was = std::make_shared<bool>(false);
-    auto done = std::make_shared<bool>(false);
-    auto round2 = in_round(2);
-    Injection inj;
-    inj.poll = [=] {
-      bool now = valid->bit(0);
-      bool taken = *was && !now;
-      *was = now;
-      if (*done || !taken || !round2(*envp)) return;
-      uint32_t value = round->get()[0];
-      unsigned bit = 0;
-      while (bit + 1 < round->width() && (value ^ (1u << bit)) >= t) ++bit;
-      round->flip(bit);
-      envp->dut()->eval();
-      *done = true;
-      std::printf("[%" PRIu64 "] arithmetic round %u flipped to %u\n", envp->cycle, value, value ^ (1u << bit));
-    };
-    inj.fired = [done] { return *done; };
-    return inj;
-  }, false, false, false);
-});
+// Flipped to round 0 in the cycle after cel_arith takes a command of round 2,
+// in the loop given (1 writes e', 2 reads it for y, 3 is the body loop).
+void arith_round(Env& env, unsigned loop) {
+  sign_fault(env, "the arithmetic command round flipped in loop " + std::to_string(loop) + ", without verify after sign",
+             kEither, [loop](Bench& b) {
+               Env* envp = &b.env;
+               auto valid = std::make_shared<fault::Signal>(kDut + ".u_seq.u_issue.u_arith_reg.valid_q");
+               auto round = std::make_shared<fault::Signal>(kDut + ".u_arith.u_front.round_q");
+               auto seq_round = std::make_shared<fault::Signal>(kDut + ".u_seq.round_q");
+               auto was = std::make_shared<bool>(false);
+               auto last = std::make_shared<uint32_t>(~0u);
+               auto entries = std::make_shared<unsigned>(0);
+               auto done = std::make_shared<bool>(false);
+               Injection inj;
+               inj.poll = [=] {
+                 uint32_t now_round = seq_round->get()[0];
+                 if (now_round == 2 && *last != 2) ++*entries;
+                 *last = now_round;
+                 bool now = valid->bit(0);
+                 bool taken = *was && !now;
+                 *was = now;
+                 if (*done || !taken || now_round != 2 || *entries != loop) return;
+                 uint32_t value = round->get()[0];
+                 if (value != 2) return;
+                 round->flip(1);
+                 envp->dut()->eval();
+                 *done = true;
+                 std::printf("[%" PRIu64 "] arithmetic round 2 flipped to 0\n", envp->cycle);
+               };
+               inj.fired = [done] { return *done; };
+               return inj;
+             },
+             false, false, false);
+}
+Register r_arith_round_commit("fault_arith_round_commit_plain_sign", [](Env& env) { arith_round(env, 1); });
+Register r_arith_round_y("fault_arith_round_y_plain_sign", [](Env& env) { arith_round(env, 2); });
+Register r_arith_round_body("fault_arith_round_body_plain_sign", [](Env& env) { arith_round(env, 3); });
 
 // DROPPED SEED-TREE WRITE (ROW R14)
 
