@@ -1210,8 +1210,10 @@ Register r_estore_word("fault_estore_word_read_plain_sign", [](Env& env) {
     return inj;
   }, false, false, false);
 });
-// Flipped to round 0 in the cycle after cel_arith takes a command of round 2,
-// in the loop given (1 writes e', 2 reads it for y, 3 is the body loop).
+// Flipped to an earlier round in the cycle after cel_arith takes a command
+// while the sequencer is in round 2 of the loop given (1 writes e', 3 is the
+// body loop). In the loop that reads e' for y, the harness saw no command
+// taken while the sequencer showed round 2.
 void arith_round(Env& env, unsigned loop) {
   sign_fault(env, "the arithmetic command round flipped in loop " + std::to_string(loop) + ", without verify after sign",
              kEither, [loop](Bench& b) {
@@ -1233,11 +1235,13 @@ void arith_round(Env& env, unsigned loop) {
                  *was = now;
                  if (*done || !taken || now_round != 2 || *entries != loop) return;
                  uint32_t value = round->get()[0];
-                 if (value != 2) return;
-                 round->flip(1);
+                 if (!value) return;
+                 unsigned bit = 0;
+                 while (!((value >> bit) & 1u)) ++bit;
+                 round->flip(bit);
                  envp->dut()->eval();
                  *done = true;
-                 std::printf("[%" PRIu64 "] arithmetic round 2 flipped to 0\n", envp->cycle);
+                 std::printf("[%" PRIu64 "] arithmetic round %u flipped to %u\n", envp->cycle, value, value ^ (1u << bit));
                };
                inj.fired = [done] { return *done; };
                return inj;
@@ -1245,7 +1249,6 @@ void arith_round(Env& env, unsigned loop) {
              false, false, false);
 }
 Register r_arith_round_commit("fault_arith_round_commit_plain_sign", [](Env& env) { arith_round(env, 1); });
-Register r_arith_round_y("fault_arith_round_y_plain_sign", [](Env& env) { arith_round(env, 2); });
 Register r_arith_round_body("fault_arith_round_body_plain_sign", [](Env& env) { arith_round(env, 3); });
 
 // DROPPED SEED-TREE WRITE (ROW R14)

@@ -41,7 +41,7 @@ FAULT_TESTS := fault_list fault_keccak_keygen fault_keccak_main_keygen fault_kec
                fault_uaddr_sign fault_uaddr_parity_sign fault_idle_valid fault_shake_queue_phantom_sign \
                fault_shake_queue_lost_sign fault_estore_round_read_sign fault_estore_round_read_plain_sign \
                fault_estore_round_write_sign fault_estore_round_parity_sign fault_estore_word_read_plain_sign \
-               fault_arith_round_commit_plain_sign fault_arith_round_y_plain_sign fault_arith_round_body_plain_sign
+               fault_arith_round_commit_plain_sign fault_arith_round_body_plain_sign
 TESTS += $(FAULT_TESTS)
 
 define fault_test_rule
