@@ -74,16 +74,24 @@ must reach zero. A word whose ``prev`` bit is set issues its command for round
 one starts.
 
 The program counter is three base-15 digits, each held as a ``D3_CODE`` word,
-so the ROM has room for 3,375 words (about 320 are used). The ROM is read from
-a linear copy of the address kept beside the digits. Branch targets and
-program entry points are given in both forms, so the digit decode is off the
-fetch path and off the path into the linear address. A digit with an illegal
-code is an illegal state at once. The linear copy has a parity bit, taken
-before the next-address select and checked in the fetch cycle, so a flipped
-micro-address bit stops the job before the word it selects can issue a
-command or end the program. A mismatch of the two copies is an illegal state
-too. That compare is registered, so it is flagged a cycle later, and it
-catches a wrong address that still has the right parity.
+so the ROM has room for 3,375 words (about 320 are used). A linear copy of the
+address is kept beside the digits, and branch targets and program entry
+points are given in both forms, so the digit decode is off the fetch path.
+The current word is held in a register. Two copies of the ROM read the next
+word and the branch target word from registers while the current word is
+decoded, and the decode only selects one of them, so the ROM is off the paths
+into the address and the word. A program load leaves one cycle without a
+word, in which the target copy reads the entry point, so every program (a
+job, a clean-up or a scrub) starts one cycle after its load. The load parks a
+trap word in the register, so a flipped fetch flag cannot run the word of the
+previous program.
+
+A digit with an illegal code is an illegal state at once. The linear address
+and the word carry a parity bit each, taken before the select and checked
+every cycle, so a flipped bit stops the job before the word fetched with it
+runs. A mismatch of the two address copies is an illegal state too. That
+compare is registered, but the word fetched from the compared address runs a
+cycle later, so the compare still comes first.
 
 Three more registers keep wide adders off the fetch and command paths. The
 cursor's next values (plus 3 LB, plus the response size) are added a cycle
@@ -113,12 +121,19 @@ where an error ends the job with FAULT before the checks are taken. The abort
 count is checked in the abort cycles, and an error sets FAULT and starts the
 four abort cycles again, so an upset never shortens the abort. The watchdog
 count is checked while a program runs, and the moved flags with the cursor
-during the job's program. The query results (tag hit, equal, invalid) are kept with a
-complement copy. The job descriptor is held twice, each copy with its own
-parity. A parity error of either ends the job with FAULT, and the clean-up
-then takes slot, set and buffer from the copy that passes its check. With
-both copies bad it clears only the working memories. The round counter and
-the cursor restart for the clean-up, so an upset in them cannot stop it.
+during the job's program.
+
+The query results (tag hit, equal, invalid) are kept with a complement copy.
+The job descriptor is held twice, each copy with its own parity. A parity
+error of either ends the job with FAULT, and the clean-up then takes slot,
+set and buffer from the copy that passes its check. With both copies bad it
+clears only the working memories. The round counter and the cursor restart
+for the clean-up, so an upset in them cannot stop it.
+
+Synthesis joins registers that always hold equal or complementary values,
+which would take the second copy and its check out of the netlist. The job
+copies, the triple flags, the complement pairs and the command valid pairs
+are therefore marked to be kept.
 
 A fault ends the job with FAULT from the cycle in which cel_seq takes it.
 The fault alarm is registered, so a fault raised in that cycle reaches
