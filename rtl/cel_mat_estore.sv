@@ -14,6 +14,7 @@ module cel_mat_estore
     input  logic                     start_i,
     input  logic                     start_read_i,
     input  logic     [  ROUND_W-1:0] round_i,
+    input  logic                     round_parity_i,
     // elements to store, in order and never across a word boundary
     input  logic                     wr_valid_i,
     input  logic     [    EPB_W-1:0] wr_count_i,
@@ -66,6 +67,7 @@ module cel_mat_estore
   logic [ROUND_W-1:0] round_q;
   logic [ROUND_W-1:0] round_d;
   logic round_error;
+  logic start_error;
   logic reading_q;
   elem_t [EST_ELEMS-1:0] collect_q, collect_d;
   logic word_full;
@@ -112,6 +114,10 @@ module cel_mat_estore
   end
 
   assign round_d = start_i ? round_i : round_q;
+
+  // The round arrives with the parity taken where the command was still checked,
+  // so a round changed in cel_arith's command register is caught as it starts.
+  assign start_error = start_i && ((^round_i) != round_parity_i);
 
   // The round register gives both the macro address and the address stored
   // with each word, so an upset in it would read or write another round's
@@ -167,6 +173,8 @@ module cel_mat_estore
   // READ ISSUE
   // ---------------------------------------------------------------------------
   logic [N_W-1:0] rd_word_q;
+  logic [N_W-1:0] rd_word_d;
+  logic rd_word_error;
   logic rd_active_q;
   logic rd_issue;
   logic [1:0] rd_stage_q;
@@ -181,6 +189,12 @@ module cel_mat_estore
   assign rd_issue = rd_active_q && !sweep_busy_q && !kill_i && (rd_word_q < words) &&
       (32'(fifo_level) + 32'(rd_stage_q[0]) + 32'(rd_stage_q[1]) < FIFO_DEPTH);
 
+  always_comb begin
+    rd_word_d = rd_word_q;
+    if (start_i) rd_word_d = '0;
+    else if (rd_issue) rd_word_d = rd_word_q + 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_word_q   <= '0;
@@ -188,19 +202,29 @@ module cel_mat_estore
       rd_stage_q  <= '0;
     end else begin
       rd_stage_q <= {rd_stage_q[0], rd_issue};
-      if (start_i) begin
-        rd_word_q   <= '0;
-        rd_active_q <= start_read_i;
-      end else if (rd_issue) begin
-        rd_word_q <= rd_word_q + 1'b1;
-        if (rd_word_q + 1'b1 == words) rd_active_q <= 1'b0;
-      end
+      rd_word_q  <= rd_word_d;
+      if (start_i) rd_active_q <= start_read_i;
+      else if (rd_issue && (rd_word_q + 1'b1 == words)) rd_active_q <= 1'b0;
       if (kill_i) begin
         rd_active_q <= 1'b0;
         rd_stage_q  <= '0;
       end
     end
   end
+
+  // The read word index also gives both addresses, so it is checked the same way.
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (N_W),
+      .GROUP_W(N_W)
+  ) u_word_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (rd_word_d),
+      .q_i    (rd_word_q),
+      .check_i(1'b1),
+      .error_o(rd_word_error)
+  );
 
   always_ff @(posedge clk_i) begin
     rd_addr_q  <= {rd_addr_q[0], rd_addr};
@@ -263,7 +287,7 @@ module cel_mat_estore
   word_t stored;
   logic [EST_CODE_W-1:0] decoded;
   logic single, double;
-  logic addr_bad, unwritten, word_fault;
+  logic addr_bad, unwritten, index_bad, word_fault;
   logic [N_W-1:0] remain;
   logic sec_q, fault_q;
 
@@ -281,7 +305,11 @@ module cel_mat_estore
 
   assign addr_bad = (decoded[EST_CODE_W-1-:EST_ADDR_W] != rd_addr_q[1]);
   assign unwritten = !decoded[EST_DATA_W];
-  assign word_fault = double || addr_bad || unwritten;
+
+  // The index that sets the beat's count and last flag is a second copy of the
+  // word index, so it must match the address just checked against the stored one.
+  assign index_bad = (rd_index_q[1] != N_W'(rd_addr_q[1][EST_WORD_IDX_W-1:0]));
+  assign word_fault = double || addr_bad || unwritten || index_bad;
   assign remain = count_i - (rd_index_q[1] << $clog2(EST_ELEMS));
 
   always_comb begin
@@ -298,7 +326,7 @@ module cel_mat_estore
       fault_q <= 1'b0;
     end else begin
       sec_q   <= rd_stage_q[1] && single && !word_fault;
-      fault_q <= (rd_stage_q[1] && word_fault) || round_error;
+      fault_q <= (rd_stage_q[1] && word_fault) || round_error || rd_word_error || start_error;
     end
   end
 

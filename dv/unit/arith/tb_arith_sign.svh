@@ -275,15 +275,16 @@ task automatic expect_store_fault(tset_t s, int set, int round, string what);
   check_results = 1'b1;
 endtask
 
-// An e' vector with one bit of the store's round register flipped once the
-// vector has started, which must raise the fault. Both rounds that the
-// register can then name hold written words, so only the round's own check
-// can tell. The forced value is a static variable, as a force expression
-// must be.
+// An e' vector with one bit of the store's round register (or of its read
+// word index) flipped once the vector has started, which must raise the
+// fault. Both rounds that the register can then name hold written words, so
+// only the register's own check can tell. The forced values are static
+// variables, as a force expression must be.
 logic [ROUND_W-1:0] round_flipped;
+logic [N_W-1:0] word_flipped;
 
 task automatic expect_round_flip(tset_t s, int set, int round, int bit_index, bit write,
-                                 string what);
+                                 string what, input bit flip_word = 1'b0);
   int fault_before = fault_count;
   check_results = 1'b0;
   fork
@@ -299,10 +300,97 @@ task automatic expect_round_flip(tset_t s, int set, int round, int bit_index, bi
       else while (!u_mat.u_estore.rd_active_q) @(posedge clk);
       @(posedge clk);
       #1;
-      round_flipped = u_mat.u_estore.round_q;
+      if (flip_word) begin
+        word_flipped = u_mat.u_estore.rd_word_q;
+        word_flipped[bit_index] = !word_flipped[bit_index];
+        force u_mat.u_estore.rd_word_q = word_flipped;
+        #1 release u_mat.u_estore.rd_word_q;
+      end else begin
+        round_flipped = u_mat.u_estore.round_q;
+        round_flipped[bit_index] = !round_flipped[bit_index];
+        force u_mat.u_estore.round_q = round_flipped;
+        #1 release u_mat.u_estore.round_q;
+      end
+      while (fault_count == fault_before) @(posedge clk);
+    end
+    begin
+      repeat (2000) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  if (fault_count == fault_before) begin
+    $error("%s: no fault", what);
+    errors++;
+  end else begin
+    $display("%s: fault raised", what);
+  end
+  pulse_abort();
+  check_results = 1'b1;
+endtask
+
+// The round in cel_arith's command register flipped after the take and before
+// the e' vector starts. The store must see it against the parity sent with the
+// start, since the other round named holds written words.
+task automatic expect_command_round_flip(tset_t s, int set, int round, int bit_index, bit write,
+                                         string what);
+  int fault_before = fault_count;
+  check_results = 1'b0;
+  fork
+    begin
+      fork
+        ar_command(write ? AR_COMMIT : AR_RESPONSE_STORED, set, round);
+        if (write) drive_ar_fz(random_vec(nv_of(s), s.z));
+        drive_ar_fp(random_vec(s.n, s.p));
+      join
+    end
+    begin
+      do @(posedge clk); while (!(ar_cmd_valid && ar_cmd_ready));
+      #1;
+      round_flipped = u_arith.u_front.round_q;
       round_flipped[bit_index] = !round_flipped[bit_index];
-      force u_mat.u_estore.round_q = round_flipped;
-      #1 release u_mat.u_estore.round_q;
+      force u_arith.u_front.round_q = round_flipped;
+      #1 release u_arith.u_front.round_q;
+      while (fault_count == fault_before) @(posedge clk);
+    end
+    begin
+      repeat (2000) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  if (fault_count == fault_before) begin
+    $error("%s: no fault", what);
+    errors++;
+  end else begin
+    $display("%s: fault raised", what);
+  end
+  pulse_abort();
+  check_results = 1'b1;
+endtask
+
+// The index carried beside a read, which sets the beat's count and last flag,
+// flipped at one stage of the read pipeline while that stage holds a word.
+logic [1:0][N_W-1:0] index_flipped;
+
+task automatic expect_index_flip(tset_t s, int set, int round, int stage, int bit_index,
+                                 string what);
+  int fault_before = fault_count;
+  check_results = 1'b0;
+  fork
+    begin
+      fork
+        ar_command(AR_RESPONSE_STORED, set, round);
+        drive_ar_fp(random_vec(s.n, s.p));
+      join
+    end
+    begin
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!u_mat.u_estore.rd_stage_q[stage]);
+      index_flipped = u_mat.u_estore.rd_index_q;
+      index_flipped[stage][bit_index] = !index_flipped[stage][bit_index];
+      force u_mat.u_estore.rd_index_q = index_flipped;
+      #1 release u_mat.u_estore.rd_index_q;
       while (fault_count == fault_before) @(posedge clk);
     end
     begin
@@ -370,6 +458,11 @@ task automatic test_store_faults(tset_t s, int set);
     commit_rounds(s, set, pair);
     expect_round_flip(s, set, pair[0], 0, 1'b0, "round flipped in an e' read");
     expect_round_flip(s, set, pair[1], 0, 1'b1, "round flipped in an e' write");
+    expect_round_flip(s, set, pair[0], 1, 1'b0, "read word index flipped in an e' read", 1'b1);
+    expect_command_round_flip(s, set, pair[0], 0, 1'b0, "command round flipped before an e' read");
+    expect_command_round_flip(s, set, pair[1], 0, 1'b1, "command round flipped before an e' write");
+    expect_index_flip(s, set, pair[0], 1, 0, "read index flipped beside a stored word");
+    expect_index_flip(s, set, pair[0], 0, 1, "read index flipped beside a requested word");
   end
 
   // the clear resets every written flag
