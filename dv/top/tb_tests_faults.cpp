@@ -1070,9 +1070,9 @@ std::vector<fault::Target> command_valids() {
   });
 }
 
-// A micro-address bit flipped in the round loop ends in FAULT with
-// ILLEGAL_STATE, and no command register takes a new command in the two
-// cycles after the flip.
+// A bit of the micro-address, of the fetched micro-instruction or of either
+// one's parity, flipped in the round loop, ends in FAULT with ILLEGAL_STATE,
+// and no command register takes a new command in the two cycles after it.
 void uaddr_flip(Env& env, const std::string& flop_name, unsigned bit) {
   sign_fault(env, flop_name + " bit " + std::to_string(bit) + " flipped in round 3", CEL_ALARM_ILLEGAL_STATE,
              [=](Bench& b) {
@@ -1105,6 +1105,8 @@ void uaddr_flip(Env& env, const std::string& flop_name, unsigned bit) {
 }
 Register r_uaddr("fault_uaddr_sign", [](Env& env) { uaddr_flip(env, "u_pc.uaddr_q", 3); });
 Register r_uaddr_parity("fault_uaddr_parity_sign", [](Env& env) { uaddr_flip(env, "u_pc.uaddr_parity_q", 0); });
+Register r_uword("fault_uword_sign", [](Env& env) { uaddr_flip(env, "u_pc.word_q", 5); });
+Register r_uword_parity("fault_uword_parity_sign", [](Env& env) { uaddr_flip(env, "u_pc.word_parity_q", 0); });
 
 // Each command register's valid bit set while the sequencer is idle: no unit
 // takes it, no bus request follows, and it is a fault outside a job.
@@ -1186,9 +1188,9 @@ Register r_estore_parity("fault_estore_round_parity_sign", [](Env& env) {
   sign_fault(env, "the e' store round parity flipped", CEL_ALARM_SRAM_DED, estore_round(StorePhase::kParity));
 });
 
-// Flops the e' store and the arithmetic front end do not check: a word index
-// flipped in a read, and the round of the arithmetic command register. Without
-// verify after sign, nothing but FAULT or the model's signature is handled.
+// The e' store's read word index, and the round of the arithmetic command
+// register, flipped without verify after sign, so no later check can catch a
+// wrong y or v: only FAULT or the model's signature is handled.
 Register r_estore_word("fault_estore_word_read_plain_sign", [](Env& env) {
   sign_fault(env, "the e' store read word flipped, without verify after sign", kEither, [](Bench& b) {
     Env* envp = &b.env;

@@ -38,7 +38,8 @@ FAULT_TESTS := fault_list fault_keccak_keygen fault_keccak_main_keygen fault_kec
                fault_r14_seed_write_truncated fault_r14_seed_write_fast fault_pattern_sign \
                fault_admit_take_sign fault_admit_start_sign fault_admit_before_sign fault_start_count_sign \
                fault_watchdog_count_sign fault_cursor_moved_sign fault_cursor_clear_sign fault_abort_count_sign \
-               fault_uaddr_sign fault_uaddr_parity_sign fault_idle_valid fault_shake_queue_phantom_sign \
+               fault_uaddr_sign fault_uaddr_parity_sign fault_uword_sign fault_uword_parity_sign \
+               fault_idle_valid fault_shake_queue_phantom_sign \
                fault_shake_queue_lost_sign fault_estore_round_read_sign fault_estore_round_read_plain_sign \
                fault_estore_round_write_sign fault_estore_round_parity_sign fault_estore_word_read_plain_sign \
                fault_arith_round_commit_plain_sign fault_arith_round_body_plain_sign
