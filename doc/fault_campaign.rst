@@ -29,6 +29,20 @@ Each upset runs alone from the same fixed seed (``fault_upset``):
 
 A run without an upset gives the job's length in cycles and the targets.
 
+The campaign runs the upsets of a draw in chunks of 50, in draw order, and
+each chunk is one simulator run (``fault_batch``). That run goes through
+steps 1 and 2 once without an upset, and at each upset's cycle it forks a
+child process, which flips the bit and runs the rest of the SIGN and step 4
+to the end. The simulation is deterministic, so a child starts from exactly
+the state a fresh run reaches at that cycle, and only the boot, the KEYGEN
+and the SIGN up to the upset are shared. At most ``JOBS`` children run at a
+time, each with its own log and wall-clock limit, and the run's own SIGN must
+end OK like the run without an upset, or the chunk fails. The first 40
+upsets of the tiny-r-t128 draw gave the same outcome and the same final
+cycle forked and in fresh processes (``FAULT_FRESH=1``), at about a third of
+the processor time. A campaign stopped early has therefore run a plain
+prefix of its draw.
+
 Targets and weights
 -------------------
 
@@ -42,7 +56,9 @@ length.
    * - Group
      - Bits
    * - Keccak state
-     - main and shadow state, the three suspended contexts
+     - main and shadow state, the three suspended contexts, the absorb buffer,
+       the squeeze buffer and its partial word, and the two-entry output
+       queue
    * - matrix memories
      - words of the matrix bank and the e' store that differ from their
        swept state at some point of the SIGN (sampled every 64 cycles)
@@ -105,7 +121,8 @@ Commands
        ``FAULT_COUNT`` and ``FAULT_SEED`` change it), prints the table, every
        escape and the figure, and fails below 99.5%; ``FAULT_FIRST=N`` runs
        the first N upsets of the draw, ``FAULT_RESUME=1`` keeps the results
-       an interrupted run of the same draw wrote
+       an interrupted run of the same draw wrote, ``FAULT_FRESH=1`` runs
+       every upset in a process of its own
    * - ``make fault-one TARGET=<name> WORD=<word> BIT=<bit> CYCLE=<cycle>``
      - one upset again, with its log
    * - ``make test-fault_slice_sign`` (and ``_keygen``, ``_verify``)
@@ -120,9 +137,106 @@ invalid, since the shadow state does not run for public data.
 Results
 -------
 
-Both campaigns ran on the design with SIGN, PRESIGN and verify after sign,
-before ``cel_seq.sv`` was split into modules of its own. The split moved no
-logic, and every test gives the same results and cycle counts after it.
+The campaigns below ran on the hardened design, with the sequencer's
+admission, count, micro-address and command-valid checks, the SHAKE output
+queue check and the e' store round parity, and with the Keccak group drawn
+over its contexts and buffers. Revision 52e0f4d has these. Revision 7f75ecf
+adds the registered micro-instruction, the parity of the arithmetic command's
+round and the check of the e' store's read word index. Both used the forked
+runner described above. On the shared machine the simulator reached only
+about 500 to 2,000 cycles a second, so the lambda-256 sets, which had no
+campaign before, ran first (small-r-t256 with two parallel jobs, small-g-f256
+with one, started later) and were stopped at the end of the time we had. A
+stopped campaign counts only its complete chunks, which are the first upsets
+of its draw, and its figure is not scaled to 2,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set (variant, tree)
+     - Revision
+     - Upsets run
+     - SIGN cycles
+     - Handled
+     - Target
+     - Make target
+   * - small-r-t256 (RSDP, truncated)
+     - 52e0f4d
+     - 1,150 of 2,000, stopped
+     - 13,498
+     - 1,150 (100.00%)
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=small-r-t256``
+   * - small-g-f256 (RSDP(G), fast)
+     - 7f75ecf
+     - 200 of 2,000, stopped
+     - 13,764
+     - 200 (100.00%)
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=small-g-f256``
+   * - tiny-r-t128 (RSDP, truncated)
+     - none
+     - not run
+     - 8,392
+     - not run
+     - 99.5%
+     - ``make fault-campaign``
+   * - tiny-g-f128 (RSDP(G), fast)
+     - none
+     - not run
+     - not measured
+     - not run
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=tiny-g-f128``
+
+No set has run 2,000 upsets on either revision, so the 99.5% target is not
+shown for any of them yet. The two tiny sets were not run because the
+processor time went to the lambda-256 sets. The outcomes by group of the
+complete chunks were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - small-r-t256 ok / fault / escape
+     - small-g-f256 ok / fault / escape
+   * - Keccak state
+     - 126 / 162 / 0
+     - 20 / 30 / 0
+   * - matrix memories
+     - 288 / 0 / 0
+     - 50 / 0 / 0
+   * - tree memories
+     - 287 / 0 / 0
+     - 50 / 0 / 0
+   * - sequencer flops
+     - 33 / 254 / 0
+     - 6 / 44 / 0
+
+No upset of the complete chunks escaped, and none left the ring broken or
+hung. The chunk that was running when each campaign stopped had finished 7
+(small-r-t256) and 2 (small-g-f256) more upsets, all handled, which are not
+counted above.
+
+The three CI slices (the first 40 upsets of each draw) pass with no escape
+on 52e0f4d. On 7f75ecf the SIGN and KEYGEN slices pass, and the VERIFY slice
+has one escape, listed in ``dv/known_issues.txt``. The VERIFY is one cycle
+longer there, which changes the draw, and one of its upsets flips the read
+command register's data 37 cycles after the doorbell, before the sequencer
+takes the job. That is a fault outside a job, so every slot is zeroized and
+the VERIFY ends with KEY_POLICY, the same case as the tiny-g-f128 escape
+below.
+
+Single-bit errors in the memories are corrected by SECDED, so none of them
+ended in a fault or an escape. Their double-bit errors are covered by the
+directed tests.
+
+Before hardening
+~~~~~~~~~~~~~~~~
+
+Both tiny sets ran 2,000 upsets on revision dba598f, before the sequencer and
+datapath checks above. Its Keccak group held the main and shadow state only,
+because the search for the suspended contexts matched no name.
 
 .. list-table::
    :header-rows: 1
@@ -131,54 +245,27 @@ logic, and every test gives the same results and cycle counts after it.
      - Upsets
      - SIGN cycles
      - Handled
-     - Target
      - Make target
    * - tiny-r-t128 (RSDP, truncated)
      - 2,000
      - 8,392
      - 2,000 (100.00%)
-     - 99.5%
      - ``make fault-campaign``
    * - tiny-g-f128 (RSDP(G), fast)
      - 2,000
      - 8,624
      - 1,999 (99.95%)
-     - 99.5%
      - ``make fault-campaign FAULT_SET=tiny-g-f128``
 
-The outcomes by group were:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Group
-     - tiny-r-t128 ok / fault / escape
-     - tiny-g-f128 ok / fault / escape
-   * - Keccak state
-     - 229 / 271 / 0
-     - 222 / 278 / 0
-   * - matrix memories
-     - 500 / 0 / 0
-     - 500 / 0 / 0
-   * - tree memories
-     - 500 / 0 / 0
-     - 500 / 0 / 0
-   * - sequencer flops
-     - 36 / 464 / 0
-     - 36 / 463 / 1
-
 The one escape flips the parity bit of the arithmetic command register
-(``u_seq.u_issue.u_arith_reg.parity_q``, bit 0) 13 cycles after the doorbell,
-while the job is still in its start checks. The sequencer reports it as a
-fault outside a job, which zeroizes every slot and raises the alarm, so the
-start check then finds the slot empty and the job ends with KEY_POLICY. No
-signature byte is written, but the status is neither OK nor FAULT, so the
-campaign counts it as an escape. No run left the ring broken or hung.
-
-Single-bit errors in the memories are corrected by SECDED, so none of them
-ended in a fault or an escape. Their double-bit errors are covered by the
-directed tests. The Keccak group covers the main and shadow state and the
-contexts only. The absorb and squeeze buffers are not drawn.
+(``u_seq.u_issue.u_arith_reg.parity_q``, bit 0) 13 cycles after the doorbell.
+That is 25 cycles before the sequencer takes the job, while its descriptor is
+still fetched, so it is a fault outside a job: every slot is zeroized and the
+SIGN then ends with KEY_POLICY, writing nothing. The hardening does not change
+this, as the specification makes it a fault outside a job, and the campaign
+still counts that ending as an escape. ``fault_admit_before_sign`` runs the
+case, and ``fault_admit_take_sign`` and ``fault_admit_start_sign`` show that
+the same flip from the take on ends the job with FAULT.
 
 We ran no full KEYGEN or VERIFY campaign. Their CI slices run the first 40
 upsets of their own draws and pass with no escape.

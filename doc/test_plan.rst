@@ -172,6 +172,56 @@ and raise SEC_COUNT.
      - single upsets the campaign or its slices found mishandled, run again by
        name, bit and cycle; each must end OK with the model's result or in
        FAULT, with the jobs after it ending normally
+   * - ``fault_admit_take_sign``, ``fault_admit_start_sign``
+     - a command register's parity bit flipped in the cycle the sequencer takes
+       a SIGN, or in its last start cycle, ends that SIGN in FAULT with
+       PARITY, zeroizing its slot alone
+   * - ``fault_admit_before_sign``
+     - the same bit flipped 13 cycles after the doorbell, before the take
+       (the tiny-g-f128 campaign upset), is a fault outside a job: PARITY,
+       every slot zeroized, the SIGN ends KEY_POLICY and writes nothing
+   * - ``fault_start_count_sign``, ``fault_watchdog_count_sign``, ``fault_cursor_moved_sign``, ``fault_cursor_clear_sign``
+     - the start count raised by two in the first start cycle, a watchdog
+       count bit, and the cursor-moved flag while set and while clear, each
+       ends in FAULT with PARITY
+   * - ``fault_abort_count_sign``
+     - an ABORT in round 2 with the abort count flipped in the first abort
+       cycle ends in FAULT with PARITY, and the unit abort stays high for four
+       cycles or more after the flip
+   * - ``fault_uaddr_sign``, ``fault_uaddr_parity_sign``, ``fault_uword_sign``, ``fault_uword_parity_sign``
+     - a bit of the micro-address, of the registered micro-instruction or of
+       either one's parity, flipped in round 3, ends in FAULT with
+       ILLEGAL_STATE, and no command register's valid bit rises in the two
+       cycles after the flip
+   * - ``fault_idle_valid``
+     - every command register's valid bit, and the complementary bit of the
+       read register, flipped while idle: no AXI request in the next 400
+       cycles, PARITY, every slot zeroized
+   * - ``fault_shake_queue_phantom_sign``, ``fault_shake_queue_lost_sign``
+     - the SHAKE output queue's level flipped from empty to one beat and from
+       one beat to empty ends OK with the model's signature or in FAULT
+   * - ``fault_estore_round_read_sign``, ``fault_estore_round_read_plain_sign``, ``fault_estore_round_write_sign``, ``fault_estore_round_parity_sign``
+     - the e' store's round register flipped to another written round in a
+       read (with and without verify after sign), in a write, or its parity
+       bit alone, ends in FAULT with SRAM_DED
+   * - ``fault_estore_word_read_plain_sign``, ``fault_arith_round_commit_plain_sign``, ``fault_arith_round_body_plain_sign``
+     - without verify after sign, the e' store's read word index flipped in
+       a read, and the arithmetic command's round flipped to an earlier round
+       just after cel_arith takes a command in the loop that writes e' and in
+       the body loop, each end in FAULT or with the model's signature
+   * - ``fault_r14_seed_write_truncated``, ``fault_r14_seed_write_fast``
+     - design-review row R14 at the top level: in SIGN with verify after sign
+       the write of one seed-tree node is undone before the next clock edge,
+       for the root, a revealed and a hidden internal node, and a leaf on and
+       off the path (the nodes the model's trace gives); each SIGN ends in
+       FAULT with nothing of the signature left, or with the model's
+       signature, never with another one
+   * - ``fault_pattern_sign``
+     - a SIGN over a buffer filled with a pattern and a signature with a zero
+       tail: OK writes the model's bytes and nothing past sig_bytes; FAULT
+       before the first write, after the first write and at the verify after
+       sign (after the zero tail) leaves every byte the engine wrote zero,
+       every other byte as it was, and zero output bytes
    * - ``fault_slice_sign``, ``fault_slice_keygen``, ``fault_slice_verify``
      - the first 40 upsets of the campaign's fixed draw for each job
        (``doc/fault_campaign.rst``), passing only with no escape
@@ -207,6 +257,7 @@ chall2 ones clustered at either end of a non-power-of-two t
 Planned
 -------
 
-* A lost seed-tree write in SIGN with verify after sign (row R14) is shown at
-  unit level by ``tree_sign_faults``. No top-level test drops a write, and
-  the campaign's tree group flips bits of written words only.
+* The campaign's tree group flips bits of written words only. Dropped
+  seed-tree writes are run by name in ``fault_r14_seed_write_*``.
+* No SIGN in this harness leaves two beats in the SHAKE output queue, so a
+  flipped beat behind the head is run only in the SHAKE unit tests.
