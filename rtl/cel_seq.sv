@@ -87,6 +87,7 @@ module cel_seq
     // faults
     input  fault_t                          unit_fault_i,
     output logic                            fault_valid_o,
+    output logic                            fault_outside_o,     // raised while no job runs
     output fault_t                          fault_o,
     output logic                            idle_o,
     // KeyGen's syndrome output is dropped while a SIGN or PRESIGN rebuilds e
@@ -136,6 +137,8 @@ module cel_seq
   logic                       in_result;
   logic                       in_scrub;
   logic                       executing;
+  logic                       running;
+  logic                       held;
 
   assign op_keygen = (job.opcode == 8'(OP_KEYGEN));
   assign op_sign = (job.opcode == 8'(OP_SIGN));
@@ -320,6 +323,7 @@ module cel_seq
       .aborting_i            (in_abort),
       .status_i              (status_q),
       .lc_change_i           (lc_change_i),
+      .fault_outside_i       (fault_outside_o),
       .park_i                (presign_park),
       .status_o              (check_status_q),
       .parity_error_o        (check_parity_error),
@@ -386,6 +390,14 @@ module cel_seq
       (!fetch && ((word.kind == UOP_TRAP) || (word.in_loop != (loop_q != LOOP_OFF))));
   assign run_parity_error = ((^round_q) != round_parity_q) || cursor_parity_error ||
       const_parity_error;
+
+  // From the cycle that takes a job until its status is decided. A fault at
+  // any other time, also while a decided result waits for the job queue, is
+  // a fault outside a job. An illegal job state of a held job ends that job
+  // with FAULT, so it counts as running.
+  assign running = (job_valid_i && job_ready_o) || in_start || in_run || in_abort || in_clean ||
+      (state_illegal && held);
+
   // the only program end with FAULT inside a running job
   assign verify_reject = in_run && advance && (word.kind == UOP_END) && (word.status == ST_FAULT);
 
@@ -395,6 +407,7 @@ module cel_seq
       .in_start_i            (in_start),
       .in_run_i              (in_run),
       .executing_i           (executing),
+      .running_i             (running),
       .state_illegal_i       (state_illegal),
       .exec_illegal_i        (exec_illegal),
       .count_error_i         (board_count_error),
@@ -422,6 +435,7 @@ module cel_seq
       .stop_bus_o            (stop_bus),
       .stop_abort_o          (stop_abort),
       .fault_valid_o         (fault_valid_o),
+      .fault_outside_o       (fault_outside_o),
       .fault_o               (fault_o)
   );
 
@@ -509,6 +523,7 @@ module cel_seq
       .status_o        (status_q),
       .status_illegal_o(status_illegal),
       .scrub_o         (scrub),
+      .held_o          (held),
       .start_last_o    (start_last),
       .pc_load_o       (pc_load),
       .pc_load_digits_o(pc_load_digits),

@@ -15,6 +15,7 @@ module cel_seq_admit
     input  logic                         aborting_i,
     input  job_status_e                  status_i,
     input  logic                         lc_change_i,
+    input  logic                         fault_outside_i,
     input  logic                         park_i,                  // a PRESIGN ends with OK
     output job_status_e                  status_o,
     output logic                         parity_error_o,
@@ -76,10 +77,10 @@ module cel_seq_admit
       ((job_i.opcode inside {8'(OP_KEYGEN), 8'(OP_SIGN), 8'(OP_PRESIGN)}) ||
        ((job_i.opcode == 8'(OP_ZEROIZE_SLOT)) && presign_valid_o &&
         (job_i.slot == 8'(presign_slot_o))));
-  assign presign_discard = presign_start_discard || lc_change_i ||
+  assign presign_discard = presign_start_discard || lc_change_i || fault_outside_i ||
       (aborting_i && (status_i inside {ST_FAULT, ST_ABORTED}));
   // discards after which no job clears the parked working memory
-  assign scrub_set_o = presign_dropped || (presign_valid_o && lc_change_i) ||
+  assign scrub_set_o = presign_dropped || (presign_valid_o && (lc_change_i || fault_outside_i)) ||
       (presign_start_discard && (job_i.opcode == 8'(OP_ZEROIZE_SLOT)));
 
   cel_seq_presign u_presign (

@@ -7,6 +7,7 @@ module cel_seq_fault
     input  logic   in_start_i,
     input  logic   in_run_i,
     input  logic   executing_i,
+    input  logic   running_i,               // a job is taken and its status not decided
     // illegal states and codes
     input  logic   state_illegal_i,
     input  logic   exec_illegal_i,          // PC, loop or micro-instruction
@@ -38,6 +39,7 @@ module cel_seq_fault
     output logic   stop_bus_o,
     output logic   stop_abort_o,
     output logic   fault_valid_o,
+    output logic   fault_outside_o,
     output fault_t fault_o
 );
 
@@ -55,6 +57,7 @@ module cel_seq_fault
   fault_t        fault_d;
   fault_t        fault_q;
   logic          fault_valid_q;
+  logic          fault_outside_q;
 
   assign own_illegal = state_illegal_i || (executing_i && exec_illegal_i) ||
                        (executing_i && count_error_i) || status_illegal_i || result_illegal_i;
@@ -101,18 +104,22 @@ module cel_seq_fault
       watchdog_parity_q <= 1'b0;
       fault_q           <= '0;
       fault_valid_q     <= 1'b0;
+      fault_outside_q   <= 1'b0;
     end else begin
       watchdog_q        <= watchdog_d;
       watchdog_parity_q <= ^watchdog_d;
       fault_q           <= fault_d;
       fault_valid_q     <= (fault_d != '0);
+      fault_outside_q   <= (fault_d != '0) && !running_i;
     end
   end
 
   assign own_fault_o = own_fault;
   assign any_fault_o = any_fault;
   assign fault_valid_o = fault_valid_q;
+  assign fault_outside_o = fault_outside_q;
   assign fault_o = fault_q;
 
   `CEL_ASSERT_KNOWN(SeqFaultValidKnown, fault_valid_o)
+  `CEL_ASSERT(SeqFaultOutsideValid, fault_outside_o |-> fault_valid_o)
 endmodule

@@ -29,6 +29,7 @@ module cel_seq_state
     output job_status_e               status_o,
     output logic                      status_illegal_o,
     output logic                      scrub_o,
+    output logic                      held_o,            // a job is owed a result
     output logic                      start_last_o,
     output logic                      pc_load_o,
     output pc_digits_t                pc_load_digits_o,
@@ -238,6 +239,7 @@ module cel_seq_state
   assign status_o = status_q;
   assign status_illegal_o = held && status_illegal;
   assign scrub_o = scrub;
+  assign held_o = held;
   assign start_last_o = in_start && (start_count_q == 2'd2) && !start_error;
   assign count_error_o = (in_start && start_error) || (in_abort && abort_error);
 

@@ -79,6 +79,7 @@ module cel_top
   fault_t                                                              unit_fault;
   fault_t                                                              seq_fault;
   logic                                                                seq_fault_valid;
+  logic                                                                seq_fault_outside;
 
   // ---------------------------------------------------------------------------
   // JOB QUEUE AND DMA SIGNALS
@@ -635,6 +636,7 @@ module cel_top
       .rng_wait_i        (rng_wait),
       .unit_fault_i      (unit_fault),
       .fault_valid_o     (seq_fault_valid),
+      .fault_outside_o   (seq_fault_outside),
       .fault_o           (seq_fault),
       .idle_o            (seq_idle),
       .drop_syndrome_o   (drop_syndrome),
@@ -654,7 +656,9 @@ module cel_top
       .cmd_ready_o      (key_cmd_ready),
       .cmd_i            (key_cmd),
       .done_o           (key_done),
-      .zeroize_all_i    (zeroize_all),
+      // The sequencer also flags a fault raised while a decided result waits
+      // for the job queue, when RUNNING still shows the job.
+      .zeroize_all_i    (zeroize_all || seq_fault_outside),
       .slot_info_o      (slot_info),
       .pack_valid_i     (parse_keys_valid),
       .pack_ready_o     (parse_keys_ready),
