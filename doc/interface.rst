@@ -749,9 +749,10 @@ start, even if they then end with BAD_JOB or KEY_POLICY. ZEROIZE_SLOT of the
 bound slot, a load of the bound set (from the moment the load starts,
 whatever its result) and a lifecycle change discard it too. The PRESIGN
 register shows the binding. When a presign is discarded with no job to clear
-its working memory (a set load or a lifecycle change while idle, or
-ZEROIZE_SLOT of its slot), the engine clears that memory before it starts
-the next job, and STATUS.IDLE stays low until the clear has finished.
+its working memory (a set load or a lifecycle change while idle, a fault
+outside a job, or ZEROIZE_SLOT of its slot), the engine clears that memory
+before it starts the next job, and STATUS.IDLE stays low until the clear has
+finished.
 
 Faults and abort
 ~~~~~~~~~~~~~~~~
@@ -765,9 +766,13 @@ A job is running from the cycle in which the engine takes it from the ring,
 which is the cycle before RUNNING first shows it, until its status is
 decided. Any fault in that time, including one raised during the start
 checks, ends the job with FAULT, whatever the checks would have found.
-A fault raised before that cycle is a fault outside a job (see below). It
-zeroizes every slot, so a SIGN, PRESIGN or VERIFY taken after it ends with
-KEY_POLICY. The DMA's read buffer is an SRAM
+A fault raised before that cycle, or after the status is decided while the
+result waits to be written as a completion, is a fault outside a job (see
+below). It zeroizes every slot and discards the presign, so a SIGN, PRESIGN or
+VERIFY taken after it ends with KEY_POLICY. A decided status is kept. The
+job's output bytes are then in host memory with every write response, so the
+completion reports the decided status and output byte count, and the bytes
+are not overwritten. The DMA's read buffer is an SRAM
 like the others, so a double-bit error in a buffered read beat ends the job
 with FAULT (not BUS_ERROR), and its corrected single-bit errors count in
 SEC_COUNT. An abort stops every unit, lets the DMA

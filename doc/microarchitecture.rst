@@ -143,6 +143,16 @@ it as a fault outside a job. A fault raised before that cycle is one outside
 a job, and its zeroize of every slot can fall into the start checks of the
 job that follows. That job then finds its slot empty.
 
+The job ends its running time when its status is decided, in the step into
+JOB_RESULT, but RUNNING (``job_active_o``) still shows it until the job queue
+takes the result. cel_seq therefore decides for itself whether a fault is
+outside a job. It registers ``fault_outside_o`` beside the alarm for a fault
+raised in any cycle other than the take, the start, run, abort and clean-up
+states, or an illegal job state while a job is held. That flag zeroizes every
+slot (ORed into the key store's zeroize in cel_top) and discards the presign,
+which also schedules the scrub of its working memory. cel_csr still zeroizes
+on its own for a fault while RUNNING is low, which covers the same idle cases.
+
 Every wait, and every command that its unit does not take, has a watchdog of
 65,536 cycles. The count pauses only while the DMA waits on the bus
 (``bus_wait_o`` of cel_dma: a data read with no beat held for its consumer, or
