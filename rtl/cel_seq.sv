@@ -393,10 +393,11 @@ module cel_seq
 
   // From the cycle that takes a job until its status is decided. A fault at
   // any other time, also while a decided result waits for the job queue, is
-  // a fault outside a job. An illegal job state of a held job ends that job
-  // with FAULT, so it counts as running.
+  // a fault outside a job. An illegal job state of a held job, or a held
+  // status that fails its check, ends that job with FAULT, so it counts as
+  // running.
   assign running = (job_valid_i && job_ready_o) || in_start || in_run || in_abort || in_clean ||
-      (state_illegal && held);
+      (state_illegal && held) || (in_result && status_illegal);
 
   // the only program end with FAULT inside a running job
   assign verify_reject = in_run && advance && (word.kind == UOP_END) && (word.status == ST_FAULT);
@@ -564,7 +565,7 @@ module cel_seq
   logic [LEN_W-1:0] out_bytes;
 
   assign job_ready_o = (state_q == JOB_IDLE) && !scrub;
-  assign result_valid_o = in_result;
+  assign result_valid_o = in_result && !status_illegal;
   always_comb begin
     out_bytes = '0;
     if (status_q == ST_OK && op_keygen) out_bytes = LEN_W'(cfg_i.pk_bytes);

@@ -179,7 +179,14 @@ module cel_seq_state
         end
       end
       JOB_RESULT: begin
-        if (result_ready_i) begin
+        // A held status that fails its check is lost while the result waits,
+        // so the result is not offered and the job ends with FAULT, which
+        // also overwrites its output.
+        if (status_illegal) begin
+          state_d  = JOB_ABORT;
+          status_d = ST_FAULT;
+          kill_o   = 1'b1;
+        end else if (result_ready_i) begin
           state_d = JOB_IDLE;
           held_d  = 1'b0;
         end
