@@ -146,12 +146,19 @@ job that follows. That job then finds its slot empty.
 The job ends its running time when its status is decided, in the step into
 JOB_RESULT, but RUNNING (``job_active_o``) still shows it until the job queue
 takes the result. cel_seq therefore decides for itself whether a fault is
-outside a job. It registers ``fault_outside_o`` beside the alarm for a fault
-raised in any cycle other than the take, the start, run, abort and clean-up
-states, or an illegal job state while a job is held. That flag zeroizes every
-slot (ORed into the key store's zeroize in cel_top) and discards the presign,
-which also schedules the scrub of its working memory. cel_csr still zeroizes
-on its own for a fault while RUNNING is low, which covers the same idle cases.
+outside a job. A job counts as running in the cycle that takes it, in the
+start, run, abort and clean-up states, in an illegal job state while a job is
+held, and in JOB_RESULT while the held status fails its check. A fault raised
+in any other cycle sets ``fault_outside_o``, registered beside the alarm. The
+flag zeroizes every slot (ORed into the key store's zeroize in cel_top) and
+discards the presign, which also schedules the scrub of its working memory.
+cel_csr still zeroizes on its own for a fault while RUNNING is low, which
+covers the same idle cases.
+
+A held status that fails its check in JOB_RESULT has lost the decided status.
+cel_seq then withholds ``result_valid_o`` and sends the job through the abort
+and clean-up with FAULT, so the signature bytes are overwritten before the
+result is offered.
 
 Every wait, and every command that its unit does not take, has a watchdog of
 65,536 cycles. The count pauses only while the DMA waits on the bus
