@@ -29,6 +29,7 @@ module cel_seq_state
     output job_status_e               status_o,
     output logic                      status_illegal_o,
     output logic                      scrub_o,
+    output logic                      held_o,            // a job is owed a result
     output logic                      start_last_o,
     output logic                      pc_load_o,
     output pc_digits_t                pc_load_digits_o,
@@ -178,7 +179,14 @@ module cel_seq_state
         end
       end
       JOB_RESULT: begin
-        if (result_ready_i) begin
+        // A held status that fails its check is lost while the result waits,
+        // so the result is not offered and the job ends with FAULT, which
+        // also overwrites its output.
+        if (status_illegal) begin
+          state_d  = JOB_ABORT;
+          status_d = ST_FAULT;
+          kill_o   = 1'b1;
+        end else if (result_ready_i) begin
           state_d = JOB_IDLE;
           held_d  = 1'b0;
         end
@@ -238,6 +246,7 @@ module cel_seq_state
   assign status_o = status_q;
   assign status_illegal_o = held && status_illegal;
   assign scrub_o = scrub;
+  assign held_o = held;
   assign start_last_o = in_start && (start_count_q == 2'd2) && !start_error;
   assign count_error_o = (in_start && start_error) || (in_abort && abort_error);
 
