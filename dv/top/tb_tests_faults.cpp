@@ -5,8 +5,12 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <set>
+
+#include <sys/wait.h>
+#include <unistd.h>
 
 #include "cel_fault.h"
 #include "tb_util.h"
@@ -577,8 +581,11 @@ struct Injection {
 // KEYGEN into slot 0 and a key imported into slot 3, then a SIGN with verify
 // after sign under the injection. cause 0 means a corrected error: the SIGN
 // must match the model and SEC_COUNT count it.
+// a cause for sign_fault: OK with the model's signature or FAULT with any cause, both handled
+const uint32_t kEither = 0xFFFFFFFFu;
+
 void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::function<Injection(Bench&)>& make,
-                bool every_slot = false, bool presign = false) {
+                bool every_slot = false, bool presign = false, bool verify_after = true) {
   Bench b(env, "tiny-r-t128");
   Injection inj = make(b);
   if (inj.setup) inj.setup();
@@ -594,14 +601,19 @@ void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::fu
 
   SignedMsg s = b.message(env.seed * 10 + 14, 211);
   Job job = plain_job(env, CEL_OP_SIGN, inj.set, 0);
-  job.flags = CEL_FLAG_VERIFY_AFTER_SIGN | (presign ? CEL_FLAG_USE_PRESIGN : 0);
+  job.flags = (verify_after ? CEL_FLAG_VERIFY_AFTER_SIGN : 0) | (presign ? CEL_FLAG_USE_PRESIGN : 0);
   job.msg_addr = env.place(s.msg);
   job.msg_len = static_cast<uint32_t>(s.msg.size());
   job.sig_len = b.d.sig_bytes + 16;
   job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
   Bytes want = cel::sign(b.ps, b.key, Bytes(b.seed.begin(), b.seed.begin() + b.d.lb),
                          Bytes(b.salt.begin(), b.salt.begin() + 2 * b.d.lb), s.msg);
+  bool either = cause == kEither;
   Expect e = expect_status(cause ? Status::kFault : Status::kOk, "SIGN with " + what, cause ? 0 : b.d.sig_bytes);
+  if (either) {
+    e.status = {Status::kOk, Status::kFault};
+    e.out_bytes_free = true;
+  }
   if (!cause) {
     uint64_t addr = job.sig_addr;
     Env* envp = &env;
@@ -618,6 +630,25 @@ void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::fu
   env.check(!inj.fired || inj.fired(), what + ": the injection never happened");
 
   uint32_t sec = env.read(CEL_REG_SEC_COUNT);
+  if (either) {
+    const Completion& c = env.completions.back();
+    bool faulted = static_cast<Status>(c.status) == Status::kFault;
+    std::printf("%s: %s\n", what.c_str(), faulted ? "FAULT" : "OK");
+    if (faulted) {
+      cause = env.read(CEL_REG_ALARM_CAUSE);
+      env.check(cause != 0 && c.out_bytes == 0, what + ": FAULT with ALARM_CAUSE " + hex32(cause) + " and " +
+                                                    std::to_string(c.out_bytes) + " output bytes");
+    } else {
+      Bytes got = env.mem.read(job.sig_addr, want.size());
+      env.check(c.out_bytes == b.d.sig_bytes && got == want,
+                what + ": OK with " + (cel::verify(b.ps, b.key.pk, s.msg, got) == Status::kOk
+                                           ? "another signature the model accepts"
+                                           : "a signature the model rejects"));
+      expect_no_alarm(env, what);
+      expect_slots(env, 1u | 1u << 3, what);
+      cause = 0;
+    }
+  }
   if (cause) {
     Bytes got = env.mem.read(job.sig_addr, job.sig_len);
     size_t left = std::count_if(got.begin(), got.end(), [](uint8_t x) { return x != 0 && x != 0xEE; });
@@ -626,7 +657,7 @@ void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::fu
     expect_slots(env, every_slot ? 0 : 1u << 3, what);
     env.check(!(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED), what + ": a presign is still parked");
     expect_cleared(b, what);
-  } else {
+  } else if (!either) {
     env.check(sec >= 1, what + ": SEC_COUNT " + std::to_string(sec) + " after a corrected error");
     expect_no_alarm(env, what);
     expect_slots(env, 1u | 1u << 3, what);
@@ -895,6 +926,630 @@ Register r_presign_discard("fault_presign_discard_verify", [](Env& env) {
   expect_next_jobs(b, 1, "after the discarded presign");
 });
 
+// SEQUENCER HARDENING
+
+// true from the cycle in which the sequencer takes a job (valid and ready at
+// its job port), delayed by `cycles`
+std::function<bool(Env&)> after_take(unsigned cycles) {
+  auto valid = std::make_shared<fault::Signal>(kDut + ".u_seq.job_valid_i");
+  auto ready = std::make_shared<fault::Signal>(kDut + ".u_seq.job_ready_o");
+  auto taken = std::make_shared<uint64_t>(0);
+  return [=](Env& env) {
+    if (!*taken && valid->bit(0) && ready->bit(0)) *taken = env.cycle + 1;
+    return *taken && env.cycle + 1 - *taken == cycles;
+  };
+}
+
+// A fault from the cycle the sequencer takes the job ends that job with FAULT,
+// as a fault of the job: its slot goes, slot 3 stays.
+Register r_admit_take("fault_admit_take_sign", [](Env& env) {
+  sign_fault(env, "a command register parity bit flipped in the cycle the job is taken", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}), after_take(0)));
+});
+Register r_admit_start("fault_admit_start_sign", [](Env& env) {
+  sign_fault(env, "a command register parity bit flipped in the last start cycle", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}), after_take(3)));
+});
+
+// The campaign's upset on tiny-g-f128 lands while the descriptor is still
+// fetched, before the take: a fault outside a job, which zeroizes every slot,
+// so the SIGN then ends with KEY_POLICY and writes nothing.
+Register r_admit_before("fault_admit_before_sign", [](Env& env) {
+  Bench b(env, "tiny-g-f128");
+  b.keygen(0, 0, Status::kOk, "KEYGEN");
+  Key other = key_for(b.ps, env.seed * 10 + 13);
+  env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+  ring_and_drain(env);
+  SignedMsg s = b.message(env.seed * 10 + 14, 211);
+  Job job = plain_job(env, CEL_OP_SIGN, 0, 0);
+  job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+  job.msg_addr = env.place(s.msg);
+  job.msg_len = static_cast<uint32_t>(s.msg.size());
+  job.sig_len = b.d.sig_bytes;
+  job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
+  env.post(job, expect_status(Status::kKeyPolicy, "SIGN after a fault outside a job"));
+  size_t writes = env.mem.write_log.size();
+  auto take = after_take(0);
+  bool taken = false;
+  FlopUpset upset(env, kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}),
+                  [&env, at = after(13)] { return at(env); });
+  run_with(env, [&] {
+    upset.poll();
+    if (take(env)) {
+      taken = true;
+      env.check(upset.fired(), "the upset came after the take");
+    }
+  });
+  env.check(upset.fired() && taken, "the upset and the take both happened");
+  size_t data = 0;
+  for (size_t j = writes; j < env.mem.write_log.size(); ++j) data += env.mem.write_log[j].id == 1;
+  env.check(data == 0, "the SIGN wrote " + std::to_string(data) + " data bursts");
+  expect_alarm(env, CEL_ALARM_PARITY, "parity fault outside a job");
+  expect_slots(env, 0, "fault outside a job");
+  expect_next_jobs(b, 1, "after the fault outside a job");
+});
+
+Register r_start_count("fault_start_count_sign", [](Env& env) {
+  sign_fault(env, "the start count raised by two in the first start cycle", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_state.start_count_q", fixed({1}), after_take(1)));
+});
+Register r_watchdog_count("fault_watchdog_count_sign", [](Env& env) {
+  sign_fault(env, "a watchdog count bit flipped in round 2", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_fault.watchdog_q", fixed({6}), in_round(2)));
+});
+Register r_cursor_moved("fault_cursor_moved_sign", [](Env& env) {
+  auto moved = std::make_shared<fault::Signal>(kDut + ".u_seq.u_cursor.cursor_moved_q");
+  sign_fault(env, "the cursor-moved flag flipped while set", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_cursor.cursor_moved_q", fixed({0}), [=](Env&) { return !moved->zero(); }));
+});
+Register r_cursor_clear("fault_cursor_clear_sign", [](Env& env) {
+  auto moved = std::make_shared<fault::Signal>(kDut + ".u_seq.u_cursor.cursor_moved_q");
+  auto round2 = in_round(2);
+  sign_fault(env, "the cursor-moved flag flipped while clear in round 2", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_cursor.cursor_moved_q", fixed({1}),
+                  [=](Env& e) { return round2(e) && moved->zero(); }));
+});
+
+// An ABORT in round 2, with the abort count flipped in the first abort cycle:
+// the job ends with FAULT, and the abort cycles run again in full.
+Register r_abort_count("fault_abort_count_sign", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  b.keygen(0, 0, Status::kOk, "KEYGEN");
+  Key other = key_for(b.ps, env.seed * 10 + 13);
+  env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+  ring_and_drain(env);
+  SignedMsg s = b.message(env.seed * 10 + 14, 211);
+  Job job = plain_job(env, CEL_OP_SIGN, 0, 0);
+  job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+  job.msg_addr = env.place(s.msg);
+  job.msg_len = static_cast<uint32_t>(s.msg.size());
+  job.sig_len = b.d.sig_bytes;
+  job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
+  unsigned index = env.post(job, expect_status(Status::kFault, "SIGN aborted with its abort count flipped"));
+
+  fault::Signal unit_abort(kDut + ".u_seq.unit_abort_o");
+  fault::Signal count(kDut + ".u_seq.u_state.abort_count_q");
+  uint64_t flipped = 0, high_from_flip = 0;
+  bool run_on = true;
+  env.hooks.push_back([&] {
+    if (!flipped && unit_abort.bit(0)) {
+      count.flip(0);
+      env.dut()->eval();
+      flipped = env.cycle;
+      std::printf("[%" PRIu64 "] flipped bit 0 of the abort count\n", env.cycle);
+    }
+    if (flipped && run_on) {
+      if (unit_abort.bit(0))
+        ++high_from_flip;
+      else
+        run_on = false;
+    }
+  });
+  auto round2 = in_round(2);
+  env.doorbell();
+  env.wait_until([&] { return round2(env); }, 200000, "round 2 of the SIGN");
+  env.write(CEL_REG_ABORT, index & CEL_RING_IDX_MASK);
+  env.drain();
+  env.hooks.pop_back();
+  env.check(flipped != 0, "the abort never started");
+  std::printf("unit abort high for %" PRIu64 " cycles from the flip\n", high_from_flip);
+  env.check(high_from_flip >= 4, "unit abort high for only " + std::to_string(high_from_flip) + " cycles after the flip");
+  Bytes got = env.mem.read(job.sig_addr, job.sig_len);
+  size_t left = std::count_if(got.begin(), got.end(), [](uint8_t x) { return x != 0 && x != 0xEE; });
+  env.check(left == 0, std::to_string(left) + " signature bytes left in the buffer");
+  expect_alarm(env, CEL_ALARM_PARITY, "abort count");
+  expect_slots(env, 1u << 3, "abort count");
+  expect_cleared(b, "abort count");
+  expect_next_jobs(b, 1, "after the abort count fault");
+});
+
+// the valid flops of every command register of the issue stage
+std::vector<fault::Target> command_valids() {
+  return fault::find(kDut + ".u_seq.u_issue", [](const std::string& leaf, const std::string& full) {
+    return leaf == "valid_q" && full.find("_reg.") != std::string::npos;
+  });
+}
+
+// A bit of the micro-address, of the fetched micro-instruction or of either
+// one's parity, flipped in the round loop, ends in FAULT with ILLEGAL_STATE,
+// and no command register takes a new command in the two cycles after it.
+void uaddr_flip(Env& env, const std::string& flop_name, unsigned bit) {
+  sign_fault(env, flop_name + " bit " + std::to_string(bit) + " flipped in round 3", CEL_ALARM_ILLEGAL_STATE,
+             [=](Bench& b) {
+               Env* envp = &b.env;
+               auto valids = std::make_shared<std::vector<fault::Signal>>();
+               for (const fault::Target& t : command_valids()) valids->emplace_back(t.name);
+               auto state = std::make_shared<std::vector<bool>>();
+               auto flipped = std::make_shared<uint64_t>(0);
+               auto round3 = in_round(3);
+               Injection inj;
+               inj.poll = [=] {
+                 if (!*flipped) {
+                   if (!round3(*envp)) return;
+                   for (const fault::Signal& v : *valids) state->push_back(v.bit(0));
+                   fault::Signal(kDut + ".u_seq." + flop_name).flip(bit);
+                   envp->dut()->eval();
+                   *flipped = envp->cycle;
+                   std::printf("[%" PRIu64 "] flipped bit %u of %s\n", envp->cycle, bit, flop_name.c_str());
+                   return;
+                 }
+                 if (envp->cycle > *flipped + 2) return;
+                 for (size_t k = 0; k < valids->size(); ++k)
+                   envp->check(!(*valids)[k].bit(0) || (*state)[k],
+                               (*valids)[k].name() + " took a command " + std::to_string(envp->cycle - *flipped) +
+                                   " cycles after the flip");
+               };
+               inj.fired = [flipped] { return *flipped != 0; };
+               return inj;
+             });
+}
+Register r_uaddr("fault_uaddr_sign", [](Env& env) { uaddr_flip(env, "u_pc.uaddr_q", 3); });
+Register r_uaddr_parity("fault_uaddr_parity_sign", [](Env& env) { uaddr_flip(env, "u_pc.uaddr_parity_q", 0); });
+Register r_uword("fault_uword_sign", [](Env& env) { uaddr_flip(env, "u_pc.word_q", 5); });
+Register r_uword_parity("fault_uword_parity_sign", [](Env& env) { uaddr_flip(env, "u_pc.word_parity_q", 0); });
+
+// Each command register's valid bit set while the sequencer is idle: no unit
+// takes it, no bus request follows, and it is a fault outside a job.
+Register r_idle_valid("fault_idle_valid", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  std::vector<std::pair<std::string, unsigned>> flips;
+  for (const fault::Target& t : command_valids()) flips.push_back({t.name, 0});
+  flips.push_back({kDut + ".u_seq.u_issue.u_read_reg.valid_n_q", 0});
+  env.check(flips.size() > 3, "no command registers found");
+  for (auto [name, bit] : flips) {
+    b.keygen(0, 0, Status::kOk, "KEYGEN before " + name);
+    ring_and_drain(env);
+    env.run(50);
+    size_t reads = env.mem.ar_log.size(), writes = env.mem.write_log.size();
+    fault::Signal flop(name);
+    flop.flip(bit);
+    env.dut()->eval();
+    std::printf("[%" PRIu64 "] flipped bit %u of %s while idle\n", env.cycle, bit, name.c_str());
+    env.run(400);
+    env.check(env.mem.ar_log.size() == reads && env.mem.write_log.size() == writes,
+              name + " while idle: the engine went to the bus");
+    expect_alarm(env, CEL_ALARM_PARITY, name + " while idle");
+    expect_slots(env, 0, name + " while idle");
+  }
+  expect_next_jobs(b, 1, "after the idle flips");
+});
+
+// E' STORE ROUND
+
+// The e' store's round register flipped while it reads, while it writes, or
+// its parity bit alone: the store flags it as a memory fault, FAULT with
+// SRAM_DED. A read flip picks a bit whose other round is below t, so that
+// round holds written words.
+enum class StorePhase { kRead, kWrite, kParity };
+
+std::function<Injection(Bench&)> estore_round(StorePhase phase) {
+  return [phase](Bench& b) {
+    Env* envp = &b.env;
+    unsigned t = b.ps.t;
+    std::string store = kDut + ".u_mat.u_estore.";
+    auto round = std::make_shared<fault::Signal>(store + "round_q");
+    auto active = std::make_shared<fault::Signal>(store + (phase == StorePhase::kWrite ? "wr_valid_i" : "rd_active_q"));
+    auto reading = std::make_shared<fault::Signal>(store + "reading_q");
+    auto done = std::make_shared<bool>(false);
+    auto round2 = in_round(2);
+    Injection inj;
+    inj.poll = [=] {
+      if (*done || !round2(*envp) || !active->bit(0)) return;
+      if (phase == StorePhase::kRead && !reading->bit(0)) return;
+      if (phase == StorePhase::kParity) {
+        fault::Signal parity(store + "u_round_check.parity_q");
+        parity.flip(0);
+      } else {
+        uint32_t now = round->get()[0];
+        unsigned bit = 0;
+        while (bit < round->width() && (now ^ (1u << bit)) >= t) ++bit;
+        if (bit == round->width()) return;
+        round->flip(bit);
+        std::printf("[%" PRIu64 "] e' store round %u flipped to %u\n", envp->cycle, now, now ^ (1u << bit));
+      }
+      envp->dut()->eval();
+      *done = true;
+    };
+    inj.fired = [done] { return *done; };
+    return inj;
+  };
+}
+Register r_estore_read("fault_estore_round_read_sign", [](Env& env) {
+  sign_fault(env, "the e' store round flipped in a read", CEL_ALARM_SRAM_DED, estore_round(StorePhase::kRead));
+});
+Register r_estore_read_plain("fault_estore_round_read_plain_sign", [](Env& env) {
+  sign_fault(env, "the e' store round flipped in a read, without verify after sign", CEL_ALARM_SRAM_DED,
+             estore_round(StorePhase::kRead), false, false, false);
+});
+Register r_estore_write("fault_estore_round_write_sign", [](Env& env) {
+  sign_fault(env, "the e' store round flipped in a write", CEL_ALARM_SRAM_DED, estore_round(StorePhase::kWrite));
+});
+Register r_estore_parity("fault_estore_round_parity_sign", [](Env& env) {
+  sign_fault(env, "the e' store round parity flipped", CEL_ALARM_SRAM_DED, estore_round(StorePhase::kParity));
+});
+
+// The e' store's read word index, and the round of the arithmetic command
+// register, flipped without verify after sign, so no later check can catch a
+// wrong y or v: only FAULT or the model's signature is handled.
+Register r_estore_word("fault_estore_word_read_plain_sign", [](Env& env) {
+  sign_fault(env, "the e' store read word flipped, without verify after sign", kEither, [](Bench& b) {
+    Env* envp = &b.env;
+    std::string store = kDut + ".u_mat.u_estore.";
+    auto active = std::make_shared<fault::Signal>(store + "rd_active_q");
+    auto reading = std::make_shared<fault::Signal>(store + "reading_q");
+    auto done = std::make_shared<bool>(false);
+    auto round2 = in_round(2);
+    Injection inj;
+    inj.poll = [=] {
+      if (*done || !round2(*envp) || !active->bit(0) || !reading->bit(0)) return;
+      fault::Signal word(store + "rd_word_q");
+      word.flip(0);
+      envp->dut()->eval();
+      *done = true;
+      std::printf("[%" PRIu64 "] flipped bit 0 of %s\n", envp->cycle, word.name().c_str());
+    };
+    inj.fired = [done] { return *done; };
+    return inj;
+  }, false, false, false);
+});
+// Flipped to an earlier round in the cycle after cel_arith takes a command
+// while the sequencer is in round 2 of the loop given (1 writes e', 3 is the
+// body loop). In the loop that reads e' for y, the harness saw no command
+// taken while the sequencer showed round 2.
+void arith_round(Env& env, unsigned loop) {
+  sign_fault(env, "the arithmetic command round flipped in loop " + std::to_string(loop) + ", without verify after sign",
+             kEither, [loop](Bench& b) {
+               Env* envp = &b.env;
+               auto valid = std::make_shared<fault::Signal>(kDut + ".u_seq.u_issue.u_arith_reg.valid_q");
+               auto round = std::make_shared<fault::Signal>(kDut + ".u_arith.u_front.round_q");
+               auto seq_round = std::make_shared<fault::Signal>(kDut + ".u_seq.round_q");
+               auto was = std::make_shared<bool>(false);
+               auto last = std::make_shared<uint32_t>(~0u);
+               auto entries = std::make_shared<unsigned>(0);
+               auto done = std::make_shared<bool>(false);
+               Injection inj;
+               inj.poll = [=] {
+                 uint32_t now_round = seq_round->get()[0];
+                 if (now_round == 2 && *last != 2) ++*entries;
+                 *last = now_round;
+                 bool now = valid->bit(0);
+                 bool taken = *was && !now;
+                 *was = now;
+                 if (*done || !taken || now_round != 2 || *entries != loop) return;
+                 uint32_t value = round->get()[0];
+                 if (!value) return;
+                 unsigned bit = 0;
+                 while (!((value >> bit) & 1u)) ++bit;
+                 round->flip(bit);
+                 envp->dut()->eval();
+                 *done = true;
+                 std::printf("[%" PRIu64 "] arithmetic round %u flipped to %u\n", envp->cycle, value, value ^ (1u << bit));
+               };
+               inj.fired = [done] { return *done; };
+               return inj;
+             },
+             false, false, false);
+}
+Register r_arith_round_commit("fault_arith_round_commit_plain_sign", [](Env& env) { arith_round(env, 1); });
+Register r_arith_round_body("fault_arith_round_body_plain_sign", [](Env& env) { arith_round(env, 3); });
+
+// DROPPED SEED-TREE WRITE (ROW R14)
+
+// Holds one seed-tree node at its old value: the first write whose data holds
+// the node's seed is undone before the next clock edge, in every tile of the
+// word, so the memory looks as if the write never came.
+class DroppedWrite {
+ public:
+  DroppedWrite(Env& env, const Bytes& seed) : env_(env), seed_(seed), snapshot_(seed_tree()) {}
+  void arm() { snapshot_.take(); }
+  void poll() {
+    if (dropped_) return;
+    for (auto [array, word] : snapshot_.changes()) {
+      if (!holds_seed(word)) continue;
+      for (size_t a = 0; a < snapshot_.arrays().size(); ++a)
+        fault::Signal(snapshot_.arrays()[a].name, word).set(old_[a][word]);
+      env_.dut()->eval();
+      dropped_ = true;
+      where_ = word;
+      std::printf("[%" PRIu64 "] dropped the write of seed-tree word %d\n", env_.cycle, word);
+      return;
+    }
+  }
+  bool dropped() const { return dropped_; }
+
+  // the words before the job, kept once when armed
+  void keep_old() {
+    old_.clear();
+    for (const fault::Target& t : snapshot_.arrays()) {
+      old_.emplace_back();
+      for (unsigned w = 0; w < t.words; ++w) old_.back().push_back(fault::Signal(t.name, static_cast<int>(w)).get());
+    }
+  }
+
+ private:
+  // the node's seed bytes, in order, somewhere in the tiles of the word read low byte first
+  bool holds_seed(int word) const {
+    Bytes image;
+    for (const fault::Target& t : snapshot_.arrays()) {
+      std::vector<uint32_t> v = fault::Signal(t.name, word).get();
+      for (unsigned byte = 0; byte < t.width / 8; ++byte) image.push_back(static_cast<uint8_t>(v[byte / 4] >> (8 * (byte % 4))));
+    }
+    return std::search(image.begin(), image.end(), seed_.begin(), seed_.end()) != image.end();
+  }
+
+  Env& env_;
+  Bytes seed_;
+  fault::Snapshot snapshot_;
+  std::vector<std::vector<std::vector<uint32_t>>> old_;
+  bool dropped_ = false;
+  int where_ = -1;
+};
+
+// SIGNs with verify after sign, each with the write of one seed-tree node
+// dropped. Each must end in FAULT with nothing of the signature left, or in
+// the model's signature; another signature, accepted or not, is the R14 leak.
+void dropped_seed_write(Env& env, const std::string& set) {
+  Bench b(env, set);
+  SignedMsg s = b.message(env.seed * 10 + 21, 120);
+  Bytes seed(b.seed.begin(), b.seed.begin() + b.d.lb), salt(b.salt.begin(), b.salt.begin() + 2 * b.d.lb);
+  cel::SignTrace trace = cel::sign_trace(b.ps, b.key, seed, salt, s.msg);
+  env.check(trace.sig == cel::sign(b.ps, b.key, seed, salt, s.msg), "the model's trace gives its signature");
+
+  // the root, then a revealed and a hidden internal node, then a revealed and a hidden leaf
+  size_t nodes = trace.seed_node.size(), leaves = b.ps.t, first_leaf = nodes - leaves;
+  std::vector<std::pair<size_t, std::string>> picks = {{0, "the root"}};
+  auto pick = [&](size_t from, size_t to, bool revealed, const std::string& what) {
+    for (size_t n = from; n < to; ++n)
+      if (static_cast<bool>(trace.revealed[n]) == revealed) {
+        picks.push_back({n, what});
+        return;
+      }
+    std::printf("no %s in this signature\n", what.c_str());
+  };
+  pick(1, first_leaf, true, "a revealed internal node");
+  pick(1, first_leaf, false, "a hidden internal node");
+  pick(first_leaf, nodes, true, "a leaf on the path");
+  pick(first_leaf, nodes, false, "a leaf off the path");
+
+  for (auto [node, what] : picks) {
+    std::string name = set + ", " + what + " (node " + std::to_string(node) + ")";
+    if (!(env.read(CEL_REG_SLOT_VALID) & 1u)) {
+      b.keygen(0, 0, Status::kOk, name + ": KEYGEN");
+      ring_and_drain(env);
+    }
+    Job job = plain_job(env, CEL_OP_SIGN, 0, 0);
+    job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+    job.msg_addr = env.place(s.msg);
+    job.msg_len = static_cast<uint32_t>(s.msg.size());
+    job.sig_len = b.d.sig_bytes;
+    Bytes before(job.sig_len, 0xEE);
+    job.sig_addr = env.place(before);
+    Expect e = expect_status(Status::kOk, name, b.d.sig_bytes);
+    e.status = {Status::kOk, Status::kFault};
+    e.out_bytes_free = true;
+    env.post(job, e);
+    size_t completions = env.completions.size();
+    DroppedWrite drop(env, trace.seed_node[node]);
+    drop.keep_old();
+    drop.arm();
+    run_with(env, [&] { drop.poll(); });
+    env.check(drop.dropped(), name + ": no seed-tree write carried the node's seed");
+
+    const Completion& c = env.completions.at(completions);
+    Bytes got = env.mem.read(job.sig_addr, job.sig_len);
+    if (static_cast<Status>(c.status) == Status::kFault) {
+      size_t left = 0;
+      for (size_t j = 0; j < got.size(); ++j) left += got[j] != 0 && got[j] != before[j];
+      env.check(c.out_bytes == 0 && left == 0, name + ": FAULT with " + std::to_string(c.out_bytes) +
+                                                   " output bytes and " + std::to_string(left) + " signature bytes left");
+      uint32_t cause = env.read(CEL_REG_ALARM_CAUSE);
+      env.check(cause != 0 && env.dut()->alarm_o, name + ": FAULT without an alarm cause");
+      std::printf("%s: FAULT, ALARM_CAUSE %s\n", name.c_str(), hex32(cause).c_str());
+      env.write(CEL_REG_ALARM_CAUSE, cause);
+      env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
+      expect_cleared(b, name);
+    } else {
+      env.check(c.out_bytes == b.d.sig_bytes, name + ": OK with " + std::to_string(c.out_bytes) + " output bytes");
+      bool exact = got == trace.sig;
+      std::string verdict = exact ? "the model's signature"
+                            : cel::verify(b.ps, b.key.pk, s.msg, got) == Status::kOk ? "another accepted signature"
+                                                                                     : "a signature the model rejects";
+      env.check(exact, name + ": OK with " + verdict);
+      std::printf("%s: OK with %s\n", name.c_str(), verdict.c_str());
+    }
+  }
+  expect_next_jobs(b, 1, set + " after the dropped writes");
+}
+Register r_r14_truncated("fault_r14_seed_write_truncated", [](Env& env) { dropped_seed_write(env, "tiny-r-t128"); });
+Register r_r14_fast("fault_r14_seed_write_fast", [](Env& env) { dropped_seed_write(env, "tiny-g-f128"); });
+
+// FAULT OVER A FILLED BUFFER
+
+// A SIGN over a buffer filled with a pattern: OK writes exactly the model's
+// signature, zero tail included, and nothing past sig_bytes; FAULT leaves
+// every byte the engine wrote zero and every other byte as it was.
+struct PatternRun {
+  Job job;
+  Bytes before;
+  size_t writes_from = 0;
+};
+
+Bytes pattern(size_t len) {
+  Bytes p(len);
+  for (size_t j = 0; j < len; ++j) p[j] = static_cast<uint8_t>(0x81 + 37 * j);  // never zero
+  for (uint8_t& x : p)
+    if (!x) x = 0x5A;
+  return p;
+}
+
+void check_pattern(Env& env, const PatternRun& run, const Completion& c, const Bytes& want, const std::string& what) {
+  Bytes now = env.mem.read(run.job.sig_addr, run.job.sig_len);
+  std::vector<bool> written(run.job.sig_len, false);
+  size_t stray = 0;
+  for (size_t j = run.writes_from; j < env.mem.write_log.size(); ++j) {
+    const WriteBurst& wb = env.mem.write_log[j];
+    if (wb.id != 1) continue;
+    for (size_t k = 0; k < wb.strobe.size(); ++k) {
+      if (!wb.strobe[k]) continue;
+      uint64_t a = wb.addr + k;
+      if (a < run.job.sig_addr || a >= run.job.sig_addr + run.job.sig_len)
+        ++stray;
+      else
+        written[a - run.job.sig_addr] = true;
+    }
+  }
+  env.check(stray == 0, what + ": " + std::to_string(stray) + " bytes written outside the buffer");
+  size_t wrote = std::count(written.begin(), written.end(), true);
+  if (static_cast<Status>(c.status) == Status::kOk) {
+    env.check(c.out_bytes == want.size(), what + ": OK with " + std::to_string(c.out_bytes) + " output bytes");
+    env.check(std::equal(want.begin(), want.end(), now.begin()), what + ": signature differs from the model");
+    size_t past = 0;
+    for (size_t j = want.size(); j < now.size(); ++j) past += written[j] || now[j] != run.before[j];
+    env.check(past == 0, what + ": " + std::to_string(past) + " bytes past sig_bytes changed");
+  } else {
+    env.check(static_cast<Status>(c.status) == Status::kFault && c.out_bytes == 0,
+              what + ": status " + std::to_string(c.status) + " with " + std::to_string(c.out_bytes) + " output bytes");
+    size_t nonzero = 0, changed = 0;
+    for (size_t j = 0; j < now.size(); ++j) {
+      if (written[j]) nonzero += now[j] != 0;
+      else changed += now[j] != run.before[j];
+    }
+    env.check(nonzero == 0, what + ": " + std::to_string(nonzero) + " written bytes not zero after the FAULT");
+    env.check(changed == 0, what + ": " + std::to_string(changed) + " bytes changed that the engine never wrote");
+  }
+  std::printf("%s: status %u, %zu of %u buffer bytes written\n", what.c_str(), c.status, wrote, run.job.sig_len);
+}
+
+Register r_pattern("fault_pattern_sign", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  Bytes seed(b.seed.begin(), b.seed.begin() + b.d.lb), salt(b.salt.begin(), b.salt.begin() + 2 * b.d.lb);
+
+  // a message whose signature ends in a zero tail
+  SignedMsg s;
+  Bytes want;
+  size_t tail = 0;
+  for (uint64_t k = 0; k < 64 && !tail; ++k) {
+    s = b.message(env.seed * 100 + 30 + k, 90);
+    want = cel::sign(b.ps, b.key, seed, salt, s.msg);
+    for (const cel::Field& f : cel::layout(b.ps, want))
+      if (f.kind == cel::FieldKind::kTail) tail = f.length;
+  }
+  env.check(tail > 0, "no message of 64 gives a signature with a zero tail");
+  std::printf("zero tail of %zu bytes\n", tail);
+
+  auto post = [&](Status status, const std::string& what) {
+    PatternRun run;
+    run.job = plain_job(env, CEL_OP_SIGN, 0, 0);
+    run.job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+    run.job.msg_addr = env.place(s.msg);
+    run.job.msg_len = static_cast<uint32_t>(s.msg.size());
+    run.job.sig_len = b.d.sig_bytes + 21;
+    run.before = pattern(run.job.sig_len);
+    run.job.sig_addr = env.place(run.before);
+    run.writes_from = env.mem.write_log.size();
+    env.post(run.job, expect_status(status, what, status == Status::kOk ? b.d.sig_bytes : 0));
+    return run;
+  };
+  auto keygen = [&] {
+    if (env.read(CEL_REG_SLOT_VALID) & 1u) return;
+    b.keygen(0, 0, Status::kOk, "KEYGEN");
+    ring_and_drain(env);
+  };
+  auto clear_alarm = [&](uint32_t cause, const std::string& what) {
+    uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
+    env.check((got & cause) == cause, what + ": ALARM_CAUSE " + hex32(got) + ", expected bit " + hex32(cause));
+    env.write(CEL_REG_ALARM_CAUSE, got);
+    env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
+  };
+
+  // OK: the model's signature with its zero tail over the pattern
+  keygen();
+  size_t from = env.completions.size();
+  PatternRun ok = post(Status::kOk, "SIGN over a filled buffer");
+  ring_and_drain(env);
+  check_pattern(env, ok, env.completions.at(from), want, "OK over a filled buffer");
+
+  // FAULT before any signature write: a shadow Keccak bit in the round loop
+  keygen();
+  from = env.completions.size();
+  PatternRun early = post(Status::kFault, "SIGN with an early Keccak fault");
+  auto lockstep = std::make_shared<fault::Signal>(kDut + ".u_shake.lockstep_q");
+  unsigned seen = 0;
+  auto round1 = in_round(1);
+  FlopUpset keccak(env, kDut + ".u_shake.u_shadow.state_q", fixed({321}),
+                   [&] { return round1(env) && lockstep->bit(0) && ++seen == 2; });
+  run_with(env, [&] { keccak.poll(); });
+  env.check(keccak.fired(), "the early Keccak upset happened");
+  check_pattern(env, early, env.completions.at(from), want, "FAULT before the first write");
+  clear_alarm(CEL_ALARM_KECCAK, "early Keccak fault");
+
+  // FAULT between writes: a job register bit once the first data burst has its response
+  keygen();
+  from = env.completions.size();
+  PatternRun middle = post(Status::kFault, "SIGN with a job register fault after its first write");
+  FlopUpset job_bit(env, kDut + ".u_seq.u_job.job_q", fixed({171}), [&, first = after_first_write()] { return first(env); });
+  run_with(env, [&] { job_bit.poll(); });
+  env.check(job_bit.fired(), "the job register upset happened");
+  check_pattern(env, middle, env.completions.at(from), want, "FAULT after the first write");
+  clear_alarm(CEL_ALARM_PARITY, "job register fault");
+
+  // FAULT after the zero tail: verify after sign rejects a body byte changed in host memory
+  keygen();
+  from = env.completions.size();
+  PatternRun late = post(Status::kFault, "SIGN whose signature changes in host memory");
+  uint64_t flipped = 0;
+  auto chained = env.mem.on_write_done;
+  env.mem.on_write_done = [&, chained](const WriteBurst& wb) {
+    if (chained) chained(wb);
+    if (flipped || wb.id != 1) return;
+    for (size_t k = 0; k < wb.strobe.size(); ++k) {
+      uint64_t a = wb.addr + k;
+      if (!wb.strobe[k] || a < late.job.sig_addr || a >= late.job.sig_addr + b.d.sig_bytes) continue;
+      env.mem.write(a, Bytes{static_cast<uint8_t>(env.mem.byte(a) ^ 0x10)});
+      flipped = a;
+      return;
+    }
+  };
+  ring_and_drain(env);
+  env.mem.on_write_done = chained;
+  env.check(flipped != 0, "a signature byte was changed after its write");
+  check_pattern(env, late, env.completions.at(from), want, "FAULT by the verify after sign");
+  clear_alarm(CEL_ALARM_VERIFY_REJECT, "verify after sign reject");
+  // the tail was written before the check, so the FAULT had to zero it again
+  bool tail_written = false;
+  size_t tail_from = b.d.sig_bytes - tail;
+  for (size_t j = late.writes_from; j < env.mem.write_log.size() && !tail_written; ++j) {
+    const WriteBurst& wb = env.mem.write_log[j];
+    for (size_t k = 0; k < wb.strobe.size(); ++k)
+      if (wb.id == 1 && wb.strobe[k] && wb.addr + k >= late.job.sig_addr + tail_from &&
+          wb.addr + k < late.job.sig_addr + b.d.sig_bytes)
+        tail_written = true;
+  }
+  env.check(tail_written, "the rejected SIGN wrote no byte of its zero tail");
+
+  expect_next_jobs(b, 1, "after the filled-buffer SIGNs");
+});
+
 // HIERARCHY
 
 // Lists the macro memories and flops below +scope (default the whole design), to name targets.
@@ -928,11 +1583,19 @@ std::vector<Group> groups() {
   auto q_flop = [](const std::string& leaf, const std::string&) {
     return leaf.size() > 2 && leaf.compare(leaf.size() - 2, 2, "_q") == 0;
   };
+  // main and shadow state, the suspended contexts, the absorb and squeeze buffers and the output queue
   Group keccak{"keccak", {}, {}};
   for (const char* name : {".u_shake.u_main.state_q", ".u_shake.u_shadow.state_q"})
     keccak.flops.push_back({kDut + name, 1600, 0});
-  auto contexts = fault::find(kDut + ".u_shake", [](const std::string& leaf, const std::string&) { return leaf == "ctx_state_q"; });
-  keccak.flops.insert(keccak.flops.end(), contexts.begin(), contexts.end());
+  auto state = fault::find(kDut + ".u_shake", [](const std::string& leaf, const std::string& full) {
+    bool context = leaf == "state_q" && full.find(".u_ctx.") != std::string::npos;
+    bool buffer = leaf == "buffer_q" || leaf == "part_q" || leaf == "queue_q";
+    return context || buffer;
+  });
+  for (const char* part : {".u_ctx.", ".u_absorb.", ".u_squeeze."})
+    if (std::none_of(state.begin(), state.end(), [&](const fault::Target& t) { return t.name.find(part) != std::string::npos; }))
+      throw Fatal(std::string("no Keccak group flops in ") + part);
+  keccak.flops.insert(keccak.flops.end(), state.begin(), state.end());
   Group matrix{"matrix", matrix_bank(), {}};
   auto store = e_store();
   matrix.arrays.insert(matrix.arrays.end(), store.begin(), store.end());
@@ -950,22 +1613,80 @@ struct Upset {
   int word;
   unsigned bit;
   uint64_t cycle;
+  unsigned index = 0;           // row of a batch
+  std::function<bool()> when;   // a directed run: the first cycle from `cycle` on where this holds
 };
 
-std::string run_upset(Env& env, const Upset& u) {
-  const std::string& job_name = u.job;
-  Bench b(env, u.set);
-  const std::string& target = u.target;
-  int word = u.word;
-  unsigned bit = u.bit;
-  uint64_t offset = u.cycle;
-  bool golden = target == "none";
+// A batch forks one child per upset at the upset's cycle, so each child holds
+// exactly the state a fresh run has there, and the boot, the KEYGEN and the
+// SIGN up to the upset run once. At most `jobs` children run at a time, and
+// the parent waits while they do.
+class Forker {
+ public:
+  Forker(unsigned jobs, std::string logs, unsigned wall, double child_wall)
+      : child_wall_limit(child_wall), jobs_(std::max(jobs, 1u)), logs_(std::move(logs)), wall_(wall) {}
+
+  double child_wall_limit;  // the harness's own limit, as in a fresh run
+
+  // true in the child, whose output goes to its own log
+  bool spawn(const Upset& u) {
+    while (running_.size() >= jobs_) reap(true);
+    std::fflush(stdout);
+    std::fflush(stderr);
+    pid_t pid = fork();
+    if (pid < 0) throw Fatal("fork failed for upset " + std::to_string(u.index));
+    if (pid == 0) {
+      std::string log = logs_ + "/" + std::to_string(u.index) + ".log";
+      if (!std::freopen(log.c_str(), "w", stdout)) _exit(3);
+      dup2(fileno(stdout), fileno(stderr));
+      alarm(wall_);
+      return true;
+    }
+    running_[pid] = u.index;
+    return false;
+  }
+
+  void reap(bool block) {
+    int status = 0;
+    pid_t pid = waitpid(-1, &status, block ? 0 : WNOHANG);
+    if (pid <= 0) return;
+    auto it = running_.find(pid);
+    if (it == running_.end()) return;
+    std::printf("DONE %u\n", it->second);
+    std::fflush(stdout);
+    running_.erase(it);
+  }
+
+  void wait_all() {
+    while (!running_.empty()) reap(true);
+  }
+
+ private:
+  unsigned jobs_;
+  std::string logs_;
+  unsigned wall_;
+  std::map<pid_t, unsigned> running_;
+};
+
+std::string run_upsets(Env& env, const std::string& job_name, const std::string& set, const std::string& sig,
+                       const std::vector<Upset>& upsets, Forker* forker) {
+  Bench b(env, set);
+  bool golden = upsets.empty();
   std::vector<Group> all = golden ? groups() : std::vector<Group>{};
   fault::Snapshot swept([&] {
     std::vector<fault::Target> arrays;
     for (const Group& g : all) arrays.insert(arrays.end(), g.arrays.begin(), g.arrays.end());
     return arrays;
   }());
+
+  // every name is checked here, so a bad row fails the run before any child starts
+  std::vector<const Upset*> order;
+  for (const Upset& u : upsets) {
+    fault::Signal check(u.target, u.word);
+    if (u.bit >= check.width()) throw Fatal(check.name() + " has no bit " + std::to_string(u.bit));
+    order.push_back(&u);
+  }
+  std::stable_sort(order.begin(), order.end(), [](const Upset* x, const Upset* y) { return x->cycle < y->cycle; });
 
   // the job before: a key in slot 0 for SIGN and VERIFY
   SignedMsg s = b.message(env.seed * 10 + 9, 97);
@@ -993,7 +1714,7 @@ std::string run_upset(Env& env, const Upset& u) {
     job.msg_addr = env.place(s.msg);
     job.msg_len = static_cast<uint32_t>(s.msg.size());
     // +sig=invalid verifies a mutated signature, so an accept is the escape to look for
-    if (u.sig == "invalid") {
+    if (sig == "invalid") {
       for (const cel::Mutant& mutant : cel::mutants(b.ps, s.sig, env.seed))
         if (mutant.sig.size() == s.sig.size() && mutant.name.find("y") != std::string::npos) {
           s.sig = mutant.sig;
@@ -1024,17 +1745,28 @@ std::string run_upset(Env& env, const Upset& u) {
   uint64_t start = 0;
   std::set<std::pair<int, int>> live;
   std::string outcome;
-  std::unique_ptr<fault::Signal> signal;
-  if (!golden) signal = std::make_unique<fault::Signal>(target, word);
+  const Upset* mine = nullptr;  // the upset this process runs; none in a batch's parent
+  size_t next = 0;
   auto poll = [&] {
     if (!start) start = env.cycle;
     uint64_t at = env.cycle - start;
     if (golden && at % 64 == 0)
       for (auto w : swept.changes()) live.insert(w);
-    if (!golden && at == offset) {
-      signal->flip(bit);
+    while (!mine && next < order.size() && order[next]->cycle <= at && (!order[next]->when || order[next]->when())) {
+      const Upset& u = *order[next++];
+      if (forker && !forker->spawn(u)) continue;
+      mine = &u;
+      fault::Signal flop(u.target, u.word);
+      std::string before = flop.width() <= 64 ? fault::hex(flop.get()) : "wide";
+      flop.flip(u.bit);
       env.dut()->eval();
+      std::printf("[%" PRIu64 "] flipped bit %u of %s (was %s)\n", env.cycle, u.bit, flop.name().c_str(), before.c_str());
+      if (forker) {
+        env.restart_wall_clock();
+        env.wall_limit = forker->child_wall_limit;
+      }
     }
+    if (forker && !mine && at % 64 == 0) forker->reap(false);
   };
   try {
     run_with(env, poll, 600000);
@@ -1043,6 +1775,11 @@ std::string run_upset(Env& env, const Upset& u) {
     std::printf("%s\n", f.what());
   }
   uint64_t length = env.cycle - start;
+  bool parent = forker && !mine;
+  if (parent) {
+    for (; next < order.size(); ++next) std::printf("MISSED %u\n", order[next]->index);
+    forker->wait_all();
+  }
 
   if (outcome.empty()) {
     const Completion& c = env.completions.at(completions_before);
@@ -1097,9 +1834,9 @@ std::string run_upset(Env& env, const Upset& u) {
       env.write(CEL_REG_ALARM_CAUSE, env.read(CEL_REG_ALARM_CAUSE));
       env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
       unsigned before = env.errors;
-      Key next = key_for(b.ps, env.seed * 10 + 11);
-      SignedMsg n = sign_for(b.ps, next, env.seed * 10 + 12, 33);
-      env.import_pk(0, 5, next.pk, Status::kOk, "IMPORT_PK after the upset");
+      Key next_key = key_for(b.ps, env.seed * 10 + 11);
+      SignedMsg n = sign_for(b.ps, next_key, env.seed * 10 + 12, 33);
+      env.import_pk(0, 5, next_key.pk, Status::kOk, "IMPORT_PK after the upset");
       env.verify_job(0, 5, n.msg, n.sig, Status::kOk, "VERIFY after the upset");
       ring_and_drain(env, 300000);
       if (env.errors != before) outcome += "+ring-broken";
@@ -1127,11 +1864,29 @@ std::string run_upset(Env& env, const Upset& u) {
     }
     return outcome;
   }
-  std::printf("UPSET job=%s target=%s word=%d bit=%u cycle=%" PRIu64 " outcome=%s class=%s\n", job_name.c_str(),
-              target.c_str(), word, bit, offset, outcome.c_str(), handled ? "handled" : "escape");
+  if (parent) {
+    // the parent ran the job with no upset, so it must end like the golden run
+    env.check(outcome == "ok", "the batch's run without an upset ends " + outcome);
+    std::printf("BATCH job=%s cycles=%" PRIu64 " upsets=%zu outcome=%s\n", job_name.c_str(), length, order.size(),
+                outcome.c_str());
+    return outcome;
+  }
+  if (!mine) throw Fatal("the upset's cycle was never reached");
+  std::printf("UPSET job=%s target=%s word=%d bit=%u cycle=%" PRIu64 " ended=%" PRIu64 " outcome=%s class=%s\n",
+              job_name.c_str(), mine->target.c_str(), mine->word, mine->bit, mine->cycle, env.cycle, outcome.c_str(),
+              handled ? "handled" : "escape");
+  if (forker) {
+    std::fflush(stdout);
+    _exit(0);
+  }
   // an escape is the campaign's finding, not a harness failure
   env.errors = std::min(env.errors, errors_before);
   return outcome;
+}
+
+std::string run_upset(Env& env, const Upset& u) {
+  if (u.target == "none") return run_upsets(env, u.job, u.set, u.sig, {}, nullptr);
+  return run_upsets(env, u.job, u.set, u.sig, {u}, nullptr);
 }
 
 Register r_upset("fault_upset", [](Env& env) {
@@ -1139,6 +1894,30 @@ Register r_upset("fault_upset", [](Env& env) {
                   plusarg(env, "target", "none"), std::stoi(plusarg(env, "word", "-1")),
                   static_cast<unsigned>(std::stoul(plusarg(env, "bit", "0"))),
                   std::stoull(plusarg(env, "cycle", "0"))});
+});
+
+// Rows of "index target word bit cycle" from +upsets, each in a child of its own.
+Register r_batch("fault_batch", [](Env& env) {
+  std::string job = plusarg(env, "job", "sign"), set = plusarg(env, "set", "tiny-r-t128");
+  std::string sig = plusarg(env, "sig", "valid"), file = plusarg(env, "upsets", "");
+  std::FILE* f = std::fopen(file.c_str(), "r");
+  if (!f) throw Fatal("cannot read the upset list " + file);
+  std::vector<Upset> upsets;
+  char target[512];
+  int word;
+  unsigned index, bit;
+  unsigned long long cycle;
+  while (std::fscanf(f, "%u %511s %d %u %llu", &index, target, &word, &bit, &cycle) == 5)
+    upsets.push_back({job, set, sig, target, word, bit, cycle, index});
+  bool whole = std::feof(f);
+  std::fclose(f);
+  if (!whole || upsets.empty()) throw Fatal("the upset list " + file + " has a row that does not parse, or none");
+  // the parent runs the whole campaign, so only the children keep the per-run wall-clock limit
+  double wall = env.wall_limit;
+  env.wall_limit = 1e9;
+  Forker forker(static_cast<unsigned>(std::stoul(plusarg(env, "jobs", "1"))), plusarg(env, "logs", "."),
+                static_cast<unsigned>(std::stoul(plusarg(env, "wall", "900"))), wall);
+  run_upsets(env, job, set, sig, upsets, &forker);
 });
 
 // Escapes the campaign and its slices found, kept as directed runs. The cycle
@@ -1157,6 +1936,22 @@ Register r_stale_write("fault_stale_write_verify", [](Env& env) {
 Register r_count_start("fault_count_start_verify", [](Env& env) {
   escape_case(env, {"verify", "tiny-r-t128", "invalid", kDut + ".u_seq.u_board.count_q", -1, 17, 8});
 });
+
+// SHAKE OUTPUT QUEUE
+
+// The queue never holds two beats in a SIGN of this harness, so a beat behind
+// the head is reached only in the unit test. Here its level is flipped from
+// empty to one beat, which offers a stale entry with good parity, and from one
+// beat to empty, which drops a beat. Either must end in FAULT or in the
+// model's signature.
+void queue_level(Env& env, uint32_t level) {
+  auto signal = std::make_shared<fault::Signal>(kDut + ".u_shake.u_squeeze.queue_level_q");
+  Upset u{"sign", "tiny-r-t128", "valid", signal->name(), -1, 0, 3000};
+  u.when = [signal, level] { return signal->get()[0] == level; };
+  escape_case(env, u);
+}
+Register r_queue_phantom("fault_shake_queue_phantom_sign", [](Env& env) { queue_level(env, 0); });
+Register r_queue_lost("fault_shake_queue_lost_sign", [](Env& env) { queue_level(env, 1); });
 
 }  // namespace
 }  // namespace tb
