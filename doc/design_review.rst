@@ -6,8 +6,7 @@ working concrete cases through it (operations meeting on the same state, full
 queues, errors and resets in mid-operation) and recomputing its budgets. A
 second review of the plan added cases R14 to R17. Each row gives the failing
 case, its severity, the fix now in the specification or the reason for none,
-and the test or run that covers it. A row whose test does not exist yet says
-so.
+and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -47,7 +46,7 @@ so.
      - Verify-after-sign checked a signature already in host memory, so an upset could publish (y, v) of a revealed round.
      - high
      - The path is written last, after the check accepts, from the on-chip seed tree. Round counters and reference-tree bits carry parity.
-     - ``tree_parity``, ``tree_sign_faults`` (reference-tree upsets during the build, unit); ``top_r6_path_last`` (path order, and the read-back of verify after sign, which fails as a listed known issue)
+     - ``tree_parity``, ``tree_sign_faults`` (reference-tree upsets during the build, unit); ``top_r6_path_last`` (path order and the read-back of verify after sign), ``top_sign_reject`` (a signature changed in host memory is rejected by verify after sign)
    * - R7
      - A lifecycle change wiped only the slots; a running SIGN kept e and could switch seed source; a presign survived; slot policy was random after power-up.
      - high
@@ -87,7 +86,7 @@ so.
      - A lost seed-tree write leaves a zero word with valid check bits, so seed[i] = 0; with chall2[i] = 0 Verify accepts, and cmt_1[i] reveals e'[i] and then e.
      - high
      - Seed-tree, Merkle and e' store words carry a written flag and address-covering check bits; reading an unwritten or misaddressed word is a fault.
-     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); ``arith_sign_l8`` (unwritten e' store words, and words copied between every pair of 16 rounds and between the words of a round, unit)
+     - ``tree_sign_faults`` (unwritten leaf, misdirected seed word, single and double errors in both tree memories, unit); ``arith_sign_l8`` (unwritten e' store words, and words copied between every pair of 16 rounds and between the words of a round, unit); ``fault_r14_seed_write_truncated`` and ``fault_r14_seed_write_fast`` (a seed-tree write undone through the simulator during SIGN with verify after sign, for the root, internal nodes and leaves on and off the path, each ending with FAULT)
    * - R15
      - Verify with the fast tree and t = 1024 must keep an open middle Merkle node while dig_cmt1 and dig_chall2 occupy both sponge contexts.
      - high
