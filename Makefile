@@ -69,6 +69,7 @@ include $(CEL_ROOT)/formal/formal.mk
 
 # SYNTHESIS, outside the per-landing CI
 include $(CEL_ROOT)/tools/synth.mk
+include $(CEL_ROOT)/tools/pnr.mk
 
 # MUTANTS: each row of dv/mutants/table.csv on a copy of the tree
 MUTANT_UNITS ?= cel_shake cel_sample cel_arith cel_mat cel_tree cel_pack cel_seq cel_keys cel_dma cel_jobq cel_csr

@@ -1,0 +1,44 @@
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+SYN_DIR := $(abspath $(PNR_DIR)/..)
+
+export PLATFORM    = ihp-sg13g2
+export DESIGN_NAME ?= cel_top
+export SDC_FILE    = $(SYN_DIR)/cel_top.sdc
+
+# Variables are expanded once here, because the flow exports them to every shell it starts.
+export ABC_CLOCK_PERIOD_IN_PS := $(shell awk '/^set clk_period/ {print $$3 * 1000}' $(SDC_FILE))
+
+# SRAM MACROS
+# the macros that the RAM wrappers instantiate
+SRAM_DIR    := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS := $(sort $(shell grep -ho 'RM_IHPSG13_[A-Za-z0-9_]*' $(SYN_DIR)/../rtl/prim/*.sv))
+
+export ADDITIONAL_LEFS      := $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS       := $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS := $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  := $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS := $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+
+# CORNERS
+# setup is closed at the slow corner (1.08 V, 125 C) and hold at the fast one (1.32 V, -40 C)
+export CORNERS           = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# FLOORPLAN
+# Utilization counts the macros, so it stays low enough for the halo and the channels between them.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 20
+export MACRO_PLACE_HALO  = 30 30
+export PDN_TCL           = $(PNR_DIR)/pdn.tcl
+
+# Recovery checks are dropped before placement, because the reset net has no buffers until then.
+export PRE_FLOORPLAN_TCL    = $(PNR_DIR)/floorplan_checks.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PNR_DIR)/floorplan_checks.tcl
+
+# PLACEMENT AND ROUTING
+export PLACE_DENSITY     ?= 0.60
+export TNS_END_PERCENT    = 100
+
+# FIGURES
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final_figures.tcl
