@@ -38,6 +38,9 @@ export PRE_GLOBAL_PLACE_TCL = $(PNR_DIR)/floorplan_checks.tcl
 
 # PLACEMENT AND ROUTING
 export PLACE_DENSITY     ?= 0.60
+
+# Pins take every track, because the wide ports of cel_pack do not fit on every second one.
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT    = 100
 
 # FIGURES
