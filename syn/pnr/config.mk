@@ -31,6 +31,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 20
 export MACRO_PLACE_HALO  = 30 30
 export PDN_TCL           = $(PNR_DIR)/pdn.tcl
+export TAPCELL_TCL       = $(PNR_DIR)/tapcell.tcl
 
 # Recovery checks are dropped before placement, because the reset net has no buffers until then.
 export PRE_FLOORPLAN_TCL    = $(PNR_DIR)/floorplan_checks.tcl
