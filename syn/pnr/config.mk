@@ -27,6 +27,12 @@ export HOLD_SLACK_MARGIN = 0.2
 # FLOORPLAN
 # Utilization counts the macros, so it stays low enough for the halo and the channels between them.
 export CORE_UTILIZATION ?= 40
+
+# The ports of cel_pack (4,774 pins) need a die edge of about 1,150 um at two tracks a pin. Pins on every
+# track left same-net faults on Metal3 at the edge that the router could not clear.
+ifeq ($(DESIGN_NAME),cel_pack)
+export CORE_UTILIZATION = 25
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 20
 export MACRO_PLACE_HALO  = 30 30
@@ -39,9 +45,6 @@ export PRE_GLOBAL_PLACE_TCL = $(PNR_DIR)/floorplan_checks.tcl
 
 # PLACEMENT AND ROUTING
 export PLACE_DENSITY     ?= 0.60
-
-# Pins take every track, because the wide ports of cel_pack do not fit on every second one.
-export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT    = 100
 
 # FIGURES
