@@ -217,6 +217,7 @@ module cel_arith
   logic ch1_start, ch1_load, ch1_load_end, ch1_read, ch1_capture, ch1_check;
   logic [EPB_W-1:0] ch1_take;
   logic [ROUND_W-1:0] ch1_round;
+  logic round_error;
   elem_t chal;
   logic clear, clear_vectors;
   logic [CHALL1_ADDR_W-1:0] clear_addr;
@@ -281,6 +282,7 @@ module cel_arith
       .ch1_load_end_i  (ch1_load_end),
       .ch1_read_o      (ch1_read),
       .ch1_round_o     (ch1_round),
+      .round_error_o   (round_error),
       .ch1_capture_o   (ch1_capture),
       .ch1_check_o     (ch1_check),
       .chal_i          (chal),
@@ -604,7 +606,7 @@ module cel_arith
       fault_q <= 1'b0;
     end else begin
       sec_q   <= elem_sec || ch1_single;
-      fault_q <= elem_ded || ch1_double || bad_op;
+      fault_q <= elem_ded || ch1_double || bad_op || round_error;
     end
   end
 

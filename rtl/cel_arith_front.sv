@@ -39,6 +39,7 @@ module cel_arith_front
     input  logic                                              ch1_load_end_i,
     output logic                                              ch1_read_o,
     output logic       [              ROUND_W-1:0]            ch1_round_o,
+    output logic                                              round_error_o,
     output logic                                              ch1_capture_o,
     output logic                                              ch1_check_o,
     input  elem_t                                             chal_i,
@@ -777,12 +778,16 @@ module cel_arith_front
 
   // The round's parity is taken from the command while the sequencer's register still
   // checks it, and goes with the round to the e' store, which compares the two at the start.
+  // The take stage compares them too in every cycle, because the chall1 read and capture use
+  // the round after the store has started and in commands that start no e' vector.
   logic round_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) round_parity_q <= 1'b0;
     else if (cmd_fire) round_parity_q <= ^cmd_i.round;
   end
+
+  assign round_error_o = (take_q != TakeIdle) && ((^round_q) != round_parity_q);
 
   assign ep_start_o = take_start && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
   assign ep_start_cfg_o = '{

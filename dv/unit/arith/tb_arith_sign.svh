@@ -367,6 +367,53 @@ task automatic expect_command_round_flip(tset_t s, int set, int round, int bit_i
   check_results = 1'b1;
 endtask
 
+// The round in cel_arith's command register flipped just after the chall1
+// read is issued, when an e' read has also started for AR_RESPONSE_STORED. Bit 0 then
+// picks the other round's chall1 from the captured word, and the store has
+// already checked its round, so only the command register's own check can
+// tell. AR_VERIFY_ZERO gets no y or v, as the fault is due before it takes y.
+task automatic expect_live_round_flip(tset_t s, int set, int round, arith_op_e op, int bit_index,
+                                      string what);
+  int fault_before = fault_count;
+  check_results = 1'b0;
+  fork
+    begin
+      fork
+        ar_command(op, set, round);
+        if (op == AR_RESPONSE) drive_ar_fz(random_vec(nv_of(s), s.z));
+        if (op != AR_VERIFY_ZERO) drive_ar_fp(random_vec(s.n, s.p));
+      join
+      // AR_VERIFY_ZERO has no input to drive, so this branch must not end first
+      while (fault_count == fault_before) @(posedge clk);
+    end
+    begin
+      do @(posedge clk); while (!u_arith.u_front.ch1_read_o);
+      #1;
+      if ((op == AR_RESPONSE_STORED) && !u_mat.u_estore.rd_active_q) begin
+        $error("%s: the e' read had not started at the flip", what);
+        errors++;
+      end
+      round_flipped = u_arith.u_front.round_q;
+      round_flipped[bit_index] = !round_flipped[bit_index];
+      force u_arith.u_front.round_q = round_flipped;
+      #1 release u_arith.u_front.round_q;
+      while (fault_count == fault_before) @(posedge clk);
+    end
+    begin
+      repeat (2000) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  if (fault_count == fault_before) begin
+    $error("%s: no fault", what);
+    errors++;
+  end else begin
+    $display("%s: fault raised", what);
+  end
+  pulse_abort();
+  check_results = 1'b1;
+endtask
+
 // The index carried beside a read, which sets the beat's count and last flag,
 // flipped at one stage of the read pipeline while that stage holds a word.
 logic [1:0][N_W-1:0] index_flipped;
@@ -461,6 +508,11 @@ task automatic test_store_faults(tset_t s, int set);
     expect_round_flip(s, set, pair[0], 1, 1'b0, "read word index flipped in an e' read", 1'b1);
     expect_command_round_flip(s, set, pair[0], 0, 1'b0, "command round flipped before an e' read");
     expect_command_round_flip(s, set, pair[1], 0, 1'b1, "command round flipped before an e' write");
+    expect_live_round_flip(s, set, pair[0], AR_RESPONSE_STORED, 0,
+                           "command round flipped after an e' read started");
+    expect_live_round_flip(s, set, pair[1], AR_RESPONSE, 0, "command round flipped in AR_RESPONSE");
+    expect_live_round_flip(s, set, pair[0], AR_VERIFY_ZERO, 0,
+                           "command round flipped in AR_VERIFY_ZERO");
     expect_index_flip(s, set, pair[0], 1, 0, "read index flipped beside a stored word");
     expect_index_flip(s, set, pair[0], 0, 1, "read index flipped beside a requested word");
   end
