@@ -248,23 +248,50 @@ In both loops the sequencer issues round i + 1's sampler, arithmetic and
 sponge commands as soon as the units take them, so SHAKE squeezes round
 i + 1 while cel_arith computes round i. No wait stands in either loop.
 
+A round loop is measured from its loop start until SHAKE reports done on the
+first SHAKE command that the sequencer issues after the loop, which is the
+last SHAKE work of round t - 1 (its cmt_0 hash after the first loop, the
+absorb of y[t - 1] after the second). Busy counts permutations, absorbs,
+fast-forwards, squeezes and context moves. The permutation share is given
+for the record.
+
 .. list-table::
    :header-rows: 1
 
    * - Set
      - SIGN cycles
-     - SHAKE busy, first loop
-     - SHAKE busy, second loop
+     - Loop
+     - Cycles (after the loop state)
+     - SHAKE busy
+     - Permutation
      - make target
    * - large-r
-     - 733,326
+     - 733,232
+     - first
+     - 364,516 (239)
      - 90.7%
+     - 55.5%
+     - ``make test-top_r4_shake_busy_large_r``
+   * - large-r
+     - 733,232
+     - second
+     - 246,688 (312)
      - 93.2%
+     - 61.6%
      - ``make test-top_r4_shake_busy_large_r``
    * - large-g
      - 642,208
-     - 89.4%
-     - 92.1%
+     - first
+     - 305,215 (282)
+     - 89.6%
+     - 54.2%
+     - ``make test-top_r5_shake_busy_large_g``
+   * - large-g
+     - 642,208
+     - second
+     - 209,837 (276)
+     - 92.0%
+     - 60.7%
      - ``make test-top_r5_shake_busy_large_g``
 
 The target is 85% in both loops, and both sets meet it. With verify after
@@ -551,7 +578,11 @@ takes the round's parity from the command as it is accepted, while the
 sequencer's command register still checks its own parity, and sends it with
 the round in ``ep_start_t``. The store compares the two when the vector
 starts, so a round changed in cel_arith between the take and the start
-raises the same fault in the cycle after the start. The read pipeline also
+raises the same fault in the cycle after the start. The chall1 read and its
+capture also use the round, after the start and in AR_RESPONSE and
+AR_VERIFY_ZERO, which start no e' vector. The take stage therefore compares
+the round with its parity in every cycle in which it holds a command, and a
+mismatch raises cel_arith's ``fault_o`` (SRAM_DED) at the next edge. The read pipeline also
 carries a copy of the word index beside each read, which sets the beat's
 element count and last flag. When the word leaves the decoder that copy must
 equal the word bits of the read address, which has just been compared with
@@ -560,8 +591,10 @@ the stored address, and a mismatch is the same fault.
 ``make test-arith_sign_l8`` flips the round register in a read and in a
 write between two written rounds, the read word index in a read, the round
 of cel_arith's command register between the take and the start of a read and
-of a write, and the carried index at both stages of the read pipeline. Each
-flip must raise the fault. MAT_CLEAR zeroes the store, e and both v buffers.
+of a write, the same round just after the chall1 read of AR_RESPONSE_STORED
+(once its e' read has started), AR_RESPONSE and AR_VERIFY_ZERO, and the
+carried index at both stages of the read pipeline. Each flip must raise the
+fault. MAT_CLEAR zeroes the store, e and both v buffers.
 
 cel_tree
 --------

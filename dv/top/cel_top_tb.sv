@@ -56,7 +56,9 @@ module cel_top_tb
     output logic                  alarm_o,
     output logic                  shake_busy_o,
     output logic                  shake_perm_o,
-    output logic                  seq_loop_o
+    output logic                  seq_loop_o,
+    output logic                  seq_shake_issue_o,
+    output logic                  seq_shake_done_o
 );
 
   cel_top #(
@@ -118,5 +120,7 @@ module cel_top_tb
   assign shake_busy_o = u_dut.u_shake.busy_o;
   assign shake_perm_o = u_dut.u_shake.core_step;
   assign seq_loop_o = (u_dut.u_seq.loop_q != cel_seq_pkg::LOOP_OFF);
+  assign seq_shake_issue_o = u_dut.u_seq.issue && (u_dut.u_seq.word.unit == cel_seq_pkg::UNIT_SHAKE);
+  assign seq_shake_done_o = u_dut.u_seq.done[cel_seq_pkg::UNIT_SHAKE];
 
 endmodule

@@ -377,9 +377,9 @@ void watch_sign(Env& env, SignEvents& ev, uint64_t msg_addr, size_t msg_len, uin
 
 // SHAKE BUSY IN THE ROUND LOOPS
 
-// Cycles of one round loop, and those in which the SHAKE works or permutes
+// Cycles of one loop, and those in which the SHAKE works or permutes
 struct LoopCount {
-  uint64_t start = 0, cycles = 0, busy = 0, perm = 0;
+  uint64_t start = 0, cycles = 0, busy = 0, perm = 0, tail = 0;
   std::vector<uint8_t> profile;  // bit 0 busy, bit 1 permutation, per cycle
 };
 
@@ -387,13 +387,15 @@ double share_of(uint64_t part, uint64_t whole) { return whole ? static_cast<doub
 
 // A SIGN without verify after sign runs four loops over the rounds: the
 // first and second round loops, then the body and path loops that write the
-// signature. Each is measured over every cycle in which the sequencer's loop
-// state is not LOOP_OFF, from the loop start before the first round's first
-// command to the loop step that ends the last round, so the finish of round
-// t - 1 that follows the loop is left out. The SHAKE busy probe counts
-// permutations, absorbs, fast-forwards, squeezes and context moves, and the
-// permutation probe counts permutations alone. The target applies to SHAKE
-// busy in the two round loops; the rest is printed for the record.
+// signature. A round loop is measured from its loop start until the SHAKE
+// reports done on the first SHAKE command that the sequencer issues after the
+// loop, which is the last SHAKE work of round t - 1 (its cmt_0 hash after the
+// first loop, the absorb of y[t - 1] after the second). The body and path
+// loops are measured while the sequencer's loop state is not LOOP_OFF. The
+// SHAKE busy probe counts permutations, absorbs, fast-forwards, squeezes and
+// context moves, and the permutation probe counts permutations alone. The
+// target applies to SHAKE busy in the two round loops; the rest is printed for
+// the record.
 const char* const kSignLoops[] = {"first loop", "second loop", "body loop", "path loop"};
 constexpr size_t kRoundLoops = 2;
 void shake_busy(Env& env, const ParamSet& ps) {
@@ -411,23 +413,39 @@ void shake_busy(Env& env, const ParamSet& ps) {
   std::deque<SignJob> jobs;
   post_sign(env, jobs, ps, 0, 0, 0, msg, [sig] { return sig; }, "SIGN under the loop probes");
 
+  // window phases: outside, in the loop state, or after a round loop until
+  // the SHAKE command of its last round is done
+  enum class Phase { Off, Loop, Tail };
   std::vector<LoopCount> loops;
-  bool in_loop = false;
+  Phase phase = Phase::Off;
+  uint64_t shake_issued = 0, shake_done = 0, ticket = 0, tails_open = 0;
   env.hooks.push_back([&] {
     bool on = env.dut()->seq_loop_o;
-    if (on && !in_loop) {
+    bool issue = env.dut()->seq_shake_issue_o;
+    shake_issued += issue;
+    shake_done += env.dut()->seq_shake_done_o;
+
+    if (on && phase != Phase::Loop) {
+      tails_open += phase == Phase::Tail;
       loops.emplace_back();
       loops.back().start = env.cycle;
+      phase = Phase::Loop;
+    } else if (!on && phase == Phase::Loop) {
+      phase = loops.size() <= kRoundLoops ? Phase::Tail : Phase::Off;
+      ticket = 0;
     }
-    if (on) {
+    if (phase == Phase::Tail && ticket == 0 && issue) ticket = shake_issued;
+
+    if (phase != Phase::Off) {
       LoopCount& l = loops.back();
       bool busy = env.dut()->shake_busy_o, perm = env.dut()->shake_perm_o;
       ++l.cycles;
+      l.tail += phase == Phase::Tail;
       l.busy += busy;
       l.perm += perm;
       l.profile.push_back(static_cast<uint8_t>(busy | perm << 1));
     }
-    in_loop = on;
+    if (phase == Phase::Tail && ticket != 0 && shake_done >= ticket) phase = Phase::Off;
   });
   uint64_t doorbell = env.cycle;
   env.doorbell();
@@ -438,6 +456,8 @@ void shake_busy(Env& env, const ParamSet& ps) {
   constexpr size_t kLoops = sizeof(kSignLoops) / sizeof(kSignLoops[0]);
   env.check(loops.size() == kLoops, ps.name + ": the SIGN ran " + std::to_string(loops.size()) + " loops, not " +
                                         std::to_string(kLoops));
+  env.check(tails_open == 0 && phase != Phase::Tail,
+            ps.name + ": a round loop's last SHAKE command was not done before the next loop or the completion");
   auto name = [](size_t i) { return i < kLoops ? std::string(kSignLoops[i]) : "loop " + std::to_string(i + 1); };
   for (size_t i = 0; i < loops.size(); ++i) {
     const LoopCount& l = loops[i];
@@ -455,8 +475,9 @@ void shake_busy(Env& env, const ParamSet& ps) {
   for (size_t i = 0; i < loops.size(); ++i) {
     const LoopCount& l = loops[i];
     std::printf("figure %s: SIGN %" PRIu64 " cycles; %s from cycle %" PRIu64 " of the SIGN over %" PRIu64
-                " cycles: SHAKE busy %.1f%%%s, permutation %.1f%%\n",
-                ps.name.c_str(), total, name(i).c_str(), l.start - doorbell, l.cycles, 100 * share_of(l.busy, l.cycles),
+                " cycles (%" PRIu64 " after the loop state): SHAKE busy %.1f%%%s, permutation %.1f%%\n",
+                ps.name.c_str(), total, name(i).c_str(), l.start - doorbell, l.cycles, l.tail,
+                100 * share_of(l.busy, l.cycles),
                 i < kRoundLoops ? " (target 85%)" : "", 100 * share_of(l.perm, l.cycles));
     if (i < kRoundLoops)
       env.check(share_of(l.busy, l.cycles) >= 0.85, ps.name + ": SHAKE busy " + std::to_string(100 * share_of(l.busy, l.cycles)) +
