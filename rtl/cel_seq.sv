@@ -87,6 +87,7 @@ module cel_seq
     // faults
     input  fault_t                          unit_fault_i,
     output logic                            fault_valid_o,
+    output logic                            fault_outside_o,     // raised while no job runs
     output fault_t                          fault_o,
     output logic                            idle_o,
     // KeyGen's syndrome output is dropped while a SIGN or PRESIGN rebuilds e
@@ -111,6 +112,7 @@ module cel_seq
   logic                       round_parity_q;
   logic                       pc_load;
   pc_digits_t                 pc_load_digits;
+  logic        [ UADDR_W-1:0] pc_load_addr;
   logic        [CURSOR_W-1:0] cursor;
   logic        [         1:0] cursor_moved;
   logic                       tail_empty;
@@ -135,6 +137,8 @@ module cel_seq
   logic                       in_result;
   logic                       in_scrub;
   logic                       executing;
+  logic                       running;
+  logic                       held;
 
   assign op_keygen = (job.opcode == 8'(OP_KEYGEN));
   assign op_sign = (job.opcode == 8'(OP_SIGN));
@@ -192,28 +196,26 @@ module cel_seq
   // ---------------------------------------------------------------------------
   // MICROCODE FETCH
   // ---------------------------------------------------------------------------
-  logic   [UADDR_W-1:0] uaddr;
-  uword_t               word;
-  logic                 advance;
-  logic                 taken;
+  uword_t word;
+  logic   fetch;
+  logic   stepping;  // a program runs and its word is in the register
+  logic   advance;
+  logic   taken;
 
   cel_seq_pc u_pc (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .advance_i    (advance),
       .taken_i      (taken),
-      .target_i     (word.target),
-      .target_addr_i(word.target_addr),
       .load_i       (pc_load),
       .load_digits_i(pc_load_digits),
-      .uaddr_o      (uaddr),
+      .load_addr_i  (pc_load_addr),
+      .word_o       (word),
+      .fetch_o      (fetch),
       .illegal_o    (pc_illegal)
   );
 
-  cel_seq_rom u_rom (
-      .addr_i(uaddr),
-      .word_o(word)
-  );
+  assign stepping = executing && !fetch;
 
   // ---------------------------------------------------------------------------
   // SCOREBOARD AND COMMAND ISSUE
@@ -301,6 +303,7 @@ module cel_seq
   job_status_e check_status_q;
   logic        check_parity_error;
   pc_digits_t  entry_digits;
+  logic [UADDR_W-1:0] entry_addr;
   logic        presign_parity_error;
   logic        presign_park;
 
@@ -320,10 +323,12 @@ module cel_seq
       .aborting_i            (in_abort),
       .status_i              (status_q),
       .lc_change_i           (lc_change_i),
+      .fault_outside_i       (fault_outside_o),
       .park_i                (presign_park),
       .status_o              (check_status_q),
       .parity_error_o        (check_parity_error),
       .entry_o               (entry_digits),
+      .entry_addr_o          (entry_addr),
       .scrub_set_o           (scrub_set),
       .presign_parity_error_o(presign_parity_error),
       .presign_valid_o       (presign_valid_o),
@@ -379,11 +384,20 @@ module cel_seq
 
   logic exec_illegal;
   logic run_parity_error;
+  logic count_parity_error;
 
-  assign exec_illegal = pc_illegal || loop_illegal || (word.kind == UOP_TRAP) ||
-      (word.in_loop != (loop_q != LOOP_OFF));
+  assign exec_illegal = pc_illegal || loop_illegal ||
+      (!fetch && ((word.kind == UOP_TRAP) || (word.in_loop != (loop_q != LOOP_OFF))));
   assign run_parity_error = ((^round_q) != round_parity_q) || cursor_parity_error ||
       const_parity_error;
+
+  // From the cycle that takes a job until its status is decided. A fault at
+  // any other time, also while a decided result waits for the job queue, is
+  // a fault outside a job. An illegal job state of a held job ends that job
+  // with FAULT, so it counts as running.
+  assign running = (job_valid_i && job_ready_o) || in_start || in_run || in_abort || in_clean ||
+      (state_illegal && held);
+
   // the only program end with FAULT inside a running job
   assign verify_reject = in_run && advance && (word.kind == UOP_END) && (word.status == ST_FAULT);
 
@@ -393,6 +407,7 @@ module cel_seq
       .in_start_i            (in_start),
       .in_run_i              (in_run),
       .executing_i           (executing),
+      .running_i             (running),
       .state_illegal_i       (state_illegal),
       .exec_illegal_i        (exec_illegal),
       .count_error_i         (board_count_error),
@@ -404,6 +419,7 @@ module cel_seq
       .run_parity_error_i    (run_parity_error),
       .check_parity_error_i  (check_parity_error),
       .job_parity_error_i    (job_parity_error),
+      .count_parity_error_i  (count_parity_error),
       .progress_i            (advance || (state_d != state_q)),
       .dma_bus_wait_i        (dma_bus_wait_i),
       .rng_wait_i            (rng_wait_i),
@@ -419,6 +435,7 @@ module cel_seq
       .stop_bus_o            (stop_bus),
       .stop_abort_o          (stop_abort),
       .fault_valid_o         (fault_valid_o),
+      .fault_outside_o       (fault_outside_o),
       .fault_o               (fault_o)
   );
 
@@ -435,7 +452,7 @@ module cel_seq
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .restart_i     (restart),
-      .step_i        (executing && (word.kind == UOP_CURSOR)),
+      .step_i        (stepping && (word.kind == UOP_CURSOR)),
       .len_i         (word.len0),
       .restart_at_i  (word.restart),
       .job_const_i   (const_q),
@@ -455,7 +472,7 @@ module cel_seq
   logic issue_word;
 
   cel_seq_exec u_exec (
-      .executing_i        (executing),
+      .executing_i        (stepping),
       .kind_i             (word.kind),
       .unit_i             (word.unit),
       .side_i             (word.side),
@@ -492,7 +509,8 @@ module cel_seq
       .slot_secret_i   (op_keygen || op_sign || op_presign),
       .check_status_i  (check_status_q),
       .entry_digits_i  (entry_digits),
-      .end_i           (executing && advance && (word.kind == UOP_END)),
+      .entry_addr_i    (entry_addr),
+      .end_i           (stepping && advance && (word.kind == UOP_END)),
       .end_status_i    (word.status),
       .any_fault_i     (any_fault),
       .own_fault_i     (own_fault),
@@ -505,10 +523,13 @@ module cel_seq
       .status_o        (status_q),
       .status_illegal_o(status_illegal),
       .scrub_o         (scrub),
+      .held_o          (held),
       .start_last_o    (start_last),
       .pc_load_o       (pc_load),
       .pc_load_digits_o(pc_load_digits),
-      .kill_o          (kill)
+      .pc_load_addr_o  (pc_load_addr),
+      .kill_o          (kill),
+      .count_error_o   (count_parity_error)
   );
 
   // Also held clear while idle, so an upset between jobs is reported as a fault
