@@ -314,28 +314,28 @@ for the record.
      - Permutation
      - make target
    * - large-r
-     - 733,232
+     - 733,233
      - first
      - 364,516 (239)
      - 90.7%
      - 55.5%
      - ``make test-top_r4_shake_busy_large_r``
    * - large-r
-     - 733,232
+     - 733,233
      - second
      - 246,688 (312)
      - 93.2%
      - 61.6%
      - ``make test-top_r4_shake_busy_large_r``
    * - large-g
-     - 642,208
+     - 642,209
      - first
      - 305,215 (282)
      - 89.6%
      - 54.2%
      - ``make test-top_r5_shake_busy_large_g``
    * - large-g
-     - 642,208
+     - 642,209
      - second
      - 209,837 (276)
      - 92.0%
