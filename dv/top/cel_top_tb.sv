@@ -56,7 +56,9 @@ module cel_top_tb
     output logic                  alarm_o,
     output logic                  shake_busy_o,
     output logic                  shake_perm_o,
-    output logic                  seq_loop_o
+    output logic                  seq_loop_o,
+    output logic                  seq_shake_issue_o,
+    output logic                  seq_shake_done_o
 );
 
   cel_top #(
@@ -119,10 +121,14 @@ module cel_top_tb
   assign shake_busy_o = 1'b0;
   assign shake_perm_o = 1'b0;
   assign seq_loop_o = 1'b0;
+  assign seq_shake_issue_o = 1'b0;
+  assign seq_shake_done_o = 1'b0;
 `else
   assign shake_busy_o = u_dut.u_shake.busy_o;
   assign shake_perm_o = u_dut.u_shake.core_step;
   assign seq_loop_o = (u_dut.u_seq.loop_q != cel_seq_pkg::LOOP_OFF);
+  assign seq_shake_issue_o = u_dut.u_seq.issue && (u_dut.u_seq.word.unit == cel_seq_pkg::UNIT_SHAKE);
+  assign seq_shake_done_o = u_dut.u_seq.done[cel_seq_pkg::UNIT_SHAKE];
 `endif
 
 endmodule
