@@ -772,13 +772,13 @@ below). It zeroizes every slot and discards the presign, so a SIGN, PRESIGN or
 VERIFY taken after it ends with KEY_POLICY. A decided status is kept. The
 job's output bytes are then in host memory with every write response, so the
 completion reports the decided status and output byte count, and the bytes
-are not overwritten. If the held status itself fails its check in that time,
-the status is lost. The result is then not offered, and the job ends with
-FAULT as a running job does, with its signature bytes overwritten. The DMA's
-read buffer is an SRAM
-like the others, so a double-bit error in a buffered read beat ends the job
-with FAULT (not BUS_ERROR), and its corrected single-bit errors count in
-SEC_COUNT. An abort stops every unit, lets the DMA
+are not overwritten. An upset of the decided status itself is an illegal
+sequencer state that loses the status, so that job ends with FAULT as a
+running job does, and its signature bytes are overwritten.
+
+The DMA's read buffer is an SRAM like the others, so a double-bit error in a
+buffered read beat ends the job with FAULT (not BUS_ERROR), and its corrected
+single-bit errors count in SEC_COUNT. An abort stops every unit, lets the DMA
 drain (it accepts every outstanding R beat and B response and completes a
 started write burst with zero strobes), discards a parked presign, clears
 working memory (e' store, seed tree, e, v) and, for a signing job, zeroizes
