@@ -168,6 +168,15 @@ and raise SEC_COUNT.
    * - ``fault_presign_discard_verify``
      - a VERIFY of another slot that ends in FAULT discards the parked
        presign, so SIGN with use presign ends NO_PRESIGN (row R16)
+   * - ``fault_result_wait_presign``, ``fault_result_wait_sign``
+     - a command register's parity bit flipped in the one cycle in which a
+       decided result waits for the job queue is a fault outside a job: the
+       PRESIGN or SIGN keeps OK (the SIGN with the model's signature), PARITY
+       is set, every slot is zeroized and the parked presign is discarded and
+       scrubbed
+   * - ``fault_result_status_sign``
+     - the decided status flipped in that cycle ends the SIGN in FAULT with
+       ILLEGAL_STATE, zero output bytes and the signature overwritten
    * - ``fault_stale_read_sign``, ``fault_stale_write_verify``, ``fault_count_start_verify``
      - single upsets the campaign or its slices found mishandled, run again by
        name, bit and cycle; each must end OK with the model's result or in

@@ -895,6 +895,88 @@ Register r_presign_discard("fault_presign_discard_verify", [](Env& env) {
   expect_next_jobs(b, 1, "after the discarded presign");
 });
 
+// RESULT WAITING FOR THE JOB QUEUE
+
+// cel_seq's job state JOB_RESULT (D3 code 6): the status is decided and the
+// result waits for the job queue
+const uint32_t kSeqResult = 0x33;
+
+std::function<bool()> in_result(Env& env) {
+  auto state = std::make_shared<fault::Signal>(kDut + ".u_seq.state_q");
+  return [state] { return state->get()[0] == kSeqResult; };
+}
+
+// A command register's parity flipped while a PRESIGN's result waits: the
+// PRESIGN keeps its OK, and the fault is one outside a job, so every slot and
+// the just parked presign go, and the presign's working memory is scrubbed.
+Register r_result_presign("fault_result_wait_presign", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  b.keygen(0, 0, Status::kOk, "KEYGEN");
+  Key other = key_for(b.ps, env.seed * 10 + 18);
+  env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+  ring_and_drain(env);
+  expect_slots(env, 1u | 1u << 3, "before the PRESIGN");
+  FlopUpset upset(env, kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}), in_result(env));
+  env.post(plain_job(env, CEL_OP_PRESIGN, 0, 0), expect_status(Status::kOk, "PRESIGN with an upset in its result"));
+  run_with(env, [&] { upset.poll(); });
+  env.check(upset.fired(), "the PRESIGN's result never waited");
+  expect_alarm(env, CEL_ALARM_PARITY, "parity upset while the PRESIGN result waits");
+  expect_slots(env, 0, "parity upset while the PRESIGN result waits");
+  env.check(!(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED), "the presign is still parked after the upset");
+  env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_IDLE) != 0; }, 20000, "STATUS.IDLE after the scrub");
+  expect_cleared(b, "parity upset while the PRESIGN result waits");
+  Job sign = plain_job(env, CEL_OP_SIGN, 0, 0);
+  sign.flags = CEL_FLAG_USE_PRESIGN;
+  sign.sig_len = b.d.sig_bytes;
+  sign.sig_addr = env.alloc(sign.sig_len);
+  env.post(sign, expect_status(Status::kKeyPolicy, "SIGN with use presign into the zeroized slot"));
+  ring_and_drain(env);
+  expect_next_jobs(b, 1, "after the upset in the PRESIGN result");
+});
+
+// The same upset while a SIGN's result waits: the signature is in host memory
+// with every write response, so the SIGN keeps its OK and its bytes, and every
+// slot is zeroized.
+Register r_result_sign("fault_result_wait_sign", [](Env& env) {
+  Bench b(env, "tiny-r-t128");
+  b.keygen(0, 0, Status::kOk, "KEYGEN");
+  Key other = key_for(b.ps, env.seed * 10 + 19);
+  env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+  ring_and_drain(env);
+  SignedMsg s = b.message(env.seed * 10 + 20, 97);
+  Job job = plain_job(env, CEL_OP_SIGN, 0, 0);
+  job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+  job.msg_addr = env.place(s.msg);
+  job.msg_len = static_cast<uint32_t>(s.msg.size());
+  job.sig_len = b.d.sig_bytes;
+  job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
+  Bytes want = cel::sign(b.ps, b.key, Bytes(b.seed.begin(), b.seed.begin() + b.d.lb),
+                         Bytes(b.salt.begin(), b.salt.begin() + 2 * b.d.lb), s.msg);
+  Expect e = expect_status(Status::kOk, "SIGN with an upset in its result", b.d.sig_bytes);
+  uint64_t addr = job.sig_addr;
+  Env* envp = &env;
+  e.check = [envp, addr, want] {
+    envp->check(envp->mem.read(addr, want.size()) == want, "SIGN with an upset in its result: signature differs from the model");
+  };
+  FlopUpset upset(env, kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}), in_result(env));
+  env.post(job, e);
+  run_with(env, [&] { upset.poll(); });
+  env.check(upset.fired(), "the SIGN's result never waited");
+  expect_alarm(env, CEL_ALARM_PARITY, "parity upset while the SIGN result waits");
+  expect_slots(env, 0, "parity upset while the SIGN result waits");
+  expect_next_jobs(b, 1, "after the upset in the SIGN result");
+});
+
+// The held status itself flipped while the SIGN's result waits: the decided
+// status is lost, so the SIGN ends with FAULT and its signature is overwritten.
+Register r_result_status("fault_result_status_sign", [](Env& env) {
+  auto result = std::make_shared<std::function<bool()>>();
+  sign_fault(env, "a held status bit flipped while the result waits", CEL_ALARM_ILLEGAL_STATE, [result](Bench& b) {
+    *result = in_result(b.env);
+    return flop(kDut + ".u_seq.u_state.status_code_q", fixed({0}), [result](Env&) { return (*result)(); })(b);
+  });
+});
+
 // HIERARCHY
 
 // Lists the macro memories and flops below +scope (default the whole design), to name targets.

@@ -33,7 +33,8 @@ FAULT_TESTS := fault_list fault_keccak_keygen fault_keccak_main_keygen fault_kec
                fault_ded_gx_sign fault_ded_dma_sign fault_sec_dma_sign fault_pc_sign fault_state_sign fault_parity_round_sign fault_parity_job_sign \
                fault_parity_board_sign fault_watchdog_sign fault_budget_sign fault_lifecycle_sign \
                fault_keccak_presign_sign fault_ded_estore_presign_sign fault_lifecycle_presign_idle \
-               fault_presign_discard_verify \
+               fault_presign_discard_verify fault_result_wait_presign fault_result_wait_sign \
+               fault_result_status_sign \
                fault_stale_read_sign fault_stale_write_verify fault_count_start_verify
 TESTS += $(FAULT_TESTS)
 
