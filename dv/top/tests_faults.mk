@@ -42,7 +42,8 @@ FAULT_TESTS := fault_list fault_keccak_keygen fault_keccak_main_keygen fault_kec
                fault_idle_valid fault_shake_queue_phantom_sign \
                fault_shake_queue_lost_sign fault_estore_round_read_sign fault_estore_round_read_plain_sign \
                fault_estore_round_write_sign fault_estore_round_parity_sign fault_estore_word_read_plain_sign \
-               fault_arith_round_commit_plain_sign fault_arith_round_body_plain_sign
+               fault_arith_round_commit_plain_sign fault_arith_round_body_plain_sign \
+               fault_result_wait_presign fault_result_wait_sign fault_result_status_sign
 TESTS += $(FAULT_TESTS)
 
 define fault_test_rule
