@@ -2,7 +2,10 @@ FORMAL_DIR   := $(CEL_ROOT)/formal
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 SBY          ?= sby
 YOSYS        ?= yosys
-FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys
+SECDED_RUNS  := full_10 full_20 full_40 full_57 full_64 full_65 full_160 clean_269 zero_269
+DMA_RUNS     := reads read write client cover
+FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys $(addprefix secded_,$(SECDED_RUNS)) d3 \
+                $(addprefix dma_,$(DMA_RUNS))
 
 # the keys miter reads the same sources as its proof; the proof takes the
 # generated state lemma from the build folder named in CEL_KEYS_STATE
@@ -12,7 +15,7 @@ KEYS_FORMAL_SRC := $(CEL_ROOT)/rtl/cel_pkg.sv $(CEL_ROOT)/rtl/prim/cel_secded_pk
   $(CEL_ROOT)/rtl/cel_keys_mem.sv $(CEL_ROOT)/rtl/cel_keys_gather.sv $(CEL_ROOT)/rtl/cel_keys.sv \
   $(FORMAL_DIR)/cel_keys_formal.sv
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
+.PHONY: formal mutant-proofs $(addprefix formal-,$(FORMAL_RUNS))
 
 # Every run goes ahead even when another fails, and the summary fails the
 # target unless each run reports PASS.
@@ -39,3 +42,20 @@ formal-keys:
 	python3 $(FORMAL_DIR)/keys_state.py $(FORMAL_BUILD)/keys_netlist.json $(FORMAL_BUILD)/cel_keys_state.svh
 	cd $(FORMAL_DIR) && CEL_KEYS_STATE=$(FORMAL_BUILD)/cel_keys_state.svh \
 	  $(SBY) -f -d $(FORMAL_BUILD)/keys cel_keys.sby > $(FORMAL_BUILD)/keys.log
+
+$(addprefix formal-secded_,$(SECDED_RUNS)): formal-secded_%:
+	@mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/secded_$* cel_secded.sby $* > $(FORMAL_BUILD)/secded_$*.log
+
+formal-d3:
+	@mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/d3 cel_d3.sby > $(FORMAL_BUILD)/d3.log
+
+$(addprefix formal-dma_,$(DMA_RUNS)): formal-dma_%:
+	@mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/dma_$* cel_dma.sby $* > $(FORMAL_BUILD)/dma_$*.log
+
+# equivalent mutants: every row of dv/mutants/proved.txt through eqy, also run by the mutants target
+mutant-proofs:
+	python3 $(CEL_ROOT)/dv/mutants/run.py --jobs $(JOBS) --work $(BUILD)/mutants --proofs-only \
+	  $(addprefix --unit ,$(MUTANT_UNITS))

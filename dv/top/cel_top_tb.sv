@@ -114,9 +114,15 @@ module cel_top_tb
       .alarm_o        (alarm_o)
   );
 
-  // the internal signals the testbench may observe
+  // the internal signals the testbench may observe, absent from a netlist
+`ifdef CEL_NETLIST
+  assign shake_busy_o = 1'b0;
+  assign shake_perm_o = 1'b0;
+  assign seq_loop_o = 1'b0;
+`else
   assign shake_busy_o = u_dut.u_shake.busy_o;
   assign shake_perm_o = u_dut.u_shake.core_step;
   assign seq_loop_o = (u_dut.u_seq.loop_q != cel_seq_pkg::LOOP_OFF);
+`endif
 
 endmodule

@@ -1,0 +1,87 @@
+# Equivalence of the synthesized and routed netlists against the RTL, with eqcheck on netlists of gatesyn.
+#   make equiv                                   every unit synthesized alone and proved against its RTL
+#   make equiv-unit UNIT=cel_dma                 one unit
+#   make equiv-top                               the whole design, once, within EQUIV_TOP_WALL seconds
+#   make equiv-routed UNIT=cel_jobq PNR_DIR=dir  the final netlist of one unit from layout
+#   make equiv-planted                           a netlist with one gate changed must fail
+# Only exit 0 of eqcheck with an EQUIVALENT verdict passes. Results go to build/equiv/<name>/.
+
+EQUIV_DIR       = $(BUILD)/equiv
+EQUIV_THREADS  ?= 3
+EQUIV_WALL     ?= 3600
+EQUIV_TOP_WALL ?= 3600
+EQUIV_TOP_RSS  ?= 12
+EQUIV_UNITS    ?= $(SYNTH_UNITS)
+EQUIV_LIBS      = $(SYNTH_STD_LIB) $(SYNTH_MACRO_LIBS)
+# cells without function that layout adds, dropped from the routed netlist only where the proof refuses them
+EQUIV_ROUTED_IGNORE ?=
+# the final netlist of the layout flow, in PNR_DIR itself or in the flow's results folder
+PNR_NETLIST ?= $(firstword $(wildcard $(PNR_DIR)/6_final.v $(PNR_DIR)/results/ihp-sg13g2/$(UNIT)/base/6_final.v \
+                 $(PNR_DIR)/$(UNIT).v) $(PNR_DIR)/6_final.v)
+
+# $(call equiv_run,top,file list,netlist,stage folder or nothing,work folder,wall seconds,extra options)
+equiv_run = python3 $(CEL_ROOT)/tools/equiv.py --top $(1) --file-list $(2) --netlist $(3) \
+            $(if $(4),--stages $(4)) --work $(5) --wall $(6) --threads $(EQUIV_THREADS) \
+            --gatesyn $(SYNTH) --eqcheck $(EQUIV) \
+            $(addprefix --lib ,$(EQUIV_LIBS)) $(7)
+
+# A netlist is synthesized again, with its stage folder, unless it is newer than every RTL file and has one.
+EQUIV_RTL = $(wildcard $(CEL_ROOT)/rtl/*.sv $(CEL_ROOT)/rtl/*.svh $(CEL_ROOT)/rtl/*.f $(CEL_ROOT)/rtl/prim/*.sv)
+# $(call equiv_synth,top,synthesis target and its variables)
+equiv_synth = if [ ! -f $(SYNTH_DIR)/$(1)/$(1).v ] || [ ! -d $(SYNTH_DIR)/$(1)/stages ] || \
+                [ -n "$$(find $(EQUIV_RTL) -newer $(SYNTH_DIR)/$(1)/$(1).v -print -quit)" ]; then \
+                $(MAKE) --no-print-directory $(2) SYNTH_STAGES=1 SYNTH_THREADS=$(EQUIV_THREADS) || exit 1; \
+              else echo "$(1): netlist newer than the RTL, not synthesized again"; fi
+
+.PHONY: equiv equiv-unit equiv-top equiv-routed $(addprefix equiv-unit-,$(EQUIV_UNITS))
+equiv:
+	-@$(MAKE) --no-print-directory -k $(addprefix equiv-unit-,$(EQUIV_UNITS))
+	@python3 $(CEL_ROOT)/tools/equiv_table.py --dir $(EQUIV_DIR) $(EQUIV_UNITS)
+
+$(addprefix equiv-unit-,$(EQUIV_UNITS)): equiv-unit-%:
+	@$(call equiv_synth,$*,synth-unit UNIT=$*)
+	$(call equiv_run,$*,$(CEL_ROOT)/rtl/$*.f,$(SYNTH_DIR)/$*/$*.v,$(SYNTH_DIR)/$*/stages,$(EQUIV_DIR)/$*,$(EQUIV_WALL))
+
+equiv-unit:
+	@test -n "$(UNIT)" || { echo "usage: make equiv-unit UNIT=<module>"; exit 1; }
+	@$(MAKE) --no-print-directory equiv-unit-$(UNIT)
+
+# the whole design, with a memory budget because it shares the machine
+equiv-top:
+	@$(call equiv_synth,cel_top,synth-top)
+	$(call equiv_run,cel_top,$(TOP_F),$(SYNTH_DIR)/cel_top/cel_top.v,$(SYNTH_DIR)/cel_top/stages,$(EQUIV_DIR)/cel_top,$(EQUIV_TOP_WALL),--rss $(EQUIV_TOP_RSS))
+
+# Layout keeps no stage folder. Where the netlist that layout started from is the one of make synth-unit, byte
+# for byte, that run's stage folder guides the proof; else the proof runs without hints.
+PNR_INPUT ?= $(firstword $(wildcard $(PNR_DIR)/1_2_yosys.v $(PNR_DIR)/results/ihp-sg13g2/$(UNIT)/base/1_2_yosys.v))
+equiv-routed:
+	@test -n "$(UNIT)" -a -n "$(PNR_DIR)" || { echo "usage: make equiv-routed UNIT=<module> PNR_DIR=<folder>"; exit 1; }
+	@if [ -n "$(PNR_INPUT)" ] && [ -d $(SYNTH_DIR)/$(UNIT)/stages ] && cmp -s $(PNR_INPUT) $(SYNTH_DIR)/$(UNIT)/$(UNIT).v; then \
+	  echo "$(UNIT): layout started from the netlist of make synth-unit, its stages guide the proof"; \
+	  $(call equiv_run,$(UNIT),$(CEL_ROOT)/rtl/$(UNIT).f,$(PNR_NETLIST),$(SYNTH_DIR)/$(UNIT)/stages,$(EQUIV_DIR)/routed_$(UNIT),$(EQUIV_WALL),\
+	    $(addprefix --ignore-cells ,$(EQUIV_ROUTED_IGNORE))); \
+	else \
+	  echo "$(UNIT): no stages of the netlist that layout started from, the proof runs without hints"; \
+	  $(call equiv_run,$(UNIT),$(CEL_ROOT)/rtl/$(UNIT).f,$(PNR_NETLIST),,$(EQUIV_DIR)/routed_$(UNIT),$(EQUIV_WALL),\
+	    $(addprefix --ignore-cells ,$(EQUIV_ROUTED_IGNORE))); \
+	fi
+
+# GATE-LEVEL SIMULATION
+# cell models of the kit, with their timing paths and checks off
+GATE_CELL_MODELS = $(SYNTH_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v $(SYNTH_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+GATE_SIM_FLAGS   = -nospecify
+
+# CHECK OF THE CHECK
+# One AND gate of a copy of the cel_jobq netlist becomes an OR, a deliberate test bug, and the proof must fail.
+.PHONY: equiv-planted
+equiv-planted:
+	@$(call equiv_synth,cel_jobq,synth-unit UNIT=cel_jobq)
+	@mkdir -p $(EQUIV_DIR)/planted_net
+	awk '!done && /^  sg13g2_and2_1 / { sub(/sg13g2_and2_1/, "sg13g2_or2_1"); done = 1 } { print }' \
+	  $(SYNTH_DIR)/cel_jobq/cel_jobq.v > $(EQUIV_DIR)/planted_net/cel_jobq.v
+	@! cmp -s $(SYNTH_DIR)/cel_jobq/cel_jobq.v $(EQUIV_DIR)/planted_net/cel_jobq.v || { echo "no gate was changed"; exit 1; }
+	@if $(call equiv_run,cel_jobq,$(CEL_ROOT)/rtl/cel_jobq.f,$(EQUIV_DIR)/planted_net/cel_jobq.v,$(SYNTH_DIR)/cel_jobq/stages,$(EQUIV_DIR)/planted,$(EQUIV_WALL)); \
+	then echo "equiv-planted: FAIL, the changed netlist passed"; exit 1; fi
+	@grep -q '"verdict": "NOT-EQUIVALENT"' $(EQUIV_DIR)/planted/result.json || \
+	  { echo "equiv-planted: FAIL, the proof ended without finding the difference"; exit 1; }
+	@echo "equiv-planted: PASS, the changed netlist was found not equivalent"
