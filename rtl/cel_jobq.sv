@@ -45,6 +45,8 @@ module cel_jobq
     input  logic                            wr_idle_i,
     // an R beat or B response that no data command took
     input  logic                            bus_error_i,
+    // the job taken by cel_seq is to end with BUS_ERROR
+    output logic                            job_bus_error_o,
     // jobs to cel_seq
     output logic                            job_valid_o,
     input  logic                            job_ready_i,
@@ -156,6 +158,7 @@ module cel_jobq
   logic                         cpl_ok;
   logic                         job_running;
   logic                         job_bus_error_q;
+  logic                         job_taken_q;  // cel_seq took the job that runs
   logic                         keep_status;
   job_status_e                  cpl_status;
   logic        [     LEN_W-1:0] cpl_out_bytes;
@@ -274,6 +277,21 @@ module cel_jobq
       job_bus_error_q <= 1'b1;
     end
   end
+
+  // A job that ends before the hand-over (a failed descriptor read or a bad
+  // address) never reaches cel_seq, which then still holds the previous job.
+  // Its bus error is therefore not passed on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_taken_q <= 1'b0;
+    end else if (can_start) begin
+      job_taken_q <= 1'b0;
+    end else if (job_take) begin
+      job_taken_q <= 1'b1;
+    end
+  end
+
+  assign job_bus_error_o = job_bus_error_q && job_taken_q;
 
   // completion record, byte 8 k in beat k
   assign cpl_cmd_o = '{

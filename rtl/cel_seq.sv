@@ -12,6 +12,7 @@ module cel_seq
     output logic                            job_ready_o,
     input  job_t                            job_i,
     input  logic                            abort_i,
+    input  logic                            job_bus_error_i,     // the job queue ends the job with BUS_ERROR
     output logic                            result_valid_o,
     input  logic                            result_ready_i,
     output job_result_t                     result_o,
@@ -307,8 +308,9 @@ module cel_seq
   logic        presign_parity_error;
   logic        presign_park;
 
+  // a stop or an illegal job state in the end cycle overrides the OK
   assign presign_park = in_run && advance && (word.kind == UOP_END) && (word.status == ST_OK) &&
-      op_presign;
+      op_presign && !kill;
 
   cel_seq_admit #(
       .KEY_SLOTS(KEY_SLOTS)
@@ -324,6 +326,7 @@ module cel_seq
       .status_i              (status_q),
       .lc_change_i           (lc_change_i),
       .fault_outside_i       (fault_outside_o),
+      .job_bus_error_i       (job_bus_error_i),
       .park_i                (presign_park),
       .status_o              (check_status_q),
       .parity_error_o        (check_parity_error),

@@ -16,6 +16,7 @@ module cel_seq_admit
     input  job_status_e                  status_i,
     input  logic                         lc_change_i,
     input  logic                         fault_outside_i,
+    input  logic                         job_bus_error_i,
     input  logic                         park_i,                  // a PRESIGN ends with OK
     output job_status_e                  status_o,
     output logic                         parity_error_o,
@@ -69,6 +70,7 @@ module cel_seq_admit
   // ---------------------------------------------------------------------------
   logic presign_discard;
   logic presign_start_discard;
+  logic presign_bus_error;
   logic presign_dropped;
 
   // KEYGEN, PRESIGN and SIGN discard it whatever their outcome, so one
@@ -77,11 +79,16 @@ module cel_seq_admit
       ((job_i.opcode inside {8'(OP_KEYGEN), 8'(OP_SIGN), 8'(OP_PRESIGN)}) ||
        ((job_i.opcode == 8'(OP_ZEROIZE_SLOT)) && presign_valid_o &&
         (job_i.slot == 8'(presign_slot_o))));
+  // The job queue can turn a PRESIGN that ends OK into BUS_ERROR until its
+  // completion is written, also after the end of its program, so such a
+  // PRESIGN parks nothing and its working memory is scrubbed.
+  assign presign_bus_error = job_bus_error_i && (job_i.opcode == 8'(OP_PRESIGN));
   assign presign_discard = presign_start_discard || lc_change_i || fault_outside_i ||
-      (aborting_i && (status_i inside {ST_FAULT, ST_ABORTED}));
+      presign_bus_error || (aborting_i && (status_i inside {ST_FAULT, ST_ABORTED}));
   // discards after which no job clears the parked working memory
   assign scrub_set_o = presign_dropped || (presign_valid_o && (lc_change_i || fault_outside_i)) ||
-      (presign_start_discard && (job_i.opcode == 8'(OP_ZEROIZE_SLOT)));
+      (presign_start_discard && (job_i.opcode == 8'(OP_ZEROIZE_SLOT))) ||
+      (presign_bus_error && (park_i || presign_valid_o));
 
   cel_seq_presign u_presign (
       .clk_i         (clk_i),
@@ -101,4 +108,5 @@ module cel_seq_admit
   );
 
   `CEL_ASSERT_KNOWN(SeqCheckStatusKnown, check_status_q)
+  `CEL_ASSERT(SeqPresignBusErrorParksNothing, presign_bus_error |=> !presign_valid_o)
 endmodule

@@ -124,6 +124,7 @@ module cel_top
   logic                                                                job_ready;
   job_t                                                                job;
   logic                                                                job_abort;
+  logic                                                                job_bus_error;
   logic                                                                result_valid;
   logic                                                                result_ready;
   job_result_t                                                         result;
@@ -479,6 +480,7 @@ module cel_top
       .cpl_error_i     (cpl_error),
       .wr_idle_i       (wr_idle),
       .bus_error_i     (dma_bus_error),
+      .job_bus_error_o (job_bus_error),
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),
       .job_o           (job),
@@ -573,6 +575,7 @@ module cel_top
       .job_ready_o       (job_ready),
       .job_i             (job),
       .abort_i           (job_abort),
+      .job_bus_error_i   (job_bus_error),
       .result_valid_o    (result_valid),
       .result_ready_i    (result_ready),
       .result_o          (result),
