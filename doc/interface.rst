@@ -747,12 +747,14 @@ discard it, and so does every job that ends with FAULT or ABORTED, before
 working memory is cleared. KEYGEN, PRESIGN and SIGN discard it when they
 start, even if they then end with BAD_JOB or KEY_POLICY. ZEROIZE_SLOT of the
 bound slot, a load of the bound set (from the moment the load starts,
-whatever its result) and a lifecycle change discard it too. The PRESIGN
-register shows the binding. When a presign is discarded with no job to clear
-its working memory (a set load or a lifecycle change while idle, a fault
-outside a job, or ZEROIZE_SLOT of its slot), the engine clears that memory
-before it starts the next job, and STATUS.IDLE stays low until the clear has
-finished.
+whatever its result) and a lifecycle change discard it too. A PRESIGN that
+ends with BUS_ERROR parks nothing, even when the bus error comes after its
+last command while its completion waits to be written, and the engine clears
+its working memory before the next job starts. The PRESIGN register shows the
+binding. When a presign is discarded with no job to clear its working memory
+(a set load or a lifecycle change while idle, a fault outside a job, or
+ZEROIZE_SLOT of its slot), the engine clears that memory before it starts the
+next job, and STATUS.IDLE stays low until the clear has finished.
 
 Faults and abort
 ~~~~~~~~~~~~~~~~

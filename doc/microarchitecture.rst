@@ -343,6 +343,9 @@ discarded:
   with use presign compares the binding in the same cycle);
 * when a ZEROIZE_SLOT of the bound slot starts;
 * when a job ends with FAULT or ABORTED, before its clean-up;
+* when cel_jobq ends a PRESIGN with BUS_ERROR (``job_bus_error_o``), which
+  can happen after the program has ended and bound it, so the binding is
+  blocked or dropped and a scrub is queued for the working memory;
 * on a lifecycle change;
 * when the bound set leaves the loaded sets, which every reload does;
 * on a parity error of the binding.
