@@ -485,8 +485,6 @@ Exclusions and holes
      - Not reached: the parity upset tests flip their counter in expansion, the round loops, output and verify after sign only
    * - ``cg_fault.cause_x_phase.watchdog_x_[cov]*``
      - Not reached: the watchdog tests raise a count in expansion and the round loops only
-   * - ``cg_job.kind_x_status.presign_x_bus_error``
-     - Reached only by top_cover_presign_bus_error, which fails and is listed in dv/known_issues.txt, so the coverage run leaves it out
 
 The functional points we track by test, outside the covergroups, are: a
 revealed round that starts a cover node and one inside it; each malformed
