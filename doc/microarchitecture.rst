@@ -704,6 +704,13 @@ bits, and forwards an out-of-range element as zero. PK_PARSE_ZERO checks
 zero bytes. PK_PARSE_END consumes the rest of the current read, which must be
 zero, reports the sticky ``invalid_o`` and clears it.
 
+The byte queue holds 16 bytes and accepts a DMA beat of up to 8 bytes while
+it holds 8 or fewer. A beat is written behind the registered fill, and the
+bytes that a command takes in the same cycle are shifted out of the result.
+The count of bytes taken therefore drives only that shifter and the new fill,
+and never the write position of the arriving bytes. The fill, the ready and
+the bytes offered in each cycle do not depend on this order.
+
 The packer runs PK_EMIT: up to three sections in order, each packed from
 element 0 and padded to a byte, into one byte stream to the shake or to the
 DMA, at 8 bytes per cycle. SEC_KEY_SEEDPK takes seed_pk bytes and SEC_KEY_S

@@ -59,9 +59,30 @@ module cel_pack_parse
   logic [QCNT_W-1:0] queue_count_q;
   logic [3:0] pop_count;  // 0..8 bytes leave the queue this cycle
   logic in_fire;
+  logic [QUEUE_BYTES-1:0][7:0] queue_bytes;
+  logic [QUEUE_BYTES-1:0] queue_lasts;
+  logic [QCNT_W-1:0] queue_fill;
+  logic [QUEUE_BYTES-1:0][QCNT_W-1:0] in_offset;
 
   assign in_ready_o = abort_i || (queue_count_q <= QCNT_W'(QUEUE_BYTES - 8));
   assign in_fire = in_valid_i && in_ready_o && !abort_i;
+
+  // Arriving bytes are written behind the registered fill before the popped bytes
+  // are shifted out. This keeps the pop count off the write index, where it made the
+  // longest path of the parser. A beat is accepted only while at most eight bytes are held.
+  always_comb begin
+    queue_bytes = queue_q;
+    queue_lasts = queue_last_q;
+    queue_fill  = queue_count_q;
+    for (int unsigned s = 0; s < QUEUE_BYTES; s++) begin
+      in_offset[s] = QCNT_W'(s) - queue_count_q;
+      if (in_fire && (QCNT_W'(s) >= queue_count_q) && (in_offset[s] < QCNT_W'(in_i.nbytes))) begin
+        queue_bytes[s] = in_i.data[in_offset[s][2:0]*8+:8];
+        queue_lasts[s] = in_i.last && (in_offset[s] + 1'b1 == QCNT_W'(in_i.nbytes));
+      end
+    end
+    if (in_fire) queue_fill = queue_count_q + QCNT_W'(in_i.nbytes);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,24 +93,9 @@ module cel_pack_parse
       queue_last_q  <= '0;
       queue_count_q <= '0;
     end else begin
-      logic [QUEUE_BYTES-1:0][7:0] bytes;
-      logic [QUEUE_BYTES-1:0] lasts;
-      logic [QCNT_W-1:0] count;
-      bytes = queue_q >> (8 * pop_count);
-      lasts = queue_last_q >> pop_count;
-      count = queue_count_q - QCNT_W'(pop_count);
-      if (in_fire) begin
-        for (int unsigned k = 0; k < 8; k++) begin
-          if (k < in_i.nbytes) begin
-            bytes[4'(count+QCNT_W'(k))] = in_i.data[k*8+:8];
-            lasts[4'(count+QCNT_W'(k))] = in_i.last && (4'(k + 1) == in_i.nbytes);
-          end
-        end
-        count = count + QCNT_W'(in_i.nbytes);
-      end
-      queue_q <= bytes;
-      queue_last_q <= lasts;
-      queue_count_q <= count;
+      queue_q <= queue_bytes >> (8 * pop_count);
+      queue_last_q <= queue_lasts >> pop_count;
+      queue_count_q <= queue_fill - QCNT_W'(pop_count);
     end
   end
 
