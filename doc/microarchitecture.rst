@@ -709,7 +709,14 @@ it holds 8 or fewer. A beat is written behind the registered fill, and the
 bytes that a command takes in the same cycle are shifted out of the result.
 The count of bytes taken therefore drives only that shifter and the new fill,
 and never the write position of the arriving bytes. The fill, the ready and
-the bytes offered in each cycle do not depend on this order.
+the bytes offered in each cycle do not depend on this order. The write side
+reads a second register copy of the fill (``queue_tail_q``), which synthesis
+keeps, so that the copy read by the pop logic drives few loads. An assertion
+checks that the two copies are equal.
+
+The unpacker merges a fill into its accumulator at the held bit count and then
+shifts out the elements of the beat it offers. The element decision then
+drives a single shifter.
 
 The packer runs PK_EMIT: up to three sections in order, each packed from
 element 0 and padded to a byte, into one byte stream to the shake or to the

@@ -57,6 +57,10 @@ module cel_pack_parse
   logic [QUEUE_BYTES-1:0][7:0] queue_q;
   logic [QUEUE_BYTES-1:0] queue_last_q;
   logic [QCNT_W-1:0] queue_count_q;
+  // A second copy of the fill feeds the write side, to keep the load small on the
+  // copy that the pop logic reads. Synthesis must keep the two apart.
+  (* keep *)
+  logic [QCNT_W-1:0] queue_tail_q;
   logic [3:0] pop_count;  // 0..8 bytes leave the queue this cycle
   logic in_fire;
   logic [QUEUE_BYTES-1:0][7:0] queue_bytes;
@@ -64,7 +68,7 @@ module cel_pack_parse
   logic [QCNT_W-1:0] queue_fill;
   logic [QUEUE_BYTES-1:0][QCNT_W-1:0] in_offset;
 
-  assign in_ready_o = abort_i || (queue_count_q <= QCNT_W'(QUEUE_BYTES - 8));
+  assign in_ready_o = abort_i || (queue_tail_q <= QCNT_W'(QUEUE_BYTES - 8));
   assign in_fire = in_valid_i && in_ready_o && !abort_i;
 
   // Arriving bytes are written behind the registered fill before the popped bytes
@@ -73,15 +77,15 @@ module cel_pack_parse
   always_comb begin
     queue_bytes = queue_q;
     queue_lasts = queue_last_q;
-    queue_fill  = queue_count_q;
+    queue_fill  = queue_tail_q;
     for (int unsigned s = 0; s < QUEUE_BYTES; s++) begin
-      in_offset[s] = QCNT_W'(s) - queue_count_q;
-      if (in_fire && (QCNT_W'(s) >= queue_count_q) && (in_offset[s] < QCNT_W'(in_i.nbytes))) begin
+      in_offset[s] = QCNT_W'(s) - queue_tail_q;
+      if (in_fire && (QCNT_W'(s) >= queue_tail_q) && (in_offset[s] < QCNT_W'(in_i.nbytes))) begin
         queue_bytes[s] = in_i.data[in_offset[s][2:0]*8+:8];
         queue_lasts[s] = in_i.last && (in_offset[s] + 1'b1 == QCNT_W'(in_i.nbytes));
       end
     end
-    if (in_fire) queue_fill = queue_count_q + QCNT_W'(in_i.nbytes);
+    if (in_fire) queue_fill = queue_tail_q + QCNT_W'(in_i.nbytes);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,13 +93,16 @@ module cel_pack_parse
       queue_q <= '0;
       queue_last_q <= '0;
       queue_count_q <= '0;
+      queue_tail_q <= '0;
     end else if (abort_i) begin
       queue_last_q  <= '0;
       queue_count_q <= '0;
+      queue_tail_q  <= '0;
     end else begin
       queue_q <= queue_bytes >> (8 * pop_count);
       queue_last_q <= queue_lasts >> pop_count;
       queue_count_q <= queue_fill - QCNT_W'(pop_count);
+      queue_tail_q <= queue_fill - QCNT_W'(pop_count);
     end
   end
 
@@ -360,15 +367,18 @@ module cel_pack_parse
         P_ELEMS: begin
           logic [ ACC_W-1:0] acc;
           logic [ACNT_W-1:0] bits;
-          acc  = acc_q >> used_bits;
-          bits = acc_bits_q - used_bits;
+          // The fill is merged at the held bit count before the beat's elements are
+          // shifted out. The element decision then drives one shifter and not the
+          // fill's shift amount as well. A fill is taken only with at most 64 bits held.
+          acc  = acc_q;
+          bits = acc_bits_q;
           if (acc_fill) begin
-            acc  = acc | (ACC_W'(fill_data) << bits);
+            acc  = acc | (ACC_W'(fill_data) << acc_bits_q);
             bits = bits + ACNT_W'({fill_bytes, 3'b000});
             bytes_left_q <= bytes_left_q - BYTES_W'(fill_bytes);
           end
-          acc_q <= acc;
-          acc_bits_q <= bits;
+          acc_q <= acc >> used_bits;
+          acc_bits_q <= bits - used_bits;
           if (elems_fire) begin
             if (elem_bad != '0) invalid_q <= 1'b1;
             elems_left_q <= elems_left_q - COUNT_W'(elem_count);
@@ -405,6 +415,7 @@ module cel_pack_parse
   `CEL_ASSERT_HANDSHAKE(MatHold, mat_valid_o, mat_ready_i, mat_o, abort_i)
   `CEL_ASSERT_HANDSHAKE(KeysElemHold, keys_elem_valid_o, keys_elem_ready_i, keys_elem_o, abort_i)
   `CEL_ASSERT(QueueRange, queue_count_q <= QCNT_W'(QUEUE_BYTES))
+  `CEL_ASSERT(QueueTailCopy, queue_tail_q == queue_count_q)
   `CEL_ASSERT(AccRange, acc_bits_q <= ACNT_W'(ACC_W))
   `CEL_ASSERT_DIS(PopAvailable, QCNT_W'(pop_count) <= queue_count_q, abort_i)
 endmodule
