@@ -723,6 +723,12 @@ element 0 and padded to a byte, into one byte stream to the shake or to the
 DMA, at 8 bytes per cycle. SEC_KEY_SEEDPK takes seed_pk bytes and SEC_KEY_S
 takes s elements (F_p) from cel_keys.
 
+The packer registers the element width of a section, its mask and the bit
+offsets of elements 0 to 8 when the section starts. The packing shifters then
+take their shift amounts from registers, and neither the section select nor a
+multiply lies ahead of them. The width is taken from the parameter set, which must not
+change while a command runs (assertion ``WidthHeld``).
+
 cel_keys
 --------
 

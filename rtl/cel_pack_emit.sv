@@ -117,16 +117,14 @@ module cel_pack_emit
   logic [CHUNK_W-1:0] chunk;
   logic [ACNT_W-1:0] chunk_bits;
   logic [N_W-1:0] chunk_count;
-  logic [3:0] width;
-  logic [ELEM_W-1:0] elem_mask;
+  logic [ELEM_W-1:0] elem_mask_q;
+  logic [MAT_PER_CYCLE:0][ACNT_W-1:0] offset_q;  // j element widths, j = 0..8
   logic [DIGEST_W-1:0] salt;
   logic [63:0] salt_word;
   es_beat_t elem_beat;
   logic [3:0] mat_take;
 
   assign in_room = (acc_bits_q <= ACNT_W'(ACC_W - CHUNK_W));
-  assign width = (section.src == SEC_MAT_V) ? cfg_i.width_z : cfg_i.width_p;
-  assign elem_mask = ELEM_W'((11'd1 << width) - 1'b1);
   assign salt = (cmd_q.side == TSIDE_SIGN) ? salt_sign_i : salt_verify_i;
   assign salt_word = salt[index_q[5:3]*64+:64];
   always_comb begin
@@ -166,10 +164,10 @@ module cel_pack_emit
         endcase
         for (int unsigned j = 0; j < ELEMS_PER_BEAT; j++) begin
           if (j < elem_beat.count) begin
-            chunk = chunk | (CHUNK_W'(elem_beat.elem[j] & elem_mask) << (j * width));
+            chunk = chunk | (CHUNK_W'(elem_beat.elem[j] & elem_mask_q) << offset_q[j]);
           end
         end
-        chunk_bits  = ACNT_W'(elem_beat.count) * ACNT_W'(width);
+        chunk_bits  = offset_q[elem_beat.count];
         chunk_count = N_W'(elem_beat.count);
       end
       SEC_MAT_V: begin
@@ -178,10 +176,10 @@ module cel_pack_emit
           logic [N_W-1:0] at;
           at = index_q + N_W'(j);
           if ((j < mat_take) && (at < N_W'(MAX_N))) begin
-            chunk = chunk | (CHUNK_W'(mat_v_i[at[N_W-2:0]] & elem_mask) << (j * width));
+            chunk = chunk | (CHUNK_W'(mat_v_i[at[N_W-2:0]] & elem_mask_q) << offset_q[j]);
           end
         end
-        chunk_bits  = ACNT_W'(mat_take) * ACNT_W'(width);
+        chunk_bits  = offset_q[mat_take];
         chunk_count = N_W'(mat_take);
       end
       SEC_SALT: begin
@@ -226,6 +224,21 @@ module cel_pack_emit
 
   assign next_is_open = (next_section.src != SEC_NONE);
 
+  // SECTION WIDTH
+  // The element width, its mask and the element offsets are registered when a section
+  // starts, to keep the section select and the multiplies off the packing shifters.
+  section_e start_source;
+  logic [3:0] start_width;
+  logic [MAT_PER_CYCLE:0][ACNT_W-1:0] start_offset;
+
+  always_comb begin
+    start_source = (state_q == E_IDLE) ? cmd_i.sec[0].src : next_section.src;
+    start_width  = (start_source == SEC_MAT_V) ? cfg_i.width_z : cfg_i.width_p;
+    for (int unsigned j = 0; j <= MAT_PER_CYCLE; j++) begin
+      start_offset[j] = ACNT_W'(j) * ACNT_W'(start_width);
+    end
+  end
+
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,6 +249,8 @@ module cel_pack_emit
       index_q <= '0;
       acc_q <= '0;
       acc_bits_q <= '0;
+      elem_mask_q <= '0;
+      offset_q <= '0;
     end else if (abort_i) begin
       state_q <= E_IDLE;
       acc_q <= '0;
@@ -259,6 +274,8 @@ module cel_pack_emit
             sec_q <= '0;
             remain_q <= (cmd_i.sec[0].src == SEC_NONE) ? '0 : cmd_i.sec[0].count;
             index_q <= '0;
+            elem_mask_q <= ELEM_W'((11'd1 << start_width) - 1'b1);
+            offset_q <= start_offset;
             acc  = '0;
             bits = '0;
             state_q <= (cmd_i.sec[0].src == SEC_NONE) ? E_FLUSH : E_RUN;
@@ -279,6 +296,8 @@ module cel_pack_emit
             bits = (bits + ACNT_W'(7)) & ~ACNT_W'(7);
             index_q <= '0;
             sec_q <= next_sec;
+            elem_mask_q <= ELEM_W'((11'd1 << start_width) - 1'b1);
+            offset_q <= start_offset;
             remain_q <= next_is_open ? next_section.count : '0;
             if (!next_is_open) state_q <= E_FLUSH;
           end
@@ -304,6 +323,10 @@ module cel_pack_emit
   `CEL_ASSERT_HANDSHAKE(ShakeHold, shake_valid_o, shake_ready_i, shake_o, abort_i)
   `CEL_ASSERT_HANDSHAKE(DmaHold, dma_valid_o, dma_ready_i, dma_o, abort_i)
   `CEL_ASSERT(AccRange, acc_bits_q <= ACNT_W'(ACC_W))
+  `CEL_ASSERT_DIS(
+      WidthHeld,
+      (state_q == E_RUN) |-> (offset_q[1] == ACNT_W'((section.src == SEC_MAT_V) ? cfg_i.width_z : cfg_i.width_p)),
+      abort_i)
   `CEL_ASSERT_DIS(
       KeySeedLastAtEnd,
       (in_fire && (section.src == SEC_KEY_SEEDPK)) |-> (key_pk_i.last == (chunk_count >= remain_q)),
