@@ -727,7 +727,10 @@ The packer registers the element width of a section, its mask and the bit
 offsets of elements 0 to 8 when the section starts. The packing shifters then
 take their shift amounts from registers, and neither the section select nor a
 multiply lies ahead of them. The width is taken from the parameter set, which must not
-change while a command runs (assertion ``WidthHeld``).
+change while a command runs (assertion ``WidthHeld``). A v section starts at
+element 0 and steps by eight, so the element index selects a whole group of
+eight v elements with no adder ahead of the select (assertion
+``MatGroupAligned``).
 
 cel_keys
 --------

@@ -123,6 +123,7 @@ module cel_pack_emit
   logic [63:0] salt_word;
   es_beat_t elem_beat;
   logic [3:0] mat_take;
+  elem_t [MAT_PER_CYCLE-1:0] mat_group;  // the eight v elements from index_q
 
   assign in_room = (acc_bits_q <= ACNT_W'(ACC_W - CHUNK_W));
   assign salt = (cmd_q.side == TSIDE_SIGN) ? salt_sign_i : salt_verify_i;
@@ -134,7 +135,11 @@ module cel_pack_emit
       default:     elem_beat = arith_y_i;
     endcase
   end
-  assign mat_take = (remain_q >= N_W'(MAT_PER_CYCLE)) ? 4'(MAT_PER_CYCLE) : 4'(remain_q);
+  assign mat_take  = (remain_q >= N_W'(MAT_PER_CYCLE)) ? 4'(MAT_PER_CYCLE) : 4'(remain_q);
+
+  // A v section starts at element 0 and steps by eight, so index_q selects a whole
+  // group of eight and needs no adder ahead of the element select.
+  assign mat_group = mat_v_i[index_q[N_W-2:3]*MAT_PER_CYCLE+:MAT_PER_CYCLE];
 
   always_comb begin
     chunk = '0;
@@ -173,10 +178,8 @@ module cel_pack_emit
       SEC_MAT_V: begin
         in_fire = section_open && in_room && !abort_i;
         for (int unsigned j = 0; j < MAT_PER_CYCLE; j++) begin
-          logic [N_W-1:0] at;
-          at = index_q + N_W'(j);
-          if ((j < mat_take) && (at < N_W'(MAX_N))) begin
-            chunk = chunk | (CHUNK_W'(mat_v_i[at[N_W-2:0]] & elem_mask_q) << offset_q[j]);
+          if ((j < mat_take) && (index_q < N_W'(MAX_N))) begin
+            chunk = chunk | (CHUNK_W'(mat_group[j] & elem_mask_q) << offset_q[j]);
           end
         end
         chunk_bits  = offset_q[mat_take];
@@ -323,6 +326,8 @@ module cel_pack_emit
   `CEL_ASSERT_HANDSHAKE(ShakeHold, shake_valid_o, shake_ready_i, shake_o, abort_i)
   `CEL_ASSERT_HANDSHAKE(DmaHold, dma_valid_o, dma_ready_i, dma_o, abort_i)
   `CEL_ASSERT(AccRange, acc_bits_q <= ACNT_W'(ACC_W))
+  `CEL_ASSERT_DIS(MatGroupAligned,
+                  section_open && (section.src == SEC_MAT_V) |-> (index_q[2:0] == '0), abort_i)
   `CEL_ASSERT_DIS(
       WidthHeld,
       (state_q == E_RUN) |-> (offset_q[1] == ACNT_W'((section.src == SEC_MAT_V) ? cfg_i.width_z : cfg_i.width_p)),
