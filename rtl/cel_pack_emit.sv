@@ -182,7 +182,7 @@ module cel_pack_emit
             chunk = chunk | (CHUNK_W'(mat_group[j] & elem_mask_q) << offset_q[j]);
           end
         end
-        chunk_bits  = offset_q[mat_take];
+        chunk_bits  = mat_take[3] ? offset_q[MAT_PER_CYCLE] : offset_q[mat_take[2:0]];  // 0..8
         chunk_count = N_W'(mat_take);
       end
       SEC_SALT: begin
