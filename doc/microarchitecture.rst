@@ -757,10 +757,33 @@ bits, and forwards an out-of-range element as zero. PK_PARSE_ZERO checks
 zero bytes. PK_PARSE_END consumes the rest of the current read, which must be
 zero, reports the sticky ``invalid_o`` and clears it.
 
+The byte queue holds 16 bytes and accepts a DMA beat of up to 8 bytes while
+it holds 8 or fewer. A beat is written behind the registered fill, and the
+bytes that a command takes in the same cycle are shifted out of the result.
+The count of bytes taken therefore drives only that shifter and the new fill,
+and never the write position of the arriving bytes. The fill, the ready and
+the bytes offered in each cycle do not depend on this order. The write side
+reads a second register copy of the fill (``queue_tail_q``), which synthesis
+keeps, so that the copy read by the pop logic drives few loads. An assertion
+checks that the two copies are equal.
+
+The unpacker merges a fill into its accumulator at the held bit count and then
+shifts out the elements of the beat it offers. The element decision then
+drives a single shifter.
+
 The packer runs PK_EMIT: up to three sections in order, each packed from
 element 0 and padded to a byte, into one byte stream to the shake or to the
 DMA, at 8 bytes per cycle. SEC_KEY_SEEDPK takes seed_pk bytes and SEC_KEY_S
 takes s elements (F_p) from cel_keys.
+
+The packer registers the element width of a section, its mask and the bit
+offsets of elements 0 to 8 when the section starts. The packing shifters then
+take their shift amounts from registers, and neither the section select nor a
+multiply lies ahead of them. The width is taken from the parameter set, which must not
+change while a command runs (assertion ``WidthHeld``). A v section starts at
+element 0 and steps by eight, so the element index selects a whole group of
+eight v elements with no adder ahead of the select (assertion
+``MatGroupAligned``).
 
 cel_keys
 --------
