@@ -225,7 +225,9 @@ longer there, which changes the draw, and one of its upsets flips the read
 command register's data 37 cycles after the doorbell, before the sequencer
 takes the job. That is a fault outside a job, so every slot is zeroized and
 the VERIFY ends with KEY_POLICY, the same case as the tiny-g-f128 escape
-below.
+below. The payload parity of a command register is now checked only while the
+register holds a command, so that upset ends OK and the VERIFY slice passes
+(``make test-fault_slice_verify``).
 
 Single-bit errors in the memories are corrected by SECDED, so none of them
 ended in a fault or an escape. Their double-bit errors are covered by the
@@ -261,11 +263,15 @@ The one escape flips the parity bit of the arithmetic command register
 (``u_seq.u_issue.u_arith_reg.parity_q``, bit 0) 13 cycles after the doorbell.
 That is 25 cycles before the sequencer takes the job, while its descriptor is
 still fetched, so it is a fault outside a job: every slot is zeroized and the
-SIGN then ends with KEY_POLICY, writing nothing. The hardening does not change
-this, as the specification makes it a fault outside a job, and the campaign
-still counts that ending as an escape. ``fault_admit_before_sign`` runs the
-case, and ``fault_admit_take_sign`` and ``fault_admit_start_sign`` show that
-the same flip from the take on ends the job with FAULT.
+SIGN then ends with KEY_POLICY, writing nothing, which the campaign counts as
+an escape. The payload parity of a command register is now checked only while
+the register holds a command, so this upset raises nothing, and
+``make fault-one FAULT_SET=tiny-g-f128
+TARGET=cel_top_tb.u_dut.u_seq.u_issue.u_arith_reg.parity_q WORD=-1 BIT=0
+CYCLE=13`` ends OK with the model's signature. The full campaign has not been
+run again under that rule. ``fault_admit_before_sign`` runs the case, and
+``fault_admit_take_sign`` and ``fault_admit_start_sign`` show that a flipped
+valid pair from the take on ends the job with FAULT.
 
 We ran no full KEYGEN or VERIFY campaign. Their CI slices run the first 40
 upsets of their own draws and pass with no escape.

@@ -762,6 +762,11 @@ ALARM_CAUSE bit: a Keccak main-shadow mismatch, an SRAM double-bit error, an
 illegal sequencer state, an exhausted squeeze budget, a watchdog expiry and a
 parity error on a sequencer counter or register.
 
+A sequencer command register's payload parity is checked only while the
+register holds a command, including the cycle in which a unit takes it, so an
+upset in the payload of an idle register is no fault. Its valid bit is held as
+a complementary pair, which is checked in every cycle.
+
 A job is running from the cycle in which the engine takes it from the ring,
 which is the cycle before RUNNING first shows it, until its status is
 decided. Any fault in that time, including one raised during the start

@@ -107,13 +107,16 @@ write cursor, the scoreboard counts, the command holding registers, the job
 descriptor and its derived constants, and the presign binding carry parity
 checked on use. The parity of a scoreboard count is carried from its old value
 rather than recomputed, and it is checked in every cycle of a job from its
-start. The parity of a command holding register is checked every cycle, held or
-not. Its valid bit is held as a complementary pair, and the unit sees the
-command only while the two agree, so a flipped bit can withhold a command but
-never offer one. A pair that disagrees counts as a parity error. The
-registers are cleared, and their parity recomputed, in an abort and while the
-sequencer is idle, so an upset between jobs is reported as a fault outside a
-job and does not end the next one.
+start. The valid bit of a command holding register is held as a complementary
+pair, and the unit sees the command only while the two agree, so a flipped bit
+can withhold a command but never offer one. The pair is checked in every
+cycle, and a pair that disagrees counts as a parity error. The payload parity
+is checked only while the pair reads valid, which includes the cycle in which
+the unit takes the command. An idle register's payload is stale and never
+offered, so an upset in it raises nothing, and the next load overwrites it.
+The registers are cleared in an abort and while the sequencer is idle, so a
+flipped valid pair between jobs is reported as a fault outside a job and does
+not end the next one.
 
 The start and abort counts, the watchdog count and the cursor-moved flags
 carry a parity bit as well. The start count is checked in the start cycles,

@@ -173,13 +173,14 @@ and raise SEC_COUNT.
        name, bit and cycle; each must end OK with the model's result or in
        FAULT, with the jobs after it ending normally
    * - ``fault_admit_take_sign``, ``fault_admit_start_sign``
-     - a command register's parity bit flipped in the cycle the sequencer takes
-       a SIGN, or in its last start cycle, ends that SIGN in FAULT with
-       PARITY, zeroizing its slot alone
+     - the complement bit of an idle command register's valid pair flipped in
+       the cycle the sequencer takes a SIGN, or in its last start cycle, ends
+       that SIGN in FAULT with PARITY, zeroizing its slot alone
    * - ``fault_admit_before_sign``
-     - the same bit flipped 13 cycles after the doorbell, before the take
-       (the tiny-g-f128 campaign upset), is a fault outside a job: PARITY,
-       every slot zeroized, the SIGN ends KEY_POLICY and writes nothing
+     - the arithmetic command register's parity bit flipped 13 cycles after
+       the doorbell, before the take (the tiny-g-f128 campaign upset), while
+       the register holds no command: no alarm, both slots kept, and the SIGN
+       ends OK with the model's signature
    * - ``fault_start_count_sign``, ``fault_watchdog_count_sign``, ``fault_cursor_moved_sign``, ``fault_cursor_clear_sign``
      - the start count raised by two in the first start cycle, a watchdog
        count bit, and the cursor-moved flag while set and while clear, each

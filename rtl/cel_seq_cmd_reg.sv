@@ -40,10 +40,8 @@ module cel_seq_cmd_reg #(
       data_q    <= '0;
       parity_q  <= 1'b0;
     end else if (clear_i) begin
-      // recomputed, so a flagged register is clean again after the abort
       valid_q   <= 1'b0;
       valid_n_q <= 1'b1;
-      parity_q  <= ^data_q;
     end else if (load_i) begin
       valid_q   <= 1'b1;
       valid_n_q <= 1'b0;
@@ -55,10 +53,15 @@ module cel_seq_cmd_reg #(
     end
   end
 
-  // checked every cycle
-  assign parity_error_o = ((^data_q) != parity_q) || (valid_q == valid_n_q);
+  // The payload parity is checked only while the pair reads valid, which
+  // includes the take. A stale payload is never offered, and flagging an
+  // upset in it would zeroize every slot for nothing. The pair is checked in
+  // every cycle.
+  assign parity_error_o = (valid && ((^data_q) != parity_q)) || (valid_q == valid_n_q);
 
   `CEL_ASSERT(CmdLoadWhenFree, load_i |-> free_o)
   `CEL_ASSERT_HANDSHAKE(CmdHold, valid_o, ready_i, data_o, clear_i)
   `CEL_ASSERT_KNOWN(CmdValidKnown, valid_o)
+  `CEL_ASSERT(CmdPairComplement, valid_q != valid_n_q)
+  `CEL_ASSERT(CmdOfferedParity, valid_o |-> ((^data_o) == parity_q))
 endmodule

@@ -941,19 +941,22 @@ std::function<bool(Env&)> after_take(unsigned cycles) {
 }
 
 // A fault from the cycle the sequencer takes the job ends that job with FAULT,
-// as a fault of the job: its slot goes, slot 3 stays.
+// as a fault of the job: its slot goes, slot 3 stays. The flip hits the
+// complement bit of an idle command register's valid pair, which is checked in
+// every cycle, unlike the idle payload.
 Register r_admit_take("fault_admit_take_sign", [](Env& env) {
-  sign_fault(env, "a command register parity bit flipped in the cycle the job is taken", CEL_ALARM_PARITY,
-             flop(kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}), after_take(0)));
+  sign_fault(env, "a command register valid pair bit flipped in the cycle the job is taken", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_issue.u_arith_reg.valid_n_q", fixed({0}), after_take(0)));
 });
 Register r_admit_start("fault_admit_start_sign", [](Env& env) {
-  sign_fault(env, "a command register parity bit flipped in the last start cycle", CEL_ALARM_PARITY,
-             flop(kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}), after_take(3)));
+  sign_fault(env, "a command register valid pair bit flipped in the last start cycle", CEL_ALARM_PARITY,
+             flop(kDut + ".u_seq.u_issue.u_arith_reg.valid_n_q", fixed({0}), after_take(3)));
 });
 
 // The campaign's upset on tiny-g-f128 lands while the descriptor is still
-// fetched, before the take: a fault outside a job, which zeroizes every slot,
-// so the SIGN then ends with KEY_POLICY and writes nothing.
+// fetched, before the take. The arithmetic command register holds no command
+// then, so its payload parity is not checked: no fault, and the SIGN ends OK
+// with the model's signature.
 Register r_admit_before("fault_admit_before_sign", [](Env& env) {
   Bench b(env, "tiny-g-f128");
   b.keygen(0, 0, Status::kOk, "KEYGEN");
@@ -967,8 +970,16 @@ Register r_admit_before("fault_admit_before_sign", [](Env& env) {
   job.msg_len = static_cast<uint32_t>(s.msg.size());
   job.sig_len = b.d.sig_bytes;
   job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
-  env.post(job, expect_status(Status::kKeyPolicy, "SIGN after a fault outside a job"));
-  size_t writes = env.mem.write_log.size();
+  Bytes want = cel::sign(b.ps, b.key, Bytes(b.seed.begin(), b.seed.begin() + b.d.lb),
+                         Bytes(b.salt.begin(), b.salt.begin() + 2 * b.d.lb), s.msg);
+  Expect e = expect_status(Status::kOk, "SIGN after an idle payload upset", b.d.sig_bytes);
+  uint64_t addr = job.sig_addr;
+  Env* envp = &env;
+  e.check = [envp, addr, want] {
+    envp->check(envp->mem.read(addr, want.size()) == want,
+                "SIGN after an idle payload upset: signature differs from the model");
+  };
+  env.post(job, e);
   auto take = after_take(0);
   bool taken = false;
   FlopUpset upset(env, kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}),
@@ -981,12 +992,9 @@ Register r_admit_before("fault_admit_before_sign", [](Env& env) {
     }
   });
   env.check(upset.fired() && taken, "the upset and the take both happened");
-  size_t data = 0;
-  for (size_t j = writes; j < env.mem.write_log.size(); ++j) data += env.mem.write_log[j].id == 1;
-  env.check(data == 0, "the SIGN wrote " + std::to_string(data) + " data bursts");
-  expect_alarm(env, CEL_ALARM_PARITY, "parity fault outside a job");
-  expect_slots(env, 0, "fault outside a job");
-  expect_next_jobs(b, 1, "after the fault outside a job");
+  expect_no_alarm(env, "idle payload upset");
+  expect_slots(env, 1u | 1u << 3, "idle payload upset");
+  expect_next_jobs(b, 1, "after the idle payload upset");
 });
 
 Register r_start_count("fault_start_count_sign", [](Env& env) {
