@@ -497,9 +497,9 @@ done, and the rows of the next command may already wait in the u FIFO. A
 command is accepted only when its result slot is free, except an RSDP(G)
 response (AR_RESPONSE or AR_RESPONSE_STORED). A response writes its slot only
 from the issue stage, so it claims the slot at the hand, and its W product
-runs while y of the command two back still drains to cel_pack. cel_arith
-registers ``cfg_i``, so the set of a job must be on ``cfg_i`` a cycle before
-the job's first command.
+runs while y of the command two back still drains to cel_pack. cel_arith and
+cel_mat register ``cfg_i`` (cel_mat also ``cfg_set_i``), so the set of a job
+must be on ``cfg_i`` a cycle before the job's first command.
 
 .. list-table::
    :header-rows: 1
@@ -510,11 +510,11 @@ the job's first command.
      - make target
    * - AR_COMMIT, large-r
      - 4 / 2
-     - 164 / 179
+     - 165 / 180
      - ``make test-arith_large_sign_l8``
    * - AR_COMMIT, large-g
      - 4 / 2
-     - 179 / 179 (322 without the overlap)
+     - 180 / 180 (322 without the overlap)
      - ``make test-arith_large_sign_l8``
    * - AR_RESPONSE_STORED, large-r
      - u' at 4
@@ -536,7 +536,7 @@ the job's first command.
 The test fails at eight lanes or more when a round takes more than the
 190 SHAKE cycles of a round of the largest sets (throughput budget). At
 LANES = 4 each row has two chunks per group and a large-g AR_COMMIT round
-takes 323 cycles (``make test-arith_large_sign_l4``), so the loop is
+takes 324 cycles (``make test-arith_large_sign_l4``), so the loop is
 arithmetic-bound there.
 
 In the second loop the shake absorbs y of round i - 1 only after it has
@@ -586,9 +586,11 @@ at LANES = 4 and 256 words deep otherwise.
 
 cel_mat holds the matrix bank (V^T, W and the s row) behind RAM wrappers with
 SECDED on every word, the e' store, e, and two v buffers in flops. A row read
-returns data two cycles after the request (macro output registered, then
-SECDED decoded). MAT_EXPAND_V and MAT_EXPAND_W clear the cache tag when they
-start. MAT_TAG_SET sets it to (seed_pk, set, generation). MAT_LOAD_V fills
+returns data three cycles after the request (request registered, macro output
+registered, then SECDED decoded). cel_arith's passes carry the metadata of
+each issued row for three cycles to match and settle for five cycles before
+the drain. MAT_EXPAND_V and MAT_EXPAND_W clear the cache tag when they start.
+MAT_TAG_SET sets it to (seed_pk, set, generation). MAT_LOAD_V fills
 the named v buffer, and ``v_o`` shows the buffer last loaded. The e' store
 holds four exponents per word with a written flag and the address the word
 was written at, all under one SECDED code in a 64-bit macro word. After
@@ -611,6 +613,18 @@ carries a copy of the word index beside each read, which sets the beat's
 element count and last flag. When the word leaves the decoder that copy must
 equal the word bits of the read address, which has just been compared with
 the stored address, and a mismatch is the same fault.
+
+The bank takes every request, read, write or sweep, through one register
+stage. Each lane of each half has its own copy of the address, request and
+write enable, so the placer can keep them near the lane's macros. The macros
+make a large die on which the clock reaches them late, and an address built
+by logic on its way to a macro needed hold buffers that then cost setup time.
+The s-row base (k times the chunks of a V^T row) is held in a register, so the
+read address of the s row adds two registers. The row writer loads its row
+base in the first cycle of a write command, from the source register and the
+s-row base, and takes no beat in that cycle. Its source cannot hold a beat
+then, because it is switched on only at the command. No command port and no
+state decode reach the row base.
 
 ``make test-arith_sign_l8`` flips the round register in a read and in a
 write between two written rounds, the read word index in a read, the round

@@ -31,7 +31,7 @@ module cel_arith
     input  logic                                             y_valid_i,
     output logic                                             y_ready_o,
     input  es_beat_t                                         y_i,
-    // matrix bank rows, two cycles from request to data
+    // matrix bank rows, three cycles from request to data
     output logic                                             row_req_o,
     output logic       [      1:0][                     8:0] row_addr_o,
     output logic                                             row_s_o,

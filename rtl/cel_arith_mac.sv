@@ -274,7 +274,7 @@ module cel_arith_mac
   `CEL_ASSERT(MacRowLatencyA, a_reads |-> row_valid_i)
   `CEL_ASSERT(MacRowLatencyB, b_reads |-> row_valid_i)
   `CEL_ASSERT(MacRowUnexpected, row_valid_i |-> a_reads || b_reads || kill_i || $past(kill_i)
-                                || $past(kill_i, 2))
+                                || $past(kill_i, 2) || $past(kill_i, 3))
   `CEL_ASSERT(MacReduceAlignedA, a_wb_valid |-> red_valid[0][0])
   `CEL_ASSERT(MacReduceAlignedB, b_wb_valid |-> red_valid[0][1] && (!b_dual || red_valid[0][0]))
   `CEL_ASSERT(MacLanesInStep, lanes_in_step)

@@ -32,7 +32,7 @@ module cel_arith_pass
     output logic                         row_req_o,
     output logic       [BANK_ADDR_W-1:0] row_addr_o,
     output logic                         row_s_o,
-    // issued row, aligned with the bank data two cycles later
+    // issued row, aligned with the bank data three cycles later
     output pass_meta_t                   meta_o,
     // drain of one column of every group
     output logic                         drain_valid_o,
@@ -44,7 +44,7 @@ module cel_arith_pass
   `include "cel_assert.svh"
 
   localparam int unsigned SLOTS = acc_slots(LANES);
-  localparam int unsigned SETTLE = 4;
+  localparam int unsigned SETTLE = 5;
 
   typedef enum logic [2:0] {
     PassIdle,
@@ -63,7 +63,7 @@ module cel_arith_pass
   logic [BANK_ADDR_W-1:0] addr_q;
   logic [2:0] settle_q;
   logic [DRAIN_W-1:0] drain_q;
-  pass_meta_t issue, meta1_q, meta2_q;
+  pass_meta_t issue, meta1_q, meta2_q, meta3_q;
   logic last_chunk;
   logic drain_valid;
   logic [RED_DELAY-1:0] wb_valid_q;
@@ -141,11 +141,13 @@ module cel_arith_pass
       drain_q <= '0;
       meta1_q <= '0;
       meta2_q <= '0;
+      meta3_q <= '0;
       wb_valid_q <= '0;
     end else begin
       state_q <= state_d;
       meta1_q <= issue;
       meta2_q <= meta1_q;
+      meta3_q <= meta2_q;
       wb_valid_q <= {wb_valid_q[RED_DELAY-2:0], drain_valid};
       if ((state_q == PassIdle) && start_i) begin
         cfg_q   <= cfg_i;
@@ -165,6 +167,7 @@ module cel_arith_pass
       if (kill_i) begin
         meta1_q <= '0;
         meta2_q <= '0;
+        meta3_q <= '0;
         wb_valid_q <= '0;
       end
     end
@@ -185,7 +188,7 @@ module cel_arith_pass
   assign row_index_o = row_q;
   assign busy_o = (state_q != PassIdle);
   assign done_o = (state_q == PassFlush) && (wb_valid_q == '0) && !kill_i;
-  assign meta_o = meta2_q;
+  assign meta_o = meta3_q;
   assign drain_valid_o = drain_valid;
   assign drain_index_o = drain_q;
   assign wb_valid_o = wb_valid_q[RED_DELAY-1];

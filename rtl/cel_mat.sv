@@ -29,7 +29,7 @@ module cel_mat
     input  logic                                            v_valid_i,
     output logic                                            v_ready_o,
     input  es_beat_t                                        v_i,
-    // row reads for cel_arith, two cycles from request to data
+    // row reads for cel_arith, three cycles from request to data
     input  logic                                            row_req_i,
     input  logic      [      1:0][                     8:0] row_addr_i,
     input  logic                                            row_s_i,
@@ -83,6 +83,9 @@ module cel_mat
   } mat_src_e;
 
   mat_state_e state_q, state_d;
+  logic idle_q;  // state_q == MatIdle
+  logic take_on_q;  // MatWrite after its first cycle
+  logic write_start_q;  // first MatWrite cycle
   logic kill;
   logic cmd_fire;
   logic est_sweep_busy;
@@ -90,6 +93,25 @@ module cel_mat
   logic op_built;
   logic bad_op_q;
   logic rsdpg;
+
+  // ---------------------------------------------------------------------------
+  // PARAMETER SET
+  // ---------------------------------------------------------------------------
+  // The set changes only between jobs and must be on cfg_i a cycle before the job's first
+  // command, so it is registered here and no port reaches the row or address logic.
+  set_cfg_t cfg_q;
+  logic [SET_W-1:0] set_q;
+  logic [ADDR_W-1:0] s_base_q;  // first word of the s row
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+      set_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+      set_q <= cfg_set_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // SWEEP
@@ -108,8 +130,8 @@ module cel_mat
   end
 
   assign kill = abort_i;
-  assign rsdpg = (cfg_i.desc.variant == VARIANT_RSDPG);
-  assign cmd_ready_o = sweep_done_q && (state_q == MatIdle) && !est_sweep_busy && !kill;
+  assign rsdpg = (cfg_q.desc.variant == VARIANT_RSDPG);
+  assign cmd_ready_o = sweep_done_q && idle_q && !est_sweep_busy && !kill;
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
   assign op_built = cmd_i.op inside {MAT_TAG_CHECK, MAT_EXPAND_V, MAT_EXPAND_W, MAT_TAG_SET,
                                      MAT_TAG_CLEAR, MAT_LOAD_S, MAT_LOAD_V, MAT_CLEAR};
@@ -179,11 +201,11 @@ module cel_mat
   logic [N_W-1:0] cmd_cols;
   logic [N_W-1:0] left_after;
 
-  assign n_minus_k = cfg_i.n_minus_k;
+  assign n_minus_k = cfg_q.n_minus_k;
   assign chunks_v = rsdpg ? 3'((32'(n_minus_k) + HALF_COLS - 1) >> HALF_SHIFT) :
       3'((32'(n_minus_k) + 2 * HALF_COLS - 1) >> (HALF_SHIFT + 1));
-  assign chunks_w = 3'((32'(cfg_i.n_minus_m) + HALF_COLS - 1) >> HALF_SHIFT);
-  assign s_base = ADDR_W'(cfg_i.desc.k * chunks_v);
+  assign chunks_w = 3'((32'(cfg_q.n_minus_m) + HALF_COLS - 1) >> HALF_SHIFT);
+  assign s_base = ADDR_W'(cfg_q.desc.k * chunks_v);
 
   always_comb begin
     src_avail = '0;
@@ -204,12 +226,13 @@ module cel_mat
   endfunction
 
   // The room of a beat is kept in a register, so the write decode starts from flops.
-  assign cmd_cols   = (cmd_i.op == MAT_EXPAND_W) ? cfg_i.n_minus_m : n_minus_k;
+  assign cmd_cols   = (cmd_i.op == MAT_EXPAND_W) ? cfg_q.n_minus_m : n_minus_k;
   assign left_after = left_q - N_W'(wr_take);
 
+  // The first MatWrite cycle takes nothing, because the source is switched on only at the
+  // command and no beat can have arrived. That cycle loads the row base from registers.
   always_comb begin
-    wr_take = (state_q != MatWrite) ? '0 :
-        ((COL_W + 1)'(src_avail) < room_q) ? src_avail : EPB_W'(room_q);
+    wr_take = !take_on_q ? '0 : ((COL_W + 1)'(src_avail) < room_q) ? src_avail : EPB_W'(room_q);
     for (int unsigned i = 0; i < 3; i++) take[i] = src_on_q[i] ? wr_take : '0;
     word_d = word_q;
     for (int unsigned c = 0; c < COLS_PER_GROUP; c++) begin
@@ -237,7 +260,6 @@ module cel_mat
       lane_q <= '0;
       half_q <= 1'b0;
       chunk_q <= '0;
-      row_base_q <= '0;
       wr_valid_q <= 1'b0;
     end else begin
       wr_valid_q <= flush && !kill;
@@ -258,13 +280,12 @@ module cel_mat
         unique case (cmd_i.op)
           MAT_EXPAND_W: begin
             src_q <= SrcZ;
-            rows_q <= cfg_i.desc.m;
-            cols_q <= cfg_i.n_minus_m;
+            rows_q <= cfg_q.desc.m;
+            cols_q <= cfg_q.n_minus_m;
             chunks_q <= chunks_w;
             dual_q <= 1'b0;
             home_half_q <= 1'b0;
             half_q <= 1'b0;
-            row_base_q <= '0;
           end
           MAT_LOAD_S: begin
             src_q <= SrcS;
@@ -274,31 +295,28 @@ module cel_mat
             dual_q <= !rsdpg;
             home_half_q <= rsdpg;
             half_q <= rsdpg;
-            row_base_q <= s_base;
           end
           default: begin
             src_q <= SrcP;
-            rows_q <= cfg_i.desc.k;
+            rows_q <= cfg_q.desc.k;
             cols_q <= n_minus_k;
             chunks_q <= chunks_v;
             dual_q <= !rsdpg;
             home_half_q <= rsdpg;
             half_q <= rsdpg;
-            row_base_q <= '0;
           end
         endcase
-      end else if (state_q == MatWrite) begin
+      end else if (take_on_q) begin
         pos_q  <= flush ? '0 : pos_q + (COL_W + 1)'(wr_take);
         left_q <= row_end ? cols_q : left_after;
         if (row_end) room_q <= beat_room('0, cols_q);
         else if (flush) room_q <= beat_room('0, left_after);
         else room_q <= room_q - (COL_W + 1)'(wr_take);
         if (row_end) begin
-          row_q <= row_q + 1'b1;
-          row_base_q <= row_base_q + ADDR_W'(chunks_q);
-          lane_q <= '0;
+          row_q   <= row_q + 1'b1;
+          lane_q  <= '0;
           chunk_q <= '0;
-          half_q <= home_half_q;
+          half_q  <= home_half_q;
         end else if (flush) begin
           if (lane_q == (LANE_W + 1)'(LANES - 1)) begin
             lane_q <= '0;
@@ -320,9 +338,21 @@ module cel_mat
     end
   end
 
+  // The row base is loaded from registers only, so no command port or state decode reaches it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_base_q   <= '0;
+      row_base_q <= '0;
+    end else begin
+      s_base_q <= s_base;
+      if (write_start_q) row_base_q <= src_on_q[SrcS] ? s_base_q : '0;
+      else if (row_end) row_base_q <= row_base_q + ADDR_W'(chunks_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (cmd_fire || flush) word_q <= '0;
-    else if (state_q == MatWrite) word_q <= word_d;
+    else if (take_on_q) word_q <= word_d;
     if (flush) begin
       wr_word_q <= word_d;
       wr_half_q <= half_q;
@@ -342,27 +372,50 @@ module cel_mat
   // BANK
   // ---------------------------------------------------------------------------
   logic [1:0][ADDR_W-1:0] rd_addr;
-  logic [1:0] rd_valid_q;
+  logic [2:0] rd_valid_q;  // request stage, macro output, decoder input
+  logic [1:0][LANES-1:0] bank_req_q, bank_we_q;
+  logic [1:0][LANES-1:0][ADDR_W-1:0] bank_addr_q;
+  logic [BANK_WORD_W-1:0] bank_wdata_q;
   logic [1:0][LANES-1:0][BANK_WORD_W-1:0] rdata, rdata_q;
   logic [1:0][LANES-1:0] single, double;
   logic sec_q, ded_q;
 
+  // Every macro input comes from a register, and each lane has its own copy of the address and
+  // controls, which the placer keeps near the lane's macros. Writes pass the same stage as
+  // reads, so the two stay in order.
+  always_ff @(posedge clk_i) begin
+    bank_wdata_q <= !sweep_done_q ? '0 : {wr_check, wr_word_q};
+  end
+
   for (genvar h = 0; h < 2; h++) begin : g_half
-    assign rd_addr[h] = row_s_i ? s_base + ADDR_W'(row_addr_i[h]) : ADDR_W'(row_addr_i[h]);
+    assign rd_addr[h] = row_s_i ? s_base_q + ADDR_W'(row_addr_i[h]) : ADDR_W'(row_addr_i[h]);
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       logic write;
       assign write = !sweep_done_q ||
           (wr_valid_q && (wr_half_q == 1'(h)) && (wr_lane_q == (LANE_W + 1)'(l)));
+
+      // REQUEST STAGE
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bank_req_q[h][l]  <= 1'b0;
+          bank_we_q[h][l]   <= 1'b0;
+          bank_addr_q[h][l] <= '0;
+        end else begin
+          bank_req_q[h][l]  <= write || row_req_i;
+          bank_we_q[h][l]   <= write;
+          bank_addr_q[h][l] <= !sweep_done_q ? ADDR_W'(sweep_q) : write ? wr_addr_q : rd_addr[h];
+        end
+      end
 
       cel_ram_1p #(
           .WIDTH(BANK_WORD_W),
           .DEPTH(DEPTH)
       ) u_ram (
           .clk_i  (clk_i),
-          .req_i  (write || row_req_i),
-          .we_i   (write),
-          .addr_i (!sweep_done_q ? ADDR_W'(sweep_q) : write ? wr_addr_q : rd_addr[h]),
-          .wdata_i(!sweep_done_q ? '0 : {wr_check, wr_word_q}),
+          .req_i  (bank_req_q[h][l]),
+          .we_i   (bank_we_q[h][l]),
+          .addr_i (bank_addr_q[h][l]),
+          .wdata_i(bank_wdata_q),
           .rdata_o(rdata[h][l])
       );
 
@@ -387,17 +440,17 @@ module cel_mat
       bad_op_q <= 1'b0;
     end else begin
       bad_op_q <= cmd_fire && !op_built;
-      rd_valid_q <= {rd_valid_q[0], row_req_i && sweep_done_q};
-      sec_q <= (rd_valid_q[1] && (single != '0)) || est_sec;
-      ded_q <= (rd_valid_q[1] && (double != '0)) || est_fault;
+      rd_valid_q <= {rd_valid_q[1:0], row_req_i && sweep_done_q};
+      sec_q <= (rd_valid_q[2] && (single != '0)) || est_sec;
+      ded_q <= (rd_valid_q[2] && (double != '0)) || est_fault;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_valid_q[0]) rdata_q <= rdata;
+    if (rd_valid_q[1]) rdata_q <= rdata;
   end
 
-  assign row_valid_o = rd_valid_q[1];
+  assign row_valid_o = rd_valid_q[2];
   assign sec_o = sec_q;
   assign fault_o = ded_q || bad_op_q;
 
@@ -432,13 +485,13 @@ module cel_mat
   logic [N_W-1:0] e_index_q;  // e_offset + ep_pos_q
 
   assign ep_clear = cmd_fire && (cmd_i.op == MAT_CLEAR);
-  assign e_offset = rsdpg ? cfg_i.n_minus_m : '0;
+  assign e_offset = rsdpg ? cfg_q.n_minus_m : '0;
 
   cel_mat_estore u_estore (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .kill_i        (kill),
-      .count_i       (cfg_i.v_count),
+      .count_i       (cfg_q.v_count),
       .clear_i       (ep_clear),
       .sweep_busy_o  (est_sweep_busy),
       .start_i       (ep_start_i),
@@ -510,7 +563,7 @@ module cel_mat
     for (int unsigned i = 0; i < EST_ELEMS; i++) begin
       logic [ELEM_W:0] diff;
       diff = {1'b0, ep_v_minuend_q[i]} - {1'b0, ep_v_subtrahend_q[i]};
-      ep_v_elem[i] = diff[ELEM_W] ? ELEM_W'(diff) + cfg_i.desc.z : ELEM_W'(diff);
+      ep_v_elem[i] = diff[ELEM_W] ? ELEM_W'(diff) + cfg_q.desc.z : ELEM_W'(diff);
     end
   end
 
@@ -533,7 +586,7 @@ module cel_mat
 
   assign v_ready_o = (state_q == MatLoadV) || kill;
   assign v_last = (state_q == MatLoadV) && v_valid_i &&
-      (v_pos_q + N_W'(v_i.count) >= cfg_i.v_count);
+      (v_pos_q + N_W'(v_i.count) >= cfg_q.v_count);
 
   always_comb begin
     state_d = state_q;
@@ -561,6 +614,9 @@ module cel_mat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= MatIdle;
+      idle_q <= 1'b1;
+      take_on_q <= 1'b0;
+      write_start_q <= 1'b0;
       tag_valid_q <= 1'b0;
       tag_seed_q <= '0;
       tag_set_q <= '0;
@@ -572,6 +628,9 @@ module cel_mat
       v_loaded_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      idle_q <= (state_d == MatIdle);
+      take_on_q <= (state_q == MatWrite) && (state_d == MatWrite);
+      write_start_q <= (state_q != MatWrite) && (state_d == MatWrite);
       v_loaded_q <= 1'b0;
       if (cmd_fire) begin
         v_buffer_q <= cmd_i.buffer;
@@ -579,13 +638,13 @@ module cel_mat
         unique case (cmd_i.op)
           MAT_TAG_CHECK: begin
             tag_hit_q <= tag_valid_q && (tag_seed_q == cmd_i.seed_pk) &&
-                (tag_set_q == cfg_set_i) && (tag_gen_q == cfg_i.gen);
+                (tag_set_q == set_q) && (tag_gen_q == cfg_q.gen);
           end
           MAT_TAG_SET: begin
             tag_valid_q <= 1'b1;
             tag_seed_q  <= cmd_i.seed_pk;
-            tag_set_q   <= cfg_set_i;
-            tag_gen_q   <= cfg_i.gen;
+            tag_set_q   <= set_q;
+            tag_gen_q   <= cfg_q.gen;
           end
           MAT_TAG_CLEAR, MAT_EXPAND_V, MAT_EXPAND_W: tag_valid_q <= 1'b0;
           default: ;
@@ -627,6 +686,13 @@ module cel_mat
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `CEL_ASSERT(MatBuiltOp, cmd_fire |-> op_built)
+  `CEL_ASSERT(MatSetSettled, cmd_fire |-> (cfg_q == cfg_i) && (set_q == cfg_set_i))
+  `CEL_ASSERT(MatSBaseSettled, (write_start_q || (row_req_i && row_s_i)) |-> (s_base_q == s_base))
+  `CEL_ASSERT(MatIdleFlag, idle_q == (state_q == MatIdle))
+  `CEL_ASSERT(
+      MatWriteFlags,
+      ((state_q == MatWrite) == (take_on_q || write_start_q)) && !(take_on_q && write_start_q))
+  `CEL_ASSERT(MatStartEmpty, write_start_q |-> (src_avail == '0))
   `CEL_ASSERT(MatOneSourceFull, $onehot0({avail[2] != '0, avail[1] != '0, avail[0] != '0}))
   `CEL_ASSERT(MatSourceOn, (src_on_q != '0) |-> (src_on_q == (3'b001 << src_q)))
   `CEL_ASSERT(MatOneEpSource, !(ep_wr_valid_i && ep_rd_valid_o && ep_rd_ready_i))
@@ -634,26 +700,27 @@ module cel_mat
   `CEL_ASSERT_DIS(MatEIndex, ep_beat |-> (e_index_q == e_offset + ep_pos_q), kill)
   `CEL_ASSERT_DIS(MatWriteRoom, (state_q == MatWrite) |-> (room_q == beat_room(pos_q, left_q)),
                   kill)
-  `CEL_ASSERT(MatEBelowZ, (e_we_i && e_write_i.valid[0]) |-> (e_write_i.elem[0] < cfg_i.desc.z))
+  `CEL_ASSERT(MatEBelowZ, (e_we_i && e_write_i.valid[0]) |-> (e_write_i.elem[0] < cfg_q.desc.z))
   `CEL_ASSERT_DIS(
       MatEpLast,
-      ep_wr_valid_i |-> (ep_wr_i.last == (ep_pos_q + N_W'(ep_wr_i.count) == cfg_i.v_count)), kill)
-  `CEL_ASSERT_DIS(MatEpBelowZ, ep_wr_valid_i |-> (ep_wr_i.elem[0] < cfg_i.desc.z), kill)
+      ep_wr_valid_i |-> (ep_wr_i.last == (ep_pos_q + N_W'(ep_wr_i.count) == cfg_q.v_count)), kill)
+  `CEL_ASSERT_DIS(MatEpBelowZ, ep_wr_valid_i |-> (ep_wr_i.elem[0] < cfg_q.desc.z), kill)
   `CEL_ASSERT(MatNoReadDuringWrite, !(row_req_i && wr_valid_q))
   `CEL_ASSERT(MatNoReadBeforeSweep, row_req_i |-> sweep_done_q)
   `CEL_ASSERT(MatReadInBank, row_req_i |-> (32'(rd_addr[0]) < DEPTH) && (32'(rd_addr[1]) < DEPTH))
   `CEL_ASSERT(MatWriteInBank, flush |-> (32'(row_base_q) + 32'(chunk_q) < DEPTH))
+  `CEL_ASSERT(MatOneBankOp, !(bank_we_q != '0 && rd_valid_q[0]))
   `CEL_ASSERT_DIS(
       MatExpandPBelowP,
-      ((state_q == MatWrite) && (src_q == SrcP) && (wr_take != '0)) |-> (src_elem[0] < cfg_i.desc.p),
+      ((state_q == MatWrite) && (src_q == SrcP) && (wr_take != '0)) |-> (src_elem[0] < cfg_q.desc.p),
       kill)
   `CEL_ASSERT_DIS(
       MatExpandZBelowZ,
-      ((state_q == MatWrite) && (src_q == SrcZ) && (wr_take != '0)) |-> (src_elem[0] < cfg_i.desc.z),
+      ((state_q == MatWrite) && (src_q == SrcZ) && (wr_take != '0)) |-> (src_elem[0] < cfg_q.desc.z),
       kill)
   `CEL_ASSERT_DIS(
       MatVBeatFits,
-      ((state_q == MatLoadV) && v_valid_i) |-> ((v_pos_q + N_W'(v_i.count) <= cfg_i.v_count) && (v_i.last == (v_pos_q + N_W'(v_i.count) == cfg_i.v_count))),
+      ((state_q == MatLoadV) && v_valid_i) |-> ((v_pos_q + N_W'(v_i.count) <= cfg_q.v_count) && (v_i.last == (v_pos_q + N_W'(v_i.count) == cfg_q.v_count))),
       kill)
   `CEL_ASSERT(MatChunks, cmd_fire |-> (32'(chunks_v) <= acc_slots(LANES
                          )) && (!rsdpg || (32'(chunks_w) <= acc_slots(LANES))))

@@ -44,6 +44,8 @@ task automatic expand_bank(tset_t s, int set);
   vec_t flat_v, flat_w, svec;
   cfg = make_cfg(s, set_gen[set]);
   job_set = SET_W'(set);
+  // units register the set, so it must be on cfg a cycle before the first command
+  @(negedge clk);
   for (int r = 0; r < s.k; r++) begin
     for (int c = 0; c < s.n - s.k; c++) begin
       ref_vt[r][c] = $urandom % s.p;
