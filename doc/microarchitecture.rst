@@ -312,14 +312,14 @@ i + 1 while cel_arith computes round i. No wait stands in either loop.
      - SHAKE busy, second loop
      - make target
    * - large-r
-     - 733,326
+     - 733,234
      - 90.7%
      - 93.2%
      - ``make test-top_r4_shake_busy_large_r``
    * - large-g
-     - 642,208
-     - 89.4%
-     - 92.1%
+     - 642,340
+     - 89.6%
+     - 92.0%
      - ``make test-top_r5_shake_busy_large_g``
 
 The target is 85% in both loops, and both sets meet it. With verify after
@@ -614,8 +614,9 @@ element count and last flag. When the word leaves the decoder that copy must
 equal the word bits of the read address, which has just been compared with
 the stored address, and a mismatch is the same fault.
 
-The bank takes every request, read, write or sweep, through one register
-stage. Each lane of each half has its own copy of the address, request and
+A command runs in the cycle after cel_mat takes it, from a command register
+that loads every cycle, so the command port reaches only flops. The bank
+takes every request, read, write or sweep, through one register stage. Each lane of each half has its own copy of the address, request and
 write enable, so the placer can keep them near the lane's macros. The macros
 make a large die on which the clock reaches them late, and an address built
 by logic on its way to a macro needed hold buffers that then cost setup time.

@@ -87,6 +87,9 @@ module cel_mat
   logic take_on_q;  // MatWrite after its first cycle
   logic write_start_q;  // first MatWrite cycle
   logic kill;
+  logic cmd_take;
+  logic cmd_held_q;  // a command was taken in the previous cycle
+  mat_cmd_t cmd_q;
   logic cmd_fire;
   logic est_sweep_busy;
   logic est_sec, est_fault;
@@ -131,9 +134,24 @@ module cel_mat
 
   assign kill = abort_i;
   assign rsdpg = (cfg_q.desc.variant == VARIANT_RSDPG);
-  assign cmd_ready_o = sweep_done_q && idle_q && !est_sweep_busy && !kill;
-  assign cmd_fire = cmd_valid_i && cmd_ready_o;
-  assign op_built = cmd_i.op inside {MAT_TAG_CHECK, MAT_EXPAND_V, MAT_EXPAND_W, MAT_TAG_SET,
+  // COMMAND REGISTER
+  // A command runs in the cycle after it is taken, from a register that loads every cycle, so
+  // the command port only reaches flops. The hold buffers that layout puts on these short
+  // paths then stay off the decode.
+  assign cmd_ready_o = sweep_done_q && idle_q && !cmd_held_q && !est_sweep_busy && !kill;
+  assign cmd_take = cmd_valid_i && cmd_ready_o;
+  assign cmd_fire = cmd_held_q && !kill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cmd_held_q <= 1'b0;
+    else cmd_held_q <= cmd_take;
+  end
+
+  always_ff @(posedge clk_i) begin
+    cmd_q <= cmd_i;
+  end
+
+  assign op_built = cmd_q.op inside {MAT_TAG_CHECK, MAT_EXPAND_V, MAT_EXPAND_W, MAT_TAG_SET,
                                      MAT_TAG_CLEAR, MAT_LOAD_S, MAT_LOAD_V, MAT_CLEAR};
 
   // ---------------------------------------------------------------------------
@@ -226,7 +244,7 @@ module cel_mat
   endfunction
 
   // The room of a beat is kept in a register, so the write decode starts from flops.
-  assign cmd_cols   = (cmd_i.op == MAT_EXPAND_W) ? cfg_q.n_minus_m : n_minus_k;
+  assign cmd_cols   = (cmd_q.op == MAT_EXPAND_W) ? cfg_q.n_minus_m : n_minus_k;
   assign left_after = left_q - N_W'(wr_take);
 
   // The first MatWrite cycle takes nothing, because the source is switched on only at the
@@ -265,7 +283,7 @@ module cel_mat
       wr_valid_q <= flush && !kill;
       if (state_d == MatWriteEnd) src_on_q <= '0;
       if (cmd_fire) begin
-        unique case (cmd_i.op)
+        unique case (cmd_q.op)
           MAT_EXPAND_V: src_on_q <= 3'b001 << SrcP;
           MAT_EXPAND_W: src_on_q <= 3'b001 << SrcZ;
           MAT_LOAD_S: src_on_q <= 3'b001 << SrcS;
@@ -277,7 +295,7 @@ module cel_mat
         room_q  <= beat_room('0, cmd_cols);
         lane_q  <= '0;
         chunk_q <= '0;
-        unique case (cmd_i.op)
+        unique case (cmd_q.op)
           MAT_EXPAND_W: begin
             src_q <= SrcZ;
             rows_q <= cfg_q.desc.m;
@@ -463,7 +481,7 @@ module cel_mat
     for (int unsigned i = 0; i < 2; i++) begin
       if (e_we_i && e_write_i.valid[i]) e_q[8'(32'(e_write_i.index)+i)] <= e_write_i.elem[i];
     end
-    if (!sweep_done_q || (cmd_fire && (cmd_i.op == MAT_CLEAR))) e_q <= '0;
+    if (!sweep_done_q || (cmd_fire && (cmd_q.op == MAT_CLEAR))) e_q <= '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -484,7 +502,7 @@ module cel_mat
   logic [N_W-1:0] e_offset;
   logic [N_W-1:0] e_index_q;  // e_offset + ep_pos_q
 
-  assign ep_clear = cmd_fire && (cmd_i.op == MAT_CLEAR);
+  assign ep_clear = cmd_fire && (cmd_q.op == MAT_CLEAR);
   assign e_offset = rsdpg ? cfg_q.n_minus_m : '0;
 
   cel_mat_estore u_estore (
@@ -593,7 +611,7 @@ module cel_mat
     unique case (state_q)
       MatIdle: begin
         if (cmd_fire && op_built) begin
-          unique case (cmd_i.op)
+          unique case (cmd_q.op)
             MAT_EXPAND_V, MAT_EXPAND_W, MAT_LOAD_S: state_d = MatWrite;
             MAT_LOAD_V: state_d = MatLoadV;
             MAT_CLEAR: state_d = MatClear;
@@ -633,16 +651,16 @@ module cel_mat
       write_start_q <= (state_q != MatWrite) && (state_d == MatWrite);
       v_loaded_q <= 1'b0;
       if (cmd_fire) begin
-        v_buffer_q <= cmd_i.buffer;
+        v_buffer_q <= cmd_q.buffer;
         v_pos_q <= '0;
-        unique case (cmd_i.op)
+        unique case (cmd_q.op)
           MAT_TAG_CHECK: begin
-            tag_hit_q <= tag_valid_q && (tag_seed_q == cmd_i.seed_pk) &&
+            tag_hit_q <= tag_valid_q && (tag_seed_q == cmd_q.seed_pk) &&
                 (tag_set_q == set_q) && (tag_gen_q == cfg_q.gen);
           end
           MAT_TAG_SET: begin
             tag_valid_q <= 1'b1;
-            tag_seed_q  <= cmd_i.seed_pk;
+            tag_seed_q  <= cmd_q.seed_pk;
             tag_set_q   <= set_q;
             tag_gen_q   <= cfg_q.gen;
           end
@@ -672,7 +690,7 @@ module cel_mat
         vbuf_q[ep_buffer_q][8'(32'(ep_v_pos_q)+i)] <= ep_v_elem[i];
       end
     end
-    if (!sweep_done_q || (cmd_fire && (cmd_i.op == MAT_CLEAR))) vbuf_q <= '0;
+    if (!sweep_done_q || (cmd_fire && (cmd_q.op == MAT_CLEAR))) vbuf_q <= '0;
   end
 
   assign v_o = vbuf_q[v_sel_q];
