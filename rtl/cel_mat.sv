@@ -134,7 +134,7 @@ module cel_mat
 
   assign kill = abort_i;
   assign rsdpg = (cfg_q.desc.variant == VARIANT_RSDPG);
-  // COMMAND REGISTER
+
   // A command runs in the cycle after it is taken, from a register that loads every cycle, so
   // the command port only reaches flops. The hold buffers that layout puts on these short
   // paths then stay off the decode.
