@@ -142,8 +142,10 @@ admission, count, micro-address and command-valid checks, the SHAKE output
 queue check and the e' store round parity, and with the Keccak group drawn
 over its contexts and buffers. Revision 52e0f4d has these. Revision 7f75ecf
 adds the registered micro-instruction, the parity of the arithmetic command's
-round and the check of the e' store's read word index. Both used the forked
-runner described above. On the shared machine the simulator reached only
+round and the check of the e' store's read word index. Revision 708f75c adds
+the fault rule for a result that waits for the job queue. All three used the
+forked runner described above, and the 708f75c runs were started afresh with
+two parallel jobs each. On the shared machine the simulator reached only
 about 500 to 2,000 cycles a second, so the lambda-256 sets, which had no
 campaign before, ran first (small-r-t256 with two parallel jobs, small-g-f256
 with one, started later) and were stopped at the end of the time we had. A
@@ -174,6 +176,20 @@ of its draw, and its figure is not scaled to 2,000.
      - 200 (100.00%)
      - 99.5%
      - ``make fault-campaign FAULT_SET=small-g-f256``
+   * - small-r-t256 (RSDP, truncated)
+     - 708f75c
+     - 800 of 2,000, stopped
+     - 13,500
+     - 800 (100.00%)
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=small-r-t256``
+   * - small-g-f256 (RSDP(G), fast)
+     - 708f75c
+     - 750 of 2,000, stopped
+     - 13,764
+     - 750 (100.00%)
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=small-g-f256``
    * - tiny-r-t128 (RSDP, truncated)
      - none
      - not run
@@ -189,8 +205,10 @@ of its draw, and its figure is not scaled to 2,000.
      - 99.5%
      - ``make fault-campaign FAULT_SET=tiny-g-f128``
 
-No set has run 2,000 upsets on either revision, so the 99.5% target is not
-shown for any of them yet. The two tiny sets were not run because the
+No set has run 2,000 upsets on any of these revisions, so the 99.5% target is
+not shown for any of them yet. None of the runs has the last changes to the
+sequencer's command registers, the presign binding and the cel_mat command
+register, which came after them. The two tiny sets were not run because the
 processor time went to the lambda-256 sets. The outcomes by group of the
 complete chunks were:
 
@@ -213,10 +231,15 @@ complete chunks were:
      - 33 / 254 / 0
      - 6 / 44 / 0
 
+On 708f75c the complete chunks gave, as ok / fault / escape: Keccak state
+93 / 107 / 0 and 81 / 107 / 0, matrix memories 200 / 0 / 0 and 188 / 0 / 0,
+tree memories 200 / 0 / 0 and 187 / 0 / 0, sequencer flops 22 / 178 / 0 and
+16 / 171 / 0 (small-r-t256 and small-g-f256).
+
 No upset of the complete chunks escaped, and none left the ring broken or
 hung. The chunk that was running when each campaign stopped had finished 7
-(small-r-t256) and 2 (small-g-f256) more upsets, all handled, which are not
-counted above.
+(small-r-t256) and 2 (small-g-f256) more upsets on the earlier revisions, and
+19 more on small-r-t256 on 708f75c, all handled, which are not counted above.
 
 The three CI slices (the first 40 upsets of each draw) pass with no escape
 on 52e0f4d. On 7f75ecf the SIGN and KEYGEN slices pass, and the VERIFY slice
