@@ -312,19 +312,19 @@ i + 1 while cel_arith computes round i. No wait stands in either loop.
      - SHAKE busy, second loop
      - make target
    * - large-r
-     - 733,234
+     - 733,235
      - 90.7%
      - 93.2%
      - ``make test-top_r4_shake_busy_large_r``
    * - large-g
-     - 642,340
+     - 642,341
      - 89.6%
      - 92.0%
      - ``make test-top_r5_shake_busy_large_g``
 
 The target is 85% in both loops, and both sets meet it. With verify after
-sign a SIGN takes 1,135,971 cycles on large-r
-(``make test-top_r3_sign_large_r``) and 1,138,750 on large-g
+sign a SIGN takes 1,136,217 cycles on large-r
+(``make test-top_r3_sign_large_r``) and 1,140,032 on large-g
 (``make test-top_sign_large_g``).
 
 PRESIGN and the binding
