@@ -1569,7 +1569,7 @@ std::function<bool()> in_result(Env& env) {
   return [state] { return state->get()[0] == kSeqResult; };
 }
 
-// A command register's parity flipped while a PRESIGN's result waits: the
+// A command register's valid pair broken while a PRESIGN's result waits: the
 // PRESIGN keeps its OK, and the fault is one outside a job, so every slot and
 // the just parked presign go, and the presign's working memory is scrubbed.
 Register r_result_presign("fault_result_wait_presign", [](Env& env) {
@@ -1579,7 +1579,7 @@ Register r_result_presign("fault_result_wait_presign", [](Env& env) {
   env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
   ring_and_drain(env);
   expect_slots(env, 1u | 1u << 3, "before the PRESIGN");
-  FlopUpset upset(env, kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}), in_result(env));
+  FlopUpset upset(env, kDut + ".u_seq.u_issue.u_arith_reg.valid_n_q", fixed({0}), in_result(env));
   env.post(plain_job(env, CEL_OP_PRESIGN, 0, 0), expect_status(Status::kOk, "PRESIGN with an upset in its result"));
   run_with(env, [&] { upset.poll(); });
   env.check(upset.fired(), "the PRESIGN's result never waited");
@@ -1621,7 +1621,7 @@ Register r_result_sign("fault_result_wait_sign", [](Env& env) {
   e.check = [envp, addr, want] {
     envp->check(envp->mem.read(addr, want.size()) == want, "SIGN with an upset in its result: signature differs from the model");
   };
-  FlopUpset upset(env, kDut + ".u_seq.u_issue.u_arith_reg.parity_q", fixed({0}), in_result(env));
+  FlopUpset upset(env, kDut + ".u_seq.u_issue.u_arith_reg.valid_n_q", fixed({0}), in_result(env));
   env.post(job, e);
   run_with(env, [&] { upset.poll(); });
   env.check(upset.fired(), "the SIGN's result never waited");
