@@ -169,7 +169,7 @@ and raise SEC_COUNT.
      - a VERIFY of another slot that ends in FAULT discards the parked
        presign, so SIGN with use presign ends NO_PRESIGN (row R16)
    * - ``fault_result_wait_presign``, ``fault_result_wait_sign``
-     - a command register's parity bit flipped in the one cycle in which a
+     - a command register's valid pair broken in the one cycle in which a
        decided result waits for the job queue is a fault outside a job: the
        PRESIGN or SIGN keeps OK (the SIGN with the model's signature), PARITY
        is set, every slot is zeroized and the parked presign is discarded and
