@@ -450,9 +450,9 @@ Exclusions and holes
      - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
    * - ``rtl/cel_tree_build.sv:73-75``
      - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
-   * - ``rtl/cel_pack_parse.sv:319``
+   * - ``rtl/cel_pack_parse.sv:332``
      - PK_PARSE_ZERO is issued by no sequencer program, and cel_pack has no testbench of its own
-   * - ``rtl/cel_pack_parse.sv:337-341``
+   * - ``rtl/cel_pack_parse.sv:350-354``
      - PK_PARSE_ZERO is issued by no sequencer program, and cel_pack has no testbench of its own
    * - ``cg_job.kind_x_status.bad_opcode_x_[!b]*``
      - An unknown opcode fails the first start check, so it ends BAD_JOB and with no other status
