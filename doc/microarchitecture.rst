@@ -324,30 +324,30 @@ for the record.
      - Permutation
      - make target
    * - large-r
-     - 733,233
+     - 733,235
      - first
      - 364,516 (239)
      - 90.7%
      - 55.5%
      - ``make test-top_r4_shake_busy_large_r``
    * - large-r
-     - 733,233
+     - 733,235
      - second
      - 246,688 (312)
      - 93.2%
      - 61.6%
      - ``make test-top_r4_shake_busy_large_r``
    * - large-g
-     - 642,209
+     - 642,341
      - first
-     - 305,215 (282)
+     - 305,219 (284)
      - 89.6%
      - 54.2%
      - ``make test-top_r5_shake_busy_large_g``
    * - large-g
-     - 642,209
+     - 642,341
      - second
-     - 209,837 (276)
+     - 209,838 (276)
      - 92.0%
      - 60.7%
      - ``make test-top_r5_shake_busy_large_g``
