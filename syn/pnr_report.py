@@ -28,7 +28,7 @@ def parse_number(text, where):
 
 # FIGURES OF THE FINAL STEP
 # 6_figures.rpt holds "name value" lines; "none" stands for a corner with no timed path.
-FIGURE_NAMES = ("signal_nets", "unrouted_nets", "setup_wns_slow", "setup_tns_slow",
+FIGURE_NAMES = ("signal_nets", "unrouted_nets", "power_grid_vdd_faults", "power_grid_vss_faults", "setup_wns_slow", "setup_tns_slow",
                 "hold_wns_fast", "hold_tns_fast", "setup_wns_fast", "hold_wns_slow")
 
 
@@ -44,7 +44,7 @@ def read_figures(path):
         if value == "none":
             raise ReportError(f"{path}:{number}: no timed path for {name}")
         values[name] = parse_number(value, f"{path}:{number}")
-        if name.endswith("_nets"):
+        if name.endswith("_nets") or name.endswith("_faults"):
             values[name] = int(values[name])
     missing = [name for name in FIGURE_NAMES if name not in values]
     if missing:
@@ -125,6 +125,24 @@ def read_design(path):
     return values
 
 
+# POWER GRID WARNINGS
+# The grid step warns of a via it could not insert, a rail left with no via, a channel it could not
+# repair and rows it removed. The count of each kind is printed; the first three fail the unit.
+GRID_WARNINGS = {"missing_vias": r"\[WARNING PDN-0110\]",
+                 "rails_without_via": r"\[WARNING PDN-0242\]",
+                 "open_channels": r"\[WARNING PDN-0178\]",
+                 "row_slivers_removed": r"\[WARNING PDN-0253\]"}
+
+
+def read_grid_warnings(path):
+    text = read_text(path)
+    if "[INFO PDN-0001] Inserting grid" not in text:
+        raise ReportError(f"{path}: no power grid step in the log")
+    values = {name: len(re.findall(pattern, text)) for name, pattern in GRID_WARNINGS.items()}
+    values["grid_warnings"] = len(re.findall(r"\[WARNING PDN-\d+\]", text))
+    return values
+
+
 def read_run_time(path):
     match = re.fullmatch(r"run_seconds (\d+)\s*", read_text(path))
     if not match:
@@ -140,6 +158,7 @@ def unit_figures(work):
     figures.update(read_design(logs / "6_report.json"))
     figures.update(read_figures(reports / "6_figures.rpt"))
     figures.update(read_limits(reports / "6_finish.rpt"))
+    figures.update(read_grid_warnings(logs / "2_4_floorplan_pdn.log"))
     drc_listed = read_drc(reports / "5_route_drc.rpt")
     drc_metric = read_route_drc_metric(logs / "5_2_route.json")
     if drc_listed != drc_metric:
@@ -155,6 +174,10 @@ def misses(figures):
         found.append(f"{figures['unrouted_nets']} unrouted nets")
     if figures["drc_violations"] != 0:
         found.append(f"{figures['drc_violations']} router DRC violations")
+    for name in ("power_grid_vdd_faults", "power_grid_vss_faults", "missing_vias", "rails_without_via",
+                 "open_channels"):
+        if figures[name] != 0:
+            found.append(f"{figures[name]} {name.replace('_', ' ')}")
     if figures["setup_wns_slow"] < 0:
         found.append(f"setup slack {figures['setup_wns_slow']:.3f} ns at the slow corner")
     if figures["hold_wns_fast"] < 0:
@@ -171,7 +194,8 @@ def format_value(value):
 COLUMNS = (("unit", "unit"), ("cells", "cells"), ("macros", "macros"), ("die_area_um2", "die um2"),
            ("utilisation_pct", "util %"), ("setup_wns_slow", "setup WNS"), ("setup_tns_slow", "setup TNS"),
            ("hold_wns_fast", "hold WNS"), ("hold_tns_fast", "hold TNS"), ("drc_violations", "DRC"),
-           ("unrouted_nets", "unrouted"), ("slew_violations", "slew"), ("cap_violations", "cap"),
+           ("unrouted_nets", "unrouted"), ("power_grid_vdd_faults", "VDD open"),
+           ("power_grid_vss_faults", "VSS open"), ("grid_warnings", "grid warn"), ("slew_violations", "slew"), ("cap_violations", "cap"),
            ("fanout_violations", "fanout"), ("run_seconds", "seconds"))
 
 

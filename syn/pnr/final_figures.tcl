@@ -43,11 +43,39 @@ foreach net [$block getNets] {
   }
 }
 
+# POWER GRID
+# Every placed instance and every shape of each supply must reach the grid. The error file lists one
+# "violation type" entry for each unconnected instance or shape.
+proc grid_faults {net} {
+  set path $::env(REPORTS_DIR)/6_power_grid_[string tolower $net].rpt
+  file delete -force $path
+  # The check stops with an error where an instance is cut off, so its result is caught.
+  if {[catch {check_power_grid -net $net -error_file $path} connected]} {
+    set connected 0
+  }
+  set faults 0
+  if {[file exists $path]} {
+    set file [open $path r]
+    foreach line [split [read $file] "\n"] {
+      if {[string match "violation type:*" [string trim $line]]} {
+        incr faults
+      }
+    }
+    close $file
+  }
+  if {!$connected && $faults == 0} {
+    set faults 1
+  }
+  return $faults
+}
+
 # FIGURES
 # One "name value" line each, as syn/pnr_report.py reads them
 set figures [open $::env(REPORTS_DIR)/6_figures.rpt w]
 puts $figures "signal_nets $signal_nets"
 puts $figures "unrouted_nets $unrouted"
+puts $figures "power_grid_vdd_faults [grid_faults VDD]"
+puts $figures "power_grid_vss_faults [grid_faults VSS]"
 
 # TIMING
 lassign [worst_and_total [corner_slacks slow max]] worst total
