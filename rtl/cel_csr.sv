@@ -95,22 +95,46 @@ module cel_csr
   // ---------------------------------------------------------------------------
   // APB FRONT END
   // ---------------------------------------------------------------------------
-  // Every access takes one wait state: the access cycle is decoded and the
-  // response registered, so prdata_o and pslverr_o come straight from flops.
+  // The setup phase is captured into flops and decoded in the access phase,
+  // so the ports reach nothing but the capture enable. The response is
+  // registered, so every access takes one wait state. An access phase whose
+  // setup fell in reset is captured as well and answered a cycle later.
   logic live_q;
+  logic req_valid_q;
+  apb_req_t req_q;
   logic pready_q;
   logic pslverr_q;
   logic [APB_DATA_W-1:0] prdata_q;
 
+  logic capture;
   logic access;
   logic [REG_IDX_W-1:0] index;
+  logic [31:0] wdata;
   logic mapped;
   logic [31:0] rdata;
   logic error;
   logic wr;  // a write that takes effect
 
-  assign access = live_q && psel_i && penable_i && !pready_q;
-  assign index  = paddr_i[APB_ADDR_W-1:2];
+  assign capture = psel_i && !req_valid_q && !pready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q <= '0;
+    end else begin
+      req_valid_q <= capture;
+      if (capture) begin
+        req_q.write <= pwrite_i;
+        req_q.index <= paddr_i[APB_ADDR_W-1:2];
+        req_q.wdata <= pwdata_i;
+        req_q.strb  <= pstrb_i;
+      end
+    end
+  end
+
+  assign access = req_valid_q;
+  assign index  = req_q.index;
+  assign wdata  = req_q.wdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,7 +146,7 @@ module cel_csr
       live_q <= 1'b1;
       pready_q <= access;
       pslverr_q <= access && error;
-      if (access) prdata_q <= (pwrite_i || error) ? '0 : rdata;
+      if (access) prdata_q <= (req_q.write || error) ? '0 : rdata;
     end
   end
 
@@ -185,7 +209,6 @@ module cel_csr
   assign test_page = (index[REG_IDX_W-1:4] == REG_TEST_SEED_PAGE) ||
                      (index[REG_IDX_W-1:4] == REG_TEST_SALT_PAGE);
   assign salt_page = (index[REG_IDX_W-1:4] == REG_TEST_SALT_PAGE);
-  assign lc_test = (lc_class_q == LC_CLASS_TEST);
 
   // ---------------------------------------------------------------------------
   // SLOT VIEW
@@ -278,12 +301,12 @@ module cel_csr
 
   always_comb begin
     error = !mapped;
-    if (pwrite_i && pstrb_i != 4'hF) error = 1'b1;
-    if (pwrite_i && test_page && !lc_test) error = 1'b1;
-    if (pwrite_i && index == REG_PS_LOAD && sets_busy) error = 1'b1;
+    if (req_q.write && req_q.strb != 4'hF) error = 1'b1;
+    if (req_q.write && test_page && !lc_test) error = 1'b1;
+    if (req_q.write && index == REG_PS_LOAD && sets_busy) error = 1'b1;
   end
 
-  assign wr = access && pwrite_i && !error;
+  assign wr = access && req_q.write && !error;
   assign load_start = wr && (index == REG_PS_LOAD);
   assign test_write = wr && test_page;
 
@@ -309,28 +332,28 @@ module cel_csr
       ps_sel_q <= '0;
       slot_sel_q <= '0;
     end else begin
-      ring_reset_q  <= wr && (index == REG_CTRL) && pwdata_i[2];
+      ring_reset_q  <= wr && (index == REG_CTRL) && wdata[2];
       abort_valid_q <= wr && (index == REG_ABORT);
       if (wr) begin
         unique case (index)
           REG_CTRL: begin
-            ctrl_q.ring_en <= pwdata_i[0];
-            ctrl_q.quiesce <= pwdata_i[1];
-            ctrl_q.test_seeds <= pwdata_i[3];
+            ctrl_q.ring_en <= wdata[0];
+            ctrl_q.quiesce <= wdata[1];
+            ctrl_q.test_seeds <= wdata[3];
           end
-          REG_RING_BASE_LO: ring_base_lo_q <= pwdata_i[31:6];
-          REG_RING_BASE_HI: ring_base_hi_q <= pwdata_i[7:0];
-          REG_RING_SIZE: ring_size_q <= pwdata_i[6:0];
-          REG_RING_PROD: ring_prod_q <= pwdata_i[RING_IDX_W-1:0];
-          REG_CPL_BASE_LO: cpl_base_lo_q <= pwdata_i[31:4];
-          REG_CPL_BASE_HI: cpl_base_hi_q <= pwdata_i[7:0];
-          REG_CPL_CONS: cpl_cons_q <= pwdata_i[RING_IDX_W-1:0];
-          REG_ABORT: abort_idx_q <= pwdata_i[RING_IDX_W-1:0];
-          REG_IRQ_ENABLE: irq_enable_q <= pwdata_i[3:0];
-          REG_COAL_COUNT: coal_count_q <= pwdata_i[7:0];
-          REG_COAL_TIMER: coal_timer_q <= pwdata_i[15:0];
-          REG_PS_SEL: ps_sel_q <= pwdata_i[SET_W-1:0];
-          REG_SLOT_SEL: slot_sel_q <= pwdata_i[SLOT_W-1:0];
+          REG_RING_BASE_LO: ring_base_lo_q <= wdata[31:6];
+          REG_RING_BASE_HI: ring_base_hi_q <= wdata[7:0];
+          REG_RING_SIZE: ring_size_q <= wdata[6:0];
+          REG_RING_PROD: ring_prod_q <= wdata[RING_IDX_W-1:0];
+          REG_CPL_BASE_LO: cpl_base_lo_q <= wdata[31:4];
+          REG_CPL_BASE_HI: cpl_base_hi_q <= wdata[7:0];
+          REG_CPL_CONS: cpl_cons_q <= wdata[RING_IDX_W-1:0];
+          REG_ABORT: abort_idx_q <= wdata[RING_IDX_W-1:0];
+          REG_IRQ_ENABLE: irq_enable_q <= wdata[3:0];
+          REG_COAL_COUNT: coal_count_q <= wdata[7:0];
+          REG_COAL_TIMER: coal_timer_q <= wdata[15:0];
+          REG_PS_SEL: ps_sel_q <= wdata[SET_W-1:0];
+          REG_SLOT_SEL: slot_sel_q <= wdata[SLOT_W-1:0];
           default: ;
         endcase
       end
@@ -359,25 +382,25 @@ module cel_csr
     end else if (wr) begin
       unique case (index)
         REG_PS_MODE: begin
-          stage_q.variant <= variant_e'(pwdata_i[0]);
-          stage_q.tree <= tree_shape_e'(pwdata_i[1]);
-          stage_q.lambda <= lambda_e'(pwdata_i[3:2]);
+          stage_q.variant <= variant_e'(wdata[0]);
+          stage_q.tree <= tree_shape_e'(wdata[1]);
+          stage_q.lambda <= lambda_e'(wdata[3:2]);
         end
-        REG_PS_P: stage_q.p <= pwdata_i[ELEM_W-1:0];
-        REG_PS_Z: stage_q.z <= pwdata_i[ELEM_W-1:0];
-        REG_PS_G: stage_q.g <= pwdata_i[ELEM_W-1:0];
-        REG_PS_N: stage_q.n <= pwdata_i[N_W-1:0];
-        REG_PS_K: stage_q.k <= pwdata_i[N_W-1:0];
-        REG_PS_M: stage_q.m <= pwdata_i[N_W-1:0];
-        REG_PS_T: stage_q.t <= pwdata_i[T_W-1:0];
-        REG_PS_W: stage_q.w <= pwdata_i[T_W-1:0];
-        REG_PS_BUDGET_V: stage_q.budget.mat_v <= pwdata_i[BUDGET_W-1:0];
-        REG_PS_BUDGET_W: stage_q.budget.mat_w <= pwdata_i[BUDGET_W-1:0];
-        REG_PS_BUDGET_E: stage_q.budget.err <= pwdata_i[BUDGET_W-1:0];
-        REG_PS_BUDGET_EROUND: stage_q.budget.err_round <= pwdata_i[BUDGET_W-1:0];
-        REG_PS_BUDGET_UROUND: stage_q.budget.u_round <= pwdata_i[BUDGET_W-1:0];
-        REG_PS_BUDGET_C1: stage_q.budget.chall1 <= pwdata_i[BUDGET_W-1:0];
-        REG_PS_BUDGET_C2: stage_q.budget.chall2 <= pwdata_i[BUDGET_W-1:0];
+        REG_PS_P: stage_q.p <= wdata[ELEM_W-1:0];
+        REG_PS_Z: stage_q.z <= wdata[ELEM_W-1:0];
+        REG_PS_G: stage_q.g <= wdata[ELEM_W-1:0];
+        REG_PS_N: stage_q.n <= wdata[N_W-1:0];
+        REG_PS_K: stage_q.k <= wdata[N_W-1:0];
+        REG_PS_M: stage_q.m <= wdata[N_W-1:0];
+        REG_PS_T: stage_q.t <= wdata[T_W-1:0];
+        REG_PS_W: stage_q.w <= wdata[T_W-1:0];
+        REG_PS_BUDGET_V: stage_q.budget.mat_v <= wdata[BUDGET_W-1:0];
+        REG_PS_BUDGET_W: stage_q.budget.mat_w <= wdata[BUDGET_W-1:0];
+        REG_PS_BUDGET_E: stage_q.budget.err <= wdata[BUDGET_W-1:0];
+        REG_PS_BUDGET_EROUND: stage_q.budget.err_round <= wdata[BUDGET_W-1:0];
+        REG_PS_BUDGET_UROUND: stage_q.budget.u_round <= wdata[BUDGET_W-1:0];
+        REG_PS_BUDGET_C1: stage_q.budget.chall1 <= wdata[BUDGET_W-1:0];
+        REG_PS_BUDGET_C2: stage_q.budget.chall2 <= wdata[BUDGET_W-1:0];
         default: ;
       endcase
     end
@@ -388,7 +411,7 @@ module cel_csr
       .rst_ni          (rst_ni),
       .stage_i         (stage_q),
       .start_i         (load_start),
-      .start_set_i     (pwdata_i[SET_W-1:0]),
+      .start_set_i     (wdata[SET_W-1:0]),
       .busy_o          (sets_busy),
       .result_o        (sets_result),
       .finish_o        (sets_finish),
@@ -412,25 +435,31 @@ module cel_csr
   // ---------------------------------------------------------------------------
   // LIFECYCLE
   // ---------------------------------------------------------------------------
+  // lc_state_i is registered before its decode. The first value seen after
+  // reset is taken as the starting state: reset has already emptied the
+  // slots, so only an invalid value raises the alarm.
+  logic lc_live_q;  // lc_class_q holds a sampled value
+
   always_comb begin
-    if (lc_state_i == LC_TEST) lc_class_in = LC_CLASS_TEST;
-    else if (lc_state_i == LC_PROD) lc_class_in = LC_CLASS_PROD;
+    if (lc_q == LC_TEST) lc_class_in = LC_CLASS_TEST;
+    else if (lc_q == LC_PROD) lc_class_in = LC_CLASS_PROD;
     else lc_class_in = LC_CLASS_INVALID;
   end
 
-  // The first value after reset is taken as the starting state: reset has
-  // already emptied the slots, so only an invalid value raises the alarm.
-  assign lc_event = live_q && (lc_class_in != lc_class_q);
-  assign lc_boot_invalid = !live_q && (lc_class_in == LC_CLASS_INVALID);
+  assign lc_test = (lc_class_in == LC_CLASS_TEST);
+  assign lc_event = lc_live_q && (lc_class_in != lc_class_q);
+  assign lc_boot_invalid = live_q && !lc_live_q && (lc_class_in == LC_CLASS_INVALID);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lc_q <= LC_PROD;
+      lc_live_q <= 1'b0;
       lc_class_q <= LC_CLASS_PROD;
       lc_change_q <= 1'b0;
       zeroize_q <= 1'b0;
     end else begin
       lc_q <= lc_state_i;
+      lc_live_q <= live_q;
       lc_class_q <= lc_class_in;
       lc_change_q <= lc_event;
       zeroize_q <= lc_event || (fault_valid_i && !job_active_i);
@@ -462,14 +491,13 @@ module cel_csr
   cel_csr_entropy u_entropy (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .live_i         (live_q),
       .entropy_valid_i(entropy_valid_i),
       .entropy_ready_o(entropy_ready_o),
       .entropy_data_i (entropy_data_i),
       .test_write_i   (test_write),
       .test_salt_i    (salt_page),
       .test_index_i   (index[TEST_WORD_W-1:0]),
-      .test_data_i    (pwdata_i),
+      .test_data_i    (wdata),
       .test_clear_i   (lc_event),
       .test_mode_i    (test_mode_o),
       .flush_i        (rng_flush),
@@ -516,8 +544,8 @@ module cel_csr
     irq_set.load_done = sets_finish;
   end
 
-  assign alarm_clear = (wr && index == REG_ALARM_CAUSE) ? pwdata_i[$bits(alarm_cause_t)-1:0] : '0;
-  assign irq_clear   = (wr && index == REG_IRQ_STATUS) ? pwdata_i[3:0] : 4'b0;
+  assign alarm_clear = (wr && index == REG_ALARM_CAUSE) ? wdata[$bits(alarm_cause_t)-1:0] : '0;
+  assign irq_clear   = (wr && index == REG_IRQ_STATUS) ? wdata[3:0] : 4'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -539,8 +567,8 @@ module cel_csr
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_write_i(wr && (index == REG_CNT_CTRL)),
-      .enable_i      (pwdata_i[0]),
-      .clear_i       (wr && (index == REG_CNT_CTRL) && pwdata_i[1]),
+      .enable_i      (wdata[0]),
+      .clear_i       (wr && (index == REG_CNT_CTRL) && wdata[1]),
       .sec_write_i   (wr && (index == REG_SEC_COUNT)),
       .shake_busy_i  (shake_busy_i),
       .sec_i         (sec_i),
@@ -560,6 +588,11 @@ module cel_csr
                              (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable
                              (pstrb_i)))
   `CEL_ASSERT(ApbReadyOneCycle, pready_o |=> !pready_o)
+  `CEL_ASSERT(ApbCaptureInSetup, (capture && live_q) |-> !penable_i)
+  `CEL_ASSERT(ApbDecodeInAccess, req_valid_q |-> (psel_i && penable_i && !pready_o))
+  `CEL_ASSERT(ApbRequestHeld, req_valid_q |-> (req_q == apb_req_t
+                              '{write: pwrite_i, index: paddr_i[APB_ADDR_W-1:2],
+                              wdata: pwdata_i, strb: pstrb_i}))
   `CEL_ASSERT(ApbReadyInAccess, pready_o |-> (psel_i && penable_i))
   `CEL_ASSERT(ApbErrorWithReady, pslverr_o |-> pready_o)
   `CEL_ASSERT(ResetNoReadyFirstCycle, !live_q |-> (!pready_o && !entropy_ready_o))

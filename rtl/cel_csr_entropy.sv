@@ -7,7 +7,6 @@ module cel_csr_entropy
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
-    input  logic                       live_i,           // low in the first cycle after reset
     // TRNG words
     input  logic                       entropy_valid_i,
     output logic                       entropy_ready_o,
@@ -38,14 +37,46 @@ module cel_csr_entropy
   localparam int unsigned MAX_REQ_BYTES = 64;
 
   // ---------------------------------------------------------------------------
-  // TRNG BUFFER
+  // INPUT STAGE
   // ---------------------------------------------------------------------------
+  // The TRNG port meets only flops, and ready comes from a flop too. A word
+  // taken in one cycle enters the buffer in the next, so ready is offered
+  // only while the buffer has room for the staged word, the word that may be
+  // taken now and one more.
+  localparam int unsigned CREDIT_W = LEVEL_W + 1;
+
+  logic stage_ready_q;
+  logic stage_valid_q;
+  logic [31:0] stage_word_q;
+  logic word_taken;
+  logic [CREDIT_W-1:0] committed;
+
   logic fifo_in_ready;
   logic fifo_valid;
   logic fifo_pop;
   logic [31:0] fifo_word;
   logic [LEVEL_W-1:0] fifo_level;
 
+  assign word_taken = entropy_valid_i && stage_ready_q;
+  assign committed  = CREDIT_W'(fifo_level) + CREDIT_W'(stage_valid_q) + CREDIT_W'(stage_ready_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_ready_q <= 1'b0;
+      stage_valid_q <= 1'b0;
+      stage_word_q  <= '0;
+    end else begin
+      stage_ready_q <= (committed < CREDIT_W'(BUFFER_WORDS));
+      stage_valid_q <= word_taken;
+      if (word_taken) stage_word_q <= entropy_data_i;
+    end
+  end
+
+  assign entropy_ready_o = stage_ready_q;
+
+  // ---------------------------------------------------------------------------
+  // TRNG BUFFER
+  // ---------------------------------------------------------------------------
   cel_fifo #(
       .WIDTH(32),
       .DEPTH(BUFFER_WORDS)
@@ -53,16 +84,14 @@ module cel_csr_entropy
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
-      .in_valid_i (entropy_valid_i && live_i),
+      .in_valid_i (stage_valid_q),
       .in_ready_o (fifo_in_ready),
-      .in_data_i  (entropy_data_i),
+      .in_data_i  (stage_word_q),
       .out_valid_o(fifo_valid),
       .out_ready_i(fifo_pop),
       .out_data_o (fifo_word),
       .level_o    (fifo_level)
   );
-
-  assign entropy_ready_o = fifo_in_ready && live_i;
 
   // ---------------------------------------------------------------------------
   // TEST REGISTERS
@@ -238,7 +267,7 @@ module cel_csr_entropy
   // ---------------------------------------------------------------------------
   `CEL_ASSERT(EntropyReqLength,
               (req_valid_i && req_ready_o) |-> (req_i.len != '0 && req_i.len <= 7'(MAX_REQ_BYTES)))
-  `CEL_ASSERT(EntropyNoAcceptAfterReset, !live_i |-> !entropy_ready_o)
+  `CEL_ASSERT(EntropyStageRoom, stage_valid_q |-> fifo_in_ready)
   `CEL_ASSERT(EntropyFillRange, fill_q <= 4'd8)
   `CEL_ASSERT(EntropyBeatClean, (acc_q >> {fill_q, 3'b000}) == '0)
   `CEL_ASSERT(EntropyLevelRange, fifo_level <= LEVEL_W'(BUFFER_WORDS))

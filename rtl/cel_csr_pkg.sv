@@ -97,6 +97,14 @@ package cel_csr_pkg;
     logic keccak;
   } alarm_cause_t;
 
+  // APB request captured in its setup phase
+  typedef struct packed {
+    logic                 write;
+    logic [REG_IDX_W-1:0] index;
+    logic [31:0]          wdata;
+    logic [3:0]           strb;
+  } apb_req_t;
+
   localparam int unsigned TEST_WORDS = 16;
   localparam int unsigned TEST_WORD_W = $clog2(TEST_WORDS);
   localparam int unsigned TEST_BYTE_W = TEST_WORD_W + 2;
