@@ -163,6 +163,34 @@ module tb;
     end
   endtask
 
+  // One transfer, started right after a clock edge and left with PSEL high
+  // right after its completing edge, so the next one can follow at once.
+  task automatic apb_op(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                        input logic [3:0] strb, output logic [31:0] rdata, output logic err,
+                        output int waits);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= data;
+    pstrb <= write ? strb : 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    waits = 0;
+    do begin
+      @(posedge clk);
+      waits++;
+    end while (!pready && waits < 64);
+    rdata = prdata;
+    err   = pslverr;
+  endtask
+
+  task automatic apb_idle();
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+  endtask
+
   task automatic check(input string what, input longint got, input longint want);
     if (got != want) begin
       $error("%s: got %0d (0x%0h), expected %0d (0x%0h)", what, got, got, want, want);
@@ -264,18 +292,21 @@ module tb;
   logic trng_on = 1'b0;
   logic trng_random = 1'b0;
   int trng_gap = 0;  // idle cycles after each word
+  int trng_gap_max = 0;  // when set, a random gap of up to this many cycles
   int trng_wait = 0;
   byte trng_bytes[$];  // taken since the last reset, in order
   int trng_used = 0;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : trng_model
+    int gap;
     if (!rst_n) trng_bytes.delete();
     if (entropy_valid && entropy_ready) begin
       for (int b = 0; b < 4; b++) trng_bytes.push_back(entropy_data[8*b+:8]);
       trng_next <= trng_random ? trng_next * 32'd1664525 + 32'd1013904223 :
                                  trng_next + 32'h04040404;
-      trng_wait <= trng_gap;
-      entropy_valid <= trng_on && (trng_gap == 0);
+      gap = (trng_gap_max != 0) ? int'($urandom_range(trng_gap_max, 0)) : trng_gap;
+      trng_wait <= gap;
+      entropy_valid <= trng_on && (gap == 0);
     end else if (trng_wait != 0) begin
       trng_wait <= trng_wait - 1;
     end else begin
@@ -283,6 +314,15 @@ module tb;
     end
   end
   assign entropy_data = trng_next;
+
+  // random stalls of both byte streams
+  logic stream_stall = 1'b0;
+  always @(posedge clk) begin
+    if (stream_stall) begin
+      rng_keys_ready <= ($urandom_range(99, 0) < 60);
+      rng_tree_ready <= ($urandom_range(99, 0) < 60);
+    end
+  end
 
   // the next bytes taken from the TRNG, in arrival order
   task automatic check_trng(input string what, input byte got[$], input int len);
@@ -741,6 +781,307 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // BACK-TO-BACK APB ACCESSES
+  // ---------------------------------------------------------------------------
+  // Read-write registers and their implemented bits, from the register table
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] mask;
+  } rw_reg_t;
+
+  rw_reg_t rw_regs[] = '{
+      '{12'h008, 32'h0000_000B},
+      '{12'h010, 32'hFFFF_FFC0},
+      '{12'h014, 32'h0000_00FF},
+      '{12'h018, 32'h0000_007F},
+      '{12'h01C, 32'h0000_007F},
+      '{12'h024, 32'hFFFF_FFF0},
+      '{12'h028, 32'h0000_00FF},
+      '{12'h030, 32'h0000_007F},
+      '{12'h044, 32'h0000_000F},
+      '{12'h048, 32'h0000_00FF},
+      '{12'h04C, 32'h0000_FFFF},
+      '{12'h080, 32'h0000_000F},
+      '{12'h084, 32'h0000_03FF},
+      '{12'h088, 32'h0000_03FF},
+      '{12'h08C, 32'h0000_03FF},
+      '{12'h090, 32'h0000_01FF},
+      '{12'h094, 32'h0000_01FF},
+      '{12'h098, 32'h0000_01FF},
+      '{12'h09C, 32'h0000_07FF},
+      '{12'h0A0, 32'h0000_07FF},
+      '{12'h0A4, 32'h0000_FFFF},
+      '{12'h0A8, 32'h0000_FFFF},
+      '{12'h0AC, 32'h0000_FFFF},
+      '{12'h0B0, 32'h0000_FFFF},
+      '{12'h0B4, 32'h0000_FFFF},
+      '{12'h0B8, 32'h0000_FFFF},
+      '{12'h0BC, 32'h0000_FFFF},
+      '{12'h0C8, 32'h0000_0003},
+      '{12'h184, 32'h0000_001F}
+  };
+
+  logic [11:0] unmapped_addrs[] = '{
+      12'h03C,
+      12'h05C,
+      12'h074,
+      12'h0D8,
+      12'h0FC,
+      12'h18C,
+      12'h200,
+      12'hFFC
+  };
+
+  typedef enum int {
+    OP_WRITE,
+    OP_READ,
+    OP_READ_ID,
+    OP_UNMAPPED,
+    OP_BAD_STROBE,
+    OP_TEST_PAGE
+  } op_kind_e;
+
+  task automatic run_apb_b2b();
+    logic [31:0] shadow[];
+    logic [31:0] r;
+    logic e;
+    int waits;
+    int transfers = 0;
+    int back_to_back = 0;
+    bit held = 1'b0;  // PSEL left high by the last transfer
+
+    release_reset();
+    shadow = new[rw_regs.size()];
+    foreach (shadow[i]) shadow[i] = '0;
+
+    // directed: write then read of one register with no idle cycle
+    @(posedge clk);
+    apb_op(1'b1, 12'h048, 32'h0000_0155, 4'hF, r, e, waits);
+    check("b2b write error", e, 0);
+    check("b2b write wait states", waits, 2);
+    apb_op(1'b0, 12'h048, 32'h0, 4'h0, r, e, waits);
+    check("b2b read after write", r, 32'h55);
+    check("b2b read wait states", waits, 2);
+    apb_op(1'b1, 12'h048, 32'h0000_00AA, 4'h7, r, e, waits);
+    check("b2b strobe error", e, 1);
+    apb_op(1'b0, 12'h03C, 32'h0, 4'h0, r, e, waits);
+    check("b2b unmapped error", e, 1);
+    check("b2b unmapped data", r, 0);
+    apb_op(1'b0, 12'h048, 32'h0, 4'h0, r, e, waits);
+    check("b2b read after rejected write", r, 32'h55);
+    check("b2b error cleared", e, 0);
+    apb_op(1'b1, 12'h048, 32'h0, 4'hF, r, e, waits);
+    apb_idle();
+    shadow[9] = '0;
+
+    // random mix, back to back or with short gaps, against the register table
+    for (int n = 0; n < 2000; n++) begin
+      op_kind_e kind;
+      int pick;
+      int i;
+      logic [31:0] data;
+      logic [11:0] addr;
+      logic [31:0] want;
+      logic want_err;
+      logic write;
+      logic [3:0] strb;
+
+      pick = $urandom_range(99, 0);
+      kind = pick < 45 ? OP_WRITE : pick < 80 ? OP_READ : pick < 85 ? OP_READ_ID :
+             pick < 90 ? OP_UNMAPPED : pick < 95 ? OP_BAD_STROBE : OP_TEST_PAGE;
+      i = $urandom_range(rw_regs.size() - 1, 0);
+      data = $urandom;
+      want = '0;
+      want_err = 1'b0;
+      strb = 4'hF;
+      write = 1'b0;
+      addr = rw_regs[i].addr;
+      unique case (kind)
+        OP_WRITE: write = 1'b1;
+        OP_READ:  want = shadow[i];
+        OP_READ_ID: begin
+          addr = 12'h000;
+          want = 32'h43454C31;
+        end
+        OP_UNMAPPED: begin
+          addr = unmapped_addrs[$urandom_range(unmapped_addrs.size()-1, 0)];
+          write = $urandom_range(1, 0);
+          want_err = 1'b1;
+        end
+        OP_BAD_STROBE: begin
+          write = 1'b1;
+          strb = 4'($urandom_range(14, 0));
+          want_err = 1'b1;
+        end
+        OP_TEST_PAGE: begin
+          // the lifecycle is PROD: writes fail, reads return zero
+          addr = 12'(12'h100 + 4 * $urandom_range(31, 0));
+          write = $urandom_range(1, 0);
+          want_err = write;
+        end
+        default:  ;
+      endcase
+
+      if (held) back_to_back++;
+      else @(posedge clk);
+      apb_op(write, addr, data, strb, r, e, waits);
+      transfers++;
+      check($sformatf("transfer %0d wait states", n), waits, 2);
+      check($sformatf("transfer %0d pslverr at %h", n, addr), e, want_err);
+      if (!write) check($sformatf("transfer %0d read of %h", n, addr), r, want);
+      if (kind == OP_WRITE) shadow[i] = data & rw_regs[i].mask;
+
+      // the next transfer follows at once in about two cases out of three
+      held = ($urandom_range(2, 0) != 0);
+      if (!held) begin
+        apb_idle();
+        repeat ($urandom_range(2, 0)) @(posedge clk);
+      end
+    end
+    apb_idle();
+
+    // every register read back once more
+    foreach (rw_regs[i]) begin
+      rd(rw_regs[i].addr, r);
+      check($sformatf("final %h", rw_regs[i].addr), r, shadow[i]);
+    end
+    if (back_to_back < transfers / 2) begin
+      $error("only %0d of %0d transfers were back to back", back_to_back, transfers);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ACCESS IN THE FIRST CYCLE AFTER RESET
+  // ---------------------------------------------------------------------------
+  task automatic run_apb_first_cycle();
+    logic [31:0] r;
+    logic e;
+    int waits;
+
+    // setup phase in the first cycle after reset, lifecycle TEST throughout
+    lc_state <= LC_TEST;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    apb_op(1'b1, 12'h100, 32'h0302_0100, 4'hF, r, e, waits);
+    check("first-cycle TEST_SEED write error", e, 0);
+    check("first-cycle wait states", waits, 2);
+    apb_op(1'b0, 12'h054, 32'h0, 4'h0, r, e, waits);
+    check("LC_STATE right after reset", r, 8'hA5);
+    apb_op(1'b0, 12'h00C, 32'h0, 4'h0, r, e, waits);
+    check("STATUS.LC_TEST right after reset", r[4], 1);
+    apb_idle();
+    rd(12'h050, r);
+    check("no alarm for a TEST start", r, 0);
+
+    // a second reset with a read set up in its first cycle
+    @(negedge clk);
+    rst_n = 1'b0;
+    lc_state <= LC_PROD;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    apb_op(1'b0, 12'h000, 32'h0, 4'h0, r, e, waits);
+    check("first-cycle read", r, 32'h43454C31);
+    check("first-cycle read error", e, 0);
+    check("first-cycle read wait states", waits, 2);
+    apb_idle();
+
+    // a setup phase already in reset: its access phase is still answered
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    psel   <= 1'b1;
+    pwrite <= 1'b1;
+    paddr  <= 12'h048;
+    pwdata <= 32'h0000_0033;
+    pstrb  <= 4'hF;
+    @(posedge clk);
+    penable <= 1'b1;
+    rst_n   <= 1'b1;
+    @(posedge clk);
+    if (pready) begin
+      $error("ready in the first cycle after reset");
+      errors++;
+    end
+    waits = 1;
+    while (!pready && waits < 8) begin
+      @(posedge clk);
+      waits++;
+    end
+    check("write set up in reset answered", pready, 1);
+    check("write set up in reset error", pslverr, 0);
+    apb_idle();
+    rd(12'h048, r);
+    check("write set up in reset applied", r, 32'h33);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ENTROPY WITH RANDOM GAPS AND STALLS
+  // ---------------------------------------------------------------------------
+  task automatic run_entropy_stress();
+    byte got[$];
+    int buffered;
+    int taken_words = 0;
+
+    release_reset();
+    trng_random  = 1'b1;
+    trng_gap_max = 6;
+    trng_on <= 1'b1;
+    stream_stall <= 1'b1;
+    start_job();
+
+    for (int n = 0; n < 120; n++) begin
+      int len;
+      int kind;
+      len  = $urandom_range(64, 1);
+      kind = $urandom_range(2, 0);
+      // fast or slow TRNG, and idle spells that let the buffer fill
+      if (n % 40 == 0) trng_gap_max = (n == 40) ? 0 : 6;
+      if ($urandom_range(3, 0) == 0) repeat ($urandom_range(80, 1)) @(posedge clk);
+      unique case (kind)
+        0: begin
+          request(RNG_SEED_SK, RNG_TO_KEYS, len, got);
+          check_trng($sformatf("request %0d to keys", n), got, len);
+        end
+        1: begin
+          request(RNG_SEED, RNG_TO_TREE, len, got);
+          check_trng($sformatf("request %0d seed", n), got, len);
+        end
+        default: begin
+          request(RNG_SALT, RNG_TO_TREE, len, got);
+          check_trng($sformatf("request %0d salt", n), got, len);
+        end
+      endcase
+    end
+
+    // what is left is exactly what the buffer holds, and all of it comes out
+    trng_on <= 1'b0;
+    repeat (20) @(posedge clk);
+    buffered = trng_bytes.size() - trng_used;
+    if (buffered > 4 * 17) begin
+      $error("%0d TRNG bytes taken beyond the buffer and its input stage", buffered);
+      errors++;
+    end
+    while (buffered > 0) begin
+      int len;
+      len = (buffered > 64) ? 64 : buffered;
+      request(RNG_SEED, RNG_TO_TREE, len, got);
+      check_trng("buffer drain", got, len);
+      buffered -= len;
+    end
+    taken_words = trng_bytes.size() / 4;
+    check("every TRNG byte passed on", trng_used, trng_bytes.size());
+    repeat (4) @(posedge clk);
+    check("ready with the buffer empty", entropy_ready, 1);
+    if (taken_words < 600) begin
+      $error("only %0d TRNG words taken", taken_words);
+      errors++;
+    end
+    stream_stall <= 1'b0;
+    end_job();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
@@ -750,6 +1091,9 @@ module tb;
       "regs": run_regs();
       "seed_latch": run_seed_latch();
       "entropy_reset": run_entropy_reset();
+      "apb_b2b": run_apb_b2b();
+      "apb_first_cycle": run_apb_first_cycle();
+      "entropy_stress": run_entropy_stress();
       default: begin
         $error("unknown test %s", name);
         errors++;

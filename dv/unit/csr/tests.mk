@@ -3,7 +3,7 @@ CSR_BUILD := $(BUILD)/csr
 CSR_FILES := $(CEL_ROOT)/rtl/cel_csr.f $(CSR_DIR)/tb_csr.sv
 CSR_DEPS  := $(CSR_DIR)/tb_csr.sv $(CEL_ROOT)/rtl/cel_csr.f $(CEL_ROOT)/rtl/cel_pkg.sv \
              $(wildcard $(CEL_ROOT)/rtl/cel_csr*.sv) $(CEL_ROOT)/rtl/prim/cel_fifo.sv
-CSR_CASES := regs seed_latch entropy_reset
+CSR_CASES := regs seed_latch entropy_reset apb_b2b apb_first_cycle entropy_stress
 
 TESTS += $(addprefix csr_,$(CSR_CASES)) csr_regs_verilator
 
