@@ -857,3 +857,55 @@ writes each completion once cel_seq has returned the result and ``wr_idle_i``
 is high. cel_csr holds the register file, the descriptor table with derived
 values and generations, the entropy buffer that serves ``rng_req_t``
 requests, the alarm and the counters.
+
+Every APB, TRNG and lifecycle input of the top reaches a flop in cel_csr
+before any decode, because the inputs arrive a third of the clock period late.
+The APB address, write flag, data and strobes are captured in the setup phase
+(with ``psel_i`` high and no transfer held) and the register decode, the write
+enables, the error checks and the read mux run from those flops in the access
+phase. The response is registered, so every access takes exactly one wait
+state and a write takes effect at the edge that raises ``pready_o``.
+``penable_i`` and ``pprot_i`` feed only assertions. An access phase whose setup
+fell in reset is captured in the first cycle after reset and answered a cycle
+later.
+
+TRNG words pass through a one-word input register before the 16-word buffer.
+``entropy_ready_o`` is a flop, so it is decided a cycle ahead. It is set only
+while the buffer level, the staged word and a word that may be taken in the
+current cycle leave a free entry, so a word taken is never refused by the
+buffer. The port still takes one word per cycle while the buffer drains as
+fast, and the buffer still fills to all 16 entries while no job reads it.
+
+``lc_state_i`` is registered as it is, and the TEST/PROD decode runs from that
+register. A change is found by comparing the decode with its own registered
+copy, so ``lc_change_o`` and ``zeroize_all_o`` rise two cycles after the port
+changes. STATUS.LC_TEST, the TEST_SEED and TEST_SALT write check and the test
+seed source follow the decode one cycle after the port changes.
+
+The table shows what lies between each input and its first flop in the
+netlist of ``make synth-unit UNIT=cel_csr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - First flops
+     - Logic before them
+   * - ``psel_i``
+     - request valid, and the captured request through its enable
+     - one AND with two flop outputs, fanout buffers, the enable mux
+   * - ``paddr_i[11:2]``, ``pwrite_i``, ``pwdata_i``, ``pstrb_i``
+     - captured request
+     - the enable mux
+   * - ``penable_i``, ``pprot_i``, ``paddr_i[1:0]``
+     - none
+     - not used by the logic
+   * - ``entropy_valid_i``
+     - staged valid, and the staged word through its enable
+     - one AND with the ready flop, fanout buffers, the enable mux
+   * - ``entropy_data_i``
+     - staged word
+     - the enable mux
+   * - ``lc_state_i``
+     - lifecycle register
+     - none
