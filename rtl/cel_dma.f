@@ -4,6 +4,7 @@ ${CEL_ROOT}/rtl/prim/cel_secded_pkg.sv
 ${CEL_ROOT}/rtl/prim/cel_secded_enc.sv
 ${CEL_ROOT}/rtl/prim/cel_secded_dec.sv
 ${CEL_ROOT}/rtl/prim/cel_fifo.sv
+${CEL_ROOT}/rtl/prim/cel_skid.sv
 ${CEL_ROOT}/rtl/prim/cel_sram_2p_tile.sv
 ${CEL_ROOT}/rtl/prim/cel_ram_2p.sv
 ${CEL_ROOT}/rtl/cel_dma_rd_buf.sv

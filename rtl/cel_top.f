@@ -2,6 +2,7 @@
 ${CEL_ROOT}/rtl/cel_pkg.sv
 ${CEL_ROOT}/rtl/prim/cel_secded_pkg.sv
 ${CEL_ROOT}/rtl/prim/cel_fifo.sv
+${CEL_ROOT}/rtl/prim/cel_skid.sv
 ${CEL_ROOT}/rtl/prim/cel_secded_enc.sv
 ${CEL_ROOT}/rtl/prim/cel_secded_dec.sv
 ${CEL_ROOT}/rtl/prim/cel_d3_check.sv
