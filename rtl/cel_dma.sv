@@ -99,7 +99,8 @@ module cel_dma
   localparam int unsigned DATA_ID = 1;
 
   // RESET RELEASE
-  // Every AXI valid and ready stays low in the first cycle after reset.
+  // Command readies stay low in the first cycle after reset. The AXI slices
+  // keep their own ready registers low in that cycle.
   logic enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,7 +205,6 @@ module cel_dma
   cel_dma_rd_track u_rd_track (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .enable_i       (enable_q),
       .abort_i        (abort_i),
       .req_valid_i    (rd_req_valid),
       .req_ready_o    (rd_req_ready),
@@ -307,7 +307,6 @@ module cel_dma
   cel_dma_wr_track u_wr_track (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .enable_i       (enable_q),
       .abort_i        (abort_i),
       .req_valid_i    (wr_req_valid),
       .req_ready_o    (wr_req_ready),

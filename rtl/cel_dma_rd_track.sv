@@ -8,7 +8,6 @@ module cel_dma_rd_track
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    input  logic                                   enable_i,
     // drops every outstanding data burst (ID 1)
     input  logic                                   abort_i,
     // burst requests, index = AXI ID
@@ -45,24 +44,26 @@ module cel_dma_rd_track
   localparam int unsigned DATA_ID = 1;
 
   // ADDRESS CHANNEL
-  logic                   ar_valid_q;
-  logic                   ar_id_q;
-  logic [BEAT_ADDR_W-1:0] ar_addr_q;
-  logic [            3:0] ar_len_q;
-  logic                   ar_drop_q;
+  // A burst enters its tracker and the outstanding count when it is granted
+  // into the address slice, so AR ready only moves the slice.
+  typedef struct packed {
+    logic                   id;
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [3:0]             len;
+  } ar_word_t;
+
+  ar_word_t               ar_in;
+  ar_word_t               ar_out;
+  logic                   ar_in_ready;
   logic                   last_grant_q;
-  logic [      OUT_W-1:0] outstanding_q;
-  logic [    CLIENTS-1:0] request;
-  logic                   ar_free;
+  logic     [  OUT_W-1:0] outstanding_q;
+  logic     [CLIENTS-1:0] request;
   logic                   ar_load;
-  logic                   ar_take;
   logic                   grant;
   logic                   burst_end;
 
   assign request = req_valid_i & {!abort_i, 1'b1};
-  assign ar_take = m_axi_arvalid_o && m_axi_arready_i;
-  assign ar_free = !ar_valid_q || ar_take;
-  assign ar_load = ar_free && (request != '0) && (outstanding_q < OUT_W'(AXI_MAX_READS));
+  assign ar_load = ar_in_ready && (request != '0) && (outstanding_q < OUT_W'(AXI_MAX_READS));
 
   // round robin between descriptor and data bursts
   always_comb begin
@@ -71,37 +72,34 @@ module cel_dma_rd_track
   end
 
   assign req_ready_o = ar_load ? (grant ? 2'b10 : 2'b01) : 2'b00;
+  assign ar_in = '{id: grant, addr: req_addr_i[grant], len: 4'(req_beats_i[grant] - 1'b1)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q    <= 1'b0;
-      ar_id_q       <= 1'b0;
-      ar_addr_q     <= '0;
-      ar_len_q      <= '0;
-      ar_drop_q     <= 1'b0;
       last_grant_q  <= 1'b0;
       outstanding_q <= '0;
     end else begin
-      if (ar_load) begin
-        ar_valid_q   <= 1'b1;
-        ar_id_q      <= grant;
-        ar_addr_q    <= req_addr_i[grant];
-        ar_len_q     <= 4'(req_beats_i[grant] - 1'b1);
-        ar_drop_q    <= 1'b0;
-        last_grant_q <= grant;
-      end else if (ar_take) begin
-        ar_valid_q <= 1'b0;
-      end else if (abort_i && ar_valid_q && ar_id_q) begin
-        ar_drop_q <= 1'b1;
-      end
+      if (ar_load) last_grant_q <= grant;
       outstanding_q <= outstanding_q + OUT_W'(ar_load) - OUT_W'(burst_end);
     end
   end
 
-  assign m_axi_arvalid_o = ar_valid_q && enable_i;
-  assign m_axi_arid_o = AXI_ID_W'(ar_id_q);
-  assign m_axi_araddr_o = {ar_addr_q, 3'b000};
-  assign m_axi_arlen_o = AXI_LEN_W'(ar_len_q);
+  cel_skid #(
+      .WIDTH($bits(ar_word_t))
+  ) u_ar_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_load),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (ar_in),
+      .out_valid_o(m_axi_arvalid_o),
+      .out_ready_i(m_axi_arready_i),
+      .out_data_o (ar_out)
+  );
+
+  assign m_axi_arid_o = AXI_ID_W'(ar_out.id);
+  assign m_axi_araddr_o = {ar_out.addr, 3'b000};
+  assign m_axi_arlen_o = AXI_LEN_W'(ar_out.len);
   assign m_axi_arsize_o = 3'd3;
   assign m_axi_arburst_o = AXI_BURST_INCR;
 
@@ -114,7 +112,7 @@ module cel_dma_rd_track
   logic [CLIENTS-1:0][        3:0] count_q;
 
   for (genvar id = 0; id < CLIENTS; id++) begin : gen_track
-    assign track_push[id] = ar_take && (ar_id_q == 1'(id));
+    assign track_push[id] = ar_load && (grant == 1'(id));
 
     cel_fifo #(
         .WIDTH(4),
@@ -125,7 +123,7 @@ module cel_dma_rd_track
         .clear_i    (1'b0),
         .in_valid_i (track_push[id]),
         .in_ready_o (),
-        .in_data_i  (ar_len_q),
+        .in_data_i  (ar_in.len),
         .out_valid_o(track_valid[id]),
         .out_ready_i(track_pop[id]),
         .out_data_o (track_len[id]),
@@ -134,27 +132,58 @@ module cel_dma_rd_track
   end
 
   // READ DATA CHANNEL
-  logic               r_take;
-  logic               r_known;
-  logic               r_id;
-  logic               r_expect_last;
-  logic               r_end;
-  logic               r_last_error;
-  logic               r_drop;
-  logic [TRACK_W-1:0] drop_q;
-  logic [TRACK_W-1:0] drop_d;
-  logic [        3:0] pad_q;
-  logic               pad_id_q;
-  logic               padding;
+  // Every R field is registered in the response slice before any decode, and
+  // R ready comes from the slice's own register.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
+  } r_word_t;
+
+  r_word_t               r_in;
+  r_word_t               r_beat;
+  logic                  r_valid;
+  logic                  r_take;
+  logic                  r_known;
+  logic                  r_id;
+  logic                  r_expect_last;
+  logic                  r_end;
+  logic                  r_last_error;
+  logic                  r_drop;
+  logic    [TRACK_W-1:0] drop_q;
+  logic    [TRACK_W-1:0] drop_d;
+  logic    [        3:0] pad_q;
+  logic                  pad_id_q;
+  logic                  padding;
+
+  assign r_in = '{
+          id: m_axi_rid_i,
+          data: m_axi_rdata_i,
+          resp: m_axi_rresp_i,
+          last: m_axi_rlast_i
+      };
+
+  cel_skid #(
+      .WIDTH($bits(r_word_t))
+  ) u_r_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi_rvalid_i),
+      .in_ready_o (m_axi_rready_o),
+      .in_data_i  (r_in),
+      .out_valid_o(r_valid),
+      .out_ready_i(!padding),
+      .out_data_o (r_beat)
+  );
 
   assign padding = (pad_q != '0);
-  assign m_axi_rready_o = enable_i && !padding;
-  assign r_take = m_axi_rvalid_i && m_axi_rready_o;
-  assign r_id = m_axi_rid_i[0];
-  assign r_known = (m_axi_rid_i < AXI_ID_W'(CLIENTS)) && track_valid[r_id];
+  assign r_take = r_valid && !padding;
+  assign r_id = r_beat.id[0];
+  assign r_known = (r_beat.id < AXI_ID_W'(CLIENTS)) && track_valid[r_id];
   assign r_expect_last = (count_q[r_id] == track_len[r_id]);
-  assign r_end = r_take && r_known && (r_expect_last || m_axi_rlast_i);
-  assign r_last_error = (m_axi_rlast_i != r_expect_last);
+  assign r_end = r_take && r_known && (r_expect_last || r_beat.last);
+  assign r_last_error = (r_beat.last != r_expect_last);
   assign r_drop = r_id && (drop_q != '0);
   assign burst_end = r_end;
   assign stray_o = r_take && !r_known;
@@ -165,8 +194,8 @@ module cel_dma_rd_track
 
   always_comb begin
     beat_valid_o = '0;
-    beat_data_o  = m_axi_rdata_i;
-    beat_error_o = (m_axi_rresp_i != AXI_RESP_OKAY) || r_last_error;
+    beat_data_o  = r_beat.data;
+    beat_error_o = (r_beat.resp != AXI_RESP_OKAY) || r_last_error;
     if (padding) begin
       beat_valid_o[pad_id_q] = !(abort_i && pad_id_q);
       beat_data_o = '0;
@@ -176,12 +205,13 @@ module cel_dma_rd_track
     end
   end
 
-  // Every data burst outstanding while abort is high is dropped. The bursts
-  // return in order on ID 1, so a count of the oldest ones is enough.
+  // Every data burst outstanding while abort is high is dropped, including
+  // those still in the address slice and those whose beats wait in the
+  // response slice. The bursts return in order on ID 1, so a count of the
+  // oldest ones is enough.
   always_comb begin
     drop_d = drop_q;
     if (track_pop[DATA_ID] && drop_q != '0) drop_d = drop_d - 1'b1;
-    if (track_push[DATA_ID] && ar_drop_q) drop_d = drop_d + 1'b1;
     if (abort_i) begin
       drop_d = track_level[DATA_ID] + TRACK_W'(track_push[DATA_ID]) - TRACK_W'(track_pop[DATA_ID]);
     end
@@ -209,7 +239,7 @@ module cel_dma_rd_track
     end
   end
 
-  assign idle_o = !ar_valid_q && (outstanding_q == '0) && !padding;
+  assign idle_o = (outstanding_q == '0) && !padding && !r_valid;
 
   // ASSERTIONS
   `CEL_ASSERT(RdOutstandingMax, outstanding_q <= OUT_W'(AXI_MAX_READS))
@@ -222,5 +252,6 @@ module cel_dma_rd_track
   `CEL_ASSERT(
       Ar4k,
       m_axi_arvalid_o |-> ({1'b0, m_axi_araddr_o[11:0]} + 13'({m_axi_arlen_o, 3'b000}) + 13'd8 <= 13'd4096))
-  `CEL_ASSERT(DropOnlyData, (drop_q != '0) |-> (track_level[DATA_ID] != '0 || ar_drop_q))
+  `CEL_ASSERT(DropOnlyData, drop_q <= track_level[DATA_ID])
+  `CEL_ASSERT(RdTrackMatchesCount, OUT_W'(track_level[0]) + OUT_W'(track_level[1]) == outstanding_q)
 endmodule

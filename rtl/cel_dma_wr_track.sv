@@ -8,7 +8,6 @@ module cel_dma_wr_track
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    input  logic                                   enable_i,
     // drops the responses of every outstanding data burst (ID 1)
     input  logic                                   abort_i,
     // burst requests, index = AXI ID
@@ -55,6 +54,7 @@ module cel_dma_wr_track
   localparam int unsigned TRACK_DEPTH = 8;
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH + 1);
   localparam int unsigned ORDER_DEPTH = 4;
+  localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned DATA_ID = 1;
 
   typedef struct packed {
@@ -70,20 +70,26 @@ module cel_dma_wr_track
   } w_beat_t;
 
   // ADDRESS CHANNEL
-  logic                   aw_valid_q;
-  logic                   aw_id_q;
-  logic [BEAT_ADDR_W-1:0] aw_addr_q;
-  logic [            3:0] aw_len_q;
+  // A burst enters the order queue and its response tracker when it is
+  // granted into the address slice, so AW ready only moves the slice.
+  typedef struct packed {
+    logic                   id;
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [3:0]             len;
+  } aw_word_t;
+
+  aw_word_t               aw_in;
+  aw_word_t               aw_out;
+  logic                   aw_in_ready;
   logic                   last_grant_q;
-  logic [    CLIENTS-1:0] request;
-  logic [    CLIENTS-1:0] track_room;
+  logic     [CLIENTS-1:0] request;
+  logic     [CLIENTS-1:0] track_room;
   logic                   order_room;
   logic                   aw_load;
   logic                   grant;
 
   assign request = req_valid_i & {!abort_i, 1'b1} & track_room;
-  assign aw_load = (!aw_valid_q || (m_axi_awvalid_o && m_axi_awready_i)) && order_room &&
-      (request != '0);
+  assign aw_load = aw_in_ready && order_room && (request != '0);
 
   always_comb begin
     grant = request[1];
@@ -91,45 +97,53 @@ module cel_dma_wr_track
   end
 
   assign req_ready_o = aw_load ? (grant ? 2'b10 : 2'b01) : 2'b00;
+  assign aw_in = '{id: grant, addr: req_addr_i[grant], len: 4'(req_beats_i[grant] - 1'b1)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q   <= 1'b0;
-      aw_id_q      <= 1'b0;
-      aw_addr_q    <= '0;
-      aw_len_q     <= '0;
       last_grant_q <= 1'b0;
     end else if (aw_load) begin
-      aw_valid_q   <= 1'b1;
-      aw_id_q      <= grant;
-      aw_addr_q    <= req_addr_i[grant];
-      aw_len_q     <= 4'(req_beats_i[grant] - 1'b1);
       last_grant_q <= grant;
-    end else if (m_axi_awvalid_o && m_axi_awready_i) begin
-      aw_valid_q <= 1'b0;
     end
   end
 
-  assign m_axi_awvalid_o = aw_valid_q && enable_i;
-  assign m_axi_awid_o = AXI_ID_W'(aw_id_q);
-  assign m_axi_awaddr_o = {aw_addr_q, 3'b000};
-  assign m_axi_awlen_o = AXI_LEN_W'(aw_len_q);
+  cel_skid #(
+      .WIDTH($bits(aw_word_t))
+  ) u_aw_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_load),
+      .in_ready_o (aw_in_ready),
+      .in_data_i  (aw_in),
+      .out_valid_o(m_axi_awvalid_o),
+      .out_ready_i(m_axi_awready_i),
+      .out_data_o (aw_out)
+  );
+
+  assign m_axi_awid_o = AXI_ID_W'(aw_out.id);
+  assign m_axi_awaddr_o = {aw_out.addr, 3'b000};
+  assign m_axi_awlen_o = AXI_LEN_W'(aw_out.len);
   assign m_axi_awsize_o = 3'd3;
   assign m_axi_awburst_o = AXI_BURST_INCR;
 
   // WRITE DATA CHANNEL
   // Bursts leave in address order; a burst's beats are all buffered in its
   // client before the burst is granted, so W never waits on a producer.
-  order_t        order_in;
-  order_t        order_head;
-  logic          order_valid;
-  logic          order_pop;
-  logic    [3:0] beat_q;
-  logic          w_move;
-  w_beat_t       w_in;
-  logic          w_room;
+  // Only the newest burst can wait in the skid entry of the AW slice, not yet
+  // presented, and its beats hold back until it is, so W never runs ahead of
+  // AW.
+  order_t                order_in;
+  order_t                order_head;
+  logic                  order_valid;
+  logic                  order_pop;
+  logic    [ORDER_W-1:0] order_level;
+  logic                  aw_hidden;
+  logic    [        3:0] beat_q;
+  logic                  w_move;
+  w_beat_t               w_in;
+  logic                  w_room;
 
-  assign order_in = '{id: grant, len: 4'(req_beats_i[grant] - 1'b1)};
+  assign order_in = '{id: aw_in.id, len: aw_in.len};
 
   cel_fifo #(
       .WIDTH($bits(order_t)),
@@ -144,10 +158,11 @@ module cel_dma_wr_track
       .out_valid_o(order_valid),
       .out_ready_i(order_pop),
       .out_data_o (order_head),
-      .level_o    ()
+      .level_o    (order_level)
   );
 
-  assign w_move = order_valid && w_valid_i[order_head.id] && w_room;
+  assign aw_hidden = !aw_in_ready && (order_level == ORDER_W'(1));
+  assign w_move = order_valid && !aw_hidden && w_valid_i[order_head.id] && w_room;
   assign order_pop = w_move && (beat_q == order_head.len);
   assign w_pop_o = w_move ? (order_head.id ? 2'b10 : 2'b01) : 2'b00;
   assign w_in = '{
@@ -177,7 +192,7 @@ module cel_dma_wr_track
   logic    w_bus_free;
 
   assign w_room = !w_spare_valid_q;
-  assign w_bus_free = !w_bus_valid_q || (m_axi_wready_i && enable_i);
+  assign w_bus_free = !w_bus_valid_q || m_axi_wready_i;
 
   always_comb begin
     w_spare = w_spare_q;
@@ -210,7 +225,7 @@ module cel_dma_wr_track
     end
   end
 
-  assign m_axi_wvalid_o = w_bus_valid_q && enable_i;
+  assign m_axi_wvalid_o = w_bus_valid_q;
   assign m_axi_wdata_o  = w_bus_q.data;
   assign m_axi_wstrb_o  = w_bus_q.strb;
   assign m_axi_wlast_o  = w_bus_q.last;
@@ -224,6 +239,7 @@ module cel_dma_wr_track
   logic [CLIENTS-1:0]              acc_error_q;
   logic [TRACK_W-1:0]              drop_q;
   logic [TRACK_W-1:0]              drop_d;
+  logic                            b_valid;
   logic                            b_take;
   logic                            b_id;
   logic                            b_known;
@@ -253,11 +269,35 @@ module cel_dma_wr_track
     assign track_pop[id] = b_take && b_known && (b_id == 1'(id));
   end
 
-  assign m_axi_bready_o = enable_i;
-  assign b_take = m_axi_bvalid_i && m_axi_bready_o;
-  assign b_id = m_axi_bid_i[0];
-  assign b_known = (m_axi_bid_i < AXI_ID_W'(CLIENTS)) && track_valid[b_id];
-  assign b_error = (m_axi_bresp_i != AXI_RESP_OKAY);
+  // Every B field is registered in the response slice before any decode.
+  // The tracker takes a response every cycle, so the slice never fills.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } b_word_t;
+
+  b_word_t b_in;
+  b_word_t b_resp;
+
+  assign b_in = '{id: m_axi_bid_i, resp: m_axi_bresp_i};
+
+  cel_skid #(
+      .WIDTH($bits(b_word_t))
+  ) u_b_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi_bvalid_i),
+      .in_ready_o (m_axi_bready_o),
+      .in_data_i  (b_in),
+      .out_valid_o(b_valid),
+      .out_ready_i(1'b1),
+      .out_data_o (b_resp)
+  );
+
+  assign b_take = b_valid;
+  assign b_id = b_resp.id[0];
+  assign b_known = (b_resp.id < AXI_ID_W'(CLIENTS)) && track_valid[b_id];
+  assign b_error = (b_resp.resp != AXI_RESP_OKAY);
   assign b_drop = b_id && (drop_q != '0);
   assign stray_o = b_take && !b_known;
 
@@ -295,8 +335,8 @@ module cel_dma_wr_track
 
   assign data_pending_o = (track_level[DATA_ID] != drop_q);
   assign data_idle_o = (track_level[DATA_ID] == '0);
-  assign idle_o = !aw_valid_q && !order_valid && !w_bus_valid_q && !w_spare_valid_q &&
-      (track_level[0] == '0) && (track_level[1] == '0);
+  assign idle_o = !m_axi_awvalid_o && !order_valid && !w_bus_valid_q && !w_spare_valid_q &&
+      !b_valid && (track_level[0] == '0) && (track_level[1] == '0);
 
   // ASSERTIONS
   `CEL_ASSERT_HANDSHAKE(AwHold, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
