@@ -522,6 +522,50 @@ module tb;
     end
   end
 
+  // RESPONSE SLICES
+  // Beats and responses are counted where they enter the DMA and where they
+  // leave its response slices, and every read burst counts from its AR
+  // handshake until its last beat has left the slice.
+  int unsigned r_port_beats;
+  int unsigned r_slice_beats;
+  int unsigned b_port_resps;
+  int unsigned b_slice_resps;
+  int unsigned reads_held;
+  int unsigned reads_held_peak;
+  int unsigned r_run;
+  int unsigned r_run_peak;
+  int unsigned r_stalls;
+  logic r_slice_take;
+  logic r_slice_last;
+  logic b_slice_take;
+
+  assign r_slice_take = dut.u_rd_track.u_r_slice.out_valid_o && dut.u_rd_track.u_r_slice.out_ready_i;
+  assign r_slice_last = dut.u_rd_track.u_r_slice.out_data_o[0];
+  assign b_slice_take = dut.u_wr_track.u_b_slice.out_valid_o && dut.u_wr_track.u_b_slice.out_ready_i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_port_beats = 0;
+      r_slice_beats = 0;
+      b_port_resps = 0;
+      b_slice_resps = 0;
+      reads_held = 0;
+      r_run = 0;
+    end else begin
+      if (rvalid && rready) r_port_beats++;
+      if (r_slice_take) r_slice_beats++;
+      if (bvalid && bready) b_port_resps++;
+      if (b_slice_take) b_slice_resps++;
+      if (arvalid && arready) reads_held++;
+      if (r_slice_take && r_slice_last && reads_held != 0) reads_held--;
+      if (reads_held > reads_held_peak) reads_held_peak = reads_held;
+      if (reads_held > 8) fail($sformatf("%0d reads outstanding with the slice", reads_held));
+      if (rvalid && !rready) r_stalls++;
+      r_run = (rvalid && rready) ? r_run + 1 : 0;
+      if (r_run > r_run_peak) r_run_peak = r_run;
+    end
+  end
+
   // QUIET IN RESET
   always @(posedge clk) begin
     if (!rst_n && (arvalid || awvalid || wvalid || rready || bready)) fail("AXI active in reset");
@@ -932,6 +976,98 @@ module tb;
     end
   endtask
 
+  task automatic check_slices(input string phase);
+    if (r_port_beats != r_slice_beats)
+      fail($sformatf("%s: %0d R beats in, %0d out of the slice", phase, r_port_beats, r_slice_beats));
+    if (b_port_resps != b_slice_resps)
+      fail($sformatf("%s: %0d B responses in, %0d out of the slice", phase, b_port_resps,
+                     b_slice_resps));
+  endtask
+
+  // Response slices under full rate, gaps, early RLAST, abort and reset
+  task automatic test_slice();
+    // full rate with eight data bursts in flight
+    set_pressure(0);
+    u_mem.rd_latency = 100;
+    u_mem.interleave = 1'b0;
+    r_run_peak = 0;
+    reads_held_peak = 0;
+    for (int i = 0; i < 4; i++) add_read(1, 8192, READ_BASE + 40'h8_0000 + 40'(i * 8192));
+    wait_drain();
+    check_slices("full rate");
+    $display("full rate: %0d R beats back to back, %0d reads held at most", r_run_peak,
+             reads_held_peak);
+    if (r_run_peak < 512) fail($sformatf("longest R run %0d beats, want 512", r_run_peak));
+    if (reads_held_peak != 8) fail($sformatf("%0d reads held at most, want 8", reads_held_peak));
+    u_mem.interleave = 1'b1;
+
+    // random gaps on every channel, with early RLAST to stall the R slice
+    r_stalls = 0;
+    for (int round = 0; round < 8; round++) begin
+      set_pressure(1);
+      if (round % 2 == 0) u_mem.early_rlast_id = 1;
+      if (round % 2 == 0) add_read(1, rnd_range(200, 600), '0, 1);
+      random_traffic(30, 3000);
+      wait_drain();
+      check_slices("gaps");
+    end
+    if (r_stalls == 0) fail("the R slice never held R off");
+
+    // abort with bursts outstanding and beats held in the slice
+    for (int round = 0; round < 8; round++) begin
+      set_pressure(round % 2);
+      u_mem.rd_latency = rnd_range(4, 60);
+      for (int i = 0; i < 3; i++) begin
+        add_read(1, rnd_range(2000, 5000));
+        add_write(1, rnd_range(500, 3000));
+        add_read(0, rnd_range(1, 200));
+      end
+      while (!(dut.u_rd_track.outstanding_q >= 4 && rvalid && rready)) @(posedge clk);
+      repeat (rnd_range(0, 3)) @(posedge clk);
+      pulse_abort(rnd_range(1, 6));
+      while (rd_todo[1].size() != 0 || wr_todo[1].size() != 0) @(posedge clk);
+      wait_drain();
+      check_cut_writes();
+      check_slices("abort");
+      add_read(1, rnd_range(1, 3000));
+      add_read(0, rnd_range(1, 200));
+      add_write(1, rnd_range(1, 3000));
+      wait_drain();
+      check_slices("after abort");
+    end
+
+    // reset while R beats stream at full rate
+    for (int round = 0; round < 4; round++) begin
+      set_pressure(round % 2);
+      u_mem.rd_latency = rnd_range(4, 40);
+      for (int i = 0; i < 3; i++) add_read(1, rnd_range(2000, 5000));
+      add_write(1, rnd_range(500, 3000));
+      while (!(rvalid && rready)) @(posedge clk);
+      repeat (rnd_range(0, 20)) @(posedge clk);
+      #1 rst_n = 1'b0;
+      repeat (2) @(posedge clk);
+      for (int c = 0; c < 2; c++) begin
+        rd_todo[c].delete();
+        rd_live[c].delete();
+        wr_todo[c].delete();
+        wr_live[c].delete();
+        wr_stream[c].delete();
+      end
+      wr_cut.delete();
+      @(negedge clk);
+      rst_n = 1'b1;
+      #1;
+      if (arvalid || awvalid || wvalid || rready || bready)
+        fail("AXI active in the first cycle after reset");
+      @(posedge clk);
+      #1;
+      if (!rready || !bready) fail("R or B not ready in the second cycle after reset");
+      random_traffic(20, 3000);
+      wait_drain();
+      check_slices("after reset");
+    end
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -957,6 +1093,7 @@ module tb;
       "isolation": test_isolation();
       "buffer": test_buffer();
       "reset": test_reset();
+      "slice": test_slice();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += u_mem.errors;

@@ -1,6 +1,6 @@
 DMA_DIR   := $(CEL_ROOT)/dv/unit/dma
 DMA_BUILD := $(BUILD)/dma
-DMA_CASES := random outstanding errors abort protocol isolation reset buffer
+DMA_CASES := random outstanding errors abort protocol isolation reset buffer slice
 
 TESTS += $(addprefix dma_,$(DMA_CASES)) dma_random_seed2 dma_abort_seed2 dma_verilator
 
@@ -26,3 +26,4 @@ test-dma_verilator:
 	$(DMA_BUILD)/verilator/tb_dma +test=abort +seed=1
 	$(DMA_BUILD)/verilator/tb_dma +test=protocol +seed=1
 	$(DMA_BUILD)/verilator/tb_dma +test=buffer +seed=1
+	$(DMA_BUILD)/verilator/tb_dma +test=slice +seed=1
