@@ -208,11 +208,38 @@ module cel_dma_formal
   assign w_take  = wvalid && wready_i;
   assign b_take  = bvalid && bready;
 
+  // requests granted and not yet on AR, and beats held in the response slice
+  localparam int unsigned GRANTS = 4;  // room beyond the two the AR slice holds
+
+  typedef struct packed {
+    logic                   id;
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [BURST_W-1:0]     beats;
+    logic                   dropped;
+  } grant_entry_t;
+
+  grant_entry_t [GRANTS-1:0] grant_q;
+  logic         [       2:0] grant_count_q;
+
+  localparam int unsigned SLICE = 3;  // one more than the slice holds
+
+  typedef struct packed {
+    logic                  id;
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+    logic                  dropped;
+  } slice_entry_t;
+
+  slice_entry_t [SLICE-1:0] slice_q;
+  logic         [      1:0] slice_count_q;
+  logic                     slice_pop;
+
   // ---------------------------------------------------------------------------
   // READ SUBORDINATE
   // ---------------------------------------------------------------------------
   // Each ID keeps its accepted bursts in order. A burst of ID 1 accepted
-  // during an abort, or presented during one, is marked as dropped. R beats
+  // during an abort, or granted before one and not yet accepted, is marked
+  // as dropped. R beats
   // of one ID come in order with RLAST on the last, IDs interleave freely,
   // and a beat holds until taken. The data of a beat names its ID, the
   // burst's number within the ID and the beat's number within the burst, so
@@ -236,7 +263,6 @@ module cel_dma_formal
   ar_entry_t [        1:0][  QUEUE-1:0] ar_q;
   logic      [        1:0][COUNT_W-1:0] ar_count_q;
   logic      [        1:0][        3:0] r_beat_q;
-  logic                                 ar_drop_pending_q;
   logic                                 r_hold_q;
   logic                                 r_id_q;
   logic      [        1:0]              r_resp_q;
@@ -254,22 +280,18 @@ module cel_dma_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_q              <= '0;
-      ar_count_q        <= '0;
-      r_beat_q          <= '0;
-      ar_drop_pending_q <= 1'b0;
-      ar_seq_q          <= '0;
-      r_hold_q          <= 1'b0;
-      r_id_q            <= 1'b0;
-      r_resp_q          <= '0;
-      reads_out_q       <= '0;
+      ar_q        <= '0;
+      ar_count_q  <= '0;
+      r_beat_q    <= '0;
+      ar_seq_q    <= '0;
+      r_hold_q    <= 1'b0;
+      r_id_q      <= 1'b0;
+      r_resp_q    <= '0;
+      reads_out_q <= '0;
     end else begin
       r_hold_q <= rvalid && !rready;
       r_id_q   <= rid;
       r_resp_q <= rresp;
-
-      if (arvalid && !arready_i && abort_i && arid[0]) ar_drop_pending_q <= 1'b1;
-      if (ar_take) ar_drop_pending_q <= 1'b0;
 
       for (int unsigned id = 0; id < 2; id++) begin
         logic [COUNT_W-1:0] count;
@@ -291,7 +313,7 @@ module cel_dma_formal
           ar_q[id][count[QPTR_W-1:0]] <= '{
               seq: ar_seq_q[id],
               len: arlen[3:0],
-              dropped: (id == 1) && (abort_i || ar_drop_pending_q)
+              dropped: (id == 1) && (abort_i || grant_q[0].dropped)
           };
           count = count + 1'b1;
         end
@@ -299,7 +321,46 @@ module cel_dma_formal
         ar_count_q[id] <= count;
       end
 
-      reads_out_q <= reads_out_q + COUNT_W'(ar_take) - COUNT_W'(r_end);
+      reads_out_q <= reads_out_q + COUNT_W'(ar_take) - COUNT_W'(slice_pop && slice_q[0].last);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ RESPONSE SLICE
+  // ---------------------------------------------------------------------------
+  // Beats taken on R wait in the DMA's response slice, in order, until its
+  // read tracker takes them. A data beat that waits there during an abort is
+  // dropped like the beats of its burst still to come.
+  assign slice_pop = u_dma.u_rd_track.u_r_slice.out_valid_o &&
+      u_dma.u_rd_track.u_r_slice.out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_q       <= '0;
+      slice_count_q <= '0;
+    end else begin
+      logic [1:0] count;
+      count = slice_count_q;
+      if (abort_i) begin
+        for (int unsigned e = 0; e < SLICE; e++) if (slice_q[e].id) slice_q[e].dropped <= 1'b1;
+      end
+      if (slice_pop && count != '0) begin
+        for (int unsigned e = 0; e + 1 < SLICE; e++) begin
+          slice_q[e] <= slice_q[e+1];
+          if (abort_i && slice_q[e+1].id) slice_q[e].dropped <= 1'b1;
+        end
+        count = count - 1'b1;
+      end
+      if (r_take && count < 2'(SLICE)) begin
+        slice_q[count] <= '{
+            id: rid,
+            data: rdata,
+            last: rlast,
+            dropped: rid && (r_head.dropped || abort_i)
+        };
+        count = count + 1'b1;
+      end
+      slice_count_q <= count;
     end
   end
 
@@ -387,25 +448,22 @@ module cel_dma_formal
   // ---------------------------------------------------------------------------
   // Each read client's bursts as it requested them from the read tracker,
   // numbered per client. An abort forgets the data client's bursts, whose
-  // beats must then reach no client. The last request granted is kept to
-  // compare with the AR channel.
+  // beats must then reach no client. The requests granted and not yet
+  // accepted on AR are kept in order to compare with the AR channel.
   typedef struct packed {
     logic [SEQ_W-1:0]   seq;
     logic [BURST_W-1:0] beats;
   } req_entry_t;
 
-  logic       [            1:0][     SEQ_W-1:0] req_seq_q;
-  logic                                         grant_id_q;
-  logic       [BEAT_ADDR_W-1:0]                 grant_addr_q;
-  logic       [    BURST_W-1:0]                 grant_beats_q;
+  logic       [           1:0][     SEQ_W-1:0] req_seq_q;
 
-  req_entry_t [            1:0][     QUEUE-1:0] req_q;
-  logic       [            1:0][   COUNT_W-1:0] req_count_q;
-  logic       [            1:0][           3:0] got_q;
-  logic       [            1:0]                 req_take;
-  logic       [            1:0]                 beat_valid;
-  logic       [ AXI_DATA_W-1:0]                 beat_data;
-  logic       [            1:0][AXI_DATA_W-1:0] expect_data;
+  req_entry_t [           1:0][     QUEUE-1:0] req_q;
+  logic       [           1:0][   COUNT_W-1:0] req_count_q;
+  logic       [           1:0][           3:0] got_q;
+  logic       [           1:0]                 req_take;
+  logic       [           1:0]                 beat_valid;
+  logic       [AXI_DATA_W-1:0]                 beat_data;
+  logic       [           1:0][AXI_DATA_W-1:0] expect_data;
 
   assign req_take   = u_dma.rd_req_valid & u_dma.rd_req_ready;
   assign beat_valid = u_dma.u_rd_track.beat_valid_o;
@@ -423,15 +481,31 @@ module cel_dma_formal
       req_count_q   <= '0;
       got_q         <= '0;
       req_seq_q     <= '0;
-      grant_id_q    <= 1'b0;
-      grant_addr_q  <= '0;
-      grant_beats_q <= '0;
+      grant_q       <= '0;
+      grant_count_q <= '0;
     end else begin
-      if (req_take != '0) begin
-        grant_id_q    <= req_take[1];
-        grant_addr_q  <= u_dma.rd_req_addr[req_take[1]];
-        grant_beats_q <= u_dma.rd_req_beats[req_take[1]];
+      logic [2:0] grants;
+      grants = grant_count_q;
+      if (abort_i) begin
+        for (int unsigned e = 0; e < GRANTS; e++) if (grant_q[e].id) grant_q[e].dropped <= 1'b1;
       end
+      if (ar_take && grants != '0) begin
+        for (int unsigned e = 0; e + 1 < GRANTS; e++) begin
+          grant_q[e] <= grant_q[e+1];
+          if (abort_i && grant_q[e+1].id) grant_q[e].dropped <= 1'b1;
+        end
+        grants = grants - 1'b1;
+      end
+      if (req_take != '0 && grants < 3'(GRANTS)) begin
+        grant_q[grants[1:0]] <= '{
+            id: req_take[1],
+            addr: u_dma.rd_req_addr[req_take[1]],
+            beats: u_dma.rd_req_beats[req_take[1]],
+            dropped: 1'b0
+        };
+        grants = grants + 1'b1;
+      end
+      grant_count_q <= grants;
       for (int unsigned c = 0; c < 2; c++) begin
         logic [COUNT_W-1:0] count;
         logic               pop;
@@ -514,6 +588,7 @@ module cel_dma_formal
   logic chk_reads_max;
   logic chk_read_routed;
   logic chk_read_dropped;
+  logic chk_slice;
   logic chk_read_order;
   logic chk_ar_hold;
   logic chk_ar_request;
@@ -535,17 +610,23 @@ module cel_dma_formal
     else beat1_q <= beat_valid[1];
   end
 
-  // a live R beat reaches its own client in the cycle it is taken, and nothing else does
+  // A live R beat reaches its own client in the cycle it leaves the response
+  // slice, and nothing else does. The slice holds at most two beats, and
+  // releases only beats it took.
+  logic slice_live;
+
+  assign slice_live = slice_pop && !(slice_q[0].id && (slice_q[0].dropped || abort_i));
   assign chk_reads_max = reads_out_q <= COUNT_W'(AXI_MAX_READS);
-  assign chk_read_routed = (beat_valid == ((r_take && !(rid && r_head.dropped) && !(rid && abort_i)) ?
-                                           (rid ? 2'b10 : 2'b01) : 2'b00)) &&
-      (beat_valid == '0 || beat_data == rdata);
-  assign chk_read_dropped = !(r_take && rid && r_head.dropped) || (beat_valid == '0);
+  assign chk_read_routed = (beat_valid == (slice_live ? (slice_q[0].id ? 2'b10 : 2'b01) : 2'b00)) &&
+      (beat_valid == '0 || beat_data == slice_q[0].data);
+  assign chk_read_dropped = !(slice_pop && slice_q[0].id && slice_q[0].dropped) || (beat_valid == '0);
+  assign chk_slice = (slice_count_q <= 2'd2) && (!slice_pop || slice_count_q != '0) &&
+      (slice_count_q != '0 || !u_dma.u_rd_track.u_r_slice.out_valid_o);
   assign chk_read_order = ((!beat_valid[0]) || ((req_count_q[0] != '0) && beat_data == expect_data[0])) &&
       ((!beat_valid[1]) || ((req_count_q[1] != '0) && beat_data == expect_data[1]));
   assign chk_ar_request = !arvalid ||
-      ((arid == AXI_ID_W'(grant_id_q)) && (araddr == {grant_addr_q, 3'b000}) &&
-       (arlen == AXI_LEN_W'(grant_beats_q - 1'b1)));
+      ((grant_count_q != '0) && (arid == AXI_ID_W'(grant_q[0].id)) &&
+       (araddr == {grant_q[0].addr, 3'b000}) && (arlen == AXI_LEN_W'(grant_q[0].beats - 1'b1)));
   assign chk_ar_hold = !ar_wait_q || (arvalid && {arid, araddr, arlen} == ar_payload_q);
   assign chk_aw_hold = !aw_wait_q || (awvalid && {awid, awaddr, awlen} == aw_payload_q);
   assign chk_w_hold = !w_wait_q || (wvalid && {wdata, wstrb, wlast} == w_payload_q);
@@ -558,6 +639,7 @@ module cel_dma_formal
   assign chk_w_after_aw = !w_take || w_has_aw;
   assign chk_wlast = !w_take || !w_has_aw || (wlast == (w_beat_q == w_len));
   assign chk_read_room = (ar_count_q[0] < COUNT_W'(QUEUE)) && (ar_count_q[1] < COUNT_W'(QUEUE)) &&
+      (grant_count_q < 3'(GRANTS)) &&
       (req_count_q[0] < COUNT_W'(QUEUE)) && (req_count_q[1] < COUNT_W'(QUEUE));
   assign chk_write_room = aw_count_q < COUNT_W'(QUEUE);
 
@@ -584,6 +666,7 @@ module cel_dma_formal
 `ifdef DMA_CHECK_READ
       ReadRouted : assert (chk_read_routed);
       ReadDropped : assert (chk_read_dropped);
+      ReadSlice : assert (chk_slice);
       ReadOrder : assert (chk_read_order);
       ArHold : assert (chk_ar_hold);
       ArRequest : assert (chk_ar_request);
@@ -623,14 +706,13 @@ module cel_dma_formal
   `CEL_ASSERT(ReadsMaxSva, reads_out_q <= COUNT_W'(AXI_MAX_READS))
   `CEL_ASSERT(
       ReadRoutedSva,
-      (r_take && !(rid && (r_head.dropped || abort_i))) |-> (beat_valid == (rid ? 2'b10 : 2'b01)) && (beat_data == rdata))
-  `CEL_ASSERT(ReadNoOtherSva,
-              !(r_take && !(rid && (r_head.dropped || abort_i))) |-> (beat_valid == '0))
-  `CEL_ASSERT(ReadDroppedSva, (r_take && rid && r_head.dropped) |-> (beat_valid == '0))
+      slice_live |-> (beat_valid == (slice_q[0].id ? 2'b10 : 2'b01)) && (beat_data == slice_q[0].data))
+  `CEL_ASSERT(ReadNoOtherSva, !slice_live |-> (beat_valid == '0))
+  `CEL_ASSERT(ReadDroppedSva,
+              (slice_pop && slice_q[0].id && slice_q[0].dropped) |-> (beat_valid == '0))
+  `CEL_ASSERT(ReadSliceSva, chk_slice)
   `CEL_ASSERT(ReadOrderSva, chk_read_order)
-  `CEL_ASSERT(
-      ArRequestSva,
-      arvalid |-> (arid == AXI_ID_W'(grant_id_q)) && (araddr == {grant_addr_q, 3'b000}) && (arlen == AXI_LEN_W'(grant_beats_q - 1'b1)))
+  `CEL_ASSERT(ArRequestSva, chk_ar_request)
   `CEL_ASSERT_HANDSHAKE(ArHoldSva, arvalid, arready_i, {arid, araddr, arlen}, 1'b0)
   `CEL_ASSERT_HANDSHAKE(AwHoldSva, awvalid, awready_i, {awid, awaddr, awlen}, 1'b0)
   `CEL_ASSERT_HANDSHAKE(WHoldSva, wvalid, wready_i, {wdata, wstrb, wlast}, 1'b0)
