@@ -848,6 +848,30 @@ delivers the rest of the command's bytes as zeros and pulses ``rd_error_o``
 with ``rd_done_o``. ``abort_i`` drops the data client's commands and drains
 its outstanding bursts; descriptor and completion traffic continue.
 
+Every AXI channel meets the bus at a register. R and B enter through
+two-entry register slices (cel_skid). Each field is in flops before the
+trackers decode it, and ``m_axi_rready_o`` and ``m_axi_bready_o`` come
+straight from the slices' ready registers. AR and AW leave through the same
+slice, and their ready inputs only move it. The W output stage is a bus
+register with a spare register behind it, and ``m_axi_wready_i`` only moves
+those two. A read burst counts as outstanding from the cycle it is granted
+into the AR slice until its last beat leaves the R slice. The limit of eight
+therefore holds for bursts and beats waiting in either slice, and an abort
+drops those too. The R slice passes one beat per cycle and only fills while the
+tracker pads a burst cut short by an early RLAST. Each response slice adds
+one cycle between the bus and the tracker. The beats of a write burst whose
+AW still waits in the skid entry of its slice are held back until that AW is
+presented, so W never leads AW. The ready registers are reset low and rise
+at the first edge after reset, which keeps every AXI valid and ready low in
+the first cycle after reset, as the Reset section of the interface
+specification requires.
+
+A burst enters its tracker when it is granted, not when AR or AW takes it.
+A response whose ID has bursts only in the address slice, never presented,
+is therefore matched to them rather than reported as stray. That needs a
+subordinate that answers a burst it has not accepted, and we do not check
+for it.
+
 cel_jobq and cel_csr
 --------------------
 
