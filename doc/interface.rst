@@ -764,6 +764,12 @@ ALARM_CAUSE bit: a Keccak main-shadow mismatch, an SRAM double-bit error, an
 illegal sequencer state, an exhausted squeeze budget, a watchdog expiry and a
 parity error on a sequencer counter or register.
 
+The SHAKE unit's buffers, contexts, control registers and output queue carry
+parity as well, and a mismatch there is a parity error like the sequencer's
+(PARITY). A flipped bit of the output queue's level is flagged at the next
+clock edge, and no squeezed beat is offered to a unit from the cycle of the
+flip on.
+
 A sequencer command register's payload parity is checked only while the
 register holds a command, including the cycle in which a unit takes it, so an
 upset in the payload of an idle register is no fault. Its valid bit is held as

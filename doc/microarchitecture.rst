@@ -459,20 +459,27 @@ raises ``parity_fault_o`` (ALARM_CAUSE.PARITY) instead of a wrong digest:
   and the squeeze counters carry parity compared in every cycle, whatever
   the command, so an upset while idle is flagged too;
 * each beat in the two-entry output queue carries a parity bit, and both
-  entries are checked in every cycle, the one behind the head included.
+  entries are checked in every cycle, the one behind the head included;
+* the output queue's level carries a parity bit of its own, compared in every
+  cycle.
 
 The output queue keeps its head in entry 0 and moves entry 1 up when the head
 leaves. A head that fails its parity is not offered, and no sink sees a valid
 beat while ``fault_o`` or ``parity_fault_o`` is high. A beat flipped behind the
 head therefore raises the flag at the edge where it could move up, and it is
-never taken. The abort follows the flag by a cycle or more, so the sticky
+never taken. A flipped level would offer a stale entry whose own parity is
+good, or drop a queued beat, and the entry parity sees neither. The level's
+parity is therefore compared on its own, and a mismatch withholds the head in
+the same cycle and raises the flag at the next edge. The abort follows the flag by a cycle or more, so the sticky
 flags also hold back beats formed from a flipped buffer word or state bit,
 whose own parity is good. Both flags stay high until ``abort_i``.
 The parity registers sit in separate instances (``cel_par_check``) kept apart
 in synthesis, as the shadow core is. ``make test-shake_upsets`` plants one
 upset of each kind and sees the flag, and ``make test-shake_fault`` flips a
 beat behind the head with the sink stalled and with the sink taking the head
-in the same cycle, and checks that only clean beats leave.
+in the same cycle, and checks that only clean beats leave. It then flips each
+bit of the level at levels 0, 1 and 2, and the level's parity bit, and expects
+the flag within two edges with no beat offered after the flip.
 
 cel_sample
 ----------

@@ -83,7 +83,9 @@ module cel_shake_squeeze
   logic [3:0] residue_next;
   out_entry_t entry_in;
   out_entry_t queue_q[OUT_DEPTH];  // entry 0 is the head
+  logic [OUT_LEVEL_W-1:0] queue_level_d;
   logic [OUT_LEVEL_W-1:0] queue_level_q;
+  logic queue_level_error;
   logic [OUT_DEPTH-1:0] entry_bad;
   logic queue_push;
   logic queue_pop;
@@ -200,10 +202,14 @@ module cel_shake_squeeze
   assign queue_push = emit;
   assign queue_pop  = out_valid_o && out_ready_i;
 
+  always_comb begin
+    if (abort_i) queue_level_d = '0;
+    else queue_level_d = queue_level_q + OUT_LEVEL_W'(queue_push) - OUT_LEVEL_W'(queue_pop);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) queue_level_q <= '0;
-    else if (abort_i) queue_level_q <= '0;
-    else queue_level_q <= queue_level_q + OUT_LEVEL_W'(queue_push) - OUT_LEVEL_W'(queue_pop);
+    else queue_level_q <= queue_level_d;
   end
 
   // storage needs no reset, the level guards every read
@@ -220,18 +226,18 @@ module cel_shake_squeeze
         (^queue_q[e].fields != queue_q[e].parity);
   end
 
-  // A head that fails its parity is never offered, and no beat is offered
-  // once a fault flag is up, because the sink would take it a cycle or more
-  // before the abort arrives.
-  assign out_valid_o = (queue_level_q != '0) && !entry_bad[0] && !stop_i;
+  // A head that fails its parity, or a head behind a level that fails its
+  // parity, is never offered, and no beat is offered once a fault flag is up,
+  // because the sink would take it a cycle or more before the abort arrives.
+  assign out_valid_o = (queue_level_q != '0) && !queue_level_error && !entry_bad[0] && !stop_i;
   assign out_o = queue_q[0].fields.beat;
   assign out_dst_o = queue_q[0].fields.dst;
   assign done_o = out_valid_o && out_ready_i && queue_q[0].fields.final_beat;
   assign empty_o = (queue_level_q == '0);
 
   // CHECKS
-  // Buffer bytes, part control, the residue and every queued beat are checked
-  // in every cycle.
+  // Buffer bytes, part control, the residue, the queue level and every queued
+  // beat are checked in every cycle.
   logic buffer_error;
   logic part_error;
 
@@ -261,7 +267,22 @@ module cel_shake_squeeze
       .error_o(part_error)
   );
 
-  assign error_o = buffer_error || part_error || (entry_bad != '0);
+  // A flipped level would offer a stale entry whose own parity is good, or
+  // drop a beat, so it is checked on its own and not only through the entries.
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (OUT_LEVEL_W),
+      .GROUP_W(OUT_LEVEL_W)
+  ) u_level_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (queue_level_d),
+      .q_i    (queue_level_q),
+      .check_i(check_i),
+      .error_o(queue_level_error)
+  );
+
+  assign error_o = buffer_error || part_error || queue_level_error || (entry_bad != '0);
 
   `CEL_ASSERT_DIS(SqueezeLoadWhenFree, load_i |-> can_load_o, abort_i)
   `CEL_ASSERT_DIS(SqueezeStartIdle, start_i |-> !part_q.active, abort_i)
@@ -270,7 +291,8 @@ module cel_shake_squeeze
   `CEL_ASSERT_DIS(SqueezeResidueFits, emit |-> (residue_next < 4'd8), abort_i)
   `CEL_ASSERT_DIS(SqueezeStartLength, start_i |-> (len0_i != '0 || len1_i != '0), abort_i)
   `CEL_ASSERT(SqueezeQueueLevel, queue_level_q <= OUT_LEVEL_W'(OUT_DEPTH))
+  `CEL_ASSERT(SqueezeQueueLevelParity, !queue_level_error)
   `CEL_ASSERT(SqueezeQueueHold,
               (out_valid_o && !out_ready_i && !abort_i) |=> (out_valid_o && $stable(out_o)
-              && $stable(out_dst_o)) || stop_i || (entry_bad != '0))
+              && $stable(out_dst_o)) || stop_i || queue_level_error || (entry_bad != '0))
 endmodule

@@ -1077,6 +1077,89 @@ module tb_shake;
     end
   endtask
 
+  // OUTPUT QUEUE LEVEL
+  // Each bit of the queue level is flipped at each level the queue reaches,
+  // and then the level's parity bit alone. A wrong level offers a stale entry
+  // whose own parity is good, or drops a queued beat, so the flag must rise
+  // within two edges and no beat may be offered from the flip on.
+  task automatic run_level_upsets();
+    shake_cmd_t cmd;
+    int level;
+    int bit_index;
+    int seen;
+    int offered;
+    int cycles;
+    string what;
+    for (int trial = 0; trial < 7; trial++) begin
+      level = (trial < 6) ? trial / 2 : 2;
+      bit_index = trial % 2;
+      source_gap = 0;
+      sink_stall = 0;
+
+      // a finished command leaves its last beat in the head entry
+      cmd = one_shot(1'b0, ABS_TREE, 40, 0);
+      cmd.dst0 = SQZ_FIFO_P;
+      add_job(1'b0, cmd, 30);
+      wait_idle();
+
+      cmd = one_shot(1'b0, ABS_TREE, (level == 0) ? 40 : 500, 0);
+      cmd.dst0 = SQZ_FIFO_P;
+      add_job(1'b0, cmd, (level == 0) ? 500 : 30);
+      if (level == 0) begin
+        wait_for("a permutation while absorbing", dut.perm_q);
+      end else if (level == 1) begin
+        cycles = 0;
+        do begin
+          @(posedge clk);
+          #1;
+          cycles++;
+        end while (!(dut.u_squeeze.queue_level_q == 1 && dut.u_squeeze.part_q.active) &&
+                   cycles < 20_000);
+        if (cycles >= 20_000) fail("never reached a queue of one beat");
+      end else begin
+        sink_stall = 100;
+        wait_for("full output queue", queue_full);
+      end
+      if (dut.u_squeeze.queue_level_q != 2'(level) || parity_fault)
+        fail($sformatf("level %0d not reached before the flip", level));
+
+      // the flipped level breaks the queue's own invariants on purpose
+      $assertkill(0, dut);
+      parity_expected = 1'b1;
+      if (trial < 6) begin
+        what = $sformatf("queue level %0d bit %0d", level, bit_index);
+        `SHAKE_FLIP(dut.u_squeeze.queue_level_q, bit_index)
+      end else begin
+        what = "queue level parity";
+        `SHAKE_FLIP(dut.u_squeeze.u_level_check.parity_q, 0)
+      end
+      sink_stall = 0;
+      seen = -1;
+      offered = 0;
+      for (int c = 0; c <= 6; c++) begin
+        if (parity_fault && seen < 0) seen = c;
+        @(posedge clk);
+        for (int d = 0; d < SINKS; d++) if (sink_valid[d]) offered++;
+        #2;
+      end
+      if (seen < 1 || seen > 2) fail($sformatf("%s: flag after %0d cycles", what, seen));
+      if (offered != 0) fail($sformatf("%s: %0d beats offered after the flip", what, offered));
+      if (upset_beats.size() != 0)
+        fail($sformatf("%s: %0d beats taken after the flip", what, upset_beats.size()));
+      $display("queue level: %s flagged after %0d cycles", what, seen);
+
+      do_abort(4);
+      #1;
+      if (parity_fault) fail("parity_fault_o not cleared by abort");
+      $asserton(0, dut);
+      parity_expected = 1'b0;
+      output_seen = 0;
+      upset_beats.delete();
+      add_job(1'b0, one_shot(1'b1, ABS_DMA, 100, 0), 77);
+      wait_idle();
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -1109,6 +1192,7 @@ module tb_shake;
       "fault": begin
         run_fault();
         run_queue_upsets();
+        run_level_upsets();
       end
       "upsets": begin
         run_upsets();
