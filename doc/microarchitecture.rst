@@ -671,6 +671,19 @@ s-row base, and takes no beat in that cycle. Its source cannot hold a beat
 then, because it is switched on only at the command. No command port and no
 state decode reach the row base.
 
+The v port (``v_i``) takes a beat only into a port register, and the beat is
+written to its v buffer in the next cycle from that register, so the port
+reaches no part of the buffer's write decode. The port counts the elements it
+takes, and it is closed in the cycle after it takes the beat that completes
+the buffer, while that beat is written and MAT_LOAD_V ends, so no beat of a
+later command is taken.
+``v_loaded_o`` and ``done_o`` pulse two cycles after the handshake of the
+last beat. cel_arith waits for ``v_loaded_o`` before it reads the buffer, and
+cel_pack packs a v buffer (section MAT_V) only after the round's s from
+cel_arith, so the port register delays every reader of a loaded buffer with
+its write. MAT_LOAD_V of a round writes only the buffer named by the round,
+so the double buffering is kept.
+
 ``make test-arith_sign_l8`` flips the round register in a read and in a
 write between two written rounds, the read word index in a read, the round
 of cel_arith's command register between the take and the start of a read and

@@ -598,13 +598,45 @@ module cel_mat
   elem_t [1:0][MAX_N-1:0] vbuf_q;
   logic v_sel_q;
   logic v_buffer_q;
-  logic [N_W-1:0] v_pos_q;
+  logic [N_W-1:0] v_pos_q;  // elements taken at the port
+  logic v_take;
+  logic v_take_last;
+  logic v_port_valid_q;
+  logic v_port_last_q;
+  logic v_port_end_q;  // the last beat was taken, the port stays closed
+  es_beat_t v_port_q;
+  logic [N_W-1:0] v_port_pos_q;
   logic v_last;
   logic v_loaded_q;
 
-  assign v_ready_o = (state_q == MatLoadV) || kill;
-  assign v_last = (state_q == MatLoadV) && v_valid_i &&
-      (v_pos_q + N_W'(v_i.count) >= cfg_q.v_count);
+  // V PORT
+  // A v beat is registered at the port and written to its buffer in the next cycle, so the
+  // port reaches only flops and not the buffer's write decode. The port closes once the beat
+  // that completes the buffer is taken, a cycle before the state leaves MatLoadV.
+  assign v_ready_o = ((state_q == MatLoadV) && !v_port_end_q) || kill;
+  assign v_take = (state_q == MatLoadV) && !v_port_end_q && v_valid_i && !kill;
+  assign v_take_last = v_take && (v_pos_q + N_W'(v_i.count) >= cfg_q.v_count);
+  assign v_last = (state_q == MatLoadV) && v_port_valid_q && v_port_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v_port_valid_q <= 1'b0;
+      v_port_last_q  <= 1'b0;
+      v_port_end_q   <= 1'b0;
+    end else begin
+      v_port_valid_q <= v_take;
+      v_port_last_q  <= v_take_last;
+      if (kill || cmd_fire) v_port_end_q <= 1'b0;
+      else if (v_take_last) v_port_end_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v_take) begin
+      v_port_q <= v_i;
+      v_port_pos_q <= v_pos_q;
+    end
+  end
 
   always_comb begin
     state_d = state_q;
@@ -668,7 +700,7 @@ module cel_mat
           default: ;
         endcase
       end
-      if ((state_q == MatLoadV) && v_valid_i) v_pos_q <= v_pos_q + N_W'(v_i.count);
+      if (v_take) v_pos_q <= v_pos_q + N_W'(v_i.count);
       if (v_last && !kill) begin
         v_sel_q <= v_buffer_q;
         v_loaded_q <= 1'b1;
@@ -680,9 +712,9 @@ module cel_mat
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < MAX_N; c++) begin
-      if ((state_q == MatLoadV) && v_valid_i && !kill && (c >= 32'(v_pos_q)) &&
-          (c < 32'(v_pos_q) + 32'(v_i.count))) begin
-        vbuf_q[v_buffer_q][c] <= v_i.elem[BEAT_INDEX_W'(c-32'(v_pos_q))];
+      if (v_port_valid_q && !kill && (c >= 32'(v_port_pos_q)) &&
+          (c < 32'(v_port_pos_q) + 32'(v_port_q.count))) begin
+        vbuf_q[v_buffer_q][c] <= v_port_q.elem[BEAT_INDEX_W'(c-32'(v_port_pos_q))];
       end
     end
     for (int unsigned i = 0; i < EST_ELEMS; i++) begin
@@ -738,8 +770,10 @@ module cel_mat
       kill)
   `CEL_ASSERT_DIS(
       MatVBeatFits,
-      ((state_q == MatLoadV) && v_valid_i) |-> ((v_pos_q + N_W'(v_i.count) <= cfg_q.v_count) && (v_i.last == (v_pos_q + N_W'(v_i.count) == cfg_q.v_count))),
+      v_take |-> ((v_pos_q + N_W'(v_i.count) <= cfg_q.v_count) && (v_i.last == (v_pos_q + N_W'(v_i.count) == cfg_q.v_count))),
       kill)
+  `CEL_ASSERT_DIS(MatVPortInLoad, v_port_valid_q |-> (state_q == MatLoadV), kill)
+  `CEL_ASSERT_DIS(MatVClosedAtLast, v_last |-> v_port_end_q && !v_take, kill)
   `CEL_ASSERT(MatChunks, cmd_fire |-> (32'(chunks_v) <= acc_slots(LANES
                          )) && (!rsdpg || (32'(chunks_w) <= acc_slots(LANES))))
 endmodule
