@@ -791,9 +791,9 @@ cel_pack
 The parser takes the DMA read stream as a byte queue, independent of beat
 boundaries. PK_PARSE_BYTES forwards bytes, PK_PARSE_ELEMS unpacks elements
 of width ``wp`` or ``wz``, checks each against p or z and checks the padding
-bits, and forwards an out-of-range element as zero. PK_PARSE_ZERO checks
-zero bytes. PK_PARSE_END consumes the rest of the current read, which must be
-zero, reports the sticky ``invalid_o`` and clears it.
+bits, and forwards an out-of-range element as zero. PK_PARSE_END consumes the
+rest of the current read, which must be zero, reports the sticky
+``invalid_o`` and clears it. The parser has no other operation.
 
 The byte queue holds 16 bytes and accepts a DMA beat of up to 8 bytes while
 it holds 8 or fewer. A beat is written behind the registered fill, and the

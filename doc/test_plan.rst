@@ -431,7 +431,7 @@ Those items run in every job, and no exclusion covers them.
 Exclusions and holes
 ~~~~~~~~~~~~~~~~~~~~
 
-``dv/coverage_waivers.txt`` holds 25 lines: 8 line exclusions and 17 covergroup holes.
+``dv/coverage_waivers.txt`` holds 22 lines: 6 line exclusions and 16 covergroup holes.
 
 .. list-table::
    :header-rows: 1
@@ -450,10 +450,6 @@ Exclusions and holes
      - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
    * - ``rtl/cel_tree_build.sv:73-75``
      - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
-   * - ``rtl/cel_pack_parse.sv:332``
-     - PK_PARSE_ZERO is issued by no sequencer program, and cel_pack has no testbench of its own
-   * - ``rtl/cel_pack_parse.sv:350-354``
-     - PK_PARSE_ZERO is issued by no sequencer program, and cel_pack has no testbench of its own
    * - ``cg_job.kind_x_status.bad_opcode_x_[!b]*``
      - An unknown opcode fails the first start check, so it ends BAD_JOB and with no other status
    * - ``cg_job.kind_x_status.bad_opcode_x_bus_error``

@@ -46,7 +46,6 @@ module cel_pack_parse
   typedef enum logic [2:0] {
     P_IDLE,
     P_BYTES,
-    P_ZERO,
     P_END,
     P_ELEMS,
     P_PADDING,
@@ -263,7 +262,6 @@ module cel_pack_parse
     pop_count = '0;
     unique case (state_q)
       P_BYTES: if (bytes_fire) pop_count = take;
-      P_ZERO:  if (take_ready) pop_count = take;
       P_END:   if (!read_ended_q) pop_count = end_take;
       P_ELEMS: if (acc_fill) pop_count = fill_bytes;
       default: pop_count = '0;
@@ -329,7 +327,6 @@ module cel_pack_parse
             acc_bits_q <= '0;
             unique case (cmd_i.op)
               PK_PARSE_BYTES: state_q <= (cmd_i.count == '0) ? P_DONE : P_BYTES;
-              PK_PARSE_ZERO: state_q <= (cmd_i.count == '0) ? P_DONE : P_ZERO;
               PK_PARSE_END: state_q <= read_ended_q ? P_DONE : P_END;
               PK_PARSE_ELEMS: begin
                 bytes_left_q <= packed_bytes;
@@ -342,14 +339,6 @@ module cel_pack_parse
 
         P_BYTES: begin
           if (bytes_fire) begin
-            bytes_left_q <= bytes_left_q - BYTES_W'(take);
-            if (bytes_left_q == BYTES_W'(take)) state_q <= P_DONE;
-          end
-        end
-
-        P_ZERO: begin
-          if (take_ready) begin
-            if (front_masked != '0) invalid_q <= 1'b1;
             bytes_left_q <= bytes_left_q - BYTES_W'(take);
             if (bytes_left_q == BYTES_W'(take)) state_q <= P_DONE;
           end

@@ -388,9 +388,8 @@ package cel_pkg;
   typedef enum logic [2:0] {
     PK_PARSE_BYTES = 3'd0,  // forward count bytes to dst
     PK_PARSE_ELEMS = 3'd1,  // unpack count elements of F_p or F_z to dst
-    PK_PARSE_ZERO = 3'd2,  // count bytes that must be zero
-    PK_PARSE_END = 3'd3,  // rest of the read must be zero; result: invalid
-    PK_EMIT = 3'd4  // pack up to three sections to the shake or the DMA
+    PK_PARSE_END = 3'd2,  // rest of the read must be zero; result: invalid
+    PK_EMIT = 3'd3  // pack up to three sections to the shake or the DMA
   } pack_op_e;
 
   typedef enum logic [2:0] {
