@@ -604,7 +604,8 @@ module cel_mat
   logic v_port_valid_q;
   logic v_port_last_q;
   logic v_port_end_q;  // the last beat was taken, the port stays closed
-  es_beat_t v_port_q;
+  elem_t [ELEMS_PER_BEAT-1:0] v_port_elem_q;
+  logic [EPB_W-1:0] v_port_count_q;
   logic [N_W-1:0] v_port_pos_q;
   logic v_last;
   logic v_loaded_q;
@@ -633,8 +634,9 @@ module cel_mat
 
   always_ff @(posedge clk_i) begin
     if (v_take) begin
-      v_port_q <= v_i;
-      v_port_pos_q <= v_pos_q;
+      v_port_elem_q  <= v_i.elem;
+      v_port_count_q <= v_i.count;
+      v_port_pos_q   <= v_pos_q;
     end
   end
 
@@ -713,8 +715,8 @@ module cel_mat
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < MAX_N; c++) begin
       if (v_port_valid_q && !kill && (c >= 32'(v_port_pos_q)) &&
-          (c < 32'(v_port_pos_q) + 32'(v_port_q.count))) begin
-        vbuf_q[v_buffer_q][c] <= v_port_q.elem[BEAT_INDEX_W'(c-32'(v_port_pos_q))];
+          (c < 32'(v_port_pos_q) + 32'(v_port_count_q))) begin
+        vbuf_q[v_buffer_q][c] <= v_port_elem_q[BEAT_INDEX_W'(c-32'(v_port_pos_q))];
       end
     end
     for (int unsigned i = 0; i < EST_ELEMS; i++) begin
