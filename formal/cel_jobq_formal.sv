@@ -57,6 +57,7 @@ module cel_jobq_formal
   logic                            error_irq;
   logic                            stopped;
   logic                            idle;
+  logic                            jobq_fault;
   logic                            desc_cmd_valid;
   logic                            desc_cmd_ready;
   dma_read_cmd_t                   desc_cmd;
@@ -130,7 +131,8 @@ module cel_jobq_formal
       .abort_o         (abort),
       .result_valid_i  (result_valid),
       .result_ready_o  (result_ready),
-      .result_i        (result_i)
+      .result_i        (result_i),
+      .fault_o         (jobq_fault)
   );
 
   // ---------------------------------------------------------------------------
@@ -461,6 +463,7 @@ module cel_jobq_formal
   logic                  lem_counts;
   logic                  lem_cpl_client;
   logic                  lem_progress;
+  logic                  lem_checks;
 
   assign fetch_idx = u_jobq.u_fetch.fetch_q;
   assign fill_idx = u_jobq.u_fetch.fill_q;
@@ -468,9 +471,9 @@ module cel_jobq_formal
   assign filled = fill_idx - ring_cons_o;
   assign jq_state = u_jobq.state_q;
 
-  assign lem_config = (mask_q == 2'd1 || mask_q == 2'd3) && (u_jobq.ring_mask_q == 6'(mask_q)) &&
+  assign lem_config = (mask_q == 2'd1 || mask_q == 2'd3) && (u_jobq.ring_mask == 6'(mask_q)) &&
       (u_jobq.ring_base_q == base_q) &&
-      (u_jobq.cpl_base_q == cpl_base_q);
+      ({u_jobq.cpl_base, 4'd0} == cpl_base_q);
 
   assign lem_no_stale = !u_jobq.stale_q && (u_jobq.cpl_stale_q == '0) &&
       (u_jobq.u_fetch.stale_q == '0) && !(u_jobq.u_fetch.req_q && u_jobq.u_fetch.req_stale_q);
@@ -535,7 +538,7 @@ module cel_jobq_formal
           (cur.beats == u_jobq.beats_sent_q) && (cur.beats != 2'd2 || !cur.cmd);
       default: lem_fsm = 1'b0;
     endcase
-    if (cur.valid && (u_jobq.run_idx_q != cur.idx || ring_cons_o != cur.idx + 1'b1)) lem_fsm = 1'b0;
+    if (cur.valid && (u_jobq.run_idx != cur.idx || ring_cons_o != cur.idx + 1'b1)) lem_fsm = 1'b0;
     if (cur.valid && (jq_state == JQ_CPL_WAIT || jq_state == JQ_CPL_SEND) &&
         (u_jobq.status_q != base_status || u_jobq.out_bytes_q != base_bytes)) begin
       lem_fsm = 1'b0;
@@ -562,6 +565,9 @@ module cel_jobq_formal
       (cmd_ahead_q <= 4'(CPL_OUT_MAX)) && (rec_ahead_q <= 4'(CPL_OUT_MAX)) &&
       (rec_ahead_q + 4'(cur.cmd) == cmd_ahead_q + 4'(cur.beats == 2'd2)) &&
       (wbeat_q == (cur.beats == 2'd1));
+
+  // with no upset every check of the queue passes and no fault is pending
+  assign lem_checks = !u_jobq.check_error && !u_jobq.job_fault_q && !u_jobq.job_fault_copy_q;
 
   // with the environment always ready, the completion path runs without a stall
   assign lem_progress = !FAIR || ((cmd_ahead_q <= 4'd1) && (rec_ahead_q <= 4'd1) &&
@@ -592,6 +598,7 @@ module cel_jobq_formal
   logic chk_cons_cleared;
   logic chk_abort_running;
   logic chk_progress;
+  logic chk_no_fault;
 
   assign chk_start_next = reset_q || (ring_cons_o == cons_prev_q + RING_IDX_W'(start_q));
   assign chk_start_alone = !start || !owed_q.valid;
@@ -618,6 +625,7 @@ module cel_jobq_formal
   assign chk_abort_running = !abort ||
       (cur.valid && cur.handed && !cur.result && abort_idx_i == cur.idx);
   assign chk_progress = !FAIR || (wait_q <= 4'(PROGRESS_BOUND));
+  assign chk_no_fault = !jobq_fault;
 
 `ifdef FORMAL
   logic first_q = 1'b1;
@@ -650,6 +658,7 @@ module cel_jobq_formal
       ConsCleared : assert (chk_cons_cleared);
       AbortRunning : assert (chk_abort_running);
       Progress : assert (chk_progress);
+      NoFault : assert (chk_no_fault);
       LemConfig : assert (lem_config);
       LemNoStale : assert (lem_no_stale);
       LemReads : assert (lem_reads);
@@ -661,6 +670,7 @@ module cel_jobq_formal
       LemCounts : assert (lem_counts);
       LemCplClient : assert (lem_cpl_client);
       LemProgress : assert (lem_progress);
+      LemChecks : assert (lem_checks);
     end
   end
 
@@ -728,6 +738,8 @@ module cel_jobq_formal
   assert property (ring_reset |=> ring_cons_o == '0);
   AbortRunningSva :
   assert property (abort |-> cur.valid && cur.handed && !cur.result && abort_idx_i == cur.idx);
+  NoFaultSva :
+  assert property (!jobq_fault);
   if (FAIR) begin : g_progress
     ProgressSva :
     assert property (disable iff (!rst_ni || stopped) cpl_due |-> ##[0:PROGRESS_BOUND] written);

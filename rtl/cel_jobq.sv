@@ -54,7 +54,9 @@ module cel_jobq
     output logic                            abort_o,
     input  logic                            result_valid_i,
     output logic                            result_ready_o,
-    input  job_result_t                     result_i
+    input  job_result_t                     result_i,
+    // a check of the held job or of the ring pointers failed
+    output logic                            fault_o
 );
   `include "cel_assert.svh"
 
@@ -70,9 +72,11 @@ module cel_jobq
 
   // RING CONFIGURATION
   logic [AXI_ADDR_W-1:6] ring_base_q;
-  logic [AXI_ADDR_W-1:0] cpl_base_q;
-  logic [           5:0] ring_mask_q;
+  logic [AXI_ADDR_W-1:4] cpl_base;
+  logic [           5:0] ring_mask;
   logic [           5:0] size_mask;
+  logic                  cpl_base_error;
+  logic                  ring_mask_error;
 
   // RING_SIZE other than a power of two from 2 to 64 acts as the largest
   // legal size below it
@@ -87,14 +91,35 @@ module cel_jobq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_base_q <= '0;
-      cpl_base_q  <= '0;
-      ring_mask_q <= 6'd1;
     end else if (ring_reset_i) begin
       ring_base_q <= ring_base_i[AXI_ADDR_W-1:6];
-      cpl_base_q  <= {cpl_base_i[AXI_ADDR_W-1:4], 4'd0};
-      ring_mask_q <= size_mask;
     end
   end
+
+  // The completion address is built from these, so they are kept as checked
+  // copy pairs.
+  cel_jobq_hold #(
+      .WIDTH(AXI_ADDR_W - 4)
+  ) u_cpl_base (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (ring_reset_i),
+      .d_i    (cpl_base_i[AXI_ADDR_W-1:4]),
+      .q_o    (cpl_base),
+      .error_o(cpl_base_error)
+  );
+
+  cel_jobq_hold #(
+      .WIDTH(6),
+      .RESET(6'd1)
+  ) u_ring_mask (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (ring_reset_i),
+      .d_i    (size_mask),
+      .q_o    (ring_mask),
+      .error_o(ring_mask_error)
+  );
 
   // PREFETCH
   logic                  head_valid;
@@ -104,7 +129,7 @@ module cel_jobq
   logic                  head_bus_error;
   logic                  fetch_idle;
   logic                  stopped_q;
-  logic [RING_IDX_W-1:0] cons_q;
+  logic [RING_IDX_W-1:0] cons;
 
   cel_jobq_fetch #(
       .DESC_PREFETCH(DESC_PREFETCH)
@@ -115,9 +140,9 @@ module cel_jobq
       .stopped_i       (stopped_q),
       .ring_reset_i    (ring_reset_i),
       .ring_base_i     (ring_base_q),
-      .ring_mask_i     (ring_mask_q),
+      .ring_mask_i     (ring_mask),
       .ring_prod_i     (ring_prod_i),
-      .cons_i          (cons_q),
+      .cons_i          (cons),
       .head_pop_i      (head_pop),
       .head_valid_o    (head_valid),
       .head_job_o      (head_job),
@@ -137,14 +162,11 @@ module cel_jobq
   // JOB HAND-OVER AND COMPLETION
   job_state_e                   state_q;
   logic                         stale_q;
-  logic        [RING_IDX_W-1:0] run_idx_q;
-  logic        [          31:0] tag_q;
-  job_status_e                  status_q;
-  logic        [     LEN_W-1:0] out_bytes_q;
+  logic        [RING_IDX_W-1:0] run_idx;
   logic                         cmd_sent_q;
   logic        [           1:0] beats_sent_q;
   logic        [RING_IDX_W-1:0] cpl_issued_q;
-  logic        [RING_IDX_W-1:0] cpl_prod_q;
+  logic        [RING_IDX_W-1:0] cpl_prod;
   logic        [ CPL_OUT_W-1:0] cpl_out_q;
   logic        [ CPL_OUT_W-1:0] cpl_out_d;
   logic        [ CPL_OUT_W-1:0] cpl_stale_q;
@@ -157,13 +179,34 @@ module cel_jobq
   logic                         issued;
   logic                         cpl_ok;
   logic                         job_running;
-  logic                         job_bus_error_q;
   logic                         job_taken_q;  // cel_seq took the job that runs
   logic                         keep_status;
   job_status_e                  cpl_status;
   logic        [     LEN_W-1:0] cpl_out_bytes;
+  logic        [          31:0] cpl_tag;
+  logic                         cons_error;
+  logic                         run_idx_error;
+  logic                         cpl_prod_error;
 
-  assign entry_free = ((cons_q - cpl_cons_i) <= RING_IDX_W'(ring_mask_q));
+  // fields of the record and their checks, kept apart in synthesis
+  (* keep *)
+  logic        [          31:0] tag_q;
+  (* keep *)
+  logic                         tag_parity_q;
+  (* keep *)
+  job_status_e                  status_q;
+  (* keep *)
+  logic                         status_parity_q;
+  (* keep *)
+  logic        [     LEN_W-1:0] out_bytes_q;
+  (* keep *)
+  logic                         out_bytes_parity_q;
+  (* keep *)
+  logic                         job_bus_error_q;
+  (* keep *)
+  logic                         job_bus_error_copy_q;
+
+  assign entry_free = ((cons - cpl_cons_i) <= RING_IDX_W'(ring_mask));
   assign can_start = (state_q == JOB_IDLE) && head_valid && enable_i && !stopped_q &&
       entry_free && !ring_reset_i;
   assign head_pop = can_start;
@@ -186,37 +229,70 @@ module cel_jobq
     end
   end
 
+  // RING POINTERS
+  // The ring index of the held job is copied from the consumer index, and
+  // the completion slot comes from it, so both are checked copy pairs, and
+  // so is CPL_PROD.
+  cel_jobq_hold #(
+      .WIDTH(RING_IDX_W)
+  ) u_cons (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (can_start || ring_reset_i),
+      .d_i    (ring_reset_i ? '0 : cons + 1'b1),
+      .q_o    (cons),
+      .error_o(cons_error)
+  );
+
+  cel_jobq_hold #(
+      .WIDTH(RING_IDX_W)
+  ) u_run_idx (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (can_start),
+      .d_i    (cons),
+      .q_o    (run_idx),
+      .error_o(run_idx_error)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= JOB_IDLE;
-      stale_q      <= 1'b0;
-      cons_q       <= '0;
-      run_idx_q    <= '0;
-      tag_q        <= '0;
-      status_q     <= ST_OK;
-      out_bytes_q  <= '0;
-      cmd_sent_q   <= 1'b0;
-      beats_sent_q <= '0;
-      cpl_issued_q <= '0;
+      state_q            <= JOB_IDLE;
+      stale_q            <= 1'b0;
+      tag_q              <= '0;
+      tag_parity_q       <= 1'b0;
+      status_q           <= ST_OK;
+      status_parity_q    <= 1'b0;
+      out_bytes_q        <= '0;
+      out_bytes_parity_q <= 1'b0;
+      cmd_sent_q         <= 1'b0;
+      beats_sent_q       <= '0;
+      cpl_issued_q       <= '0;
     end else begin
       unique case (state_q)
         JOB_IDLE: begin
           if (can_start) begin
-            cons_q      <= cons_q + 1'b1;
-            run_idx_q   <= cons_q;
-            stale_q     <= 1'b0;
-            out_bytes_q <= '0;
+            stale_q            <= 1'b0;
+            out_bytes_q        <= '0;
+            out_bytes_parity_q <= 1'b0;
             if (head_bus_error) begin
-              tag_q    <= '0;
-              status_q <= ST_BUS_ERROR;
-              state_q  <= JOB_CPL_WAIT;
+              tag_q           <= '0;
+              tag_parity_q    <= 1'b0;
+              status_q        <= ST_BUS_ERROR;
+              status_parity_q <= ^ST_BUS_ERROR;
+              state_q         <= JOB_CPL_WAIT;
             end else if (head_bad_addr) begin
-              tag_q    <= head_job.tag;
-              status_q <= ST_BAD_JOB;
-              state_q  <= JOB_CPL_WAIT;
+              tag_q           <= head_job.tag;
+              tag_parity_q    <= ^head_job.tag;
+              status_q        <= ST_BAD_JOB;
+              status_parity_q <= ^ST_BAD_JOB;
+              state_q         <= JOB_CPL_WAIT;
             end else begin
-              tag_q   <= head_job.tag;
-              state_q <= JOB_OFFER;
+              tag_q           <= head_job.tag;
+              tag_parity_q    <= ^head_job.tag;
+              status_q        <= ST_OK;
+              status_parity_q <= ^ST_OK;
+              state_q         <= JOB_OFFER;
             end
           end
         end
@@ -225,9 +301,11 @@ module cel_jobq
         end
         JOB_RUN: begin
           if (result_take) begin
-            status_q    <= result_i.status;
-            out_bytes_q <= result_i.out_bytes;
-            state_q     <= (stale_q || stopped_q) ? JOB_IDLE : JOB_CPL_WAIT;
+            status_q           <= result_i.status;
+            status_parity_q    <= ^result_i.status;
+            out_bytes_q        <= result_i.out_bytes;
+            out_bytes_parity_q <= ^result_i.out_bytes;
+            state_q            <= (stale_q || stopped_q) ? JOB_IDLE : JOB_CPL_WAIT;
           end
         end
         JOB_CPL_WAIT: begin
@@ -250,7 +328,6 @@ module cel_jobq
       // A ring reset lets a hand-over or completion write in progress finish
       // on its port, and drops the job's result.
       if (ring_reset_i) begin
-        cons_q       <= '0;
         cpl_issued_q <= '0;
         stale_q      <= (state_q != JOB_IDLE);
         if (state_q == JOB_CPL_WAIT) state_q <= JOB_IDLE;
@@ -265,16 +342,17 @@ module cel_jobq
   assign job_running = !stale_q &&
       ((state_q == JOB_OFFER) || (state_q == JOB_RUN) || (state_q == JOB_CPL_WAIT));
   assign keep_status = (status_q == ST_FAULT) || (status_q == ST_ABORTED);
-  assign cpl_status = (job_bus_error_q && !keep_status) ? ST_BUS_ERROR : status_q;
-  assign cpl_out_bytes = (job_bus_error_q && !keep_status) ? '0 : out_bytes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_bus_error_q <= 1'b0;
+      job_bus_error_q      <= 1'b0;
+      job_bus_error_copy_q <= 1'b0;
     end else if (can_start) begin
-      job_bus_error_q <= 1'b0;
+      job_bus_error_q      <= 1'b0;
+      job_bus_error_copy_q <= 1'b0;
     end else if (bus_error_i && job_running) begin
-      job_bus_error_q <= 1'b1;
+      job_bus_error_q      <= 1'b1;
+      job_bus_error_copy_q <= 1'b1;
     end
   end
 
@@ -293,9 +371,66 @@ module cel_jobq
 
   assign job_bus_error_o = job_bus_error_q && job_taken_q;
 
+  // CHECKS OF THE HELD JOB
+  // The fields of the record are checked in every cycle from the start of
+  // the job until its completion is issued, and a failed check makes the
+  // record FAULT with zero output bytes. The copy pairs repair themselves in
+  // the next cycle, so the fault is held in a flag until the job leaves. The
+  // flag is itself a pair, and it counts as set when either copy is set.
+  logic tag_bad;
+  logic field_error;
+  logic check_error;
+  (* keep *)
+  logic job_fault_q;
+  (* keep *)
+  logic job_fault_copy_q;
+  logic job_fault;
+  logic job_fault_d;
+  logic job_fault_error;
+  logic record_fault;
+  logic fault_d;
+  logic fault_q;
+
+  assign tag_bad = (^tag_q) != tag_parity_q;
+  assign field_error = (state_q != JOB_IDLE) &&
+      (tag_bad || ((^status_q) != status_parity_q) || ((^out_bytes_q) != out_bytes_parity_q) ||
+       (job_bus_error_q != job_bus_error_copy_q));
+  assign job_fault = job_fault_q || job_fault_copy_q;
+  assign job_fault_error = job_fault_q != job_fault_copy_q;
+  assign check_error = field_error || cpl_base_error || ring_mask_error || cons_error ||
+      run_idx_error || cpl_prod_error || job_fault_error;
+  assign record_fault = job_fault || check_error;
+  assign job_fault_d = (state_q != JOB_IDLE) && record_fault;
+
+  // A fault flagged while the job is offered stays on fault_o until the
+  // hand-over, so cel_seq ends the job with FAULT as it takes it.
+  assign fault_d = (check_error && !(job_fault_q && job_fault_copy_q)) ||
+      (job_fault && state_q == JOB_OFFER);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_fault_q      <= 1'b0;
+      job_fault_copy_q <= 1'b0;
+      fault_q          <= 1'b0;
+    end else begin
+      job_fault_q      <= job_fault_d;
+      job_fault_copy_q <= job_fault_d;
+      fault_q          <= fault_d;
+    end
+  end
+
+  assign fault_o = fault_q;
+
+  // A tag that fails its check is reported as zero, like the tag of a failed
+  // descriptor read.
+  assign cpl_tag = tag_bad ? '0 : tag_q;
+  assign cpl_status = record_fault ? ST_FAULT :
+      (job_bus_error_q && !keep_status) ? ST_BUS_ERROR : status_q;
+  assign cpl_out_bytes = (record_fault || (job_bus_error_q && !keep_status)) ? '0 : out_bytes_q;
+
   // completion record, byte 8 k in beat k
   assign cpl_cmd_o = '{
-          addr: cpl_base_q + AXI_ADDR_W'({run_idx_q[5:0] & ring_mask_q, 4'd0}),
+          addr: {cpl_base + (AXI_ADDR_W - 4)'(run_idx[5:0] & ring_mask), 4'd0},
           len: LEN_W'(CPL_BYTES),
           zero: 1'b0
       };
@@ -304,7 +439,7 @@ module cel_jobq
     cpl_o = '0;
     cpl_o.nbytes = 4'd8;
     if (beats_sent_q == 2'd0) begin
-      cpl_o.data = {16'd0, run_idx_q[6], run_idx_q, cpl_status, tag_q};
+      cpl_o.data = {16'd0, run_idx[6], run_idx, cpl_status, cpl_tag};
     end else begin
       cpl_o.data = {32'd0, cpl_out_bytes};
       cpl_o.last = 1'b1;
@@ -312,7 +447,7 @@ module cel_jobq
   end
 
   // ABORT
-  assign abort_o = abort_valid_i && (state_q == JOB_RUN) && !stale_q && (abort_idx_i == run_idx_q);
+  assign abort_o = abort_valid_i && (state_q == JOB_RUN) && !stale_q && (abort_idx_i == run_idx);
 
   // COMPLETION RESPONSES
   // A completion counts once its write response is in. An error, or a stray
@@ -328,11 +463,21 @@ module cel_jobq
   assign cpl_ok = cpl_done_i && !cpl_stale_done && !cpl_error_i;
   assign cpl_out_d = cpl_out_q + CPL_OUT_W'(cmd_take) - CPL_OUT_W'(cpl_done_i);
 
+  cel_jobq_hold #(
+      .WIDTH(RING_IDX_W)
+  ) u_cpl_prod (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (ring_reset_i || cpl_ok),
+      .d_i    (ring_reset_i ? '0 : cpl_prod + 1'b1),
+      .q_o    (cpl_prod),
+      .error_o(cpl_prod_error)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_out_q   <= '0;
       cpl_stale_q <= '0;
-      cpl_prod_q  <= '0;
       stopped_q   <= 1'b0;
       error_irq_q <= 1'b0;
     end else begin
@@ -340,12 +485,10 @@ module cel_jobq
       error_irq_q <= 1'b0;
       if (ring_reset_i) begin
         cpl_stale_q <= cpl_out_d;
-        cpl_prod_q  <= '0;
         stopped_q   <= 1'b0;
       end else begin
         if (cpl_stale_done) cpl_stale_q <= cpl_stale_q - 1'b1;
         else if (cmd_take && stale_q) cpl_stale_q <= cpl_stale_q + 1'b1;
-        if (cpl_ok) cpl_prod_q <= cpl_prod_q + 1'b1;
         if (cpl_done_i && !cpl_stale_done && cpl_error_i) begin
           stopped_q   <= 1'b1;
           error_irq_q <= !stopped_q;
@@ -359,8 +502,8 @@ module cel_jobq
     end
   end
 
-  assign ring_cons_o = cons_q;
-  assign cpl_prod_o  = cpl_prod_q;
+  assign ring_cons_o = cons;
+  assign cpl_prod_o  = cpl_prod;
   assign stopped_o   = stopped_q;
   assign error_irq_o = error_irq_q;
 
@@ -405,18 +548,28 @@ module cel_jobq
   // ASSERTIONS
   // Jobs start in ring order and each gets its completion before the next
   // one starts, so every started job has exactly one completion.
-  `CEL_ASSERT(StartAfterCompletion, can_start |-> (cpl_issued_q == cons_q))
+  `CEL_ASSERT(StartAfterCompletion, can_start |-> (cpl_issued_q == cons))
   `CEL_ASSERT(
       CompletionOfRunningJob,
-      (state_q == JOB_CPL_SEND && !stale_q) |-> (cpl_issued_q == run_idx_q && cons_q == run_idx_q + 1'b1))
-  `CEL_ASSERT(OneJobAtATime, (state_q != JOB_IDLE && !stale_q) |-> (cons_q - cpl_issued_q == 7'd1))
-  `CEL_ASSERT(ProdBehindIssued, !stopped_q |-> ((cpl_issued_q - cpl_prod_q) <= 7'(cpl_out_q)))
-  `CEL_ASSERT(EntryFreeAtStart, can_start |-> ((cons_q - cpl_cons_i) <= 7'(ring_mask_q)))
-  `CEL_ASSERT(HandOverIndex, job_take |-> (job_o.ring_idx == run_idx_q))
+      (state_q == JOB_CPL_SEND && !stale_q) |-> (cpl_issued_q == run_idx && cons == run_idx + 1'b1))
+  `CEL_ASSERT(OneJobAtATime, (state_q != JOB_IDLE && !stale_q) |-> (cons - cpl_issued_q == 7'd1))
+  `CEL_ASSERT(ProdBehindIssued, !stopped_q |-> ((cpl_issued_q - cpl_prod) <= 7'(cpl_out_q)))
+  `CEL_ASSERT(EntryFreeAtStart, can_start |-> ((cons - cpl_cons_i) <= 7'(ring_mask)))
+  `CEL_ASSERT(HandOverIndex, job_take |-> (job_o.ring_idx == run_idx))
   `CEL_ASSERT(CplOutRange, cpl_out_q != '1)
   `CEL_ASSERT_HANDSHAKE(JobHold, job_valid_o, job_ready_i, job_o, 1'b0)
   `CEL_ASSERT_HANDSHAKE(CplCmdHold, cpl_cmd_valid_o, cpl_cmd_ready_i, cpl_cmd_o, 1'b0)
-  `CEL_ASSERT_HANDSHAKE(CplBeatHold, cpl_valid_o, cpl_ready_i, cpl_o, 1'b0)
+  // a failed check turns a waiting record beat into FAULT
+  `CEL_ASSERT_HANDSHAKE(CplBeatHold, cpl_valid_o, cpl_ready_i, cpl_o, check_error)
   `CEL_ASSERT(StrayStopsIdleRing, ring_bus_error |=> stopped_q)
   `CEL_ASSERT(ResultOnlyWhenRunning, result_valid_i |-> (state_q == JOB_RUN))
+  `CEL_ASSERT(FaultStaysWithJob,
+              (job_fault && state_q != JOB_IDLE) |=> (job_fault || state_q == JOB_IDLE))
+  `CEL_ASSERT(FaultRaised, (check_error && !job_fault) |=> fault_o)
+  `CEL_ASSERT(FaultAtHandOver, (job_take && job_fault) |-> fault_o)
+  `CEL_ASSERT(
+      FaultRecordStatus,
+      (beat_take && beats_sent_q == 2'd0 && record_fault) |-> (cpl_o.data[39:32] == ST_FAULT))
+  `CEL_ASSERT(FaultRecordBytes,
+              (beat_take && beats_sent_q == 2'd1 && record_fault) |-> (cpl_o.data[31:0] == '0))
 endmodule

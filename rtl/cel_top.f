@@ -59,6 +59,7 @@ ${CEL_ROOT}/rtl/cel_dma_rd_track.sv
 ${CEL_ROOT}/rtl/cel_dma_wr_client.sv
 ${CEL_ROOT}/rtl/cel_dma_wr_track.sv
 ${CEL_ROOT}/rtl/cel_dma.sv
+${CEL_ROOT}/rtl/cel_jobq_hold.sv
 ${CEL_ROOT}/rtl/cel_jobq_fetch.sv
 ${CEL_ROOT}/rtl/cel_jobq.sv
 ${CEL_ROOT}/rtl/cel_csr_pkg.sv

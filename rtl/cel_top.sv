@@ -329,6 +329,7 @@ module cel_top
   logic                                                                mat_fault;
   logic                                                                tree_fault;
   logic                                                                keys_fault;
+  logic                                                                jobq_fault;
   logic                                                                arith_sweep_done;
   logic                                                                mat_sweep_done;
   logic                                                                tree_sweep_done;
@@ -350,7 +351,7 @@ module cel_top
     unit_fault.keccak_mismatch = shake_fault;
     unit_fault.budget = sample_fault;
     unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault | tree_ded;
-    unit_fault.parity = tree_fault | shake_parity_fault;  // reference-tree and sponge parity
+    unit_fault.parity = tree_fault | shake_parity_fault | jobq_fault;  // tree, sponge and queue parity
   end
 
   // a request or a unit waiting for random bytes
@@ -487,7 +488,8 @@ module cel_top
       .abort_o         (job_abort),
       .result_valid_i  (result_valid),
       .result_ready_o  (result_ready),
-      .result_i        (result)
+      .result_i        (result),
+      .fault_o         (jobq_fault)
   );
 
   cel_dma u_dma (

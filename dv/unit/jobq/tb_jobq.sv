@@ -24,7 +24,7 @@ module tb #(
   logic [          15:0] coal_timer;
   logic [RING_IDX_W-1:0] ring_cons;
   logic [RING_IDX_W-1:0] cpl_prod;
-  logic cpl_irq, error_irq, stopped, jobq_idle;
+  logic cpl_irq, error_irq, stopped, jobq_idle, jobq_fault;
 
   // JOBQ TO DMA
   logic desc_cmd_valid, desc_cmd_ready, desc_valid, desc_ready, desc_done, desc_error;
@@ -101,7 +101,8 @@ module tb #(
       .abort_o         (job_abort),
       .result_valid_i  (result_valid),
       .result_ready_o  (result_ready),
-      .result_i        (result)
+      .result_i        (result),
+      .fault_o         (jobq_fault)
   );
 
   cel_dma u_dma (
@@ -224,6 +225,8 @@ module tb #(
     logic [7:0]  bytes[64];
     bit          answered;
     bit          stray;      // a stray response arrived while the job ran
+    bit          upset;      // a checked bit of the job queue flipped while its completion waited
+    bit          tag_upset;  // that bit was part of the tag or its parity
     job_status_e status;
     logic [31:0] out_bytes;
   } slot_t;
@@ -271,6 +274,8 @@ module tb #(
     ring[idx].kind = kind;
     ring[idx].answered = 0;
     ring[idx].stray = 0;
+    ring[idx].upset = 0;
+    ring[idx].tag_upset = 0;
     for (int k = 0; k < 64; k++) ring[idx].bytes[k] = 8'(rnd());
     ring[idx].bytes[0] = 8'(rnd_range(1, 6));
     // address bits 63:40 clear, or one byte of them set for a bad address
@@ -318,6 +323,7 @@ module tb #(
   int unsigned        wr_bytes_left;
   logic        [39:0] scratch;
   int unsigned        seq_ready_pct;
+  bit                 hold_ready;  // the sequencer takes no job
 
   task automatic check_job(input job_t j);
     logic [6:0] i;
@@ -382,7 +388,7 @@ module tb #(
             seq_state <= SEQ_RUN;
             job_ready <= 1'b0;
           end else begin
-            job_ready <= chance(seq_ready_pct);
+            job_ready <= !hold_ready && chance(seq_ready_pct);
           end
         end
         SEQ_RUN: begin
@@ -470,23 +476,27 @@ module tb #(
       default: begin
         job_status_e want_status;
         logic [31:0] want_bytes;
+        logic [31:0] want_tag;
         want_status = ring[idx].status;
         want_bytes  = ring[idx].out_bytes;
+        want_tag    = ring[idx].tag_upset ? 32'd0 : 32'(field(idx, 4, 4));
         if (ring[idx].stray && want_status != ST_FAULT && want_status != ST_ABORTED) begin
           want_status = ST_BUS_ERROR;
           want_bytes  = 0;
         end
+        if (ring[idx].upset) begin
+          want_status = ST_FAULT;
+          want_bytes  = 0;
+        end
         if (!ring[idx].answered) fail($sformatf("record %0d written before its result", idx));
-        if (tag != field(idx, 4, 4) || rec[4] != want_status || outb != want_bytes) begin
+        if (tag != want_tag || rec[4] != want_status || outb != want_bytes) begin
           fail($sformatf(
                "record %0d: tag %h status %0d bytes %0d, want %h %0d %0d",
                idx,
                tag,
                rec[4],
                outb,
-               field(
-                   idx, 4, 4
-               ),
+               want_tag,
                want_status,
                want_bytes
                ));
@@ -818,11 +828,221 @@ module tb #(
     wait_all();
   endtask
 
+  // UPSETS
+  // One bit of a checked register of the job queue is flipped while the
+  // completion of a job waits (or, for the ring pointers, while the queue is
+  // idle). The job must complete with FAULT and zero bytes in its own entry,
+  // the fault output must pulse once, and the next jobs must complete as usual.
+  int unsigned fault_pulses;
+  int unsigned offer_upsets;
+  always @(posedge clk) begin
+    if (rst_n && jobq_fault) fault_pulses++;
+    // a job flagged while offered is handed over with the fault raised
+    if (rst_n && job_valid && job_ready && ring[job.ring_idx].upset && !jobq_fault)
+      fail($sformatf("job %0d flagged while offered, handed over without a fault", job.ring_idx));
+  end
+
+  typedef enum int {
+    UP_TAG,
+    UP_TAG_PARITY,
+    UP_STATUS,
+    UP_STATUS_PARITY,
+    UP_BYTES,
+    UP_BYTES_PARITY,
+    UP_BUS_ERROR,
+    UP_BUS_ERROR_COPY,
+    UP_JOB_FAULT,
+    UP_JOB_FAULT_COPY,
+    UP_RUN_IDX,
+    UP_RUN_IDX_PARITY,
+    UP_RUN_IDX_COPY,
+    UP_CONS,
+    UP_CONS_PARITY,
+    UP_CONS_COPY,
+    UP_PROD,
+    UP_PROD_PARITY,
+    UP_PROD_COPY,
+    UP_BASE,
+    UP_BASE_PARITY,
+    UP_BASE_COPY,
+    UP_MASK,
+    UP_MASK_PARITY,
+    UP_MASK_COPY,
+    UP_COUNT
+  } upset_e;
+
+  // flip one bit; the register keeps the value after the release like a real upset
+  logic        [63:0] flip_value;
+  job_status_e        flip_status;
+
+  `define TB_FLIP(path, width, bit_index) \
+    begin \
+      flip_value = 64'(path ^ ((width)'(1) << ((bit_index) % (width)))); \
+      force path = flip_value[(width)-1:0]; \
+      #1 release path; \
+    end
+
+  task automatic flip(input upset_e which, input int unsigned b);
+    case (which)
+      UP_TAG: `TB_FLIP(dut.tag_q, 32, b)
+      UP_TAG_PARITY: `TB_FLIP(dut.tag_parity_q, 1, b)
+      UP_STATUS: begin
+        flip_status = job_status_e'(dut.status_q ^ (8'd1 << (b % 8)));
+        force dut.status_q = flip_status;
+        #1 release dut.status_q;
+      end
+      UP_STATUS_PARITY: `TB_FLIP(dut.status_parity_q, 1, b)
+      UP_BYTES: `TB_FLIP(dut.out_bytes_q, 32, b)
+      UP_BYTES_PARITY: `TB_FLIP(dut.out_bytes_parity_q, 1, b)
+      UP_BUS_ERROR: `TB_FLIP(dut.job_bus_error_q, 1, b)
+      UP_BUS_ERROR_COPY: `TB_FLIP(dut.job_bus_error_copy_q, 1, b)
+      UP_JOB_FAULT: `TB_FLIP(dut.job_fault_q, 1, b)
+      UP_JOB_FAULT_COPY: `TB_FLIP(dut.job_fault_copy_q, 1, b)
+      UP_RUN_IDX: `TB_FLIP(dut.u_run_idx.value_q, 7, b)
+      UP_RUN_IDX_PARITY: `TB_FLIP(dut.u_run_idx.parity_q, 1, b)
+      UP_RUN_IDX_COPY: `TB_FLIP(dut.u_run_idx.copy_q, 7, b)
+      UP_CONS: `TB_FLIP(dut.u_cons.value_q, 7, b)
+      UP_CONS_PARITY: `TB_FLIP(dut.u_cons.parity_q, 1, b)
+      UP_CONS_COPY: `TB_FLIP(dut.u_cons.copy_q, 7, b)
+      UP_PROD: `TB_FLIP(dut.u_cpl_prod.value_q, 7, b)
+      UP_PROD_PARITY: `TB_FLIP(dut.u_cpl_prod.parity_q, 1, b)
+      UP_PROD_COPY: `TB_FLIP(dut.u_cpl_prod.copy_q, 7, b)
+      UP_BASE: `TB_FLIP(dut.u_cpl_base.value_q, 36, b)
+      UP_BASE_PARITY: `TB_FLIP(dut.u_cpl_base.parity_q, 1, b)
+      UP_BASE_COPY: `TB_FLIP(dut.u_cpl_base.copy_q, 36, b)
+      UP_MASK: `TB_FLIP(dut.u_ring_mask.value_q, 6, b)
+      UP_MASK_PARITY: `TB_FLIP(dut.u_ring_mask.parity_q, 1, b)
+      UP_MASK_COPY: `TB_FLIP(dut.u_ring_mask.copy_q, 6, b)
+      default: fail("unknown upset");
+    endcase
+  endtask
+
+  // JOB_CPL_WAIT and JOB_CPL_SEND of the queue's state register
+  localparam logic [2:0] JQ_OFFER = 3'd1;
+  localparam logic [2:0] JQ_CPL_WAIT = 3'd3;
+  localparam logic [2:0] JQ_CPL_SEND = 3'd4;
+
+  // a completion waits: its result is decided and its first beat not yet taken
+  function automatic bit cpl_waits();
+    return !dut.stale_q && (dut.state_q == JQ_CPL_WAIT ||
+                            (dut.state_q == JQ_CPL_SEND && dut.beats_sent_q == 2'd0));
+  endfunction
+
+  task automatic upset_held(input upset_e which, input int unsigned b);
+    int unsigned n;
+    int unsigned pulses_before;
+    logic [6:0] idx;
+    for (int i = 0; i < 3; i++) post(KIND_NORMAL);
+    doorbell();
+    n = 0;
+    @(negedge clk);
+    while (!cpl_waits()) begin
+      @(negedge clk);
+      n++;
+      if (n > 100000) begin
+        fail($sformatf("no completion waited for upset %s", which.name()));
+        return;
+      end
+    end
+    idx = dut.run_idx;
+    ring[idx].upset = 1;
+    ring[idx].tag_upset = (which == UP_TAG || which == UP_TAG_PARITY);
+    pulses_before = fault_pulses;
+    flip(which, b);
+    wait_all();
+    if (fault_pulses != pulses_before + 1)
+      fail($sformatf(
+           "upset %s bit %0d: %0d fault pulses", which.name(), b, fault_pulses - pulses_before));
+  endtask
+
+  // a tag bit flips while the job waits for the sequencer to take it
+  task automatic upset_offered(input upset_e which, input int unsigned b);
+    int unsigned n;
+    int unsigned pulses_before;
+    logic [6:0] idx;
+    hold_ready = 1;
+    post(KIND_NORMAL);
+    doorbell();
+    n = 0;
+    @(negedge clk);
+    while (!(dut.state_q == JQ_OFFER && !job_ready)) begin
+      @(negedge clk);
+      n++;
+      if (n > 100000) begin
+        fail($sformatf("no job waited for its hand-over for upset %s", which.name()));
+        return;
+      end
+    end
+    idx = dut.run_idx;
+    ring[idx].upset = 1;
+    ring[idx].tag_upset = (which == UP_TAG || which == UP_TAG_PARITY);
+    pulses_before = fault_pulses;
+    flip(which, b);
+    repeat (rnd_range(2, 20)) @(posedge clk);
+    hold_ready = 0;
+    wait_all();
+    offer_upsets++;
+    if (fault_pulses == pulses_before)
+      fail($sformatf("offered upset %s bit %0d: no fault", which.name(), b));
+  endtask
+
+  task automatic upset_idle(input upset_e which, input int unsigned b);
+    int unsigned pulses_before;
+    wait_all();
+    @(negedge clk);
+    pulses_before = fault_pulses;
+    flip(which, b);
+    repeat (5) @(posedge clk);
+    if (fault_pulses != pulses_before + 1)
+      fail($sformatf(
+           "idle upset %s bit %0d: %0d fault pulses", which.name(), b, fault_pulses - pulses_before
+           ));
+  endtask
+
+  task automatic test_upset();
+    int unsigned upsets;
+    upsets = 0;
+    set_pressure();
+    // slow write responses keep completions waiting
+    u_mem.wr_latency = 20;
+    ring_setup(8);
+    for (int k = 0; k < int'(UP_COUNT); k++) begin
+      for (int b = 0; b < 2; b++) begin
+        upset_held(upset_e'(k), 32'(rnd_range(0, 63)));
+        upsets++;
+      end
+    end
+    // the ring pointers and the completion base also while nothing is held
+    for (int k = int'(UP_CONS); k < int'(UP_COUNT); k++) begin
+      upset_idle(upset_e'(k), 32'(rnd_range(0, 63)));
+      upsets++;
+    end
+    // a second ring size, and normal jobs afterwards
+    ring_setup(32);
+    for (int k = 0; k < int'(UP_COUNT); k++) begin
+      upset_held(upset_e'(k), 32'(rnd_range(0, 63)));
+      upsets++;
+    end
+    upset_offered(UP_TAG, 32'(rnd_range(0, 31)));
+    upset_offered(UP_RUN_IDX, 32'(rnd_range(0, 6)));
+    upset_offered(UP_BUS_ERROR_COPY, 0);
+    // no fault without an upset
+    upsets = fault_pulses;
+    run_jobs(40, 5);
+    wait_all();
+    if (fault_pulses != upsets)
+      fail($sformatf("%0d fault pulses with no upset", fault_pulses - upsets));
+    if (offer_upsets != 3) fail($sformatf("%0d upsets while offered", offer_upsets));
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
     errors = 0;
     max_ahead = 0;
+    fault_pulses = 0;
+    offer_upsets = 0;
+    hold_ready = 0;
     consume = 1;
     check_coalescing = 0;
     enable = 1'b0;
@@ -852,6 +1072,7 @@ module tb #(
       "quiesce": test_quiesce();
       "reset": test_reset();
       "stray": test_stray();
+      "upset": test_upset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += u_mem.errors;

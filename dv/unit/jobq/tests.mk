@@ -1,6 +1,6 @@
 JOBQ_DIR   := $(CEL_ROOT)/dv/unit/jobq
 JOBQ_BUILD := $(BUILD)/jobq
-JOBQ_CASES := ring full coalescing cpl_error quiesce reset stray
+JOBQ_CASES := ring full coalescing cpl_error quiesce reset stray upset
 
 TESTS += $(foreach p,2 4 8,$(addprefix jobq_p$(p)_,$(JOBQ_CASES))) jobq_verilator
 
@@ -25,3 +25,4 @@ test-jobq_verilator:
 	$(JOBQ_BUILD)/verilator/tb_jobq +test=cpl_error +seed=1
 	$(JOBQ_BUILD)/verilator/tb_jobq +test=reset +seed=1
 	$(JOBQ_BUILD)/verilator/tb_jobq +test=stray +seed=1
+	$(JOBQ_BUILD)/verilator/tb_jobq +test=upset +seed=1
