@@ -645,7 +645,7 @@ in ring order.
      - Field
    * - 0x00
      - 4
-     - tag (zero when the descriptor read failed)
+     - tag (zero when the descriptor read failed or the held tag failed its check)
    * - 0x04
      - 1
      - status
@@ -782,6 +782,52 @@ completion reports the decided status and output byte count, and the bytes
 are not overwritten. An upset of the decided status itself is an illegal
 sequencer state that loses the status, so that job ends with FAULT as a
 running job does, and its signature bytes are overwritten.
+
+The job queue holds a job from the cycle in which it starts the job (RING_CONS
+moves past it) until its completion write has been issued, and it checks in
+every cycle what it holds for the record. The tag, the status and the output byte count carry one
+parity bit each, and the job's bus error flag is held twice. The ring index
+of the job, RING_CONS, CPL_PROD, and CPL_BASE and RING_SIZE as sampled at
+RING_RESET are held twice with parity on one copy. The copy with good parity
+is used and the other is repaired, so one upset never sends a completion to
+another entry or out of ring order, and RING_CONS and CPL_PROD read correct
+values. A failed check sets ALARM_CAUSE.PARITY and has these further effects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - The check fails
+     - Completion of the held job
+     - Slots and presign
+   * - with no job held
+     - no job is affected
+     - a fault outside a job
+   * - before the sequencer takes the job
+     - FAULT, zero output bytes
+     - a fault outside a job, and the job ends with FAULT in its first start
+       cycle as a running job does
+   * - while the job is running
+     - FAULT, zero output bytes
+     - as for any fault of a running job
+   * - after the status is decided
+     - FAULT, zero output bytes
+     - a fault outside a job
+
+The FAULT completion is written to the job's own entry with its correct ring
+index, in ring order, and its tag reads zero when the tag or its parity bit
+failed the check. The ring then goes on with the next job, so every accepted
+job still gets exactly one completion. This is the one fault outside a job
+that replaces a decided status, because the status or byte count may be the
+bit that was upset. The bytes that the job wrote before its status was
+decided are in host memory with every write response and are not
+overwritten, so the output buffer of such a completion may still hold a
+signature or public key. Firmware must not use it.
+
+The record is written as two 8-byte beats. A check that fails after the first
+beat (tag, status and index) has been passed to the write channel leaves the
+status of that beat as it was, and the record reports zero output bytes. A
+record may therefore read OK with zero output bytes, and ALARM_CAUSE.PARITY is
+set in that case too.
 
 The DMA's read buffer is an SRAM like the others, so a double-bit error in a
 buffered read beat ends the job with FAULT (not BUS_ERROR), and its corrected

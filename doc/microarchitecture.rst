@@ -857,3 +857,51 @@ writes each completion once cel_seq has returned the result and ``wr_idle_i``
 is high. cel_csr holds the register file, the descriptor table with derived
 values and generations, the entropy buffer that serves ``rng_req_t``
 requests, the alarm and the counters.
+
+Everything that cel_jobq copies into a completion record is checked in every
+cycle while a job is held, from the cycle that starts it to the one that
+issues its completion. The record fields carry a parity bit each, and the
+values that place the record and order the ring sit in ``cel_jobq_hold``, a
+copy pair with parity on the first copy whose output is the copy with good
+parity. A pair that disagrees repairs itself in the next cycle. Every one of
+these registers carries ``keep``, because synthesis would otherwise join the
+equal copies and fold the compare to a constant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers in ``u_jobq``
+     - Content
+     - Check
+   * - ``tag_q``, ``tag_parity_q``
+     - tag
+     - parity, while held
+   * - ``status_q``, ``status_parity_q``
+     - status
+     - parity, while held
+   * - ``out_bytes_q``, ``out_bytes_parity_q``
+     - output byte count
+     - parity, while held
+   * - ``job_bus_error_q``, ``job_bus_error_copy_q``
+     - bus error of the job
+     - the two agree, while held
+   * - ``job_fault_q``, ``job_fault_copy_q``
+     - a failed check of the held job
+     - the two agree, always
+   * - ``u_run_idx``, ``u_cons``, ``u_cpl_prod``
+     - ring index of the job, RING_CONS, CPL_PROD
+     - copy pair (``value_q``, ``parity_q``, ``copy_q``), always
+   * - ``u_cpl_base``, ``u_ring_mask``
+     - CPL_BASE bits 39:4 and the ring mask from RING_SIZE
+     - copy pair, always
+
+A failed check while a job is held sets the job fault pair, which stays set
+until the queue is idle again, and the record then goes out as FAULT with zero
+output bytes and, when the tag failed, a zero tag. ``fault_o`` is registered
+and pulses once for the first failed check of a job, or for each failed check
+with no job held. It stays high while a flagged job is offered, so cel_seq
+ends that job with FAULT once it takes it. cel_top ORs ``fault_o`` into the
+PARITY cause of the unit faults, so cel_seq decides as for any unit fault
+whether it ends a running job or is a fault outside a job. The descriptor
+fields in the prefetch buffer, the ring base, the state machine and the beat
+counters of the completion write have no check.

@@ -246,9 +246,9 @@ Unit tests
 ``csr_*`` and ``prim_*`` exercise each unit with random stalls on every
 stream, aborts and resets in mid-command, and planted errors (shadow-state
 flips, SECDED single and double errors, unwritten and misaddressed memory
-words, reference-tree upsets). Each unit also runs in a Verilator build,
-which the coverage target reuses. ``formal_twin_*`` run the SVA twins of the
-proofs in ``formal/``.
+words, reference-tree upsets, job queue register upsets). Each unit also
+runs in a Verilator build, which the coverage target reuses.
+``formal_twin_*`` run the SVA twins of the proofs in ``formal/``.
 
 Cover points
 ------------
