@@ -102,7 +102,7 @@ endif
 ifeq ($(filter jobq_verilator,$(COV_KNOWN)),)
 $(eval $(call cov_unit_rule,jobq,--timescale 1ns/1ps -GPREFETCH=4 --top-module tb -f $(JOBQ_DIR)/files.f,\
   $(wildcard $(JOBQ_DIR)/*.sv $(JOBQ_DIR)/files.f $(CEL_ROOT)/rtl/cel_jobq*.sv)))
-$(foreach c,ring cpl_error reset stray,$(eval $(call cov_run_rule,jobq,$(c),+test=$(c) +seed=1,)))
+$(foreach c,ring cpl_error reset stray upset,$(eval $(call cov_run_rule,jobq,$(c),+test=$(c) +seed=1,)))
 endif
 
 $(foreach b,secded fifo ram,$(if $(filter prim_$(b)_verilator,$(COV_KNOWN)),,\
