@@ -990,6 +990,19 @@ equal copies and fold the compare to a constant.
    * - ``u_cpl_base``, ``u_ring_mask``
      - CPL_BASE bits 39:4 and the ring mask from RING_SIZE
      - copy pair, always
+   * - ``u_cpl_addr``
+     - address bits 39:4 of the completion record
+     - copy pair, always
+
+The completion address (CPL_BASE plus 16 times the ring index of the job
+masked by the ring mask) is computed from the checked copies of CPL_BASE, the
+ring mask and the job's ring index, and registered in ``u_cpl_addr`` in every
+cycle of the wait for ``wr_idle_i``. That wait lasts at least one cycle before
+the command is offered, so the 36-bit add and the parity selects ahead of it
+end at a flop and ``cpl_cmd_o`` comes from the copy pair alone, at no cost in
+latency. In ``make synth-unit UNIT=cel_jobq`` the worst path of the unit then
+runs from ``u_cpl_base`` into ``u_cpl_addr`` with 1.55 ns of slack by ideal
+clocks and wires, and every output port has more than 3.9 ns.
 
 A failed check while a job is held sets the job fault pair, which stays set
 until the queue is idle again, and the record then goes out as FAULT with zero

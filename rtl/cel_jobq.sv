@@ -255,6 +255,27 @@ module cel_jobq
       .error_o(run_idx_error)
   );
 
+  // COMPLETION ADDRESS
+  // The record address is registered so that cpl_cmd_o comes from flops. It
+  // is loaded in every cycle of JOB_CPL_WAIT, which always comes before
+  // JOB_CPL_SEND, and it places the record, so it is a checked copy pair.
+  logic [AXI_ADDR_W-1:4] cpl_addr;
+  logic [AXI_ADDR_W-1:4] cpl_addr_d;
+  logic                  cpl_addr_error;
+
+  assign cpl_addr_d = cpl_base + (AXI_ADDR_W - 4)'(run_idx[5:0] & ring_mask);
+
+  cel_jobq_hold #(
+      .WIDTH(AXI_ADDR_W - 4)
+  ) u_cpl_addr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (state_q == JOB_CPL_WAIT),
+      .d_i    (cpl_addr_d),
+      .q_o    (cpl_addr),
+      .error_o(cpl_addr_error)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q            <= JOB_IDLE;
@@ -398,7 +419,7 @@ module cel_jobq
   assign job_fault = job_fault_q || job_fault_copy_q;
   assign job_fault_error = job_fault_q != job_fault_copy_q;
   assign check_error = field_error || cpl_base_error || ring_mask_error || cons_error ||
-      run_idx_error || cpl_prod_error || job_fault_error;
+      run_idx_error || cpl_prod_error || cpl_addr_error || job_fault_error;
   assign record_fault = job_fault || check_error;
   assign job_fault_d = (state_q != JOB_IDLE) && record_fault;
 
@@ -429,11 +450,7 @@ module cel_jobq
   assign cpl_out_bytes = (record_fault || (job_bus_error_q && !keep_status)) ? '0 : out_bytes_q;
 
   // completion record, byte 8 k in beat k
-  assign cpl_cmd_o = '{
-          addr: {cpl_base + (AXI_ADDR_W - 4)'(run_idx[5:0] & ring_mask), 4'd0},
-          len: LEN_W'(CPL_BYTES),
-          zero: 1'b0
-      };
+  assign cpl_cmd_o = '{addr: {cpl_addr, 4'd0}, len: LEN_W'(CPL_BYTES), zero: 1'b0};
 
   always_comb begin
     cpl_o = '0;
@@ -556,6 +573,8 @@ module cel_jobq
   `CEL_ASSERT(ProdBehindIssued, !stopped_q |-> ((cpl_issued_q - cpl_prod) <= 7'(cpl_out_q)))
   `CEL_ASSERT(EntryFreeAtStart, can_start |-> ((cons - cpl_cons_i) <= 7'(ring_mask)))
   `CEL_ASSERT(HandOverIndex, job_take |-> (job_o.ring_idx == run_idx))
+  `CEL_ASSERT(CplAddrOfRunningJob,
+              (state_q == JOB_CPL_SEND && !stale_q && !check_error) |-> (cpl_addr == cpl_addr_d))
   `CEL_ASSERT(CplOutRange, cpl_out_q != '1)
   `CEL_ASSERT_HANDSHAKE(JobHold, job_valid_o, job_ready_i, job_o, 1'b0)
   `CEL_ASSERT_HANDSHAKE(CplCmdHold, cpl_cmd_valid_o, cpl_cmd_ready_i, cpl_cmd_o, 1'b0)
