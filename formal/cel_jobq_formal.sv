@@ -544,6 +544,7 @@ module cel_jobq_formal
       lem_fsm = 1'b0;
     end
     if (cur.valid && jq_state != JQ_IDLE && u_jobq.job_bus_error_q != cur.stray) lem_fsm = 1'b0;
+    if (cur.valid && jq_state == JQ_CPL_SEND && {u_jobq.cpl_addr, 4'd0} != cpl_addr) lem_fsm = 1'b0;
     if (seq_busy_q != (cur.valid && cur.handed && !cur.result)) lem_fsm = 1'b0;
     if (seq_busy_q && jq_state != JQ_RUN) lem_fsm = 1'b0;
     if (cur.idle && !cpl_due) lem_fsm = 1'b0;
