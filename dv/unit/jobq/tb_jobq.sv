@@ -868,6 +868,9 @@ module tb #(
     UP_MASK,
     UP_MASK_PARITY,
     UP_MASK_COPY,
+    UP_ADDR,
+    UP_ADDR_PARITY,
+    UP_ADDR_COPY,
     UP_COUNT
   } upset_e;
 
@@ -913,6 +916,9 @@ module tb #(
       UP_MASK: `TB_FLIP(dut.u_ring_mask.value_q, 6, b)
       UP_MASK_PARITY: `TB_FLIP(dut.u_ring_mask.parity_q, 1, b)
       UP_MASK_COPY: `TB_FLIP(dut.u_ring_mask.copy_q, 6, b)
+      UP_ADDR: `TB_FLIP(dut.u_cpl_addr.value_q, 36, b)
+      UP_ADDR_PARITY: `TB_FLIP(dut.u_cpl_addr.parity_q, 1, b)
+      UP_ADDR_COPY: `TB_FLIP(dut.u_cpl_addr.copy_q, 36, b)
       default: fail("unknown upset");
     endcase
   endtask
@@ -928,7 +934,13 @@ module tb #(
                             (dut.state_q == JQ_CPL_SEND && dut.beats_sent_q == 2'd0));
   endfunction
 
-  task automatic upset_held(input upset_e which, input int unsigned b);
+  // the completion command is offered and not yet taken
+  function automatic bit cpl_cmd_waits();
+    return !dut.stale_q && dut.state_q == JQ_CPL_SEND && !dut.cmd_sent_q;
+  endfunction
+
+  // late: flip while the completion command waits rather than at the first waiting cycle
+  task automatic upset_held(input upset_e which, input int unsigned b, input bit late);
     int unsigned n;
     int unsigned pulses_before;
     logic [6:0] idx;
@@ -936,7 +948,7 @@ module tb #(
     doorbell();
     n = 0;
     @(negedge clk);
-    while (!cpl_waits()) begin
+    while (!(late ? cpl_cmd_waits() : cpl_waits())) begin
       @(negedge clk);
       n++;
       if (n > 100000) begin
@@ -1008,9 +1020,11 @@ module tb #(
     ring_setup(8);
     for (int k = 0; k < int'(UP_COUNT); k++) begin
       for (int b = 0; b < 2; b++) begin
-        upset_held(upset_e'(k), 32'(rnd_range(0, 63)));
+        upset_held(upset_e'(k), 32'(rnd_range(0, 63)), 0);
         upsets++;
       end
+      upset_held(upset_e'(k), 32'(rnd_range(0, 63)), 1);
+      upsets++;
     end
     // the ring pointers and the completion base also while nothing is held
     for (int k = int'(UP_CONS); k < int'(UP_COUNT); k++) begin
@@ -1020,19 +1034,20 @@ module tb #(
     // a second ring size, and normal jobs afterwards
     ring_setup(32);
     for (int k = 0; k < int'(UP_COUNT); k++) begin
-      upset_held(upset_e'(k), 32'(rnd_range(0, 63)));
+      upset_held(upset_e'(k), 32'(rnd_range(0, 63)), 0);
       upsets++;
     end
     upset_offered(UP_TAG, 32'(rnd_range(0, 31)));
     upset_offered(UP_RUN_IDX, 32'(rnd_range(0, 6)));
     upset_offered(UP_BUS_ERROR_COPY, 0);
+    upset_offered(UP_ADDR_COPY, 32'(rnd_range(0, 35)));
     // no fault without an upset
     upsets = fault_pulses;
     run_jobs(40, 5);
     wait_all();
     if (fault_pulses != upsets)
       fail($sformatf("%0d fault pulses with no upset", fault_pulses - upsets));
-    if (offer_upsets != 3) fail($sformatf("%0d upsets while offered", offer_upsets));
+    if (offer_upsets != 4) fail($sformatf("%0d upsets while offered", offer_upsets));
   endtask
 
   // MAIN
