@@ -30,7 +30,7 @@ const char* phase_name(Phase p) {
 
 // The watchdog waits 65,536 cycles, which the instrumented coverage build
 // runs in more than the usual wall-clock limit on a loaded machine.
-const double kWatchdogWall = 240.0;
+const double kWatchdogWall = 400.0;
 
 // BENCH
 
