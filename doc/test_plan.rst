@@ -232,12 +232,59 @@ and raise SEC_COUNT.
        before the first write, after the first write and at the verify after
        sign (after the zero tail) leaves every byte the engine wrote zero,
        every other byte as it was, and zero output bytes
+   * - ``fault_phase_state_expand_sign``, ``fault_phase_state_challenges_sign``, ``fault_phase_state_verify_sign``
+     - a job state bit flipped in the expansion, the challenges or verify after
+       sign of a SIGN with verify after sign ends in FAULT with ILLEGAL_STATE
+   * - ``fault_phase_keccak_challenges_sign``, ``fault_phase_keccak_output_sign``, ``fault_phase_keccak_verify_sign``
+     - a shadow Keccak bit flipped in lockstep in the challenges, the output
+       writes or verify after sign ends in FAULT with KECCAK
+   * - ``fault_phase_parity_challenges_sign``
+     - a scoreboard count bit flipped in the challenges ends in FAULT with
+       PARITY
+   * - ``fault_phase_watchdog_challenges_sign``, ``fault_phase_watchdog_output_sign``, ``fault_phase_watchdog_verify_sign``
+     - a unit's count raised with its parity bit in the challenges, the output
+       writes or verify after sign ends in FAULT with WATCHDOG
+   * - ``fault_idle_state``
+     - the job state flipped to an illegal code between jobs, with a presign
+       parked, is a fault outside a job: ILLEGAL_STATE, no bus request and no
+       completion, every slot zeroized, the presign discarded and scrubbed
+   * - ``fault_idle_lockstep``
+     - the sponge's lockstep flag flipped between jobs, after a VERIFY left the
+       main and shadow states apart, is a parity fault outside a job handled
+       as in ``fault_idle_state`` (a known issue: the flag stays set, so the
+       next KEYGEN ends in FAULT)
+   * - ``fault_idle_scrub_watchdog``
+     - a count raised with its parity bit in the scrub that a load of the
+       bound set starts ends that scrub with WATCHDOG as a fault outside a job
+       handled as in ``fault_idle_state``
+   * - ``fault_idle_lifecycle_invalid``
+     - TEST to an invalid lifecycle value between jobs sets LC_CHANGE and
+       LC_INVALID and is handled as in ``fault_idle_state``
    * - ``fault_slice_sign``, ``fault_slice_keygen``, ``fault_slice_verify``
      - the first 40 upsets of the campaign's fixed draw for each job
        (``doc/fault_campaign.rst``), passing only with no escape
 
 In SIGN the message read leaves the DMA read buffer memory unchanged, so the
 DMA tests of SIGN hit the signature read back for verify after sign.
+
+The ``fault_phase_*`` tests aim their upset at the job phases of the cover
+points (see Covergroups below) from landmarks that the harness sees: the
+sequencer's job handshake, the exits of its loops (first, second, body,
+verify and path loop in that order), and the first signature write and the
+first read of the signature buffer on the bus. The expansion is aimed at 30
+cycles after the take, the challenges at 40 cycles after the second loop
+ends (the wait for every unit after SMP_CHALL2), the output writes at 60
+cycles after the first signature write burst completes and verify after
+sign at 60 cycles after the first read of the signature buffer. Each of
+these SIGNs runs over a buffer filled with a pattern with no zero byte, and
+must leave every byte the engine wrote zero and every other byte as it was. After each fault a KEYGEN, a SIGN with verify
+after sign (left out after a watchdog, whose 65,536 cycles already make the
+run long) and a VERIFY must match the model. In the coverage build the tests
+also read the phase that the cover module gave the alarm and fail when it is
+not the one aimed at, so a change in the job's timing cannot move an upset
+into another bin unnoticed. The watchdog tests raise the harness's
+wall-clock limit to 400 seconds, because the instrumented build needs more
+than the usual limit for the watchdog's cycles.
 
 Unit tests
 ----------
@@ -431,7 +478,7 @@ Those items run in every job, and no exclusion covers them.
 Exclusions and holes
 ~~~~~~~~~~~~~~~~~~~~
 
-``dv/coverage_waivers.txt`` holds 25 lines: 8 line exclusions and 17 covergroup holes.
+``dv/coverage_waivers.txt`` holds 22 lines: 8 line exclusions and 14 covergroup holes.
 
 .. list-table::
    :header-rows: 1
@@ -470,22 +517,18 @@ Exclusions and holes
      - ZEROIZE_SLOT has no slot-state check, so it does not end KEY_POLICY
    * - ``cg_*.*start_checks``
      - The start checks last a few cycles before the first command, and no ABORT write, lifecycle change or upset is aimed into them
-   * - ``cg_fault.cause_x_phase.*_x_idle``
-     - Not reached with no job running: budget, Keccak, watchdog and verify-after-sign faults need a running job, and no test plants a state or memory upset between jobs
+   * - ``cg_fault.cause_x_phase.budget_x_idle``
+     - A budget fault is raised by a sampler command, which only a job's program issues, as the scrub of a discarded presign issues MAT_CLEAR and TR_CLEAR only
+   * - ``cg_fault.cause_x_phase.keccak_x_idle``
+     - The main and shadow states are compared only under a sponge command with secret set, which only a job issues, and an upset of the lockstep flag between jobs is caught by its parity as PARITY
+   * - ``cg_fault.cause_x_phase.sram_ded_x_idle``
+     - Protected memory words are read only by unit commands of a job, while the sweep after reset, the scrub of a discarded presign and the g^x build of a load only write
    * - ``cg_fault.cause_x_phase.budget_x_output_writes``
      - The body loop resamples exactly the streams of the second loop, which already passed their budgets
    * - ``cg_fault.cause_x_phase.budget_x_verify_after_sign``
      - Verify after sign resamples the expansion and challenge streams that the SIGN already sampled within budget
    * - ``cg_fault.cause_x_phase.verify_reject_x_[!v]*``
      - VERIFY_REJECT is raised by verify after sign only
-   * - ``cg_fault.cause_x_phase.illegal_state_x_[cev]*``
-     - Not reached: the state and PC upset tests flip their bit in the round loops and the output writes only
-   * - ``cg_fault.cause_x_phase.keccak_x_[cov]*``
-     - Not reached: the Keccak upset tests flip the state during expansion and the round loops only
-   * - ``cg_fault.cause_x_phase.parity_x_challenges``
-     - Not reached: the parity upset tests flip their counter in expansion, the round loops, output and verify after sign only
-   * - ``cg_fault.cause_x_phase.watchdog_x_[cov]*``
-     - Not reached: the watchdog tests raise a count in expansion and the round loops only
 
 The functional points we track by test, outside the covergroups, are: a
 revealed round that starts a cover node and one inside it; each malformed
