@@ -209,8 +209,8 @@ void expect_cover_phase(Env& env, Phase want, const std::string& what) {
   env.check(got == want, what + ": the alarm rose in " + phase_name(got) + ", aimed at " + phase_name(want));
 }
 
-// The ring runs on: a KEYGEN into slot 1, then unless short a SIGN with
-// verify after sign under it, then a VERIFY of a model signature, each as the model says.
+// The ring runs on: a KEYGEN into slot 1, a SIGN with verify after sign
+// under it unless the run is short, and a VERIFY, each as the model says.
 void expect_next_jobs(Bench& b, const std::string& what, bool short_run = false) {
   Env& env = b.env;
   b.keygen(1, what + ": next KEYGEN");
@@ -273,10 +273,9 @@ class Landmarks {
 
 // The cycle from which an upset lies in the phase, from the landmarks: the
 // expansion runs from a few cycles after the take to the first loop, the
-// challenges (message digest, chall1 and chall2) between the exit of the
-// second loop and the wait before the header write, the output writes from
-// the header write to the verify after sign, and that check from the
-// signature's read back to the path seeds.
+// challenges after the second loop (chall2 and the wait for every unit before
+// the header write), the output writes from the header write to the verify
+// after sign, and that check from the signature's read back to the path seeds.
 uint64_t phase_start(const Landmarks& m, Phase p) {
   switch (p) {
     case Phase::kExpand:
