@@ -27,33 +27,35 @@ SYNTH_DIR      = $(BUILD)/synth
 # a unit takes syn/<unit>.sdc where one exists, else the top-level constraints
 synth_sdc = $(firstword $(wildcard $(CEL_ROOT)/syn/$(1).sdc) $(CEL_ROOT)/syn/cel_top.sdc)
 
-# $(call synth_run,top,file list)
+# $(call synth_run,top,file list[,folder,black boxes]); the folder under build/synth/ defaults to the top.
+# A run with black boxes keeps no register of a unit, so it is not held to the per-unit report.
 define synth_run
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
 	@for f in $(SYNTH_STD_LIB) $(SYNTH_MACRO_LIBS) $(SYNTH_TECH_LEF) $(SYNTH_CELL_LEF) $(SYNTH_MACRO_LEFS) $(2); do \
 	  test -f $$f || { echo "missing: $$f"; exit 1; }; \
 	done
-	@mkdir -p $(SYNTH_DIR)/$(1)
-	@echo "synthesis of $(1) in $(SYNTH_DIR)/$(1)"
-	@cd $(SYNTH_DIR)/$(1) && \
+	@mkdir -p $(SYNTH_DIR)/$(or $(3),$(1))
+	@echo "synthesis of $(1) in $(SYNTH_DIR)/$(or $(3),$(1))"
+	@cd $(SYNTH_DIR)/$(or $(3),$(1)) && \
 	SYNTH_TOP=$(1) \
 	SYNTH_FILE_LIST=$(2) \
 	SYNTH_SDC=$(call synth_sdc,$(1)) \
-	SYNTH_OUT=$(SYNTH_DIR)/$(1) \
+	SYNTH_OUT=$(SYNTH_DIR)/$(or $(3),$(1)) \
+	SYNTH_BLACKBOXES="$(4)" \
 	SYNTH_LIBS="$(SYNTH_STD_LIB) $(SYNTH_MACRO_LIBS)" \
 	SYNTH_LEFS="$(SYNTH_TECH_LEF) $(SYNTH_CELL_LEF) $(SYNTH_MACRO_LEFS)" \
 	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	SYNTH_THREADS=$(SYNTH_THREADS) \
 	SYNTH_PATH_COUNT=$(SYNTH_PATH_COUNT) \
 	SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
-	$(SYNTH) --run-record $(SYNTH_DIR)/$(1)/run.json $(SYNTH_SCRIPT) > $(SYNTH_DIR)/$(1)/synth.log 2>&1; \
+	$(SYNTH) --run-record $(SYNTH_DIR)/$(or $(3),$(1))/run.json $(SYNTH_SCRIPT) > $(SYNTH_DIR)/$(or $(3),$(1))/synth.log 2>&1; \
 	status=$$?; \
-	grep -E 'ERROR|FLOW-04[0-9]' $(SYNTH_DIR)/$(1)/synth.log; \
+	grep -E 'ERROR|FLOW-04[0-9]' $(SYNTH_DIR)/$(or $(3),$(1))/synth.log; \
 	test $$status -eq 0 || exit $$status; \
-	test $$(grep -c . $(SYNTH_DIR)/$(1)/units.rpt 2>/dev/null || echo 0) -gt 2 || \
-	  { echo "$(1): no per-unit report"; exit 1; }; \
-	grep -E '^(cells|area|worst slack) ' $(SYNTH_DIR)/$(1)/results.rpt; \
-	grep -q 'FLOW-040.* is met with' $(SYNTH_DIR)/$(1)/synth.log || \
+	$(if $(4),,test $$(grep -c . $(SYNTH_DIR)/$(1)/units.rpt 2>/dev/null || echo 0) -gt 2 || \
+	  { echo "$(1): no per-unit report"; exit 1; };) \
+	grep -E '^(cells|area|worst slack) ' $(SYNTH_DIR)/$(or $(3),$(1))/results.rpt; \
+	grep -q 'FLOW-040.* is met with' $(SYNTH_DIR)/$(or $(3),$(1))/synth.log || \
 	  { echo "$(1): setup timing not met at the slow corner"; exit 1; }
 endef
 

@@ -74,6 +74,14 @@ set read_args [list -top $top]
 foreach dir $includes {
   lappend read_args -include $dir
 }
+# A unit named in SYNTH_BLACKBOXES stays an instance without a body. A box with parameters is named by their
+# values, as the reference of the equivalence check names it.
+if {[info exists env(SYNTH_BLACKBOXES)] && [string trim $env(SYNTH_BLACKBOXES)] ne ""} {
+  foreach box [string trim $env(SYNTH_BLACKBOXES)] {
+    lappend read_args -blackbox $box
+  }
+  lappend read_args -boxes_by_parameters
+}
 read_rtl {*}$read_args {*}$sources
 set_memory_limit [setting SYNTH_MEMORY_MAX_BITS]
 set_reset_inputs rst_ni
