@@ -4,6 +4,8 @@
 #   make equiv-top                               the whole design, once, within EQUIV_TOP_WALL seconds
 #   make equiv-routed UNIT=cel_jobq PNR_DIR=dir  the final netlist of one unit from layout
 #   make equiv-planted                           a netlist with one gate changed must fail
+#   make equiv-glue                              cel_top with every unit a black box
+#   make equiv-glue-planted                      the glue netlist with one gate changed must fail
 # Only exit 0 of eqcheck with an EQUIVALENT verdict passes. Results go to build/equiv/<name>/.
 
 EQUIV_DIR       = $(BUILD)/equiv
@@ -25,11 +27,12 @@ equiv_run = python3 $(CEL_ROOT)/tools/equiv.py --top $(1) --file-list $(2) --net
             --gatesyn $(SYNTH) --eqcheck $(EQUIV) \
             $(addprefix --lib ,$(EQUIV_LIBS)) $(7)
 
-# A netlist is synthesized again, with its stage folder, unless it is newer than every RTL file and has one.
+# A netlist is synthesized again, with its stage folder, unless it is newer than every RTL file and the
+# synthesis script and has one.
 EQUIV_RTL = $(wildcard $(CEL_ROOT)/rtl/*.sv $(CEL_ROOT)/rtl/*.svh $(CEL_ROOT)/rtl/*.f $(CEL_ROOT)/rtl/prim/*.sv)
-# $(call equiv_synth,top,synthesis target and its variables)
-equiv_synth = if [ ! -f $(SYNTH_DIR)/$(1)/$(1).v ] || [ ! -d $(SYNTH_DIR)/$(1)/stages ] || \
-                [ -n "$$(find $(EQUIV_RTL) -newer $(SYNTH_DIR)/$(1)/$(1).v -print -quit)" ]; then \
+# $(call equiv_synth,top,synthesis target and its variables[,folder under build/synth/])
+equiv_synth = if [ ! -f $(SYNTH_DIR)/$(or $(3),$(1))/$(1).v ] || [ ! -d $(SYNTH_DIR)/$(or $(3),$(1))/stages ] || \
+                [ -n "$$(find $(EQUIV_RTL) $(CEL_ROOT)/tools/synth.tcl -newer $(SYNTH_DIR)/$(or $(3),$(1))/$(1).v -print -quit)" ]; then \
                 $(MAKE) --no-print-directory $(2) SYNTH_STAGES=1 SYNTH_THREADS=$(EQUIV_THREADS) || exit 1; \
               else echo "$(1): netlist newer than the RTL, not synthesized again"; fi
 
@@ -85,3 +88,43 @@ equiv-planted:
 	@grep -q '"verdict": "NOT-EQUIVALENT"' $(EQUIV_DIR)/planted/result.json || \
 	  { echo "equiv-planted: FAIL, the proof ended without finding the difference"; exit 1; }
 	@echo "equiv-planted: PASS, the changed netlist was found not equivalent"
+
+# GLUE
+# cel_top with the eleven units as black boxes, synthesized with the settings of make synth-top otherwise, and
+# proved against a reference with the same boxes. A box with parameters is named by their values in both.
+# The proof fails unless the reference and the netlist each hold exactly one instance of every unit's box.
+EQUIV_GLUE_BOXES ?= $(SYNTH_UNITS)
+EQUIV_GLUE_NET    = $(SYNTH_DIR)/cel_top_glue/cel_top.v
+equiv_glue_args   = $(addprefix --blackbox ,$(EQUIV_GLUE_BOXES)) --boxes-by-parameters
+
+.PHONY: synth-glue equiv-glue equiv-glue-planted
+synth-glue:
+	$(call synth_run,cel_top,$(TOP_F),cel_top_glue,$(EQUIV_GLUE_BOXES))
+
+equiv-glue:
+	@$(call equiv_synth,cel_top,synth-glue,cel_top_glue)
+	$(call equiv_run,cel_top,$(TOP_F),$(EQUIV_GLUE_NET),$(SYNTH_DIR)/cel_top_glue/stages,$(EQUIV_DIR)/glue,$(EQUIV_WALL),\
+	  $(equiv_glue_args))
+
+# One gate of a copy of the glue netlist takes another function, a deliberate test bug, and the proof must fail.
+# The first AND or OR gate of two inputs is swapped for the other. Then a glue netlist in which cel_jobq was
+# synthesized instead of boxed must be refused by the count of boxes.
+equiv-glue-planted:
+	@$(call equiv_synth,cel_top,synth-glue,cel_top_glue)
+	@mkdir -p $(EQUIV_DIR)/glue_planted_net
+	awk '!done && /^  sg13g2_(and|or)2_1 / { if (!sub(/sg13g2_and2_1/, "sg13g2_or2_1")) sub(/sg13g2_or2_1/, "sg13g2_and2_1"); done = 1 } \
+	  { print }' $(EQUIV_GLUE_NET) > $(EQUIV_DIR)/glue_planted_net/cel_top.v
+	@! cmp -s $(EQUIV_GLUE_NET) $(EQUIV_DIR)/glue_planted_net/cel_top.v || { echo "no gate was changed"; exit 1; }
+	@if $(call equiv_run,cel_top,$(TOP_F),$(EQUIV_DIR)/glue_planted_net/cel_top.v,$(SYNTH_DIR)/cel_top_glue/stages,\
+	  $(EQUIV_DIR)/glue_planted,$(EQUIV_WALL),$(equiv_glue_args)); \
+	then echo "equiv-glue-planted: FAIL, the changed netlist passed"; exit 1; fi
+	@grep -q '"verdict": "NOT-EQUIVALENT"' $(EQUIV_DIR)/glue_planted/result.json || \
+	  { echo "equiv-glue-planted: FAIL, the proof ended without finding the difference"; exit 1; }
+	@echo "equiv-glue-planted: the changed netlist was found not equivalent"
+	$(call synth_run,cel_top,$(TOP_F),cel_top_glue_unboxed,$(filter-out cel_jobq,$(EQUIV_GLUE_BOXES)))
+	@if $(call equiv_run,cel_top,$(TOP_F),$(SYNTH_DIR)/cel_top_glue_unboxed/cel_top.v,,$(EQUIV_DIR)/glue_unboxed,\
+	  $(EQUIV_WALL),$(equiv_glue_args)); \
+	then echo "equiv-glue-planted: FAIL, the netlist with cel_jobq built in passed"; exit 1; fi
+	@grep -q '^netlist: 0 instances of cel_jobq' $(EQUIV_DIR)/glue_unboxed/boxes.txt || \
+	  { echo "equiv-glue-planted: FAIL, the box check did not find cel_jobq built in"; exit 1; }
+	@echo "equiv-glue-planted: PASS, the changed netlist was found not equivalent and the unboxed one refused"

@@ -28,6 +28,67 @@ def quoted(path):
     return "'" + str(path).replace("'", "''") + "'"
 
 
+INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
+PIN = re.compile(r"^\s*\.(\\\S+|[\w$]+)\s*\(")
+BOX_MODULE = re.compile(r"^module\s+(\S+)\s*\((.*)\);")
+
+
+def box_ports(path):
+    """Module name and port names of each black box that the reference declares."""
+    boxes = {}
+    for line in path.read_text().splitlines():
+        match = BOX_MODULE.match(line)
+        if match:
+            boxes[match.group(1)] = {port.strip() for port in match.group(2).split(",") if port.strip()}
+    return boxes
+
+
+def box_instances(path, boxes):
+    """Instances of the boxes in a netlist, as (box, instance) with the set of pins connected."""
+    found = []
+    current = None
+    for line in path.read_text(errors="replace").splitlines():
+        match = INSTANCE.match(line)
+        if match and match.group(1) in boxes:
+            current = (match.group(1), match.group(2), set())
+            found.append(current)
+            continue
+        if current is not None:
+            pin = PIN.match(line)
+            if pin:
+                current[2].add(pin.group(1))
+            if line.strip().startswith(");"):
+                current = None
+    return found
+
+
+def check_boxes(units, boxes, designs):
+    """Problems with the black boxes: each unit has exactly one box and each design one instance of it."""
+    problems = []
+    named = {}
+    for box in boxes:
+        unit = box.split("__", 1)[0]
+        if unit not in units:
+            problems.append(f"box {box} is not one of the units named")
+        named.setdefault(unit, []).append(box)
+    for unit in units:
+        if len(named.get(unit, [])) != 1:
+            problems.append(f"unit {unit} has {len(named.get(unit, []))} boxes in the reference, not 1")
+    for design, instances in designs.items():
+        modules = {}
+        for box, instance, pins in instances:
+            modules.setdefault(box, []).append(instance)
+            if pins != boxes[box]:
+                problems.append(f"{design}: {instance} ({box}) connects pins unlike those of the box")
+        for box in boxes:
+            if len(modules.get(box, [])) != 1:
+                problems.append(f"{design}: {len(modules.get(box, []))} instances of {box}, not 1")
+    names = [{(box, instance) for box, instance, pins in instances} for instances in designs.values()]
+    if names and any(n != names[0] for n in names):
+        problems.append("the boxes have unlike instance names in the reference and the netlist")
+    return problems
+
+
 def findings_summary(path):
     kinds = {}
     for line in path.read_text().splitlines():
@@ -52,6 +113,10 @@ def main():
     parser.add_argument("--eqcheck", default="eqcheck")
     parser.add_argument("--ignore-cells", action="append", default=[],
                         help="cells without function in a routed netlist, such as fillers")
+    parser.add_argument("--blackbox", action="append", default=[],
+                        help="a unit kept as a black box, which reference and netlist must each hold once")
+    parser.add_argument("--boxes-by-parameters", action="store_true",
+                        help="boxes with parameters are named by their values, as synthesis named them")
     args = parser.parse_args()
 
     for path in [args.file_list, args.netlist, *map(pathlib.Path, args.lib)]:
@@ -79,6 +144,10 @@ def main():
                  "--findings", str(inputs / "findings.txt"), "--threads", str(args.threads)]
     for lib in args.lib:
         reference += ["--lib", lib]
+    for box in args.blackbox:
+        reference += ["--blackbox", box]
+    if args.boxes_by_parameters:
+        reference.append("--boxes-by-parameters")
     reference += ["-f", str(args.file_list.resolve())]
     status = run(reference, work / "ref.log", work)
     if status != 0 or not (inputs / "ref.v").is_file():
@@ -88,6 +157,25 @@ def main():
     if "stop" in kinds:
         print(f"{args.top}: FAIL, gatesyn ref wrote no reference")
         return 1
+
+    # BOXES
+    # A unit that synthesis built instead of boxing, or a box that one side lacks, fails before the proof.
+    boxes = {}
+    if args.blackbox:
+        boxes = box_ports(inputs / "ref.v.boxes")
+        problems = check_boxes(args.blackbox, boxes, {
+            "reference": box_instances(inputs / "ref.v", boxes),
+            "netlist": box_instances(inputs / "net.v", boxes),
+        })
+        modules = [line.split()[1].split("(")[0] for line in (inputs / "net.v").read_text(errors="replace").splitlines()
+                   if line.startswith("module ")]
+        if modules != [args.top]:
+            problems.append(f"netlist: modules {' '.join(modules)}, not {args.top} alone")
+        if problems:
+            (work / "boxes.txt").write_text("\n".join(problems) + "\n")
+            print(f"{args.top}: FAIL, black boxes do not match: " + "; ".join(problems[:4]))
+            return 1
+        (work / "boxes.txt").write_text("\n".join(sorted(boxes)) + "\n")
 
     # JOB
     job = [
@@ -132,6 +220,7 @@ def main():
         "findings": kinds,
         "hints": bool(hints),
         "claim": verdicts[-1].group(3).strip(" :") if verdicts else "",
+        "boxes": sorted(boxes),
     }
     (work / "result.json").write_text(json.dumps(result, indent=1) + "\n")
     (work / "result.txt").write_text(f"{args.top} exit {status} {verdict} {round(seconds)} s\n")
