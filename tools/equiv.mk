@@ -6,6 +6,7 @@
 #   make equiv-planted                           a netlist with one gate changed must fail
 #   make equiv-glue                              cel_top with every unit a black box
 #   make equiv-glue-planted                      the glue netlist with one gate changed must fail
+#   make equiv-pieces                            the glue and unit proofs fit: box pins as unit ports
 # Only exit 0 of eqcheck with an EQUIVALENT verdict passes. Results go to build/equiv/<name>/.
 
 EQUIV_DIR       = $(BUILD)/equiv
@@ -97,7 +98,7 @@ EQUIV_GLUE_BOXES ?= $(SYNTH_UNITS)
 EQUIV_GLUE_NET    = $(SYNTH_DIR)/cel_top_glue/cel_top.v
 equiv_glue_args   = $(addprefix --blackbox ,$(EQUIV_GLUE_BOXES)) --boxes-by-parameters
 
-.PHONY: synth-glue equiv-glue equiv-glue-planted
+.PHONY: synth-glue equiv-glue equiv-glue-planted equiv-pieces
 synth-glue:
 	$(call synth_run,cel_top,$(TOP_F),cel_top_glue,$(EQUIV_GLUE_BOXES))
 
@@ -128,3 +129,10 @@ equiv-glue-planted:
 	@grep -q '^netlist: 0 instances of cel_jobq' $(EQUIV_DIR)/glue_unboxed/boxes.txt || \
 	  { echo "equiv-glue-planted: FAIL, the box check did not find cel_jobq built in"; exit 1; }
 	@echo "equiv-glue-planted: PASS, the changed netlist was found not equivalent and the unboxed one refused"
+
+# After make equiv-glue and make equiv: the glue proof passed, and every box has the pins, directions and ranges of
+# the ports of that unit's netlist, which its own proof passed on (by the checksum in its result.json). Every
+# netlist must be newer than the RTL.
+equiv-pieces:
+	@python3 $(CEL_ROOT)/tools/box_pins.py --boxes $(EQUIV_DIR)/glue/in/ref.v.boxes --synth-dir $(SYNTH_DIR) \
+	  --equiv-dir $(EQUIV_DIR) --glue-netlist $(EQUIV_GLUE_NET) --rtl $(EQUIV_RTL) -- $(EQUIV_GLUE_BOXES)
