@@ -70,6 +70,9 @@ equiv-routed:
 # cell models of the kit, with their timing paths and checks off
 GATE_CELL_MODELS = $(SYNTH_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v $(SYNTH_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
 GATE_SIM_FLAGS   = -nospecify
+# gate-level fault build (make gate-fault): VPI access, and the flop models of dv/gate/ read ahead of the kit's
+# cells of the same name, whose state the VPI cannot write
+GATE_FAULT_FLAGS = --vpi -Wno-MODDUP
 
 # CHECK OF THE CHECK
 # One AND gate of a copy of the cel_jobq netlist becomes an OR, a deliberate test bug, and the proof must fail.

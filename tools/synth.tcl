@@ -84,12 +84,15 @@ read_sdc $sdc_file
 
 # BUILD
 # With SYNTH_STAGES set, the inner stages that guide the equivalence check go to stages/.
+# removed.rpt gives the class of every register bit of the source (kept, or why it went), and registers.rpt
+# the fate of each bit (kept, merged into its twin, removed), so the fault checks can be traced in both.
+set build_args [list -removed $out_dir/removed.rpt]
 if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
-  synthesize -stages $out_dir/stages
-} else {
-  synthesize
+  lappend build_args -stages $out_dir/stages
 }
+synthesize {*}$build_args
 write_netlist $out_dir/$top.v
+write_register_record $out_dir/registers.rpt
 
 # REPORTS
 report_results > $out_dir/results.rpt
