@@ -179,6 +179,7 @@ module cel_mat_estore
   logic rd_issue;
   logic [1:0] rd_stage_q;
   logic [1:0][EST_ADDR_W-1:0] rd_addr_q;
+  (* keep *)
   logic [1:0][N_W-1:0] rd_index_q;
   logic [LEVEL_W-1:0] fifo_level;
   logic fifo_push, fifo_ready;

@@ -106,10 +106,12 @@ module cel_seq
   // ---------------------------------------------------------------------------
   job_state_e                 state_q;
   job_state_e                 state_d;
+  (* keep *)
   loop_state_e                loop_q;
   loop_state_e                loop_d;
   logic        [ ROUND_W-1:0] round_q;
   logic        [ ROUND_W-1:0] round_d;
+  (* keep *)
   logic                       round_parity_q;
   logic                       pc_load;
   pc_digits_t                 pc_load_digits;

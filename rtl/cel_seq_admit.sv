@@ -36,6 +36,7 @@ module cel_seq_admit
   // ---------------------------------------------------------------------------
   job_status_e check_status;
   job_status_e check_status_q;  // taken on the last start cycle, inputs steady since the first
+  (* keep *)
   logic        check_parity_q;
   logic        presign_match;
 

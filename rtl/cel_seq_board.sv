@@ -22,6 +22,7 @@ module cel_seq_board
 
   logic       [UNITS-1:0][COUNT_W-1:0] count_q;
   logic       [UNITS-1:0][COUNT_W-1:0] count_d;
+  (* keep *)
   logic       [UNITS-1:0]              parity_q;
   logic       [UNITS-1:0]              parity_d;
   logic       [ TAGS-1:0]              sponge_q;  // per tree command, oldest in bit 0

@@ -22,6 +22,7 @@ module cel_seq_cmd_reg #(
   (* keep *)
   logic             valid_n_q;  // complement of valid_q
   logic [WIDTH-1:0] data_q;
+  (* keep *)
   logic             parity_q;
   logic             valid;
 

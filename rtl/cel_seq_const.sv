@@ -16,7 +16,9 @@ module cel_seq_const
   `include "cel_assert.svh"
 
   job_const_t const_d;
+  (* keep *)
   job_const_t const_q;
+  (* keep *)
   logic       const_parity_q;
 
   // the carry into the high bits of the body address is selected late

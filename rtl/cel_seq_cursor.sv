@@ -24,10 +24,12 @@ module cel_seq_cursor
 
   logic [CURSOR_W-1:0] cursor_q;
   logic [CURSOR_W-1:0] cursor_d;
+  (* keep *)
   logic                cursor_parity_q;
   logic                cursor_parity_d;
   logic [         1:0] cursor_moved_q;  // the issue stage sees an old cursor
   logic [         1:0] cursor_moved_d;
+  (* keep *)
   logic                cursor_moved_parity_q;
   // copies kept apart in synthesis
   (* keep *)
@@ -45,9 +47,11 @@ module cel_seq_cursor
   // move. A flipped sum bit then shows as a cursor parity error.
   logic [CURSOR_W-1:0] cursor_lb3_q;
   logic [CURSOR_W-1:0] cursor_lb3_d;
+  (* keep *)
   logic                cursor_lb3_parity_q;
   logic [CURSOR_W-1:0] cursor_resp_q;
   logic [CURSOR_W-1:0] cursor_resp_d;
+  (* keep *)
   logic                cursor_resp_parity_q;
   logic [CURSOR_W-1:0] cursor_value;
   logic [CURSOR_W-1:0] cursor_step;

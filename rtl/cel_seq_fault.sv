@@ -52,6 +52,7 @@ module cel_seq_fault
   logic          any_fault;
   logic   [15:0] watchdog_q;
   logic   [15:0] watchdog_d;
+  (* keep *)
   logic          watchdog_parity_q;
   logic          watchdog_error;
   fault_t        fault_d;

@@ -69,15 +69,21 @@ module cel_seq_issue
   logic [     LOW_W-1:0] addr_low_d;
   logic [     LOW_W-1:0] lb_low_q;
   logic [     LOW_W-1:0] lb_low_d;
+  (* keep *)
   logic [     LOW_W-1:0] tail_low_q;
   logic [     LOW_W-1:0] tail_low_d;
+  (* keep *)
   logic [           2:0] low_parity_q;
+  (* keep *)
   logic [AXI_ADDR_W-1:0] cursor_addr_q;
   logic [AXI_ADDR_W-1:0] cursor_addr_d;
+  (* keep *)
   logic [AXI_ADDR_W-1:0] cursor_lb_addr_q;
   logic [AXI_ADDR_W-1:0] cursor_lb_addr_d;
+  (* keep *)
   logic [     LEN_W-1:0] sig_tail_q;
   logic [     LEN_W-1:0] sig_tail_d;
+  (* keep *)
   logic                  cursor_parity_q;
   logic                  cursor_parity_error;
 

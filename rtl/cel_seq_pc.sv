@@ -18,16 +18,20 @@ module cel_seq_pc
 
   logic [PC_LEVELS-1:0][D3_W-1:0] pc_q;
   logic [PC_LEVELS-1:0][D3_W-1:0] pc_d;
+  (* keep *)
   logic [UADDR_W-1:0] uaddr_q;
   logic [UADDR_W-1:0] uaddr_d;
   logic [UADDR_W-1:0] uaddr_next;
+  (* keep *)
   logic uaddr_parity_q;
   logic uaddr_parity_d;
   logic [PC_LEVELS-1:0] digit_illegal;
   logic [PC_LEVELS-1:0][PC_DIGIT_W-1:0] digit;
   pc_digits_t next_digits;
+  (* keep *)
   uword_t word_q;
   uword_t word_d;
+  (* keep *)
   logic word_parity_q;
   logic word_parity_d;
   logic fetch_q;

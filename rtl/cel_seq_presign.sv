@@ -31,6 +31,7 @@ module cel_seq_presign
   logic     [2:0] valid_q;  // three copies
   logic           valid;
   binding_t       binding_q;
+  (* keep *)
   logic           parity_q;
   logic           parity_bad;
   logic           set_gone;

@@ -47,10 +47,12 @@ module cel_seq_state
   logic                   status_illegal;
   logic        [     1:0] start_count_q;
   logic        [     1:0] start_count_d;
+  (* keep *)
   logic                   start_parity_q;
   logic                   start_error;
   logic        [     1:0] abort_count_q;
   logic        [     1:0] abort_count_d;
+  (* keep *)
   logic                   abort_parity_q;
   logic                   abort_error;
   logic                   cleaned_q;

@@ -34,6 +34,7 @@ module cel_shake_ctx
 
   logic [ STATE_W-1:0] state_q      [CONTEXTS];
   logic [   POS_W-1:0] pos_q        [CONTEXTS];
+  (* keep *)
   logic [PARITY_W-1:0] parity_q     [CONTEXTS];
   logic [CONTEXTS-1:0] valid_q;
   logic [CONTEXTS-1:0] valid_d;

@@ -82,6 +82,7 @@ module cel_shake_squeeze
   logic [63:0] beat_data;
   logic [3:0] residue_next;
   out_entry_t entry_in;
+  (* keep *)
   out_entry_t queue_q[OUT_DEPTH];  // entry 0 is the head
   logic [OUT_LEVEL_W-1:0] queue_level_q;
   logic [OUT_DEPTH-1:0] entry_bad;

@@ -28,6 +28,7 @@ module cel_par_check #(
 
   localparam logic [GROUPS-1:0] RESET_PARITY = group_parity(RESET_VALUE);
 
+  (* keep *)
   logic [GROUPS-1:0] parity_q;
 
   // The group is recomputed from its own registers, so an upset survives
