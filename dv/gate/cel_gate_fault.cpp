@@ -232,6 +232,14 @@ std::function<std::function<bool(uint64_t)>()> completion_waits() {
   };
 }
 
+// an e' store word leaves the read pipeline's decoder (read stage 1)
+std::function<std::function<bool(uint64_t)>()> estore_word_out() {
+  return [] {
+    auto stage = std::make_shared<NetReg>("u_mat.u_estore.rd_stage_q", 2);
+    return [=](uint64_t) { return (stage->value() & 2u) != 0; };
+  };
+}
+
 // TESTS
 
 // A running job's fault zeroizes its own slot and leaves slot 3. A fault after
@@ -250,6 +258,14 @@ const Upset kUpsets[] = {
     {"a PC bit flipped in round 3", "u_seq.u_pc.pc_q", 2, CEL_ALARM_ILLEGAL_STATE, kSlot3, true, in_round(3)},
     {"a held status bit of the job queue flipped while the completion waits", "u_jobq.status_q", 0,
      CEL_ALARM_PARITY, 0, false, completion_waits()},
+    // The next two flops were joined with an equal one before they were kept.
+    // Bit 0 of the e' store's index copy in read stage 1 (flat bit 9) must
+    // fail its compare with the read address, which stays as it was.
+    {"bit 0 of the e' store's word index copy flipped as its word leaves the decoder", "u_mat.u_estore.rd_index_q", 9,
+     CEL_ALARM_SRAM_DED, kSlot3, true, estore_word_out()},
+    // Bit 14 of the microcode word was bit 10's twin under the word parity.
+    {"bit 14 of the microcode word flipped in round 3", "u_seq.u_pc.word_q", 14, CEL_ALARM_ILLEGAL_STATE, kSlot3,
+     true, in_round(3)},
 };
 
 Register r_shadow("gate_fault_keccak_shadow", [](Env& env) { sign_upset(env, kUpsets[0]); });
@@ -258,6 +274,8 @@ Register r_valid("gate_fault_cmd_valid", [](Env& env) { sign_upset(env, kUpsets[
 Register r_state("gate_fault_state", [](Env& env) { sign_upset(env, kUpsets[3]); });
 Register r_pc("gate_fault_pc", [](Env& env) { sign_upset(env, kUpsets[4]); });
 Register r_jobq("gate_fault_jobq_status", [](Env& env) { sign_upset(env, kUpsets[5]); });
+Register r_index("gate_fault_estore_index", [](Env& env) { sign_upset(env, kUpsets[6]); });
+Register r_word("gate_fault_uword", [](Env& env) { sign_upset(env, kUpsets[7]); });
 
 }  // namespace
 }  // namespace tb

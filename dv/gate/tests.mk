@@ -50,7 +50,7 @@ gate-sim: gate-netlist $(GATE_SIM_BIN)
 # The harness of gate-sim with VPI access to the flops of the netlist. The flop models of cel_gate_flops.sv hold
 # the state where a deposit holds, and the tests (cel_gate_fault.cpp) name each flop as synthesis did.
 GATE_FAULT_TESTS ?= gate_fault_keccak_shadow gate_fault_keccak_main gate_fault_cmd_valid gate_fault_state \
-                    gate_fault_pc gate_fault_jobq_status
+                    gate_fault_pc gate_fault_jobq_status gate_fault_estore_index gate_fault_uword
 GATE_FAULT_BUILD   = $(GATE_BUILD)/fault
 GATE_FAULT_BIN     = $(GATE_FAULT_BUILD)/Vcel_top_tb
 GATE_FAULT_CPP     = $(CEL_ROOT)/dv/fault/cel_fault.cpp $(GATE_DIR)/cel_gate_fault.cpp
