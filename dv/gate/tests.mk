@@ -82,7 +82,9 @@ $(addprefix gate-fault-,$(GATE_FAULT_TESTS)): gate-fault-%: gate-netlist $(GATE_
 	    grep -m 5 -i "error" $*.log >> $*.result; \
 	  fi; cat $*.result; grep -q "^PASS" $*.result
 
+# results of an earlier run go first, so a build that fails leaves every test without a result
 gate-fault: gate-netlist
+	@rm -f $(addprefix $(GATE_FAULT_BUILD)/,$(addsuffix .result,$(GATE_FAULT_TESTS)))
 	-@$(MAKE) --no-print-directory -k $(addprefix gate-fault-,$(GATE_FAULT_TESTS))
 	@echo "gate-fault on $(GATE_NETLIST):"
 	@fail=0; for t in $(GATE_FAULT_TESTS); do \
