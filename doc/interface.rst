@@ -861,6 +861,14 @@ zeroizes every slot, and sets LC_CHANGE (and LC_INVALID for an invalid value)
 in ALARM_CAUSE. A fault outside a job does the same. The seed source is
 latched when a job starts.
 
+After a fault outside a job the engine also aborts every unit for four
+cycles before it takes the next job or scrubs a discarded presign, which
+clears the fault flags that a unit holds until an abort. STATUS.IDLE reads
+zero in those cycles and RUNNING does not change. The next job therefore
+runs normally once the fault is gone. A fault that persists is raised again
+and sets its ALARM_CAUSE bit again. The recorded cause stays until firmware
+clears it.
+
 Signing may run Verify on its own signature before completing (flag verify
 after sign). The check reads the signature back from host memory once every
 write has its response, expands V^T and W again whatever the matrix cache

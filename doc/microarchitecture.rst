@@ -158,6 +158,19 @@ discards the presign, which also schedules the scrub of its working memory.
 cel_csr still zeroizes on its own for a fault while RUNNING is low, which
 covers the same idle cases.
 
+Several units hold their fault flags until ``abort_i`` (the sponge's mismatch
+and parity flags, a sampler's fault state, the tree's flags), so a flag
+raised between jobs would be raised again in every cycle and stop the next
+job in its start checks. cel_seq therefore answers a fault outside a job
+with an abort of every unit. From JOB_IDLE it steps into JOB_ABORT with no
+job held, runs the four counted abort cycles and returns to JOB_IDLE, ahead
+of a scrub or a waiting job. The abort with no job held is outside a job
+and does not show on RUNNING. The first idle cycle after it does not abort
+again, because the job queue's flag on the job that it offers is cleared
+only when the job is taken, and that job then ends with FAULT in its first
+start cycle. A fault that persists past the abort is raised again and
+starts another one.
+
 A held status that fails its check in JOB_RESULT has lost the decided status.
 cel_seq then withholds ``result_valid_o`` and sends the job through the abort
 and clean-up with FAULT, so the signature bytes are overwritten before the
@@ -472,7 +485,8 @@ good, or drop a queued beat, and the entry parity sees neither. The level's
 parity is therefore compared on its own, and a mismatch withholds the head in
 the same cycle and raises the flag at the next edge. The abort follows the flag by a cycle or more, so the sticky
 flags also hold back beats formed from a flipped buffer word or state bit,
-whose own parity is good. Both flags stay high until ``abort_i``.
+whose own parity is good. Both flags stay high until ``abort_i``, which
+cel_seq also raises after a fault outside a job.
 The parity registers sit in separate instances (``cel_par_check``) kept apart
 in synthesis, as the shadow core is. ``make test-shake_upsets`` plants one
 upset of each kind and sees the flag, and ``make test-shake_fault`` flips a

@@ -140,6 +140,7 @@ module cel_seq
   logic                       executing;
   logic                       running;
   logic                       held;
+  logic                       unit_reset;
 
   assign op_keygen = (job.opcode == 8'(OP_KEYGEN));
   assign op_sign = (job.opcode == 8'(OP_SIGN));
@@ -395,12 +396,12 @@ module cel_seq
       const_parity_error;
 
   // From the cycle that takes a job until its status is decided. A fault at
-  // any other time, also while a decided result waits for the job queue, is
-  // a fault outside a job. An illegal job state of a held job, or a held
+  // any other time, also while a decided result waits for the job queue or
+  // the units are aborted with no job, is a fault outside a job. An illegal job state of a held job, or a held
   // status that fails its check, ends that job with FAULT, so it counts as
   // running.
-  assign running = (job_valid_i && job_ready_o) || in_start || in_run || in_abort || in_clean ||
-      (state_illegal && held) || (in_result && status_illegal);
+  assign running = (job_valid_i && job_ready_o) || in_start || in_run || (in_abort && held) ||
+      in_clean || (state_illegal && held) || (in_result && status_illegal);
 
   // the only program end with FAULT inside a running job
   assign verify_reject = in_run && advance && (word.kind == UOP_END) && (word.status == ST_FAULT);
@@ -523,11 +524,13 @@ module cel_seq
       .stop_bus_i      (stop_bus),
       .stop_abort_i    (stop_abort),
       .wr_idle_i       (wr_idle_i),
+      .fault_outside_i (fault_outside_o),
       .next_state_o    (state_d),
       .status_o        (status_q),
       .status_illegal_o(status_illegal),
       .scrub_o         (scrub),
       .held_o          (held),
+      .unit_reset_o    (unit_reset),
       .start_last_o    (start_last),
       .pc_load_o       (pc_load),
       .pc_load_digits_o(pc_load_digits),
@@ -567,7 +570,7 @@ module cel_seq
   // ---------------------------------------------------------------------------
   logic [LEN_W-1:0] out_bytes;
 
-  assign job_ready_o = (state_q == JOB_IDLE) && !scrub;
+  assign job_ready_o = (state_q == JOB_IDLE) && !scrub && !unit_reset;
   assign result_valid_o = in_result && !status_illegal;
   always_comb begin
     out_bytes = '0;
@@ -577,7 +580,7 @@ module cel_seq
 
   assign result_o = '{status: status_q, out_bytes: out_bytes};
   assign job_set_o = job.set[SET_W-1:0];
-  assign job_active_o = (state_q != JOB_IDLE) && !in_scrub;
+  assign job_active_o = (state_q != JOB_IDLE) && !in_scrub && held;
   assign unit_abort_o = in_abort;
   assign idle_o = (state_q == JOB_IDLE);
   assign drop_syndrome_o = !idle_o && (op_sign || op_presign);

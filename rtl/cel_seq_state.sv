@@ -25,11 +25,13 @@ module cel_seq_state
     input  logic                      stop_bus_i,
     input  logic                      stop_abort_i,
     input  logic                      wr_idle_i,
+    input  logic                      fault_outside_i,
     output job_state_e                next_state_o,
     output job_status_e               status_o,
     output logic                      status_illegal_o,
     output logic                      scrub_o,
     output logic                      held_o,            // a job is owed a result
+    output logic                      unit_reset_o,      // the units are aborted with no job
     output logic                      start_last_o,
     output logic                      pc_load_o,
     output pc_digits_t                pc_load_digits_o,
@@ -55,6 +57,9 @@ module cel_seq_state
   logic                   abort_error;
   logic                   cleaned_q;
   logic                   cleaned_d;
+  logic                   reset_done_q;  // an abort with no job ended last cycle
+  logic                   reset_done_d;
+  logic                   unit_reset;
   // copies kept apart in synthesis
   (* keep *)
   logic        [     2:0] held_q;  // a job is owed a result, three copies
@@ -106,6 +111,17 @@ module cel_seq_state
   end
 
   // ---------------------------------------------------------------------------
+  // ABORT WITH NO JOB
+  // ---------------------------------------------------------------------------
+  // A unit's fault flags stay up until an abort, so a fault outside a job
+  // aborts the units from idle before a scrub or a job starts. The first
+  // idle cycle after that abort does not abort again, so a fault that an
+  // abort cannot clear (the job queue's flag on the job it offers) is left
+  // to the next job and never holds the engine in aborts.
+  assign unit_reset = fault_outside_i && !reset_done_q;
+  assign reset_done_d = in_abort && !held && (state_d == JOB_IDLE);
+
+  // ---------------------------------------------------------------------------
   // NEXT STATE
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -125,7 +141,9 @@ module cel_seq_state
 
     unique case (state_i)
       JOB_IDLE: begin
-        if (scrub) begin
+        if (unit_reset) begin
+          state_d = JOB_ABORT;
+        end else if (scrub) begin
           state_d = JOB_SCRUB;
           pc_load_o = 1'b1;
           pc_load_digits_o = pc_digits(ENTRY_SCRUB);
@@ -151,8 +169,11 @@ module cel_seq_state
       JOB_ABORT: begin
         if (any_fault_i || lc_change_i) status_d = ST_FAULT;
         if ((abort_count_q == 2'd3) && !abort_error && wr_idle_i) begin
-          // a bus error leaves nothing to clear unless a key slot is being built
-          if (cleaned_q || ((status_d == ST_BUS_ERROR) && !slot_secret_i)) begin
+          // back to idle with no job held, and a bus error leaves nothing to
+          // clear unless a key slot is being built
+          if (!held) begin
+            state_d = JOB_IDLE;
+          end else if (cleaned_q || ((status_d == ST_BUS_ERROR) && !slot_secret_i)) begin
             state_d = JOB_RESULT;
           end else begin
             state_d = JOB_CLEAN;
@@ -224,6 +245,7 @@ module cel_seq_state
       scrub_q        <= '0;
       status_code_q  <= D3_CODE[1];
       cleaned_q      <= 1'b0;
+      reset_done_q   <= 1'b0;
       start_count_q  <= '0;
       start_parity_q <= 1'b0;
       abort_count_q  <= '0;
@@ -235,6 +257,7 @@ module cel_seq_state
       else scrub_q <= {3{scrub}};
       status_code_q <= D3_CODE[4'(status_d)+1'b1];
       cleaned_q <= cleaned_d;
+      reset_done_q <= reset_done_d;
       start_count_q <= start_count_d;
       start_parity_q <= ^start_count_d;
       abort_count_q <= abort_count_d;
@@ -247,6 +270,7 @@ module cel_seq_state
   assign status_illegal_o = held && status_illegal;
   assign scrub_o = scrub;
   assign held_o = held;
+  assign unit_reset_o = (state_i == JOB_IDLE) && unit_reset;
   assign start_last_o = in_start && (start_count_q == 2'd2) && !start_error;
   assign count_error_o = (in_start && start_error) || (in_abort && abort_error);
 
