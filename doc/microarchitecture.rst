@@ -159,9 +159,9 @@ cel_csr still zeroizes on its own for a fault while RUNNING is low, which
 covers the same idle cases.
 
 Several units hold their fault flags until ``abort_i`` (the sponge's mismatch
-and parity flags, a sampler's fault state, the tree's flags), so a flag
-raised between jobs would be raised again in every cycle and stop the next
-job in its start checks. cel_seq therefore answers a fault outside a job
+and parity flags, a sampler's fault state, the reference-tree parity flag),
+so a flag raised between jobs would be raised again in every cycle and stop
+the next job in its start checks. cel_seq therefore answers a fault outside a job
 with an abort of every unit. From JOB_IDLE it steps into JOB_ABORT with no
 job held, runs the four counted abort cycles and returns to JOB_IDLE, ahead
 of a scrub or a waiting job. The abort with no job held is outside a job
@@ -170,6 +170,14 @@ again, because the job queue's flag on the job that it offers is cleared
 only when the job is taken, and that job then ends with FAULT in its first
 start cycle. A fault that persists past the abort is raised again and
 starts another one.
+
+The Sign-side tree's own fault flags (an illegal or refused command, a bad
+release and the memory fault) are cleared only by a Sign-side TR_CLEAR, not
+by the abort. They are raised by commands and memory reads, so they rise
+only in a job, whose clean-up clears them. An upset of one of these flags
+between jobs is raised again after every abort with no job, until a job
+taken in the idle cycle after such an abort ends with FAULT and its clean-up
+clears the flag.
 
 A held status that fails its check in JOB_RESULT has lost the decided status.
 cel_seq then withholds ``result_valid_o`` and sends the job through the abort
