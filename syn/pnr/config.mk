@@ -28,14 +28,21 @@ export HOLD_SLACK_MARGIN = 0.2
 # Utilization counts the macros, so it stays low enough for the halo and the channels between them.
 export CORE_UTILIZATION ?= 40
 
-# The ports of cel_pack (4,774 pins) need a die edge of about 1,150 um at two tracks a pin. Pins on every
-# track left same-net faults on Metal3 at the edge that the router could not clear.
+# The ports of cel_pack (4,774 pins) need a die edge of about 1,150 um at two tracks a pin, far more than its
+# cells need. Pins on every track left same-net faults on Metal3 at the edge that the router could not clear.
 ifeq ($(DESIGN_NAME),cel_pack)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION = 14
+endif
+
+# Global routing of cel_tree at 40% overflowed along the pin edges of its SRAM macros, in the channels
+# between them, so the unit gets a larger die and a wider macro halo.
+ifeq ($(DESIGN_NAME),cel_tree)
+export CORE_UTILIZATION = 32
+export MACRO_PLACE_HALO = 40 40
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 20
-export MACRO_PLACE_HALO  = 30 30
+export MACRO_PLACE_HALO ?= 30 30
 export PDN_TCL           = $(PNR_DIR)/pdn.tcl
 export TAPCELL_TCL       = $(PNR_DIR)/tapcell.tcl
 
