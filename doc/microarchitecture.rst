@@ -459,20 +459,27 @@ raises ``parity_fault_o`` (ALARM_CAUSE.PARITY) instead of a wrong digest:
   and the squeeze counters carry parity compared in every cycle, whatever
   the command, so an upset while idle is flagged too;
 * each beat in the two-entry output queue carries a parity bit, and both
-  entries are checked in every cycle, the one behind the head included.
+  entries are checked in every cycle, the one behind the head included;
+* the output queue's level carries a parity bit of its own, compared in every
+  cycle.
 
 The output queue keeps its head in entry 0 and moves entry 1 up when the head
 leaves. A head that fails its parity is not offered, and no sink sees a valid
 beat while ``fault_o`` or ``parity_fault_o`` is high. A beat flipped behind the
 head therefore raises the flag at the edge where it could move up, and it is
-never taken. The abort follows the flag by a cycle or more, so the sticky
+never taken. A flipped level would offer a stale entry whose own parity is
+good, or drop a queued beat, and the entry parity sees neither. The level's
+parity is therefore compared on its own, and a mismatch withholds the head in
+the same cycle and raises the flag at the next edge. The abort follows the flag by a cycle or more, so the sticky
 flags also hold back beats formed from a flipped buffer word or state bit,
 whose own parity is good. Both flags stay high until ``abort_i``.
 The parity registers sit in separate instances (``cel_par_check``) kept apart
 in synthesis, as the shadow core is. ``make test-shake_upsets`` plants one
 upset of each kind and sees the flag, and ``make test-shake_fault`` flips a
 beat behind the head with the sink stalled and with the sink taking the head
-in the same cycle, and checks that only clean beats leave.
+in the same cycle, and checks that only clean beats leave. It then flips each
+bit of the level at levels 0, 1 and 2, and the level's parity bit, and expects
+the flag within two edges with no beat offered after the flip.
 
 cel_sample
 ----------
@@ -664,6 +671,19 @@ s-row base, and takes no beat in that cycle. Its source cannot hold a beat
 then, because it is switched on only at the command. No command port and no
 state decode reach the row base.
 
+The v port (``v_i``) takes a beat only into a port register, and the beat is
+written to its v buffer in the next cycle from that register, so the port
+reaches no part of the buffer's write decode. The port counts the elements it
+takes, and it is closed in the cycle after it takes the beat that completes
+the buffer, while that beat is written and MAT_LOAD_V ends, so no beat of a
+later command is taken.
+``v_loaded_o`` and ``done_o`` pulse two cycles after the handshake of the
+last beat. cel_arith waits for ``v_loaded_o`` before it reads the buffer, and
+cel_pack packs a v buffer (section MAT_V) only after the round's s from
+cel_arith, so the port register delays every reader of a loaded buffer with
+its write. MAT_LOAD_V of a round writes only the buffer named by the round,
+so the double buffering is kept.
+
 ``make test-arith_sign_l8`` flips the round register in a read and in a
 write between two written rounds, the read word index in a read, the round
 of cel_arith's command register between the take and the start of a read and
@@ -771,9 +791,9 @@ cel_pack
 The parser takes the DMA read stream as a byte queue, independent of beat
 boundaries. PK_PARSE_BYTES forwards bytes, PK_PARSE_ELEMS unpacks elements
 of width ``wp`` or ``wz``, checks each against p or z and checks the padding
-bits, and forwards an out-of-range element as zero. PK_PARSE_ZERO checks
-zero bytes. PK_PARSE_END consumes the rest of the current read, which must be
-zero, reports the sticky ``invalid_o`` and clears it.
+bits, and forwards an out-of-range element as zero. PK_PARSE_END consumes the
+rest of the current read, which must be zero, reports the sticky
+``invalid_o`` and clears it. The parser has no other operation.
 
 The byte queue holds 16 bytes and accepts a DMA beat of up to 8 bytes while
 it holds 8 or fewer. A beat is written behind the registered fill, and the
