@@ -106,7 +106,7 @@ void HostMemory::drive(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
     b_ = Beat{};
   } else {
     arready_ = pct(cfg.ar_ready_pct);
-    awready_ = pct(cfg.aw_ready_pct);
+    awready_ = pct(cfg.aw_ready_pct) && !(cfg.hold_cpl_aw && dut->m_axi_awvalid_o && dut->m_axi_awid_o == 0);
     wready_ = pct(cfg.w_ready_pct);
 
     // R channel: a beat once offered is held until taken

@@ -39,6 +39,7 @@ struct AxiConfig {
   unsigned b_valid_pct = 100;
   bool interleave = false;     // R beats of different IDs may interleave
   bool commit_at_b = false;    // write data becomes visible with its B response
+  bool hold_cpl_aw = false;    // AWREADY low while the engine offers an ID 0 address (a completion)
 };
 
 struct ErrorRule {
