@@ -232,6 +232,43 @@ and raise SEC_COUNT.
        before the first write, after the first write and at the verify after
        sign (after the zero tail) leaves every byte the engine wrote zero,
        every other byte as it was, and zero output bytes
+   * - ``fault_jobq_held_status_sign``
+     - a bit of the status the job queue holds for a SIGN's record, flipped
+       in the first cycle after the decision in which the queue holds the
+       record, gives FAULT with zero output bytes in the SIGN's own entry,
+       PARITY, every slot zeroized, the model's signature left in the buffer,
+       and the KEYGEN behind it ends OK
+   * - ``fault_jobq_held_out_bytes_sign``
+     - the same with a bit of the held output byte count
+   * - ``fault_jobq_held_tag_sign``
+     - the same with a bit of the held tag, and the record's tag reads zero
+   * - ``fault_jobq_held_index_sign``
+     - the same with a bit of the held ring index, and the record still goes
+       to the SIGN's entry with its own index byte
+   * - ``fault_shake_level_lost_sign``
+     - the SHAKE output queue's level flipped from one beat to none in round
+       2 raises ``alarm_o`` within three cycles and ends the SIGN in FAULT
+       with PARITY, zero output bytes and no signature bytes, with its
+       completion written within 4,000 cycles of the flip, the slot erased,
+       working memory cleared and the ring going on
+   * - ``fault_shake_level_phantom_sign``
+     - the same with the level flipped from none to one beat
+   * - ``fault_shake_queue_full_sign``
+     - on an RSDP set with n = 256 and t = 8, whose u' budget is more than
+       FIFO P holds, cel_arith backs the squeeze up until the SHAKE output
+       queue reads full (its level read through the simulator); a data bit of
+       the beat behind the head, flipped the second time the queue is full,
+       ends the SIGN as in ``fault_shake_level_lost_sign``
+   * - ``fault_presign_bus_error_wait``
+     - a stray R beat one cycle after a PRESIGN's status is decided, while its
+       completion waits, ends it with BUS_ERROR: nothing parked, no alarm, the
+       slot kept, working memory back to its swept state when the SIGN with
+       use presign behind it starts, and that SIGN ends NO_PRESIGN; a new
+       PRESIGN then signs as the model does
+   * - ``fault_presign_bus_error_held``
+     - the same with the stray beat 20 cycles into a longer wait, while the
+       completions of the jobs before the PRESIGN fill the engine and the
+       testbench takes no completion address
    * - ``fault_slice_sign``, ``fault_slice_keygen``, ``fault_slice_verify``
      - the first 40 upsets of the campaign's fixed draw for each job
        (``doc/fault_campaign.rst``), passing only with no escape
@@ -497,5 +534,6 @@ Planned
 
 * The campaign's tree group flips bits of written words only. Dropped
   seed-tree writes are run by name in ``fault_r14_seed_write_*``.
-* No SIGN in this harness leaves two beats in the SHAKE output queue, so a
-  flipped beat behind the head is run only in the SHAKE unit tests.
+* Only a set with n = 256 fills the SHAKE output queue in a SIGN
+  (``fault_shake_queue_full_sign``). No squeezed byte goes to the bus, so a
+  slower AXI channel does not fill it on the small sets.
