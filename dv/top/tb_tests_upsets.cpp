@@ -483,6 +483,8 @@ void presign_bus_error(Env& env, bool held_back) {
     uint32_t status = env.read(CEL_REG_STATUS), irq = env.read(CEL_REG_IRQ_STATUS);
     env.check(!(status & CEL_STATUS_RING_STOPPED), what + ": the ring stopped, STATUS " + hex32(status) +
                                                        " IRQ_STATUS " + hex32(irq));
+    expect_not_parked(env, what);
+    expect_slots(env, 1u | 1u << 3, what);
     env.forget_pending("the jobs behind the PRESIGN did not complete");
     return;
   }
