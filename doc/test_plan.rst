@@ -253,9 +253,11 @@ proofs in ``formal/``.
 Cover points
 ------------
 
-``make coverage`` builds the top-level harness and the fault harness with
-Verilator's line, branch and covergroup points, runs them together with the
-unit testbenches, and merges the results. Every unit (the files
+The top-level harness and the fault harness are built with Verilator's line,
+branch and covergroup points, and ``make test`` runs each top-level and fault
+test once in them, so a passing run leaves its data. ``make coverage`` runs
+the unit testbenches and any of those tests that left no data, and merges the
+results. Every unit (the files
 ``rtl/<unit>*.sv`` of cel_shake, cel_sample, cel_arith, cel_mat, cel_tree,
 cel_pack, cel_seq, cel_jobq, cel_dma, cel_keys and cel_csr) needs 90% of its
 line points and 90% of its branch points on its own. The primitives, the top

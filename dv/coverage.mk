@@ -3,13 +3,20 @@ COV_DAT   := $(COV_BUILD)/dat
 COV_LOG   := $(COV_BUILD)/logs
 COV_KNOWN := $(shell sed -e '/^[[:space:]]*$$/d' -e '/^\#/d' -e 's/[[:space:]].*//' $(CEL_ROOT)/dv/known_issues.txt)
 
-# TOP-LEVEL HARNESS
-# The harness with line and branch points and the covergroups of cel_cover.sv,
-# which binds itself into cel_top_tb. The large sets take ten minutes or more
-# each and stay out; the small sets run the same programs.
+# TOP-LEVEL AND FAULT TESTS
+# Each top-level and fault test runs once, in make test, in the harness built
+# with line and branch points and the covergroups of cel_cover.sv, which binds
+# itself into cel_top_tb. Its exit status is the test's result, and a run that
+# passes leaves its data in $(COV_DAT) for make coverage to merge. A run that
+# fails leaves none, so make coverage runs it again and fails on it. The
+# large sets take ten minutes or more each in the instrumented harness and
+# run in the fast one; the small sets run the same programs. TEST_BUILD=fast
+# runs every test in the fast harnesses and leaves no data, as the mutant
+# copies do.
+TEST_BUILD   ?= coverage
 COV_TOP      := $(COV_BUILD)/top/Vcel_top_tb
 COV_TOP_SKIP := top_r3_sign_large_r top_sign_large_g top_r4_shake_busy_large_r top_r5_shake_busy_large_g
-COV_TOP_ALL  := $(filter-out $(COV_TOP_SKIP),$(TOP_TESTS) top_verify_random_seed2 top_verify_random_seed3)
+COV_TOP_ALL  := $(filter-out $(COV_TOP_SKIP),$(TOP_TESTS) $(TOP_SEEDED))
 COV_TOP_RUN  := $(filter-out $(COV_KNOWN),$(COV_TOP_ALL))
 COV_COVER_SV := $(TOP_DIR)/cel_cover.sv
 # split the generated C++ so the compile runs on every job slot
@@ -21,26 +28,14 @@ $(COV_TOP): $(TOP_DEPS) $(COV_COVER_SV)
 	$(VERILATOR) $(TOP_VFLAGS) $(COV_TOP_VFLAGS) $(COV_COVER_SV) -Mdir $(@D) > $(@D)/build.log 2>&1 || \
 	  (tail -30 $(@D)/build.log; exit 1)
 
-# $(call cov_top_rule,run name,test,seed)
-define cov_top_rule
-$(COV_DAT)/$(1).dat: $(COV_TOP)
-	@mkdir -p $(COV_DAT) $(COV_LOG)
-	cd $(COV_BUILD)/top && ./Vcel_top_tb +test=$(2) +seed=$(strip $(3)) +verilator+rand+reset+2 +verilator+seed+$(strip $(3)) \
-	  +verilator+coverage+file+$$@.part > $(COV_LOG)/$(1).log 2>&1 && mv $$@.part $$@ || \
-	  { tail -20 $(COV_LOG)/$(1).log; rm -f $$@.part; exit 1; }
-endef
-COV_SEEDED = $(filter top_verify_random_seed%,$(1))
-$(foreach t,$(COV_TOP_RUN),$(eval $(call cov_top_rule,$(t),$(if $(call COV_SEEDED,$(t)),top_verify_random,$(t)),\
-  $(if $(call COV_SEEDED,$(t)),$(patsubst top_verify_random_seed%,%,$(t)),1))))
-
-# FAULT HARNESS
 # The fault build with the same points, so the upsets of the directed fault
 # tests reach the fault paths and the fault cover points. The slow-bus test
 # waits out read latencies of 70,000 cycles, which the instrumented build
 # does not finish inside the test's wall-clock limit.
 COV_FAULT      := $(COV_BUILD)/fault/Vcel_top_tb
 COV_FAULT_SKIP := fault_slow_bus_verify
-COV_FAULT_RUN  := $(filter-out $(COV_KNOWN) $(COV_FAULT_SKIP),$(FAULT_TESTS))
+COV_FAULT_ALL  := $(filter-out $(COV_FAULT_SKIP),$(FAULT_TESTS))
+COV_FAULT_RUN  := $(filter-out $(COV_KNOWN),$(COV_FAULT_ALL))
 
 $(COV_FAULT): $(FAULT_DEPS) $(COV_COVER_SV)
 	@mkdir -p $(@D)
@@ -48,15 +43,64 @@ $(COV_FAULT): $(FAULT_DEPS) $(COV_COVER_SV)
 	  -CFLAGS "-DCEL_FAULT_BUILD -I$(CEL_ROOT)/dv/fault" $(FAULT_CPP) $(COV_TOP_VFLAGS) $(COV_COVER_SV) \
 	  -Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -30 $(@D)/build.log; exit 1)
 
-# $(call cov_fault_rule,test)
-define cov_fault_rule
-$(COV_DAT)/$(1).dat: $(COV_FAULT)
-	@mkdir -p $(COV_DAT) $(COV_LOG)
-	cd $(COV_BUILD)/fault && ./Vcel_top_tb +test=$(1) +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
-	  +verilator+coverage+file+$$@.part > $(COV_LOG)/$(1).log 2>&1 && mv $$@.part $$@ || \
-	  { tail -20 $(COV_LOG)/$(1).log; rm -f $$@.part; exit 1; }
+# parallel tests wait while one of them builds an instrumented harness
+.PHONY: cov-build-top cov-build-fault
+cov-build-top cov-build-fault: cov-build-%:
+	@mkdir -p $(COV_BUILD)
+	flock $(COV_BUILD)/build-$*.lock $(MAKE) --no-print-directory -C $(CEL_ROOT) $(COV_BUILD)/$*/Vcel_top_tb
+
+# $(call cov_test_run,harness folder,test,seed,run name): old data goes first,
+# and only a passing run's data is kept
+cov_test_run = mkdir -p $(COV_DAT) && rm -f $(COV_DAT)/$(4).dat && cd $(1) && \
+  ./Vcel_top_tb +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) \
+  +verilator+coverage+file+$(COV_DAT)/$(4).dat.part && mv $(COV_DAT)/$(4).dat.part $(COV_DAT)/$(4).dat || \
+  { rm -f $(COV_DAT)/$(4).dat.part; exit 1; }
+
+# $(call top_test_rule,run name,test,seed): make test-NAME, and the data
+# make coverage asks for when make test has not left it
+define top_test_rule
+.PHONY: test-$(1)
+ifneq ($(filter $(1),$(COV_TOP_ALL)),)
+ifeq ($(TEST_BUILD),coverage)
+test-$(1): cov-build-top
+	$$(call cov_test_run,$(COV_BUILD)/top,$(2),$(3),$(1))
+else
+test-$(1): top-build
+	$(TOP_SIM) +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3)
+endif
+$(COV_DAT)/$(1).dat: $(COV_TOP)
+	@mkdir -p $(COV_LOG)
+	($$(call cov_test_run,$(COV_BUILD)/top,$(2),$(3),$(1))) > $(COV_LOG)/$(1).log 2>&1 || \
+	  { tail -20 $(COV_LOG)/$(1).log; exit 1; }
+else
+test-$(1): top-build
+	$(TOP_SIM) +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3)
+endif
 endef
-$(foreach t,$(COV_FAULT_RUN),$(eval $(call cov_fault_rule,$(t))))
+$(foreach t,$(TOP_TESTS),$(eval $(call top_test_rule,$(t),$(t),$$(TOP_SEED))))
+$(foreach s,2 3,$(eval $(call top_test_rule,top_verify_random_seed$(s),top_verify_random,$(s))))
+
+# $(call fault_test_rule,test)
+define fault_test_rule
+.PHONY: test-$(1)
+ifneq ($(filter $(1),$(COV_FAULT_ALL)),)
+ifeq ($(TEST_BUILD),coverage)
+test-$(1): cov-build-fault
+	$$(call cov_test_run,$(COV_BUILD)/fault,$(1),$$(TOP_SEED),$(1))
+else
+test-$(1): fault-build
+	$(FAULT_SIM) +test=$(1) $$(TOP_RUN_ARGS)
+endif
+$(COV_DAT)/$(1).dat: $(COV_FAULT)
+	@mkdir -p $(COV_LOG)
+	($$(call cov_test_run,$(COV_BUILD)/fault,$(1),$$(TOP_SEED),$(1))) > $(COV_LOG)/$(1).log 2>&1 || \
+	  { tail -20 $(COV_LOG)/$(1).log; exit 1; }
+else
+test-$(1): fault-build
+	$(FAULT_SIM) +test=$(1) $$(TOP_RUN_ARGS)
+endif
+endef
+$(foreach t,$(FAULT_TESTS),$(eval $(call fault_test_rule,$(t))))
 
 # UNIT TESTBENCHES
 # The units' own Verilator builds with line and branch points added, from their file lists.

@@ -40,23 +40,14 @@ TOP_TESTS := top_verify_tiny_r_t128 top_verify_tiny_g_f128 top_verify_small_r_f1
              top_r12_reset_outstanding top_r13_shared_seed_pk top_keygen top_keygen_cleanup top_sign \
              top_verify_random top_malformed top_lifecycle top_desc_load top_irq top_reset_each \
              top_budget top_regs top_slots
-# each further test file lists its tests in a make include of its own
+# Each further test file lists its tests in a make include of its own, top-level
+# tests in TOP_TESTS and fault tests in FAULT_TESTS (dv/top/tests_faults.mk says how).
+FAULT_TESTS :=
 include $(sort $(wildcard $(TOP_DIR)/tests_*.mk))
-TESTS += $(TOP_TESTS) top_verify_random_seed2 top_verify_random_seed3
+TOP_SEEDED := top_verify_random_seed2 top_verify_random_seed3
+TESTS += $(TOP_TESTS) $(TOP_SEEDED) $(FAULT_TESTS)
 TOP_SEED ?= 1
 TOP_RUN_ARGS = +seed=$(TOP_SEED) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
-define top_test_rule
-.PHONY: test-$(1)
-test-$(1): top-build
-	$(TOP_SIM) +test=$(1) $(TOP_RUN_ARGS)
-endef
-$(foreach t,$(TOP_TESTS),$(eval $(call top_test_rule,$(t))))
-
-# the random VERIFY test on two more seeds
-define top_seed_rule
-.PHONY: test-top_verify_random_seed$(1)
-test-top_verify_random_seed$(1): top-build
-	$(TOP_SIM) +test=top_verify_random +seed=$(1) +verilator+rand+reset+2 +verilator+seed+$(1)
-endef
-$(foreach s,2 3,$(eval $(call top_seed_rule,$(s))))
+# The rules test-NAME of the top-level and fault tests are in dv/coverage.mk,
+# because most of them run in the instrumented harness and leave its data.

@@ -1,3 +1,14 @@
+# FAULT TEST LISTS
+# A file dv/top/tests_*.mk registers its fault tests by appending them to
+# FAULT_TESTS with +=, never :=, as this file does below, and defines no
+# test-NAME rule for them. A list of its own, such as UPSET_TESTS, is
+# registered by FAULT_TESTS += $(UPSET_TESTS). Every test in FAULT_TESTS
+# then joins make test, gets its make test-NAME rule and runs once, in the
+# instrumented fault harness of dv/coverage.mk, whose data make coverage
+# merges. A test too slow for that harness goes on COV_FAULT_SKIP there and
+# runs in the fast fault harness below. A known issue runs but its data is
+# not merged.
+
 # FAULT HARNESS
 # The same harness built with every design variable visible to the simulator's
 # VPI, so a test can flip a flop or a macro word by its hierarchical name. It
@@ -18,9 +29,8 @@ fault-build:
 	@mkdir -p $(FAULT_BUILD)
 	flock $(FAULT_BUILD)/build.lock $(MAKE) --no-print-directory -C $(CEL_ROOT) $(FAULT_SIM)
 
-# Directed fault tests run on the fault build only, so they stay out of
-# TOP_TESTS, whose tests the coverage build also runs.
-FAULT_TESTS := fault_list fault_keccak_keygen fault_keccak_main_keygen fault_keccak_unshadowed_keygen \
+# Directed fault tests need the fault harness, so they stay out of TOP_TESTS.
+FAULT_TESTS += fault_list fault_keccak_keygen fault_keccak_main_keygen fault_keccak_unshadowed_keygen \
                fault_ded_matrix_keygen fault_sec_matrix_keygen fault_ded_key_seed_keygen fault_ded_key_s_keygen \
                fault_ded_matrix_verify fault_ded_key_s_verify fault_sec_key_s_verify \
                fault_ded_dma_verify fault_sec_dma_verify \
@@ -44,11 +54,3 @@ FAULT_TESTS := fault_list fault_keccak_keygen fault_keccak_main_keygen fault_kec
                fault_estore_round_write_sign fault_estore_round_parity_sign fault_estore_word_read_plain_sign \
                fault_arith_round_commit_plain_sign fault_arith_round_body_plain_sign \
                fault_result_wait_presign fault_result_wait_sign fault_result_status_sign
-TESTS += $(FAULT_TESTS)
-
-define fault_test_rule
-.PHONY: test-$(1)
-test-$(1): fault-build
-	$(FAULT_SIM) +test=$(1) $$(TOP_RUN_ARGS)
-endef
-$(foreach t,$(FAULT_TESTS),$(eval $(call fault_test_rule,$(t))))
