@@ -59,9 +59,20 @@ elab-param_%:
 	  $(call ELAB_RUN,cel_top,$(SRAM_MODELS),$(TOP_F),$(PARAM_$*),$(BUILD)/elab/param_$*/elab.log)
 
 # TESTS
-test:
+# The harnesses build first, side by side, so no test spends its wall-clock
+# limit waiting on a build. A harness that fails to build fails its tests.
+# The tests then start longest first, by the seconds of dv/test_times.txt or
+# of this build's last run, which dv/run_tests.py writes to build/logs/times.txt.
+TEST_HARNESSES = $(if $(filter coverage,$(TEST_BUILD)),cov-build-top cov-build-fault) top-build fault-build \
+                 $(addprefix param-build_,$(PARAM_BUILDS))
+.PHONY: test-harnesses
+test-harnesses:
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_HARNESSES)
+
+test: test-harnesses
 	@mkdir -p $(BUILD)/logs
-	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs $(TESTS)
+	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs \
+	  --times $(CEL_ROOT)/dv/test_times.txt --times $(BUILD)/logs/times.txt --times-out $(BUILD)/logs/times.txt $(TESTS)
 
 # COVERAGE AND PROOFS
 include $(CEL_ROOT)/dv/coverage.mk
