@@ -133,20 +133,25 @@ def run_make(copy, target, log, timeout, *extra):
         out.write(f"\n== make {target} {' '.join(extra)}\n")
         out.flush()
         try:
-            # the copy builds in its own folder, whatever BUILD the caller gave
+            # The copy builds in its own folder, whatever BUILD the caller gave,
+            # and runs each test in the fast harness, since it needs no coverage data.
             return subprocess.run(["make", "--no-print-directory", "-C", str(copy), f"BUILD={copy / 'build'}",
-                                   target, *extra],
+                                   "TEST_BUILD=fast", target, *extra],
                                   stdout=out, stderr=subprocess.STDOUT, env=env, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             out.write(f"wall-clock limit of {timeout} s reached\n")
             return None
 
 
-def run_baseline(test, work, timeout):
-    copy = make_copy(work, f"base_{test}")
+# every test runs on one unmutated copy, so the top-level harness is built once for all of them
+def run_baseline(test, copy, work, timeout):
     log = work / f"base_{test}.log"
     log.write_text("")
     return test, run_make(copy, f"test-{test}", log, timeout) == 0
+
+
+def top_level(test):
+    return test.startswith(("top_", "fault_", "param_"))
 
 
 def run_row(row, work, timeout):
@@ -196,12 +201,19 @@ def main():
 
     # Rows listed as equivalent are proved instead of simulated. Each test also
     # runs on an unmutated copy, since a test that fails there kills nothing.
+    # Rows whose test needs the top-level harness start first, because each
+    # builds that harness on its own copy and takes longest.
     simulated = [r for r in rows if r["id"] not in proved]
-    tests = sorted({r["test"] for r in simulated})
+    tests = sorted({r["test"] for r in simulated}, key=lambda t: (not top_level(t), t))
+    base = make_copy(args.work, "base") if tests else None
+    first = [r for r in simulated if top_level(r["test"])]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = [pool.submit(run_baseline, t, args.work, args.timeout) for t in tests]
-        futures = {r["id"]: pool.submit(prove_row if r["id"] in proved else run_row, r, args.work, args.timeout)
-                   for r in rows}
+        futures = {r["id"]: pool.submit(run_row, r, args.work, args.timeout) for r in first}
+        baselines = [pool.submit(run_baseline, t, base, args.work, args.timeout) for t in tests]
+        for r in rows:
+            if r["id"] not in futures:
+                futures[r["id"]] = pool.submit(prove_row if r["id"] in proved else run_row, r, args.work,
+                                               args.timeout)
         clean = dict(f.result() for f in baselines)
         results = {}
         for row in rows:
