@@ -4,8 +4,11 @@ SBY          ?= sby
 YOSYS        ?= yosys
 SECDED_RUNS  := full_10 full_20 full_40 full_57 full_64 full_65 full_160 clean_269 zero_269
 DMA_RUNS     := reads read write client cover
+# the runs that took longest on eight cores start first, so the last ones end close together
+FORMAL_LONG  := keys secded_full_160 dma_reads secded_clean_269 dma_read dma_client jobq_cover
 FORMAL_RUNS  := jobq_safety jobq_progress jobq_cover keys $(addprefix secded_,$(SECDED_RUNS)) d3 \
                 $(addprefix dma_,$(DMA_RUNS))
+FORMAL_RUNS  := $(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(FORMAL_RUNS))
 
 # the keys miter reads the same sources as its proof; the proof takes the
 # generated state lemma from the build folder named in CEL_KEYS_STATE
