@@ -201,19 +201,20 @@ def main():
 
     # Rows listed as equivalent are proved instead of simulated. Each test also
     # runs on an unmutated copy, since a test that fails there kills nothing.
-    # Rows whose test needs the top-level harness start first, because each
-    # builds that harness on its own copy and takes longest.
+    # The proofs and the rows whose test needs the top-level harness start
+    # first, because they take longest (each such row builds the harness on
+    # its own copy).
     simulated = [r for r in rows if r["id"] not in proved]
     tests = sorted({r["test"] for r in simulated}, key=lambda t: (not top_level(t), t))
     base = make_copy(args.work, "base") if tests else None
-    first = [r for r in simulated if top_level(r["test"])]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {r["id"]: pool.submit(run_row, r, args.work, args.timeout) for r in first}
+        futures = {r["id"]: pool.submit(prove_row, r, args.work, args.timeout) for r in rows if r["id"] in proved}
+        futures.update({r["id"]: pool.submit(run_row, r, args.work, args.timeout)
+                        for r in simulated if top_level(r["test"])})
         baselines = [pool.submit(run_baseline, t, base, args.work, args.timeout) for t in tests]
-        for r in rows:
+        for r in simulated:
             if r["id"] not in futures:
-                futures[r["id"]] = pool.submit(prove_row if r["id"] in proved else run_row, r, args.work,
-                                               args.timeout)
+                futures[r["id"]] = pool.submit(run_row, r, args.work, args.timeout)
         clean = dict(f.result() for f in baselines)
         results = {}
         for row in rows:
