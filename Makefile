@@ -61,8 +61,11 @@ elab-param_%:
 # TESTS
 # The harnesses build first, side by side, so no test spends its wall-clock
 # limit waiting on a build. A harness that fails to build fails its tests.
-# The tests then start longest first, by the seconds of dv/test_times.txt or
-# of this build's last run, which dv/run_tests.py writes to build/logs/times.txt.
+# The tests then start longest first, by the seconds of this build's last run,
+# which dv/run_tests.py writes to build/logs/times.txt. Without them the
+# large-set tests, the slow-bus test and the fault-campaign slices, which take
+# minutes each, start first.
+TEST_FIRST = $(COV_TOP_SKIP) $(COV_FAULT_SKIP) $(FAULT_SLICES)
 TEST_HARNESSES = $(if $(filter coverage,$(TEST_BUILD)),cov-build-top cov-build-fault) top-build fault-build \
                  $(addprefix param-build_,$(PARAM_BUILDS))
 .PHONY: test-harnesses
@@ -72,7 +75,8 @@ test-harnesses:
 test: test-harnesses
 	@mkdir -p $(BUILD)/logs
 	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs \
-	  --times $(CEL_ROOT)/dv/test_times.txt --times $(BUILD)/logs/times.txt --times-out $(BUILD)/logs/times.txt $(TESTS)
+	  --times $(BUILD)/logs/times.txt --times-out $(BUILD)/logs/times.txt \
+	  $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TESTS))
 
 # COVERAGE AND PROOFS
 include $(CEL_ROOT)/dv/coverage.mk
