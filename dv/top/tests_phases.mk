@@ -6,6 +6,4 @@ PHASE_FAULT_TESTS := fault_phase_state_expand_sign fault_phase_state_challenges_
                      fault_phase_parity_challenges_sign fault_phase_watchdog_challenges_sign \
                      fault_phase_watchdog_output_sign fault_phase_watchdog_verify_sign \
                      fault_idle_state fault_idle_lockstep fault_idle_scrub_watchdog fault_idle_lifecycle_invalid
-TESTS += $(PHASE_FAULT_TESTS)
-
-$(foreach t,$(PHASE_FAULT_TESTS),$(eval $(call fault_test_rule,$(t))))
+FAULT_TESTS += $(PHASE_FAULT_TESTS)

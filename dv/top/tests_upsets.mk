@@ -3,5 +3,4 @@
 UPSET_TESTS := fault_jobq_held_status_sign fault_jobq_held_out_bytes_sign fault_jobq_held_tag_sign \
                fault_jobq_held_index_sign fault_shake_level_lost_sign fault_shake_level_phantom_sign \
                fault_shake_queue_full_sign fault_presign_bus_error_wait fault_presign_bus_error_held
-TESTS += $(UPSET_TESTS)
-$(foreach t,$(UPSET_TESTS),$(eval $(call fault_test_rule,$(t))))
+FAULT_TESTS += $(UPSET_TESTS)
