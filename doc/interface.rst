@@ -99,8 +99,16 @@ AXI4 manager rules
 * A response other than OKAY on a completion write stops the ring and sets
   ``IRQ_STATUS.RING_ERROR``.
 * An R beat or B response with an ID that has nothing outstanding, or an RLAST
-  on the wrong beat, is a bus error. If a job is running it ends with
-  ``BUS_ERROR``, otherwise the ring stops with ``RING_ERROR``.
+  on the wrong beat, is a bus error. It counts for the job that the engine
+  holds, from the cycle the engine takes the job from the ring until the
+  cycle the first beat of its completion record is handed to the DMA, and
+  that job then ends with ``BUS_ERROR`` unless it ends with ``FAULT`` or
+  ``ABORTED``. A stray response reaches the job queue two cycles after its
+  handshake on the bus, and the first beat of a record is handed over three
+  cycles after the DMA takes the record's write command, so a stray response
+  on the bus up to the cycle after that command is taken always counts for
+  the job. A later one, or one with no job held, stops the ring with
+  ``RING_ERROR`` and leaves the record as it was written.
 * The engine never drives a secret seed, an unrevealed seed-tree node or an
   error-vector element on the write data channel.
 
@@ -749,8 +757,9 @@ start, even if they then end with BAD_JOB or KEY_POLICY. ZEROIZE_SLOT of the
 bound slot, a load of the bound set (from the moment the load starts,
 whatever its result) and a lifecycle change discard it too. A PRESIGN that
 ends with BUS_ERROR parks nothing, even when the bus error comes after its
-last command while its completion waits to be written, and the engine clears
-its working memory before the next job starts. The PRESIGN register shows the
+last command while its completion waits to be written (the window is given
+in the AXI4 manager rules), and the engine clears its working memory before
+the next job starts. Such a PRESIGN keeps its key slot. The PRESIGN register shows the
 binding. When a presign is discarded with no job to clear its working memory
 (a set load or a lifecycle change while idle, a fault outside a job, or
 ZEROIZE_SLOT of its slot), the engine clears that memory before it starts the

@@ -885,7 +885,7 @@ the job with FAULT (cause SRAM_DED) before it can see a bus error. With no job
 running the same pulse is a fault outside a job, and cel_csr zeroizes every
 slot. The descriptor buffer (16 beats) is in flops and has no check. A stray response that no data command takes, or
 one during an abort, is reported on ``bus_error_o``; cel_jobq then stops the
-ring, or ends the running job with BUS_ERROR. On a bus error the read client still
+ring, or ends the held job with BUS_ERROR. On a bus error the read client still
 delivers the rest of the command's bytes as zeros and pulses ``rd_error_o``
 with ``rd_done_o``. ``abort_i`` drops the data client's commands and drains
 its outstanding bursts; descriptor and completion traffic continue.
@@ -920,7 +920,19 @@ cel_jobq and cel_csr
 cel_jobq keeps the ring indices, fetches up to DESC_PREFETCH descriptors
 ahead through the descriptor client, hands jobs to cel_seq in order and
 writes each completion once cel_seq has returned the result and ``wr_idle_i``
-is high. cel_csr holds the register file, the descriptor table with derived
+is high.
+
+A stray response on ``bus_error_i`` ends the held job with BUS_ERROR until the
+first beat of its completion record is handed to the DMA. That beat takes a
+stray of its own cycle directly into its status, and the second beat follows
+the flag, so a record never reads OK with zero bytes because of a stray. The
+response slice and the DMA's stray register put ``bus_error_i`` two cycles
+behind the bus. The first beat therefore waits three cycles after the
+record's command is taken (JOB_CPL_SEND), which covers a stray that was on the
+bus up to the cycle after the command was taken and costs two cycles per job.
+cel_seq sees ``job_bus_error_o`` while it still holds the job, so a PRESIGN
+whose stray arrives after its program has ended loses its binding and gets
+its scrub before the job queue can offer the next job. cel_csr holds the register file, the descriptor table with derived
 values and generations, the entropy buffer that serves ``rng_req_t``
 requests, the alarm and the counters.
 

@@ -61,6 +61,8 @@ module cel_jobq
   `include "cel_assert.svh"
 
   localparam int unsigned CPL_OUT_W = 4;
+  // cycles from the completion command to its first beat
+  localparam logic [1:0] CPL_SETTLE = 2'd3;
 
   typedef enum logic [2:0] {
     JOB_IDLE,
@@ -165,6 +167,7 @@ module cel_jobq
   logic        [RING_IDX_W-1:0] run_idx;
   logic                         cmd_sent_q;
   logic        [           1:0] beats_sent_q;
+  logic        [           1:0] settle_q;
   logic        [RING_IDX_W-1:0] cpl_issued_q;
   logic        [RING_IDX_W-1:0] cpl_prod;
   logic        [ CPL_OUT_W-1:0] cpl_out_q;
@@ -176,11 +179,15 @@ module cel_jobq
   logic                         result_take;
   logic                         cmd_take;
   logic                         beat_take;
+  logic                         first_beat_take;
   logic                         issued;
   logic                         cpl_ok;
   logic                         job_running;
+  logic                         job_stray;
+  logic                         job_bus_error;
   logic                         job_taken_q;  // cel_seq took the job that runs
   logic                         keep_status;
+  logic                         stray_ends_job;
   job_status_e                  cpl_status;
   logic        [     LEN_W-1:0] cpl_out_bytes;
   logic        [          31:0] cpl_tag;
@@ -215,9 +222,11 @@ module cel_jobq
   assign result_ready_o = (state_q == JOB_RUN);
   assign result_take = result_valid_i && result_ready_o;
   assign cpl_cmd_valid_o = (state_q == JOB_CPL_SEND) && !cmd_sent_q;
-  assign cpl_valid_o = (state_q == JOB_CPL_SEND) && (beats_sent_q != 2'd2);
+  assign cpl_valid_o = (state_q == JOB_CPL_SEND) && (beats_sent_q != 2'd2) &&
+      ((beats_sent_q != 2'd0) || (settle_q == CPL_SETTLE));
   assign cmd_take = cpl_cmd_valid_o && cpl_cmd_ready_i;
   assign beat_take = cpl_valid_o && cpl_ready_i;
+  assign first_beat_take = beat_take && (beats_sent_q == 2'd0);
   assign issued = (state_q == JOB_CPL_SEND) && (cmd_sent_q || cmd_take) &&
       ((beats_sent_q == 2'd2) || (beats_sent_q == 2'd1 && beat_take));
 
@@ -288,6 +297,7 @@ module cel_jobq
       out_bytes_parity_q <= 1'b0;
       cmd_sent_q         <= 1'b0;
       beats_sent_q       <= '0;
+      settle_q           <= '0;
       cpl_issued_q       <= '0;
     end else begin
       unique case (state_q)
@@ -335,10 +345,12 @@ module cel_jobq
         end
         JOB_CPL_SEND: begin
           if (cmd_take) cmd_sent_q <= 1'b1;
+          if ((cmd_take || cmd_sent_q) && settle_q != CPL_SETTLE) settle_q <= settle_q + 1'b1;
           if (beat_take) beats_sent_q <= beats_sent_q + 1'b1;
           if (issued) begin
             state_q      <= JOB_IDLE;
             cmd_sent_q   <= 1'b0;
+            settle_q     <= '0;
             beats_sent_q <= '0;
             if (!stale_q) cpl_issued_q <= cpl_issued_q + 1'b1;
           end
@@ -357,12 +369,21 @@ module cel_jobq
   end
 
   // STRAY RESPONSES
-  // A stray response while a job runs ends that job with BUS_ERROR, unless
-  // its result is already a fault or an abort. With no job of this ring
-  // running it stops the ring.
+  // A stray response ends the held job with BUS_ERROR, unless its result is
+  // already a fault or an abort, until the first beat of its completion
+  // record is handed over. That beat takes a stray of its own cycle
+  // directly, so the record never reads OK with the bytes of a bus error.
+  // After it, or with no job of this ring held, a stray stops the ring. A
+  // stray reaches this point two cycles after it is on the bus, so the
+  // first beat waits CPL_SETTLE cycles after the command is taken, and every
+  // stray on the bus up to the cycle after the command still counts.
   assign job_running = !stale_q &&
-      ((state_q == JOB_OFFER) || (state_q == JOB_RUN) || (state_q == JOB_CPL_WAIT));
+      ((state_q == JOB_OFFER) || (state_q == JOB_RUN) || (state_q == JOB_CPL_WAIT) ||
+       ((state_q == JOB_CPL_SEND) && (beats_sent_q == 2'd0)));
+  assign job_stray = bus_error_i && job_running;
+  assign job_bus_error = job_bus_error_q || job_stray;
   assign keep_status = (status_q == ST_FAULT) || (status_q == ST_ABORTED);
+  assign stray_ends_job = job_bus_error && !keep_status;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -371,7 +392,7 @@ module cel_jobq
     end else if (can_start) begin
       job_bus_error_q      <= 1'b0;
       job_bus_error_copy_q <= 1'b0;
-    end else if (bus_error_i && job_running) begin
+    end else if (job_stray) begin
       job_bus_error_q      <= 1'b1;
       job_bus_error_copy_q <= 1'b1;
     end
@@ -445,9 +466,8 @@ module cel_jobq
   // A tag that fails its check is reported as zero, like the tag of a failed
   // descriptor read.
   assign cpl_tag = tag_bad ? '0 : tag_q;
-  assign cpl_status = record_fault ? ST_FAULT :
-      (job_bus_error_q && !keep_status) ? ST_BUS_ERROR : status_q;
-  assign cpl_out_bytes = (record_fault || (job_bus_error_q && !keep_status)) ? '0 : out_bytes_q;
+  assign cpl_status = record_fault ? ST_FAULT : stray_ends_job ? ST_BUS_ERROR : status_q;
+  assign cpl_out_bytes = (record_fault || stray_ends_job) ? '0 : out_bytes_q;
 
   // completion record, byte 8 k in beat k
   assign cpl_cmd_o = '{addr: {cpl_addr, 4'd0}, len: LEN_W'(CPL_BYTES), zero: 1'b0};
@@ -578,9 +598,13 @@ module cel_jobq
   `CEL_ASSERT(CplOutRange, cpl_out_q != '1)
   `CEL_ASSERT_HANDSHAKE(JobHold, job_valid_o, job_ready_i, job_o, 1'b0)
   `CEL_ASSERT_HANDSHAKE(CplCmdHold, cpl_cmd_valid_o, cpl_cmd_ready_i, cpl_cmd_o, 1'b0)
-  // a failed check turns a waiting record beat into FAULT
-  `CEL_ASSERT_HANDSHAKE(CplBeatHold, cpl_valid_o, cpl_ready_i, cpl_o, check_error)
+  // a failed check or a stray of the job changes a waiting record beat
+  `CEL_ASSERT_HANDSHAKE(CplBeatHold, cpl_valid_o, cpl_ready_i, cpl_o, check_error || job_stray)
   `CEL_ASSERT(StrayStopsIdleRing, ring_bus_error |=> stopped_q)
+  `CEL_ASSERT(FirstBeatSettled, first_beat_take |-> (settle_q == CPL_SETTLE))
+  `CEL_ASSERT(
+      StrayRecordStatus,
+      (first_beat_take && stray_ends_job && !record_fault) |-> (cpl_o.data[39:32] == ST_BUS_ERROR))
   `CEL_ASSERT(ResultOnlyWhenRunning, result_valid_i |-> (state_q == JOB_RUN))
   `CEL_ASSERT(FaultStaysWithJob,
               (job_fault && state_q != JOB_IDLE) |=> (job_fault || state_q == JOB_IDLE))
