@@ -5,7 +5,7 @@ module cel_jobq_formal
     parameter int unsigned DESC_PREFETCH = 2,
     parameter int unsigned CPL_OUT_MAX = 12,  // completion writes the DMA holds unanswered
     parameter bit FAIR = 1'b0,  // DMA and write path always ready, for the progress checks
-    parameter int unsigned PROGRESS_BOUND = 2,
+    parameter int unsigned PROGRESS_BOUND = 5,
     localparam int unsigned SLOTS = 4,  // ring sizes 2 and 4
     localparam int unsigned TAG_W = 4  // free tag bits per descriptor
 ) (
@@ -369,7 +369,7 @@ module cel_jobq_formal
       owed_d.out_bytes = result_i.out_bytes;
     end
     if (wr_idle && cpl_due) owed_d.idle = 1'b1;
-    if (stray && cur.valid && !cur.idle) owed_d.stray = 1'b1;
+    if (stray && cur.valid && cur.beats == '0) owed_d.stray = 1'b1;
     if (cmd_take) owed_d.cmd = 1'b1;
     if (beat_take) owed_d.beats = cur.beats + 1'b1;
     if (written || ring_reset) owed_d = '0;
@@ -417,7 +417,8 @@ module cel_jobq_formal
     base_status = cur.err ? ST_BUS_ERROR : cur.bad ? ST_BAD_JOB : cur.status;
     base_tag = cur.err ? 32'd0 : 32'(cur.tag);
     base_bytes = self_cpl ? '0 : cur.out_bytes;
-    overridden = cur.stray && (base_status != ST_FAULT) && (base_status != ST_ABORTED);
+    overridden = (cur.stray || (stray && cur.valid && cur.beats == '0)) &&
+        (base_status != ST_FAULT) && (base_status != ST_ABORTED);
     cpl_status = overridden ? ST_BUS_ERROR : base_status;
     record0 = {16'd0, cur.idx[6], cur.idx, cpl_status, base_tag};
     record1 = {32'd0, overridden ? LEN_W'(0) : base_bytes};
@@ -545,6 +546,11 @@ module cel_jobq_formal
     end
     if (cur.valid && jq_state != JQ_IDLE && u_jobq.job_bus_error_q != cur.stray) lem_fsm = 1'b0;
     if (cur.valid && jq_state == JQ_CPL_SEND && {u_jobq.cpl_addr, 4'd0} != cpl_addr) lem_fsm = 1'b0;
+    if ((jq_state == JQ_CPL_SEND) ? (((u_jobq.settle_q != '0) != u_jobq.cmd_sent_q) ||
+                                     (u_jobq.beats_sent_q != '0 && u_jobq.settle_q != 2'd3)) :
+        (u_jobq.settle_q != '0)) begin
+      lem_fsm = 1'b0;
+    end
     if (seq_busy_q != (cur.valid && cur.handed && !cur.result)) lem_fsm = 1'b0;
     if (seq_busy_q && jq_state != JQ_RUN) lem_fsm = 1'b0;
     if (cur.idle && !cpl_due) lem_fsm = 1'b0;
@@ -573,7 +579,7 @@ module cel_jobq_formal
   // with the environment always ready, the completion path runs without a stall
   assign lem_progress = !FAIR || ((cmd_ahead_q <= 4'd1) && (rec_ahead_q <= 4'd1) &&
       (stopped ? (wait_q == '0) :
-       (wait_q == ((jq_state == JQ_CPL_SEND) ? 4'd1 + 4'(cur.beats) : 4'd0))));
+       (wait_q == ((jq_state == JQ_CPL_SEND) ? 4'd1 + 4'(u_jobq.settle_q) + 4'(cur.beats) : 4'd0))));
 
   // ---------------------------------------------------------------------------
   // PROPERTIES
