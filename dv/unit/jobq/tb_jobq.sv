@@ -826,6 +826,7 @@ module tb #(
     if (error_irqs != 1) fail($sformatf("%0d error interrupts", error_irqs));
     run_jobs(10, 5);
     wait_all();
+    stray_while_cpl_waits();
   endtask
 
   // UPSETS
@@ -938,6 +939,79 @@ module tb #(
   function automatic bit cpl_cmd_waits();
     return !dut.stale_q && dut.state_q == JQ_CPL_SEND && !dut.cmd_sent_q;
   endfunction
+
+  // Strays around the hand-over of a completion record, injected 0 to 5
+  // cycles after the record's command is taken. One that reaches the queue
+  // up to the cycle the first record beat is handed to the DMA ends the job
+  // with BUS_ERROR and zero bytes, a later one stops the ring and leaves the
+  // record as it was. A stray on the bus by the cycle after the command must
+  // count for the job.
+  task automatic stray_while_cpl_waits();
+    int unsigned held;
+    int unsigned late;
+    int unsigned n;
+    int unsigned delay;
+    logic [6:0] idx;
+    bit counts;
+    held = 0;
+    late = 0;
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct = 100;
+    u_mem.r_valid_pct = 100;
+    for (int k = 0; k < 18; k++) begin
+      delay = k % 6;
+      error_irqs = 0;
+      idx = 7'(fw_prod);
+      post(KIND_NORMAL);
+      doorbell();
+      n = 0;
+      @(negedge clk);
+      while (!(dut.cmd_take && !dut.stale_q) && n < 100000) begin
+        @(negedge clk);
+        n++;
+      end
+      if (n >= 100000) begin
+        fail("no completion command taken");
+        return;
+      end
+      repeat (delay) @(negedge clk);
+      u_mem.stray_r_id = 1;
+      n = 0;
+      while (!dut.bus_error_i && n < 200) begin
+        @(negedge clk);
+        n++;
+      end
+      if (n >= 200) begin
+        fail("stray R beat never reached the queue");
+        return;
+      end
+      counts = dut.job_running;
+      ring[idx].stray = counts;
+      if (counts) held++;
+      else late++;
+      // injected in the command's cycle, the beat is on the bus in the next
+      if (delay == 0 && !counts)
+        fail($sformatf(
+             "job %0d: stray %0d cycles after the record command did not count", idx, delay));
+      repeat (60) @(posedge clk);
+      if (counts) begin
+        if (stopped)
+          fail($sformatf("job %0d: ring stopped by a stray before its first record beat", idx));
+        wait_all();
+      end else begin
+        if (!stopped || error_irqs != 1)
+          fail($sformatf(
+               "job %0d: late stray, stopped %0b, %0d error interrupts", idx, stopped, error_irqs));
+        wait_all();
+        enable <= 1'b0;
+        repeat (100) @(posedge clk);
+        ring_setup(16);
+      end
+    end
+    if (late == 0) fail("no stray reached the queue after a first record beat");
+    $display("strays around a record hand-over: %0d counted for the job, %0d stopped the ring",
+             held, late);
+  endtask
 
   // late: flip while the completion command waits rather than at the first waiting cycle
   task automatic upset_held(input upset_e which, input int unsigned b, input bit late);
