@@ -148,7 +148,7 @@ module tb #(
     cpl_cmd_ready = chance(600);
     cpl_ready = chance(600);
     cpl_resp = chance(150);
-    cpl_error = !FAIR && rare((cycle < CYCLES / 2) ? 1000 : 20);
+    cpl_error = !FAIR && rare((cycle < CYCLES / 2) ? 2000 : 20);
     wr_idle = chance(500);
     stray = !FAIR && rare((cycle < CYCLES / 2) ? 100 : 1);
     job_ready = chance(500);
