@@ -759,11 +759,11 @@ whatever its result) and a lifecycle change discard it too. A PRESIGN that
 ends with BUS_ERROR parks nothing, even when the bus error comes after its
 last command while its completion waits to be written (the window is given
 in the AXI4 manager rules), and the engine clears its working memory before
-the next job starts. Such a PRESIGN keeps its key slot. The PRESIGN register shows the
-binding. When a presign is discarded with no job to clear its working memory
-(a set load or a lifecycle change while idle, a fault outside a job, or
-ZEROIZE_SLOT of its slot), the engine clears that memory before it starts the
-next job, and STATUS.IDLE stays low until the clear has finished.
+the next job starts. The PRESIGN register shows the binding. When a presign
+is discarded with no job to clear its working memory (a set load or a
+lifecycle change while idle, a fault outside a job, or ZEROIZE_SLOT of its
+slot), the engine clears that memory before it starts the next job, and
+STATUS.IDLE stays low until the clear has finished.
 
 Faults and abort
 ~~~~~~~~~~~~~~~~
