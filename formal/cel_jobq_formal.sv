@@ -341,6 +341,7 @@ module cel_jobq_formal
   logic                   start_q;
   logic  [RING_IDX_W-1:0] cpl_next_q;
   logic  [RING_IDX_W-1:0] ok_count_q;
+  logic                   failed_q;  // a completion write failed since the ring reset
   owed_t                  owed_q;
   owed_t                  cur;
   owed_t                  owed_d;
@@ -390,6 +391,7 @@ module cel_jobq_formal
       start_q     <= 1'b0;
       cpl_next_q  <= '0;
       ok_count_q  <= '0;
+      failed_q    <= 1'b0;
       owed_q      <= '0;
     end else begin
       cons_prev_q <= ring_cons_o;
@@ -398,9 +400,11 @@ module cel_jobq_formal
       if (ring_reset) begin
         cpl_next_q <= '0;
         ok_count_q <= '0;
+        failed_q   <= 1'b0;
       end else begin
         if (cmd_take) cpl_next_q <= cpl_next_q + 1'b1;
-        if (cpl_done && !cpl_error) ok_count_q <= ok_count_q + 1'b1;
+        if (cpl_done && !cpl_error && !failed_q) ok_count_q <= ok_count_q + 1'b1;
+        if (cpl_done && cpl_error) failed_q <= 1'b1;
       end
     end
   end
@@ -565,7 +569,7 @@ module cel_jobq_formal
   assign lem_cpl_client = (u_jobq.cpl_out_q == cmd_ahead_q) &&
       (cmd_ahead_q <= 4'(CPL_OUT_MAX)) && (rec_ahead_q <= 4'(CPL_OUT_MAX)) &&
       (rec_ahead_q + 4'(cur.cmd) == cmd_ahead_q + 4'(cur.beats == 2'd2)) &&
-      (wbeat_q == (cur.beats == 2'd1));
+      (wbeat_q == (cur.beats == 2'd1)) && (u_jobq.cpl_failed_q == failed_q);
 
   // with no upset every check of the queue passes and no fault is pending
   assign lem_checks = !u_jobq.check_error && !u_jobq.job_fault_q && !u_jobq.job_fault_copy_q;

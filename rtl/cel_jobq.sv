@@ -471,14 +471,28 @@ module cel_jobq
   // response with no job running, stops the ring until the next ring reset,
   // and the result of a job still running is then dropped.
   logic cpl_stale_done;
+  logic cpl_failed_q;
   logic error_irq_q;
   logic ring_bus_error;
 
   assign ring_bus_error = bus_error_i && !job_running;
 
   assign cpl_stale_done = cpl_done_i && (cpl_stale_q != '0);
-  assign cpl_ok = cpl_done_i && !cpl_stale_done && !cpl_error_i;
+  assign cpl_ok = cpl_done_i && !cpl_stale_done && !cpl_error_i && !cpl_failed_q;
   assign cpl_out_d = cpl_out_q + CPL_OUT_W'(cmd_take) - CPL_OUT_W'(cpl_done_i);
+
+  // Once a completion write has failed, a later one that was already issued
+  // must not count until the ring reset, or CPL_PROD would pass the failed
+  // record.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_failed_q <= 1'b0;
+    end else if (ring_reset_i) begin
+      cpl_failed_q <= 1'b0;
+    end else if (cpl_done_i && !cpl_stale_done && cpl_error_i) begin
+      cpl_failed_q <= 1'b1;
+    end
+  end
 
   cel_jobq_hold #(
       .WIDTH(RING_IDX_W)

@@ -697,6 +697,7 @@ module tb #(
 
   task automatic test_cpl_error();
     logic [39:0] bad;
+    logic [ 6:0] cons_at_stop;
     set_pressure();
     ring_setup(16);
     bad = cpl_addr(7'd5);
@@ -704,13 +705,15 @@ module tb #(
     run_jobs(12, 0);
     error_irqs = 0;
     while (!stopped) @(posedge clk);
+    cons_at_stop = ring_cons;
     repeat (2000) @(posedge clk);
     if (cpl_prod != 7'd5)
       fail($sformatf("cpl_prod %0d after the failing completion write", cpl_prod));
     if (error_irqs != 1) fail($sformatf("%0d error interrupts", error_irqs));
-    // the job after the failing one may already have been handed over
-    if (ring_cons != 7'd6 && ring_cons != 7'd7)
-      fail($sformatf("ring_cons %0d after the ring stopped", ring_cons));
+    // jobs after the failing one may already have started, since a job may
+    // start once the previous completion write is issued, but none after
+    if (ring_cons < 7'd6 || ring_cons != cons_at_stop)
+      fail($sformatf("ring_cons %0d after the ring stopped at %0d", ring_cons, cons_at_stop));
     if (desc_cmd_valid) fail("descriptor read requested after the ring stopped");
     // firmware clears RING_EN, waits for idle, resets the ring and posts again
     u_mem.err_ranges.delete();
