@@ -1017,14 +1017,14 @@ equal copies and fold the compare to a constant.
      - copy pair, always
 
 The completion address (CPL_BASE plus 16 times the ring index of the job
-masked by the ring mask) is computed from the checked copies of CPL_BASE, the
-ring mask and the job's ring index, and registered in ``u_cpl_addr`` in every
-cycle of the wait for ``wr_idle_i``. That wait lasts at least one cycle before
-the command is offered, so the 36-bit add and the parity selects ahead of it
-end at a flop and ``cpl_cmd_o`` comes from the copy pair alone, at no cost in
-latency. In ``make synth-unit UNIT=cel_jobq`` the worst path of the unit then
-runs from ``u_cpl_base`` into ``u_cpl_addr`` with 1.55 ns of slack by ideal
-clocks and wires, and every output port has more than 3.9 ns.
+masked by the ring mask) is summed from the checked copies in three registered
+steps of at most 15 bits each, starting in the cycle the job starts, and the
+sum is loaded into ``u_cpl_addr`` in every cycle of the wait for
+``wr_idle_i``. A job that ends at once (BAD_JOB or a failed descriptor read)
+therefore waits two cycles more before its completion is offered. The
+descriptor read address is split in the same way. In ``make synth-unit
+UNIT=cel_jobq`` the worst path between two registers of the unit then has
+7.8 ns of slack by ideal clocks and wires.
 
 A failed check while a job is held sets the job fault pair, which stays set
 until the queue is idle again, and the record then goes out as FAULT with zero

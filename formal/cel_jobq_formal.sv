@@ -6,6 +6,8 @@ module cel_jobq_formal
     parameter int unsigned CPL_OUT_MAX = 12,  // completion writes the DMA holds unanswered
     parameter bit FAIR = 1'b0,  // DMA and write path always ready, for the progress checks
     parameter int unsigned PROGRESS_BOUND = 2,
+    // a job that ends at once waits two cycles more for its record address
+    parameter int unsigned PROGRESS_BOUND_AT_ONCE = 4,
     localparam int unsigned SLOTS = 4,  // ring sizes 2 and 4
     localparam int unsigned TAG_W = 4  // free tag bits per descriptor
 ) (
@@ -369,7 +371,8 @@ module cel_jobq_formal
       owed_d.status    = result_i.status;
       owed_d.out_bytes = result_i.out_bytes;
     end
-    if (wr_idle && cpl_due) owed_d.idle = 1'b1;
+    // a job that ends at once waits for its record address as well
+    if (wr_idle && cpl_due && u_jobq.cpl_sum_done) owed_d.idle = 1'b1;
     if (stray && cur.valid && !cur.idle) owed_d.stray = 1'b1;
     if (cmd_take) owed_d.cmd = 1'b1;
     if (beat_take) owed_d.beats = cur.beats + 1'b1;
@@ -468,6 +471,7 @@ module cel_jobq_formal
   logic                  lem_cpl_client;
   logic                  lem_progress;
   logic                  lem_checks;
+  logic                  lem_addr_steps;
 
   assign fetch_idx = u_jobq.u_fetch.fetch_q;
   assign fill_idx = u_jobq.u_fetch.fill_q;
@@ -571,13 +575,69 @@ module cel_jobq_formal
       (rec_ahead_q + 4'(cur.cmd) == cmd_ahead_q + 4'(cur.beats == 2'd2)) &&
       (wbeat_q == (cur.beats == 2'd1)) && (u_jobq.cpl_failed_q == failed_q);
 
+  // The address steps of the queue and of the prefetch match the running job
+  // and the next read once their inputs have settled.
+  localparam int unsigned CPL_HIGH_LSB = 25;
+
+  logic [                      6:0] cpl_low_exp;
+  logic [                     15:0] cpl_mid_exp;
+  logic [AXI_ADDR_W-1:CPL_HIGH_LSB] cpl_high_exp;
+
+  assign cpl_low_exp  = {1'b0, cpl_base_q[9:4]} + 7'(slot_of(cur.idx));
+  assign cpl_mid_exp  = {1'b0, cpl_base_q[CPL_HIGH_LSB-1:10]} + 16'(cpl_low_exp[6]);
+  assign cpl_high_exp = cpl_base_q[AXI_ADDR_W-1:CPL_HIGH_LSB] + 15'(cpl_mid_exp[15]);
+
+  always_comb begin
+    lem_addr_steps = (u_jobq.cpl_sum_wait_q[0] == start_q);
+    if (cur.valid && jq_state != JQ_IDLE) begin
+      if (u_jobq.cpl_low_q != cpl_low_exp) lem_addr_steps = 1'b0;
+      if (!u_jobq.cpl_sum_wait_q[0] && u_jobq.cpl_mid_q != cpl_mid_exp) lem_addr_steps = 1'b0;
+      if (u_jobq.cpl_sum_done && u_jobq.cpl_high_q != cpl_high_exp) lem_addr_steps = 1'b0;
+    end
+    if (u_jobq.u_fetch.fetch_moved_q == '0 && !u_jobq.u_fetch.req_q &&
+        u_jobq.u_fetch.fetch_low_q != {1'b0, base_q[11:6]} + 7'(slot_of(
+            fetch_idx
+        ))) begin
+      lem_addr_steps = 1'b0;
+    end
+    if (!u_jobq.u_fetch.fetch_moved_q[0] &&
+        u_jobq.u_fetch.base_mid_next_q != {1'b0, base_q[25:12]} + 15'd1) begin
+      lem_addr_steps = 1'b0;
+    end
+    if (u_jobq.u_fetch.fetch_moved_q == '0 &&
+        u_jobq.u_fetch.base_high_next_q != base_q[AXI_ADDR_W-1:12] + 28'd1) begin
+      lem_addr_steps = 1'b0;
+    end
+    if (cur.valid && !self_cpl && jq_state == JQ_CPL_WAIT && !u_jobq.cpl_sum_done) begin
+      lem_addr_steps = 1'b0;
+    end
+    if (jq_state == JQ_RUN && u_jobq.cpl_sum_wait_q[0]) lem_addr_steps = 1'b0;
+  end
+
   // with no upset every check of the queue passes and no fault is pending
   assign lem_checks = !u_jobq.check_error && !u_jobq.job_fault_q && !u_jobq.job_fault_copy_q;
 
   // with the environment always ready, the completion path runs without a stall
-  assign lem_progress = !FAIR || ((cmd_ahead_q <= 4'd1) && (rec_ahead_q <= 4'd1) &&
-      (stopped ? (wait_q == '0) :
-       (wait_q == ((jq_state == JQ_CPL_SEND) ? 4'd1 + 4'(cur.beats) : 4'd0))));
+  logic [3:0] at_once_wait;
+
+  assign at_once_wait = self_cpl ? 4'(PROGRESS_BOUND_AT_ONCE - PROGRESS_BOUND) : 4'd0;
+
+  always_comb begin
+    lem_progress = (cmd_ahead_q <= 4'd1) && (rec_ahead_q <= 4'd1);
+    if (stopped) begin
+      if (wait_q != '0) lem_progress = 1'b0;
+    end else if (jq_state == JQ_CPL_SEND) begin
+      if (wait_q != 4'd1 + at_once_wait + 4'(cur.beats)) lem_progress = 1'b0;
+    end else if (jq_state == JQ_CPL_WAIT && self_cpl) begin
+      // cycles waited so far for the address steps
+      if (u_jobq.cpl_sum_wait_q[0]) lem_progress = lem_progress && (wait_q == 4'd0);
+      else if (u_jobq.cpl_sum_wait_q[1]) lem_progress = lem_progress && (wait_q == 4'd1);
+      else lem_progress = lem_progress && (wait_q == 4'd2);
+    end else if (wait_q != '0) begin
+      lem_progress = 1'b0;
+    end
+    if (!FAIR) lem_progress = 1'b1;
+  end
 
   // ---------------------------------------------------------------------------
   // PROPERTIES
@@ -629,7 +689,8 @@ module cel_jobq_formal
   assign chk_cons_cleared = !reset_q || (ring_cons_o == '0);
   assign chk_abort_running = !abort ||
       (cur.valid && cur.handed && !cur.result && abort_idx_i == cur.idx);
-  assign chk_progress = !FAIR || (wait_q <= 4'(PROGRESS_BOUND));
+  assign chk_progress = !FAIR ||
+      (wait_q <= (self_cpl ? 4'(PROGRESS_BOUND_AT_ONCE) : 4'(PROGRESS_BOUND)));
   assign chk_no_fault = !jobq_fault;
 
 `ifdef FORMAL
@@ -676,6 +737,7 @@ module cel_jobq_formal
       LemCplClient : assert (lem_cpl_client);
       LemProgress : assert (lem_progress);
       LemChecks : assert (lem_checks);
+      LemAddrSteps : assert (lem_addr_steps);
     end
   end
 
@@ -747,7 +809,11 @@ module cel_jobq_formal
   assert property (!jobq_fault);
   if (FAIR) begin : g_progress
     ProgressSva :
-    assert property (disable iff (!rst_ni || stopped) cpl_due |-> ##[0:PROGRESS_BOUND] written);
+    assert property (disable iff (!rst_ni || stopped)
+                     (cpl_due && !self_cpl) |-> ##[0:PROGRESS_BOUND] written);
+    ProgressAtOnceSva :
+    assert property (disable iff (!rst_ni || stopped)
+                     (cpl_due && self_cpl) |-> ##[0:PROGRESS_BOUND_AT_ONCE] written);
   end
 
   // the firmware rule on the producer index is the testbench's to keep

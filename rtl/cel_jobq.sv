@@ -256,14 +256,48 @@ module cel_jobq
   );
 
   // COMPLETION ADDRESS
-  // The record address is registered so that cpl_cmd_o comes from flops. It
-  // is loaded in every cycle of JOB_CPL_WAIT, which always comes before
-  // JOB_CPL_SEND, and it places the record, so it is a checked copy pair.
+  // The record address is summed in three registered steps from the checked
+  // copies (bits 9:4 with the masked index, then the carry into bits 24:10,
+  // then into bits 39:25), so no carry chain is longer than 15 bits and none
+  // meets a parity tree. While no job is held the first step takes the
+  // consumer index, which is the index of the next job to start. The sum is
+  // held in u_cpl_addr in every cycle of JOB_CPL_WAIT, and a job that ends at
+  // once waits there until the sum is its own.
+  localparam int unsigned CPL_LOW_W = 6;
+  localparam int unsigned CPL_MID_W = 15;
+  localparam int unsigned CPL_HIGH_W = AXI_ADDR_W - 4 - CPL_LOW_W - CPL_MID_W;
+  localparam int unsigned CPL_MID_LSB = 4 + CPL_LOW_W;
+  localparam int unsigned CPL_HIGH_LSB = CPL_MID_LSB + CPL_MID_W;
+
+  logic [   CPL_LOW_W:0] cpl_low_q;  // carry on top
+  logic [   CPL_MID_W:0] cpl_mid_q;  // carry on top
+  logic [CPL_HIGH_W-1:0] cpl_high_q;
+  logic [ CPL_LOW_W-1:0] cpl_slot;
+  logic [AXI_ADDR_W-1:4] cpl_sum;
+  logic [           1:0] cpl_sum_wait_q;  // steps still to go
+  logic                  cpl_sum_done;
   logic [AXI_ADDR_W-1:4] cpl_addr;
-  logic [AXI_ADDR_W-1:4] cpl_addr_d;
   logic                  cpl_addr_error;
 
-  assign cpl_addr_d = cpl_base + (AXI_ADDR_W - 4)'(run_idx[5:0] & ring_mask);
+  assign cpl_slot = ((state_q == JOB_IDLE) ? cons[CPL_LOW_W-1:0] : run_idx[CPL_LOW_W-1:0]) &
+      ring_mask;
+  assign cpl_sum_done = (cpl_sum_wait_q == '0);
+  assign cpl_sum = {cpl_high_q, cpl_mid_q[CPL_MID_W-1:0], cpl_low_q[CPL_LOW_W-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_low_q      <= '0;
+      cpl_mid_q      <= '0;
+      cpl_high_q     <= '0;
+      cpl_sum_wait_q <= '0;
+    end else begin
+      cpl_low_q <= {1'b0, cpl_base[CPL_MID_LSB-1:4]} + {1'b0, cpl_slot};
+      cpl_mid_q <= {1'b0, cpl_base[CPL_HIGH_LSB-1:CPL_MID_LSB]} +
+          (CPL_MID_W + 1)'(cpl_low_q[CPL_LOW_W]);
+      cpl_high_q <= cpl_base[AXI_ADDR_W-1:CPL_HIGH_LSB] + CPL_HIGH_W'(cpl_mid_q[CPL_MID_W]);
+      cpl_sum_wait_q <= {cpl_sum_wait_q[0], can_start};
+    end
+  end
 
   cel_jobq_hold #(
       .WIDTH(AXI_ADDR_W - 4)
@@ -271,7 +305,7 @@ module cel_jobq
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .load_i (state_q == JOB_CPL_WAIT),
-      .d_i    (cpl_addr_d),
+      .d_i    (cpl_sum),
       .q_o    (cpl_addr),
       .error_o(cpl_addr_error)
   );
@@ -331,7 +365,7 @@ module cel_jobq
         end
         JOB_CPL_WAIT: begin
           if (stale_q || stopped_q) state_q <= JOB_IDLE;
-          else if (wr_idle_i) state_q <= JOB_CPL_SEND;
+          else if (wr_idle_i && cpl_sum_done) state_q <= JOB_CPL_SEND;
         end
         JOB_CPL_SEND: begin
           if (cmd_take) cmd_sent_q <= 1'b1;
@@ -577,6 +611,10 @@ module cel_jobq
   assign idle_o = fetch_idle && (state_q == JOB_IDLE) && (cpl_out_q == '0) && (cpl_stale_q == '0);
 
   // ASSERTIONS
+  logic [AXI_ADDR_W-1:4] cpl_addr_of_job;
+
+  assign cpl_addr_of_job = cpl_base + (AXI_ADDR_W - 4)'(run_idx[5:0] & ring_mask);
+
   // Jobs start in ring order and each gets its completion before the next
   // one starts, so every started job has exactly one completion.
   `CEL_ASSERT(StartAfterCompletion, can_start |-> (cpl_issued_q == cons))
@@ -587,8 +625,11 @@ module cel_jobq
   `CEL_ASSERT(ProdBehindIssued, !stopped_q |-> ((cpl_issued_q - cpl_prod) <= 7'(cpl_out_q)))
   `CEL_ASSERT(EntryFreeAtStart, can_start |-> ((cons - cpl_cons_i) <= 7'(ring_mask)))
   `CEL_ASSERT(HandOverIndex, job_take |-> (job_o.ring_idx == run_idx))
-  `CEL_ASSERT(CplAddrOfRunningJob,
-              (state_q == JOB_CPL_SEND && !stale_q && !check_error) |-> (cpl_addr == cpl_addr_d))
+  `CEL_ASSERT(CplSumOfRunningJob,
+              (state_q != JOB_IDLE && cpl_sum_done && !stale_q) |-> (cpl_sum == cpl_addr_of_job))
+  `CEL_ASSERT(
+      CplAddrOfRunningJob,
+      (state_q == JOB_CPL_SEND && !stale_q && !check_error) |-> (cpl_addr == cpl_addr_of_job))
   `CEL_ASSERT(CplOutRange, cpl_out_q != '1)
   `CEL_ASSERT_HANDSHAKE(JobHold, job_valid_o, job_ready_i, job_o, 1'b0)
   `CEL_ASSERT_HANDSHAKE(CplCmdHold, cpl_cmd_valid_o, cpl_cmd_ready_i, cpl_cmd_o, 1'b0)

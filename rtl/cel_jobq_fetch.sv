@@ -35,6 +35,11 @@ module cel_jobq_fetch
   localparam int unsigned SLOT_IDX_W = $clog2(DESC_PREFETCH);
   localparam int unsigned OUT_W = $clog2(DESC_PREFETCH + 1);
   localparam int unsigned DESC_BEATS = JOB_DESC_BYTES / 8;
+  localparam int unsigned FETCH_LOW_W = 6;
+  localparam int unsigned BASE_MID_W = 14;
+  localparam int unsigned BASE_MID_LSB = 6 + FETCH_LOW_W;
+  localparam int unsigned BASE_HIGH_LSB = BASE_MID_LSB + BASE_MID_W;
+  localparam int unsigned BASE_HIGH_W = AXI_ADDR_W - BASE_HIGH_LSB;
 
   typedef struct packed {
     logic [7:0]            opcode;
@@ -75,10 +80,22 @@ module cel_jobq_fetch
     return slot + 1'b1;
   endfunction
 
+  // read address a cycle ahead
+  logic [            FETCH_LOW_W:0] fetch_low_q;  // carry on top
+  logic [AXI_ADDR_W-1:BASE_MID_LSB] base_high_next_q;
+  logic [             BASE_MID_W:0] base_mid_next_q;  // carry on top
+  logic [                      1:0] fetch_moved_q;
+
   // READ REQUESTS
+  // The low six bits of the read address with their carry are registered a
+  // cycle ahead of the request, and the high part of the ring base plus one
+  // in two steps of 14 bits, so only a select feeds req_addr_q. A request
+  // waits two cycles after a ring reset or a rewind moves fetch_q or the
+  // base, and the reset values match the ring base's. Requests are two cycles
+  // apart otherwise.
   assign ahead = fetch_q - cons_i;
-  assign want = enable_i && !stopped_i && !ring_reset_i && (fetch_q != ring_prod_i) &&
-      (ahead < RING_IDX_W'(DESC_PREFETCH)) && (stale_q == '0);
+  assign want = enable_i && !stopped_i && !ring_reset_i && (fetch_moved_q == '0) &&
+      (fetch_q != ring_prod_i) && (ahead < RING_IDX_W'(DESC_PREFETCH)) && (stale_q == '0);
   assign req_take = req_q && desc_cmd_ready_i;
 
   // A disabled ring drops its prefetched descriptors, so a quiesced engine
@@ -98,7 +115,9 @@ module cel_jobq_fetch
         req_q <= 1'b1;
         req_stale_q <= 1'b0;
         req_addr_q <= {
-          ring_base_i[AXI_ADDR_W-1:6] + (AXI_ADDR_W - 6)'(fetch_q[5:0] & ring_mask_i), 6'd0
+          fetch_low_q[FETCH_LOW_W] ? base_high_next_q : ring_base_i[AXI_ADDR_W-1:BASE_MID_LSB],
+          fetch_low_q[FETCH_LOW_W-1:0],
+          6'd0
         };
       end
       if (!req_q && want) fetch_q <= fetch_q + 1'b1;
@@ -108,6 +127,23 @@ module cel_jobq_fetch
       end else if (rewind) begin
         fetch_q <= cons_i;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_low_q      <= '0;
+      base_mid_next_q  <= (BASE_MID_W + 1)'(1);
+      base_high_next_q <= (AXI_ADDR_W - BASE_MID_LSB)'(1);
+      fetch_moved_q    <= '0;
+    end else begin
+      fetch_low_q <= {1'b0, ring_base_i[FETCH_LOW_W+5:6]} + {1'b0, fetch_q[5:0] & ring_mask_i};
+      base_mid_next_q <= {1'b0, ring_base_i[BASE_HIGH_LSB-1:BASE_MID_LSB]} + 1'b1;
+      base_high_next_q <= {
+        ring_base_i[AXI_ADDR_W-1:BASE_HIGH_LSB] + BASE_HIGH_W'(base_mid_next_q[BASE_MID_W]),
+        base_mid_next_q[BASE_MID_W-1:0]
+      };
+      fetch_moved_q <= {fetch_moved_q[0], ring_reset_i || rewind};
     end
   end
 
@@ -223,6 +259,12 @@ module cel_jobq_fetch
   assign idle_o = (fetch_q == cons_i) && !req_q && (out_q == '0) && (stale_q == '0);
 
   // ASSERTIONS
+  logic [AXI_ADDR_W-1:0] req_addr_of_index;
+
+  assign req_addr_of_index = {
+    ring_base_i + (AXI_ADDR_W - 6)'(6'(fetch_q[5:0] - 6'd1) & ring_mask_i), 6'd0
+  };
+
   `CEL_ASSERT_HANDSHAKE(DescCmdHold, desc_cmd_valid_o, desc_cmd_ready_i, desc_cmd_o, ring_reset_i)
   `CEL_ASSERT(PrefetchWindow, (fetch_q - cons_i) <= RING_IDX_W'(DESC_PREFETCH))
   `CEL_ASSERT(FillBehindFetch, (fill_q - cons_i) <= (fetch_q - cons_i))
@@ -230,4 +272,5 @@ module cel_jobq_fetch
   `CEL_ASSERT(DescBeatsWhole, (desc_valid_i && desc_i.last) |-> (beat_q == 3'(DESC_BEATS - 1)))
   `CEL_ASSERT(DescBeatsFull, desc_valid_i |-> (desc_i.nbytes == 4'd8))
   `CEL_ASSERT(HeadPopValid, head_pop_i |-> head_valid_o)
+  `CEL_ASSERT(FetchAddrOfIndex, (req_q && !req_stale_q) |-> (req_addr_q == req_addr_of_index))
 endmodule
