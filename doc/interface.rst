@@ -732,8 +732,10 @@ job at index x goes to entry x mod RING_SIZE.
   start once the completion write has been issued.
 * CPL_PROD counts a completion once the OKAY response of its write has
   arrived.
-* A bus error on a completion write stops the ring with RING_ERROR; the
-  engine fetches nothing more until RING_RESET.
+* A bus error on a completion write stops the ring with RING_ERROR, and the
+  engine fetches nothing more until RING_RESET. CPL_PROD then stays at the
+  failed entry, even when the OKAY response of a later completion write
+  arrives before the error response.
 * ABORT names a ring index. It takes effect only if that job is running and
   its status is not yet decided; otherwise it is ignored. An aborted job ends
   with ABORTED.
