@@ -29,6 +29,7 @@ module cel_csr_count
   logic                   shake_busy_carry_q;
   logic [SEC_SOURCES-1:0] sec_q;
   logic [  SEC_SUM_W-1:0] sec_sum;
+  logic [  SEC_SUM_W-1:0] sec_sum_q;
   logic [           32:0] sec_next;
   logic [           31:0] sec_count_q;
   logic                   sec_write;
@@ -45,13 +46,13 @@ module cel_csr_count
   assign shake_busy_step = count_enable_q && busy_q;
 
   // Corrected-error pulses arrive late in the cycle from every unit, so they
-  // are registered before the count and its saturating add.
+  // are registered, and so is their sum, before the saturating add.
   always_comb begin
     sec_sum = '0;
     for (int unsigned i = 0; i < SEC_SOURCES; i++) sec_sum += SEC_SUM_W'(sec_q[i]);
   end
 
-  assign sec_next = {1'b0, sec_count_q} + 33'(sec_sum);
+  assign sec_next = {1'b0, sec_count_q} + 33'(sec_sum_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,6 +64,7 @@ module cel_csr_count
       shake_busy_q <= '0;
       shake_busy_carry_q <= 1'b0;
       sec_q <= '0;
+      sec_sum_q <= '0;
       sec_count_q <= '0;
     end else begin
       if (enable_write_i) count_enable_q <= enable_i;
@@ -85,10 +87,11 @@ module cel_csr_count
       end
 
       sec_q <= sec_i;
+      sec_sum_q <= sec_sum;
 
       // an error counted in the clearing cycle is kept
-      if (sec_write) sec_count_q <= 32'(sec_sum);
-      else if (sec_sum != '0) sec_count_q <= sec_next[32] ? '1 : sec_next[31:0];
+      if (sec_write) sec_count_q <= 32'(sec_sum_q);
+      else if (sec_sum_q != '0) sec_count_q <= sec_next[32] ? '1 : sec_next[31:0];
     end
   end
 
