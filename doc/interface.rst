@@ -75,7 +75,7 @@ One clock domain (``clk_i``) with one active-low asynchronous reset
    * - ``lc_state_i``
      - in
      - 8
-     - lifecycle: ``8'hA5`` is TEST, any other value is PROD
+     - lifecycle: ``8'hA5`` is TEST and ``8'h3C`` is PROD; any other value is invalid, acts as PROD and raises LC_INVALID
    * - ``irq_o``
      - out
      - 1
