@@ -137,6 +137,96 @@ invalid, since the shadow state does not run for public data.
 Results
 -------
 
+Release revision
+~~~~~~~~~~~~~~~~
+
+The tiny-r-t128 campaign ran all 2,000 upsets, with the forked runner and
+four parallel jobs, on the revision with every RTL change of this release but
+the last three: the job queue's window for stray responses and its registered
+record address, and the registered input sum of SEC_COUNT. Those touch no
+flop or word that the campaign draws from. On the release revision the SIGN
+is 2 cycles longer (8,417 against 8,415 cycles, from the record's wait for
+stray responses), and we ran the first 100 upsets of the same draw there
+again: every one ended in the same outcome. The other three sets were not run
+on this release, for lack of time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set (variant, tree)
+     - Upsets run
+     - SIGN cycles
+     - Handled
+     - Target
+     - Make target
+   * - tiny-r-t128 (RSDP, truncated)
+     - 2,000 of 2,000
+     - 8,415
+     - 1,999 (99.95%)
+     - 99.5%
+     - ``make fault-campaign``
+   * - tiny-g-f128 (RSDP(G), fast)
+     - not run
+     - 8,727
+     - not run
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=tiny-g-f128``
+   * - small-r-t256 (RSDP, truncated)
+     - not run
+     - 13,576
+     - not run
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=small-r-t256``
+   * - small-g-f256 (RSDP(G), fast)
+     - not run
+     - 13,834
+     - not run
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=small-g-f256``
+
+The SIGN cycles of the sets not run are those of the SIGN with verify after
+sign in ``make test-top_sign_<set>``, doorbell to completion write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - ok
+     - fault
+     - escape
+   * - Keccak state
+     - 223
+     - 276
+     - 1
+   * - matrix memories
+     - 500
+     - 0
+     - 0
+   * - tree memories
+     - 500
+     - 0
+     - 0
+   * - sequencer flops
+     - 247
+     - 253
+     - 0
+
+The one escape flips bit 25 of word 18 of the SHAKE squeeze buffer
+(``u_shake.u_squeeze.buffer_q``) 9 cycles after the doorbell, while the
+descriptor is still fetched and before the sequencer takes the job. The
+buffer's parity check flags it as a fault outside a job, which zeroizes every
+slot as the specification requires, so the SIGN then ends with KEY_POLICY and
+writes nothing. The campaign counts that as an escape, because the job ends in
+neither a signature nor FAULT. No signature was released and the key was
+erased. The squeeze buffer is checked in every cycle, also while it holds no
+data, unlike a sequencer command register, whose payload is checked only while
+it holds a command. ``make fault-one TARGET=cel_top_tb.u_dut.u_shake.u_squeeze.buffer_q
+WORD=18 BIT=25 CYCLE=9`` runs it again. No upset left the ring broken or hung.
+
+Earlier revisions
+~~~~~~~~~~~~~~~~~
+
+
 The campaigns below ran on the hardened design, with the sequencer's
 admission, count, micro-address and command-valid checks, the SHAKE output
 queue check and the e' store round parity, and with the Keccak group drawn
