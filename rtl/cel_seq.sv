@@ -231,6 +231,8 @@ module cel_seq
   logic       board_parity_error;
   logic       board_count_error;
   logic       cmd_parity_error;
+  logic       address_parity_error;
+  logic       issue_parity_error;
   logic       issue;
   logic       sponge_op;
   logic       cmd_clear;
@@ -269,6 +271,7 @@ module cel_seq
       .sig_addr_i        (sig_addr),
       .free_o            (free),
       .parity_error_o    (cmd_parity_error),
+      .address_error_o   (address_parity_error),
       .key_cmd_valid_o   (key_cmd_valid_o),
       .key_cmd_ready_i   (key_cmd_ready_i),
       .key_cmd_o         (key_cmd_o),
@@ -397,6 +400,10 @@ module cel_seq
   assign run_parity_error = ((^round_q) != round_parity_q) || cursor_parity_error ||
       const_parity_error;
 
+  // The cursor address steps hold a value only from the start of a job.
+  assign issue_parity_error = cmd_parity_error ||
+      ((in_start || executing) && address_parity_error);
+
   // From the cycle that takes a job until its status is decided. A fault at
   // any other time, also while a decided result waits for the job queue or
   // the units are aborted with no job, is a fault outside a job. An illegal job state of a held job, or a held
@@ -421,7 +428,7 @@ module cel_seq
       .status_illegal_i      (status_illegal),
       .result_illegal_i      (result_illegal),
       .board_parity_error_i  (board_parity_error),
-      .cmd_parity_error_i    (cmd_parity_error),
+      .cmd_parity_error_i    (issue_parity_error),
       .presign_parity_error_i(presign_parity_error),
       .run_parity_error_i    (run_parity_error),
       .check_parity_error_i  (check_parity_error),

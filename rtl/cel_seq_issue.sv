@@ -18,6 +18,7 @@ module cel_seq_issue
     input  logic           [AXI_ADDR_W-1:0] sig_addr_i,          // from the first job copy
     output unit_mask_t                      free_o,
     output logic                            parity_error_o,
+    output logic                            address_error_o,     // cursor addresses, in a job only
     // commands
     output logic                            key_cmd_valid_o,
     input  logic                            key_cmd_ready_i,
@@ -57,8 +58,10 @@ module cel_seq_issue
   // Built in two registered steps behind the cursor, the low bits first and the
   // carry into the high bits second, to keep the wide adders off the command
   // path. cel_seq holds a read or write for two cycles after a cursor move.
-  // Each step has a parity checked in every cycle, so a flipped bit is flagged
-  // before a command can take it. The signature address comes from the first
+  // Each step has a parity checked in every cycle of a job, so a flipped bit is flagged
+  // before a command can take it. Between jobs the steps are refilled in every cycle
+  // and read by nothing, and the three start cycles refill both before the first
+  // command, so cel_seq masks the check outside a job. The signature address comes from the first
   // job copy, not from the copy selected by the parity checks, because a parity
   // error in it stops the job first and the clean-up writes no cursor address.
   localparam int unsigned LOW_W = CURSOR_W + 2;  // two carries or a borrow
@@ -465,5 +468,6 @@ module cel_seq_issue
       .parity_error_o(parity_error[UNIT_RNG])
   );
 
-  assign parity_error_o = (|parity_error) || cursor_parity_error;
+  assign parity_error_o  = |parity_error;
+  assign address_error_o = cursor_parity_error;
 endmodule

@@ -295,6 +295,8 @@ module cel_shake
       .over_next_o  (over_next),
       .block_o      (block),
       .check_i      (awake_q),
+      .live_i       (phase_q != PH_IDLE),
+      .fresh_i      (load_q),
       .error_o      (absorb_error)
   );
 

@@ -30,6 +30,8 @@ module cel_shake_absorb
     output logic     [RATE_MAX_W-1:0] block_o,
     // parity of the buffer or the position failed
     input  logic                      check_i,
+    input  logic                      live_i,         // a command holds the buffer
+    input  logic                      fresh_i,        // its first cycle, the buffer reads zero
     output logic                      error_o
 );
   `include "cel_assert.svh"
@@ -77,7 +79,7 @@ module cel_shake_absorb
 
   always_comb begin
     base_pos = pos_q;
-    for (int w = 0; w < ABSORB_WORDS; w++) base[w] = buffer_q[w];
+    for (int w = 0; w < ABSORB_WORDS; w++) base[w] = fresh_i ? '0 : buffer_q[w];
     if (take_i) begin
       base_pos = full_o ? pos_q - rate_bytes : '0;
       for (int w = 0; w < ABSORB_WORDS; w++) base[w] = '0;
@@ -142,14 +144,18 @@ module cel_shake_absorb
     else pos_q <= pos_d;
   end
 
-  // Buffer bytes are data; a clear precedes every use.
+  // Buffer bytes are data. The clear after every command, and the zero base in
+  // the first cycle of the next one, both precede every use.
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < ABSORB_WORDS; w++) buffer_q[w] <= buffer_d[w];
   end
 
   // CHECKS
-  // Every buffer byte and the position carry parity compared in every cycle,
-  // so an upset is seen before it can reach a block.
+  // Every buffer byte and the position carry parity compared in every cycle
+  // of a command, so an upset is seen before it can reach a block. Between
+  // commands they hold nothing, and the next command starts from a zero base
+  // and a written position, so an upset there is dropped, not flagged. The
+  // buffer is not checked in the first cycle of a command, which discards it.
   localparam int unsigned BUFFER_W = 64 * ABSORB_WORDS;
 
   logic [BUFFER_W-1:0] buffer_d_flat;
@@ -173,7 +179,7 @@ module cel_shake_absorb
       .rst_ni (rst_ni),
       .d_i    (buffer_d_flat),
       .q_i    (buffer_q_flat),
-      .check_i(check_i),
+      .check_i(check_i && live_i && !fresh_i),
       .error_o(buffer_error)
   );
 
@@ -186,7 +192,7 @@ module cel_shake_absorb
       .rst_ni (rst_ni),
       .d_i    (pos_d),
       .q_i    (pos_q),
-      .check_i(check_i),
+      .check_i(check_i && live_i),
       .error_o(pos_error)
   );
 
@@ -196,6 +202,7 @@ module cel_shake_absorb
   `CEL_ASSERT(AbsorbNoWriteWhenFull, write_i |-> (!full_o || take_i))
   `CEL_ASSERT(AbsorbWriteBytes, write_i |-> (write_bytes_i inside {[4'd1 : 4'd8]}))
   `CEL_ASSERT(AbsorbFinalFits, (take_i && final_i) |-> !over)
+  `CEL_ASSERT(AbsorbFreshNoTake, fresh_i |-> !take_i)
   `CEL_ASSERT(AbsorbFfFromEmpty, ff_load_i |-> (pos_q == '0))
   `CEL_ASSERT(AbsorbFfFits, ff_load_i |-> (32'(ff_i.nbytes) + (ds_en_i ? 3 : 1) <= 32'(rate_bytes)))
 endmodule

@@ -69,7 +69,6 @@ module cel_shake_ctrl
 
   typedef struct packed {
     sponge_phase_e phase;
-    shake_cmd_t    cmd;
     logic          from_tree;
     logic          lockstep;
     logic          load;
@@ -94,6 +93,7 @@ module cel_shake_ctrl
   sponge_phase_e                     phase_q;
   sponge_phase_e                     phase_d;
   control_t                          control_d;
+  shake_cmd_t                        cmd_d;
   shake_cmd_t                        cmd_q;
   logic                              from_tree_q;
   logic                              lockstep_q;
@@ -251,9 +251,9 @@ module cel_shake_ctrl
   end
 
   always_comb begin
+    cmd_d = cmd_q;
     control_d = '{
         phase: phase_q,
-        cmd: cmd_q,
         from_tree: from_tree_q,
         lockstep: lockstep_q,
         load: accept,
@@ -268,7 +268,7 @@ module cel_shake_ctrl
     end else begin
       control_d.phase = phase_d;
       if (accept) begin
-        control_d.cmd        = cmd_new;
+        cmd_d                = cmd_new;
         control_d.from_tree  = tree_cmd_valid_i;
         control_d.lockstep   = new_secret;
         control_d.resume_hit = new_resume_hit_i;
@@ -291,7 +291,7 @@ module cel_shake_ctrl
       done_tree_q  <= 1'b0;
     end else begin
       phase_q      <= control_d.phase;
-      cmd_q        <= control_d.cmd;
+      cmd_q        <= cmd_d;
       from_tree_q  <= control_d.from_tree;
       lockstep_q   <= control_d.lockstep;
       load_q       <= control_d.load;
@@ -305,12 +305,12 @@ module cel_shake_ctrl
   // ---------------------------------------------------------------------------
   // CONTROL CHECKS
   // ---------------------------------------------------------------------------
-  // The command, phase and schedule registers carry parity compared in every
-  // cycle. Both cores share them, so the lockstep compare cannot see their
-  // upsets.
+  // The phase and schedule registers carry parity compared in every cycle.
+  // Both cores share them, so the lockstep compare cannot see their upsets.
+  // The command register is checked only while the phase holds a command: it
+  // is written at every accept and read by nothing while the phase is idle.
   localparam control_t CONTROL_RESET = '{
       phase: PH_IDLE,
-      cmd: '0,
       from_tree: 1'b0,
       lockstep: 1'b0,
       load: 1'b0,
@@ -325,10 +325,10 @@ module cel_shake_ctrl
   schedule_t schedule_q;
   logic control_error;
   logic schedule_error;
+  logic cmd_error;
 
   assign control_q = '{
           phase: phase_q,
-          cmd: cmd_q,
           from_tree: from_tree_q,
           lockstep: lockstep_q,
           load: load_q,
@@ -370,6 +370,19 @@ module cel_shake_ctrl
 
   (* keep_hierarchy = "yes" *)
   cel_par_check #(
+      .WIDTH  ($bits(shake_cmd_t)),
+      .GROUP_W(16)
+  ) u_cmd_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (cmd_d),
+      .q_i    (cmd_q),
+      .check_i(awake_q && (phase_q != PH_IDLE)),
+      .error_o(cmd_error)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
       .WIDTH  ($bits(schedule_t)),
       .GROUP_W(16)
   ) u_schedule_check (
@@ -384,7 +397,8 @@ module cel_shake_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) parity_fault_q <= 1'b0;
     else if (abort_i) parity_fault_q <= 1'b0;
-    else if (control_error || schedule_error || absorb_error_i || squeeze_error_i || ctx_error_i)
+    else if (control_error || cmd_error || schedule_error || absorb_error_i || squeeze_error_i ||
+             ctx_error_i)
       parity_fault_q <= 1'b1;
   end
 
@@ -449,6 +463,7 @@ module cel_shake_ctrl
   `CEL_ASSERT(CmdResumeRate, (accept && new_resume_hit_i) |-> (new_rate256_i == cmd_new.shake256))
 
   // invariants
+  `CEL_ASSERT_DIS(AcceptLeavesIdle, accept |=> (phase_q != PH_IDLE), abort_i)
   `CEL_ASSERT(PhaseLegal,
               phase_q inside {PH_IDLE, PH_ABSORB, PH_TAIL, PH_FINAL, PH_SQUEEZE, PH_SAVE})
   `CEL_ASSERT(PermCycleRange, perm_q |-> (32'(cycle_q) < PERM_CYCLES))

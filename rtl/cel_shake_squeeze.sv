@@ -65,7 +65,6 @@ module cel_shake_squeeze
 
   logic [63:0] buffer_q[RATE_MAX_WORDS];
   logic [RATE_MAX_W-1:0] buffer_d;
-  logic [RATE_MAX_W-1:0] buffer_flat;
   part_t part_q;
   part_t part_d;
   logic [WORD_IDX_W-1:0] last_word;
@@ -176,7 +175,6 @@ module cel_shake_squeeze
   // output does not stay in flops.
   always_comb begin
     for (int w = 0; w < RATE_MAX_WORDS; w++) begin
-      buffer_flat[64*w+:64] = buffer_q[w];
       if (wipe_i) buffer_d[64*w+:64] = '0;
       else if (load_i) buffer_d[64*w+:64] = block_i[64*w+:64];
       else buffer_d[64*w+:64] = buffer_q[w];
@@ -197,8 +195,9 @@ module cel_shake_squeeze
     entry_in.parity             = ^entry_in.fields;
   end
 
-  // Entry 0 is always the head, so each entry has one fixed name, and the
-  // parity of every entry is checked in every cycle, not only at the head.
+  // Entry 0 is always the head, so each entry has one fixed name. The parity
+  // of every entry below the level is checked in every cycle, not only at the
+  // head, and an entry above the level holds nothing and is not checked.
   assign out_free   = (queue_level_q != OUT_LEVEL_W'(OUT_DEPTH));
   assign queue_push = emit;
   assign queue_pop  = out_valid_o && out_ready_i;
@@ -237,35 +236,94 @@ module cel_shake_squeeze
   assign empty_o = (queue_level_q == '0);
 
   // CHECKS
-  // Buffer bytes, part control, the residue, the queue level and every queued
-  // beat are checked in every cycle.
+  // A buffer word is checked only while it holds squeezed bytes that are still
+  // to be emitted, from the load until the word is taken. Every load writes
+  // the whole buffer, so an upset of an empty word is overwritten before any
+  // read, and flagging it would zeroize every slot for nothing. The full flag
+  // and the read index that say which words are live sit in the part control,
+  // which is checked in every cycle.
+  logic [RATE_MAX_WORDS-1:0] word_live;
+  logic [RATE_MAX_WORDS-1:0] word_error;
   logic buffer_error;
   logic part_error;
+  logic part_cmd_error;
+
+  for (genvar w = 0; w < RATE_MAX_WORDS; w++) begin : g_buffer_check
+    assign word_live[w] = part_q.full && (part_q.read <= WORD_IDX_W'(w));
+
+    (* keep_hierarchy = "yes" *)
+    cel_par_check #(
+        .WIDTH  (64),
+        .GROUP_W(8)
+    ) u_word_check (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .d_i    (buffer_d[64*w+:64]),
+        .q_i    (buffer_q[w]),
+        .check_i(check_i && word_live[w]),
+        .error_o(word_error[w])
+    );
+  end
+
+  assign buffer_error = (word_error != '0);
+
+  // PART CONTROL
+  // Flags, counts and the residue are zero between commands and stay checked.
+  // The part lengths and sinks are written at every start and read only while
+  // the command is active, so they are checked only then.
+  localparam int unsigned PART_CMD_W = BUDGET_W + 2 * $bits(squeeze_dst_e);
+  localparam int unsigned PART_CTRL_W = $bits(part_t) - PART_CMD_W;
+
+  logic [PART_CTRL_W-1:0] part_ctrl_d;
+  logic [PART_CTRL_W-1:0] part_ctrl_q;
+  logic [ PART_CMD_W-1:0] part_cmd_d;
+  logic [ PART_CMD_W-1:0] part_cmd_q;
+
+  assign part_ctrl_d = {
+    part_d.full,
+    part_d.read,
+    part_d.active,
+    part_d.second,
+    part_d.left,
+    part_d.residue,
+    part_d.residue_count
+  };
+  assign part_ctrl_q = {
+    part_q.full,
+    part_q.read,
+    part_q.active,
+    part_q.second,
+    part_q.left,
+    part_q.residue,
+    part_q.residue_count
+  };
+  assign part_cmd_d = {part_d.len1, part_d.dst, part_d.dst1};
+  assign part_cmd_q = {part_q.len1, part_q.dst, part_q.dst1};
 
   (* keep_hierarchy = "yes" *)
   cel_par_check #(
-      .WIDTH  (RATE_MAX_W),
-      .GROUP_W(8)
-  ) u_buffer_check (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .d_i    (buffer_d),
-      .q_i    (buffer_flat),
-      .check_i(check_i),
-      .error_o(buffer_error)
-  );
-
-  (* keep_hierarchy = "yes" *)
-  cel_par_check #(
-      .WIDTH  ($bits(part_t)),
+      .WIDTH  (PART_CTRL_W),
       .GROUP_W(16)
   ) u_part_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .d_i    (part_d),
-      .q_i    (part_q),
+      .d_i    (part_ctrl_d),
+      .q_i    (part_ctrl_q),
       .check_i(check_i),
       .error_o(part_error)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (PART_CMD_W),
+      .GROUP_W(PART_CMD_W)
+  ) u_part_cmd_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (part_cmd_d),
+      .q_i    (part_cmd_q),
+      .check_i(check_i && part_q.active),
+      .error_o(part_cmd_error)
   );
 
   // A flipped level would offer a stale entry whose own parity is good, or
@@ -283,7 +341,8 @@ module cel_shake_squeeze
       .error_o(queue_level_error)
   );
 
-  assign error_o = buffer_error || part_error || queue_level_error || (entry_bad != '0);
+  assign error_o = buffer_error || part_error || part_cmd_error || queue_level_error ||
+      (entry_bad != '0);
 
   `CEL_ASSERT_DIS(SqueezeLoadWhenFree, load_i |-> can_load_o, abort_i)
   `CEL_ASSERT_DIS(SqueezeStartIdle, start_i |-> !part_q.active, abort_i)
@@ -292,6 +351,7 @@ module cel_shake_squeeze
   `CEL_ASSERT_DIS(SqueezeResidueFits, emit |-> (residue_next < 4'd8), abort_i)
   `CEL_ASSERT_DIS(SqueezeStartLength, start_i |-> (len0_i != '0 || len1_i != '0), abort_i)
   `CEL_ASSERT(SqueezeQueueLevel, queue_level_q <= OUT_LEVEL_W'(OUT_DEPTH))
+  `CEL_ASSERT(SqueezeFullWhenActive, part_q.full |-> part_q.active)
   `CEL_ASSERT(SqueezeQueueLevelParity, !queue_level_error)
   `CEL_ASSERT(SqueezeQueueHold,
               (out_valid_o && !out_ready_i && !abort_i) |=> (out_valid_o && $stable(out_o)
