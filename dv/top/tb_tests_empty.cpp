@@ -1,0 +1,330 @@
+// Only the fault build (simulator VPI on every variable) defines CEL_FAULT_BUILD.
+#ifdef CEL_FAULT_BUILD
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <memory>
+
+#include "cel_fault.h"
+#include "tb_util.h"
+
+namespace tb {
+namespace {
+
+using cel::Derived;
+using cel::Key;
+using cel::ParamSet;
+using cel::Status;
+
+const std::string kDut = "cel_top_tb.u_dut";
+// cel_seq's job state JOB_RUN
+const uint32_t kSeqRun = 0x1E;
+
+// BENCH
+
+void set_test_seeds(Env& env, const Bytes& seed, const Bytes& salt) {
+  for (unsigned j = 0; j < CEL_TEST_WORDS; ++j) {
+    uint32_t ws = 0, wt = 0;
+    for (unsigned b = 0; b < 4; ++b) {
+      ws |= static_cast<uint32_t>(seed[4 * j + b]) << (8 * b);
+      wt |= static_cast<uint32_t>(salt[4 * j + b]) << (8 * b);
+    }
+    env.check(!env.write(CEL_REG_TEST_SEED(j), ws), "TEST_SEED write in TEST");
+    env.check(!env.write(CEL_REG_TEST_SALT(j), wt), "TEST_SALT write in TEST");
+  }
+  env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) | CEL_CTRL_TEST_SEEDS);
+}
+
+// Boot, set 0 loaded, test seeds in use, a key from them in slot 0 and another in slot 3.
+struct Rig {
+  Env& env;
+  ParamSet ps;
+  Derived d;
+  Bytes seed, salt;
+  Key key;
+
+  Rig(Env& e, const std::string& set) : env(e), ps(cel::test_set(set)), d(cel::derive(ps)) {
+    // an upset breaks the invariants the design's assertions check, on purpose
+    env.dut()->contextp()->assertOn(false);
+    env.boot();
+    env.check(env.load_set(0, ps) == cel::LoadResult::kOk, "load of " + ps.name + " into set 0");
+    env.ring_setup(16);
+    env.write(CEL_REG_IRQ_ENABLE, CEL_IRQ_ALARM);
+    seed = cel::test_bytes(env.seed * 100 + 41, 64);
+    salt = cel::test_bytes(env.seed * 100 + 42, 64);
+    set_test_seeds(env, seed, salt);
+    key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
+
+    Job job = plain_job(env, CEL_OP_KEYGEN, 0, 0);
+    job.pk_addr = env.alloc(d.pk_bytes);
+    job.pk_len = d.pk_bytes;
+    env.post(job, expect_status(Status::kOk, "KEYGEN into slot 0", d.pk_bytes));
+    Key other = key_for(ps, env.seed * 10 + 43);
+    env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+    ring_and_drain(env);
+    check_slots(1u | 1u << 3, "before the SIGN");
+  }
+
+  void check_slots(uint32_t mask, const std::string& what) {
+    uint32_t valid = env.read(CEL_REG_SLOT_VALID);
+    env.check(valid == mask, what + ": SLOT_VALID " + hex32(valid) + ", expected " + hex32(mask));
+  }
+
+  // A SIGN with verify after sign, as the fault campaign runs it, into a
+  // buffer of sig_bytes + 16 bytes of 0xEE.
+  Job sign_job(const Bytes& msg) {
+    Job job = plain_job(env, CEL_OP_SIGN, 0, 0);
+    job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
+    job.msg_addr = env.place(msg);
+    job.msg_len = static_cast<uint32_t>(msg.size());
+    job.sig_len = d.sig_bytes + 16;
+    job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
+    return job;
+  }
+
+  Bytes model_sig(const Bytes& msg) const {
+    return cel::sign(ps, key, Bytes(seed.begin(), seed.begin() + d.lb), Bytes(salt.begin(), salt.begin() + 2 * d.lb),
+                     msg);
+  }
+};
+
+// Rings the doorbell and calls poll every cycle until the posted jobs complete.
+void run_with(Env& env, const std::function<void()>& poll, uint64_t timeout = 1500000) {
+  env.hooks.push_back(poll);
+  env.doorbell();
+  try {
+    env.drain(timeout);
+  } catch (...) {
+    env.hooks.pop_back();
+    throw;
+  }
+  env.hooks.pop_back();
+}
+
+// An upset of one bit, made once in the first cycle from `after` cycles past
+// the doorbell in which `when` holds.
+struct Upset {
+  std::string target;
+  int word;
+  unsigned bit;
+  uint64_t after;
+  std::function<bool()> when = [] { return true; };
+  std::function<int()> pick_word;  // the word chosen at the flip, instead of `word`
+};
+
+// Runs one SIGN with the upset and returns the cycle of the flip from the doorbell, 0 if it never came.
+uint64_t sign_with(Rig& r, const Upset& u, const Job& job, Expect e) {
+  Env& env = r.env;
+  env.post(job, e);
+  uint64_t start = 0, flipped = 0;
+  run_with(env, [&] {
+    if (!start) start = env.cycle;
+    if (flipped || env.cycle - start < u.after || !u.when()) return;
+    int word = u.pick_word ? u.pick_word() : u.word;
+    fault::Signal flop(u.target, word);
+    std::string before = flop.width() <= 64 ? fault::hex(flop.get()) : "wide";
+    flop.flip(u.bit);
+    env.dut()->eval();
+    flipped = env.cycle - start;
+    std::printf("[%" PRIu64 "] %" PRIu64 " cycles after the doorbell, flipped bit %u of %s word %d (was %s)\n",
+                env.cycle, flipped, u.bit, u.target.c_str(), word, before.c_str());
+  });
+  env.check(flipped != 0, "the upset of " + u.target + " was never made");
+  return flipped;
+}
+
+void expect_alarm(Env& env, uint32_t cause, const std::string& what) {
+  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
+  env.check((got & cause) == cause, what + ": ALARM_CAUSE " + hex32(got) + ", expected bit " + hex32(cause));
+  env.check(env.dut()->alarm_o, what + ": alarm_o low after the fault");
+  env.write(CEL_REG_ALARM_CAUSE, got);
+  env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
+}
+
+void expect_no_alarm(Env& env, const std::string& what) {
+  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
+  env.check(got == 0 && !env.dut()->alarm_o, what + ": ALARM_CAUSE " + hex32(got) + " without a fault");
+}
+
+// the ring runs on: a VERIFY under the key in slot 3 is accepted
+void expect_next_verify(Rig& r, const std::string& what) {
+  Key other = key_for(r.ps, r.env.seed * 10 + 43);
+  SignedMsg s = sign_for(r.ps, other, r.env.seed * 10 + 44, 51);
+  r.env.verify_job(0, 3, s.msg, s.sig, Status::kOk, what + ": next VERIFY");
+  ring_and_drain(r.env);
+  expect_no_alarm(r.env, what + ": next VERIFY");
+}
+
+// An upset of storage that holds nothing: the SIGN ends OK with the model's
+// signature byte for byte, no alarm is raised and both slots keep their keys.
+void empty_upset(Env& env, const std::string& set, const Upset& u, const std::string& what) {
+  Rig r(env, set);
+  Bytes msg = cel::test_bytes(env.seed * 10 + 45, 97);
+  Job job = r.sign_job(msg);
+  Bytes want = r.model_sig(msg);
+  sign_with(r, u, job, expect_status(Status::kOk, "SIGN with " + what, r.d.sig_bytes));
+  env.check(env.mem.read(job.sig_addr, want.size()) == want, what + ": signature differs from the model");
+  Bytes tail = env.mem.read(job.sig_addr + r.d.sig_bytes, 16);
+  env.check(std::all_of(tail.begin(), tail.end(), [](uint8_t x) { return x == 0xEE; }),
+            what + ": bytes past sig_bytes written");
+  expect_no_alarm(env, what);
+  r.check_slots(1u | 1u << 3, what);
+  expect_next_verify(r, what);
+}
+
+// WHEN
+
+std::function<bool()> bit_is(const std::string& name, unsigned bit, bool value) {
+  auto signal = std::make_shared<fault::Signal>(name);
+  return [signal, bit, value] { return signal->bit(bit) == value; };
+}
+
+std::function<bool()> value_is(const std::string& name, uint32_t value) {
+  auto signal = std::make_shared<fault::Signal>(name);
+  return [signal, value] { return signal->get()[0] == value; };
+}
+
+std::function<bool()> all_of(std::vector<std::function<bool()>> conds) {
+  return [conds] { return std::all_of(conds.begin(), conds.end(), [](const std::function<bool()>& c) { return c(); }); };
+}
+
+// the job runs and the SHAKE unit has finished at least `commands` commands
+std::function<bool()> shake_idle_after(unsigned commands) {
+  auto phase = std::make_shared<fault::Signal>(kDut + ".u_shake.u_ctrl.phase_q");
+  auto state = std::make_shared<fault::Signal>(kDut + ".u_seq.state_q");
+  auto seen = std::make_shared<unsigned>(0);
+  auto busy = std::make_shared<bool>(false);
+  return [=] {
+    bool now = phase->get()[0] != 0;
+    if (*busy && !now) ++*seen;
+    *busy = now;
+    return !now && *seen >= commands && state->get()[0] == kSeqRun;
+  };
+}
+
+// the squeeze part control's full flag, the top field of part_q
+unsigned squeeze_full_bit() { return fault::Signal(kDut + ".u_shake.u_squeeze.part_q").width() - 1; }
+
+// SHAKE SQUEEZE BUFFER
+
+// The fault campaign's escape: bit 25 of word 18 of the empty squeeze buffer,
+// 9 cycles after the SIGN's doorbell, before the sequencer takes the job.
+Register r_squeeze("fault_empty_squeeze_sign", [](Env& env) {
+  std::string part = kDut + ".u_shake.u_squeeze.part_q";
+  Upset u{kDut + ".u_shake.u_squeeze.buffer_q", 18, 25, 9};
+  u.when = bit_is(part, squeeze_full_bit(), false);
+  empty_upset(env, "tiny-r-t128", u, "squeeze buffer word 18 bit 25 before the take");
+});
+
+// A word already taken from the buffer while the job runs, between two loads.
+Register r_squeeze_run("fault_empty_squeeze_run_sign", [](Env& env) {
+  std::string squeeze = kDut + ".u_shake.u_squeeze.";
+  Upset u{squeeze + "buffer_q", 0, 40, 0};
+  u.when = all_of({shake_idle_after(6), bit_is(squeeze + "part_q", squeeze_full_bit(), false)});
+  empty_upset(env, "tiny-r-t128", u, "squeeze buffer word 0 bit 40 between commands");
+});
+
+// SHAKE ABSORB BUFFER AND COMMAND
+
+Register r_absorb("fault_empty_absorb_sign", [](Env& env) {
+  Upset u{kDut + ".u_shake.u_absorb.buffer_q", 3, 17, 0};
+  u.when = shake_idle_after(4);
+  empty_upset(env, "tiny-r-t128", u, "absorb buffer word 3 bit 17 between commands");
+});
+
+// The SHAKE unit's own command register, between two commands. Bit 0 is the
+// low bit of the second output length.
+Register r_shake_cmd("fault_empty_shake_cmd_sign", [](Env& env) {
+  Upset u{kDut + ".u_shake.u_ctrl.cmd_q", -1, 0, 0};
+  u.when = shake_idle_after(5);
+  empty_upset(env, "tiny-r-t128", u, "SHAKE command register bit 0 between commands");
+});
+
+// SEQUENCER COMMAND REGISTER AND CURSOR ADDRESSES
+
+// The sequencer's SHAKE command register while it holds no command.
+Register r_seq_cmd("fault_empty_seq_cmd_sign", [](Env& env) {
+  std::string reg = kDut + ".u_seq.u_issue.u_shake_reg.";
+  Upset u{reg + "data_q", -1, 3, 0};
+  u.when = all_of({shake_idle_after(3), bit_is(reg + "valid_q", 0, false)});
+  empty_upset(env, "tiny-r-t128", u, "sequencer SHAKE command register bit 3 between commands");
+});
+
+// A cursor address step before the sequencer takes the SIGN.
+Register r_seq_cursor("fault_empty_seq_cursor_sign", [](Env& env) {
+  Upset u{kDut + ".u_seq.u_issue.cursor_addr_q", -1, 12, 9};
+  empty_upset(env, "tiny-r-t128", u, "cursor address bit 12 before the take");
+});
+
+// SAMPLER FIFO
+
+// A word of the F_p squeeze FIFO that was read and not written since, while
+// the FIFO is empty in the middle of the job.
+Register r_sample_fifo("fault_empty_sample_fifo_sign", [](Env& env) {
+  std::string fifo = kDut + ".u_sample.u_fifo_p.u_words.";
+  auto write = std::make_shared<fault::Signal>(fifo + "wr_ptr_q");
+  auto moved = [write] { return write->get()[0] != 0; };
+  Upset u{fifo + "mem_q", 0, 9, 0};
+  u.when = all_of({value_is(fifo + "level_q", 0), moved, value_is(kDut + ".u_seq.state_q", kSeqRun)});
+  u.pick_word = [write] { return static_cast<int>((write->get()[0] + 63) % 64); };
+  empty_upset(env, "tiny-r-t128", u, "sampler F_p FIFO word behind the write pointer");
+});
+
+// GUARDS
+
+// The squeeze buffer's full flag set while the buffer is empty, before the
+// take: a parity error outside a job, so every slot is zeroized, the SIGN
+// ends with KEY_POLICY and the ring runs on.
+Register r_guard_full("fault_empty_guard_squeeze_full_sign", [](Env& env) {
+  Rig r(env, "tiny-r-t128");
+  std::string what = "squeeze full flag set before the take";
+  Job job = r.sign_job(cel::test_bytes(env.seed * 10 + 46, 97));
+  Upset u{kDut + ".u_shake.u_squeeze.part_q", -1, squeeze_full_bit(), 9};
+  u.when = bit_is(u.target, u.bit, false);
+  sign_with(r, u, job, expect_status(Status::kKeyPolicy, "SIGN after the " + what));
+  expect_alarm(env, CEL_ALARM_PARITY, what);
+  r.check_slots(0, what);
+  Bytes got = env.mem.read(job.sig_addr, job.sig_len);
+  env.check(std::all_of(got.begin(), got.end(), [](uint8_t x) { return x == 0xEE; }),
+            what + ": the SIGN wrote to its buffer");
+  Key other = key_for(r.ps, env.seed * 10 + 43);
+  env.import_pk(0, 3, other.pk, Status::kOk, what + ": IMPORT_PK again");
+  ring_and_drain(env);
+  expect_next_verify(r, what);
+});
+
+// The SHAKE phase moved out of idle between two commands of the running SIGN:
+// a parity error, so the SIGN ends with FAULT and leaves no signature byte.
+Register r_guard_phase("fault_empty_guard_shake_phase_sign", [](Env& env) {
+  Rig r(env, "tiny-r-t128");
+  std::string what = "SHAKE phase bit 1 flipped between commands";
+  Job job = r.sign_job(cel::test_bytes(env.seed * 10 + 47, 97));
+  Upset u{kDut + ".u_shake.u_ctrl.phase_q", -1, 1, 0};
+  u.when = shake_idle_after(5);
+  sign_with(r, u, job, expect_status(Status::kFault, "SIGN with the " + what));
+  expect_alarm(env, CEL_ALARM_PARITY, what);
+  Bytes got = env.mem.read(job.sig_addr, job.sig_len);
+  size_t left = std::count_if(got.begin(), got.end(), [](uint8_t x) { return x != 0 && x != 0xEE; });
+  env.check(left == 0, what + ": " + std::to_string(left) + " signature bytes left in the buffer");
+  expect_next_verify(r, what);
+});
+
+// The level of the sequencer's SHAKE command register, the valid half of its
+// pair, set between commands of the running SIGN: FAULT with PARITY.
+Register r_guard_cmd("fault_empty_guard_seq_cmd_sign", [](Env& env) {
+  Rig r(env, "tiny-r-t128");
+  std::string what = "valid bit of the sequencer's empty SHAKE command register";
+  std::string reg = kDut + ".u_seq.u_issue.u_shake_reg.";
+  Job job = r.sign_job(cel::test_bytes(env.seed * 10 + 48, 97));
+  Upset u{reg + "valid_q", -1, 0, 0};
+  u.when = all_of({shake_idle_after(3), bit_is(reg + "valid_q", 0, false)});
+  sign_with(r, u, job, expect_status(Status::kFault, "SIGN with the " + what + " set"));
+  expect_alarm(env, CEL_ALARM_PARITY, what);
+  expect_next_verify(r, what);
+});
+
+}  // namespace
+}  // namespace tb
+
+#endif
