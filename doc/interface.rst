@@ -781,10 +781,142 @@ parity as well, and a mismatch there is a parity error like the sequencer's
 clock edge, and no squeezed beat is offered to a unit from the cycle of the
 flip on.
 
-A sequencer command register's payload parity is checked only while the
-register holds a command, including the cycle in which a unit takes it, so an
-upset in the payload of an idle register is no fault. Its valid bit is held as
-a complementary pair, which is checked in every cycle.
+Storage that holds data is checked only while it does. An upset of a buffer
+word, queue entry, FIFO word or command register that holds nothing is no
+fault, because the storage is written again before it is read, so it neither
+raises an alarm nor zeroizes a slot. The flag or level that says whether the
+storage holds data is itself checked in every cycle, so an upset of it is a
+parity error. For example, a sequencer command register's payload parity is
+checked only while the register holds a command, including the cycle in which
+a unit takes it, and its valid bit is held as a complementary pair that is
+checked in every cycle. The table below lists the checked storage of each unit
+and whether it is checked while it holds nothing. A state register, a count or
+a level holds a value in every cycle, so it is always checked. A check that
+fires outside a job is a fault outside a job (see below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Unit
+     - Checked while empty
+     - Reason
+   * - squeeze buffer words
+     - cel_shake
+     - no
+     - a word is checked from its load until it is taken; the full flag and
+       read index of the part control say which words are live
+   * - squeeze part control (full flag, read index, active and second part
+       flags, bytes left, residue)
+     - cel_shake
+     - yes
+     - state, zero between commands, and the guard of the squeeze buffer
+   * - squeeze part lengths and sinks
+     - cel_shake
+     - no
+     - written at every squeeze start and checked while the part is active
+   * - output queue entries
+     - cel_shake
+     - no
+     - an entry is checked while it is below the queue level
+   * - output queue level
+     - cel_shake
+     - yes
+     - the level says which entries hold beats
+   * - absorb buffer
+     - cel_shake
+     - no
+     - checked while the phase holds a command, from its second cycle; the
+       buffer reads as zero in the first cycle of every command
+   * - absorb position
+     - cel_shake
+     - no
+     - written at every accept and checked while the phase holds a command
+   * - command register
+     - cel_shake
+     - no
+     - written at every accept and checked while the phase holds a command
+   * - phase, handshake flags, permutation round and squeeze counters
+     - cel_shake
+     - yes
+     - state; the phase is the guard of the command register and absorb buffer
+   * - context valid bits
+     - cel_shake
+     - yes
+     - they say which contexts hold a suspended state
+   * - suspended contexts (state, position, rate)
+     - cel_shake
+     - no
+     - checked when the context is resumed
+   * - main and shadow Keccak state
+     - cel_shake
+     - no
+     - compared while a secret command runs in lockstep
+   * - command register payloads
+     - cel_seq
+     - no
+     - checked while the valid pair reads valid
+   * - command register valid pairs
+     - cel_seq
+     - yes
+     - they say which registers hold a command
+   * - cursor address steps
+     - cel_seq
+     - no
+     - refilled in every cycle and checked from the job's first start cycle
+       until its status is decided
+   * - cursor, its steps and moved flags, round register, job constants
+     - cel_seq
+     - no
+     - checked while the job runs
+   * - job copies
+     - cel_seq
+     - no
+     - checked in the start and run states
+   * - start-check status
+     - cel_seq
+     - no
+     - checked in the start state
+   * - watchdog count
+     - cel_seq
+     - no
+     - checked while the sequencer executes microcode
+   * - parked presign binding
+     - cel_seq
+     - no
+     - checked while its three valid copies read valid
+   * - scoreboard counts
+     - cel_seq
+     - yes
+     - counts of outstanding commands, zero between jobs
+   * - query results (complement copy)
+     - cel_seq
+     - yes
+     - state, held at the safe answer between jobs
+   * - job state, start and abort counts
+     - cel_seq
+     - yes
+     - state registers, coded at distance three or checked in their states
+   * - key slot RAMs (SECDED)
+     - cel_keys
+     - no
+     - checked when a word is read
+   * - round register
+     - cel_arith
+     - no
+     - checked while the take stage holds a command
+   * - G tables and chall1 memory (SECDED)
+     - cel_arith
+     - no
+     - checked when a word is read
+
+.. The rows of cel_mat, cel_tree, cel_jobq and cel_dma are added here with
+   their own checks.
+
+The sampler's squeeze FIFOs, command FIFOs and bit buffers, the packing unit
+and the register block carry no check, so an upset of them is never flagged.
+An upset of a word that a sampler still has to read changes the sampled
+elements.
 
 A job is running from the cycle in which the engine takes it from the ring,
 which is the cycle before RUNNING first shows it, until its status is
