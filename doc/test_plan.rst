@@ -207,6 +207,21 @@ and raise SEC_COUNT.
      - every command register's valid bit, and the complementary bit of the
        read register, flipped while idle: no AXI request in the next 400
        cycles, PARITY, every slot zeroized
+   * - ``fault_empty_squeeze_sign``, ``fault_empty_squeeze_run_sign``, ``fault_empty_absorb_sign``, ``fault_empty_shake_cmd_sign``, ``fault_empty_seq_cmd_sign``, ``fault_empty_seq_cursor_sign``, ``fault_empty_sample_fifo_sign``
+     - an upset of storage that holds nothing ends the SIGN with verify after
+       sign OK with the model's signature byte for byte, no alarm and both
+       slots kept: squeeze buffer word 18 bit 25 nine cycles after the
+       doorbell (the campaign's escape), a squeeze word already taken, an
+       absorb buffer word and the SHAKE command register between commands,
+       the sequencer's SHAKE command register while it holds no command, a
+       cursor address step before the take, and an F_p sampler FIFO word
+       behind its write pointer while the FIFO is empty
+   * - ``fault_empty_guard_squeeze_full_sign``, ``fault_empty_guard_shake_phase_sign``, ``fault_empty_guard_seq_cmd_sign``
+     - the flag that guards empty storage is still checked: the squeeze full
+       flag set before the take is a fault outside a job (PARITY, every slot
+       zeroized, the SIGN ends with KEY_POLICY), and the SHAKE phase moved
+       out of idle or an empty command register's valid bit set between
+       commands ends the SIGN in FAULT with PARITY and no signature byte
    * - ``fault_shake_queue_phantom_sign``, ``fault_shake_queue_lost_sign``
      - the SHAKE output queue's level flipped from empty to one beat and from
        one beat to empty ends OK with the model's signature or in FAULT

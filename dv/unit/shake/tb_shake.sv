@@ -1160,6 +1160,96 @@ module tb_shake;
     end
   endtask
 
+  // EMPTY STORAGE
+  // Upsets of storage that holds nothing: the squeeze buffer while no block is
+  // loaded, the absorb buffer and position and the command register while the
+  // phase is idle, a squeeze word that was already taken, and the part lengths
+  // of an inactive part. None is flagged, and the next commands, checked
+  // against the model byte for byte, are not changed by them. Then the guards
+  // of that storage: the squeeze full flag, the phase and the queue level,
+  // each flipped while idle, must still be flagged.
+  logic squeezing_late;
+  assign squeezing_late = dut.u_squeeze.part_q.full && (dut.u_squeeze.part_q.read > 5'd3);
+
+  task automatic check_quiet(input string what, input int cycles);
+    for (int c = 0; c < cycles; c++) begin
+      @(posedge clk);
+      #1;
+      if (parity_fault) begin
+        fail($sformatf("upset of %s flagged", what));
+        return;
+      end
+    end
+    $display("empty: %s not flagged", what);
+  endtask
+
+  task automatic run_empty();
+    localparam int unsigned DST_W = $bits(dut.u_squeeze.part_q.dst1);
+    shake_cmd_t cmd;
+
+    // idle storage, each upset followed by commands that use it
+    for (int trial = 0; trial < 8; trial++) begin
+      add_job(1'b0, one_shot(1'b1, ABS_DMA, 100, 0), 150);
+      wait_idle();
+      repeat (5) @(posedge clk);
+      #1;
+      if (dut.phase_q != cel_shake_pkg::PH_IDLE || dut.u_squeeze.part_q.full)
+        fail("not idle before the upset");
+      // part_q ends with dst1, the 56-bit residue and its 3-bit count; len1 sits above dst
+      case (trial)
+        0: `SHAKE_FLIP(dut.u_squeeze.buffer_q[7], $urandom_range(63))
+        1: `SHAKE_FLIP(dut.u_squeeze.buffer_q[20], 63)
+        2: `SHAKE_FLIP(dut.u_absorb.buffer_q[11], $urandom_range(63))
+        3: `SHAKE_FLIP(dut.u_absorb.buffer_q[0], 0)
+        4: `SHAKE_FLIP(dut.u_absorb.pos_q, $urandom_range(5))
+        5: `SHAKE_FLIP(dut.u_ctrl.cmd_q, $urandom_range($bits(dut.u_ctrl.cmd_q) - 1))
+        6: `SHAKE_FLIP(dut.u_squeeze.part_q, 59 + 2 * DST_W + $urandom_range(15))
+        default: `SHAKE_FLIP(dut.u_squeeze.part_q, 59)
+      endcase
+      check_quiet($sformatf("idle storage %0d", trial), 20);
+      cmd = one_shot(1'b0, ABS_TREE, 400, 0);
+      cmd.secret = 1'b1;
+      cmd.dst0 = SQZ_FIFO_P;
+      add_job(1'b0, cmd, 90);
+      add_job(1'b0, one_shot(1'b1, ABS_KEY_SECRET, 64, 0), 64);
+      wait_idle();
+    end
+
+    // a squeeze word already taken, while later words of the block are emitted
+    for (int trial = 0; trial < 3; trial++) begin
+      cmd = one_shot(1'b0, ABS_TREE, 500, 0);
+      cmd.secret = 1'b1;
+      cmd.dst0 = SQZ_FIFO_P;
+      add_job(1'b0, cmd, 30);
+      wait_for("a partly read squeeze block", squeezing_late);
+      case (trial)
+        0: `SHAKE_FLIP(dut.u_squeeze.buffer_q[0], $urandom_range(63))
+        1: `SHAKE_FLIP(dut.u_squeeze.buffer_q[1], $urandom_range(63))
+        default: `SHAKE_FLIP(dut.u_squeeze.buffer_q[2], $urandom_range(63))
+      endcase
+      check_quiet($sformatf("taken squeeze word %0d", trial), 3);
+      wait_idle();
+    end
+
+    // the guards, flipped while idle
+    for (int trial = 0; trial < 3; trial++) begin
+      add_job(1'b0, one_shot(1'b1, ABS_DMA, 40, 0), 40);
+      wait_idle();
+      $assertkill(0, dut);
+      parity_expected = 1'b1;
+      case (trial)
+        0: `SHAKE_FLIP(dut.u_squeeze.part_q, $bits(dut.u_squeeze.part_q) - 1)
+        1: begin
+          force dut.u_ctrl.phase_q = cel_shake_pkg::PH_TAIL;
+          #1 release dut.u_ctrl.phase_q;
+        end
+        default: `SHAKE_FLIP(dut.u_squeeze.queue_level_q, 0)
+      endcase
+      expect_parity($sformatf("guard %0d while idle", trial), 2);
+      $asserton(0, dut);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -1196,6 +1286,9 @@ module tb_shake;
       end
       "upsets": begin
         run_upsets();
+      end
+      "empty": begin
+        run_empty();
       end
       "r1": begin
         run_lengths(0, 600, 7);

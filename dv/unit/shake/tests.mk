@@ -13,10 +13,11 @@ shake_sim = mkdir -p $(SHAKE_BUILD)/$(1) && cd $(SHAKE_BUILD)/$(1) && \
   $(SIM_RUN) $(SIM_FLAGS) $(SHAKE_SRC) $(call SIM_DPI_LIB,$(SHAKE_REF)) \
   -G KECCAK_ROUNDS=$(2) --top tb_shake --seed $(SHAKE_SEED) +test=$(1) +seed=$(SHAKE_SEED)
 
-TESTS += shake_basic shake_contexts shake_abort shake_fault shake_upsets shake_r1 shake_verilator \
+TESTS += shake_basic shake_contexts shake_abort shake_fault shake_upsets shake_empty shake_r1 shake_verilator \
          shake_verilator_r1
 
 .PHONY: test-shake_basic test-shake_contexts test-shake_abort test-shake_fault test-shake_upsets \
+        test-shake_empty \
         test-shake_r1 \
         test-shake_verilator test-shake_verilator_r1
 
@@ -34,6 +35,9 @@ test-shake_fault: $(SHAKE_REF).so
 
 test-shake_upsets: $(SHAKE_REF).so
 	$(call shake_sim,upsets,2)
+
+test-shake_empty: $(SHAKE_REF).so
+	$(call shake_sim,empty,2)
 
 test-shake_r1: $(SHAKE_REF).so
 	$(call shake_sim,r1,1)
@@ -53,6 +57,7 @@ test-shake_verilator: $(SHAKE_BUILD)/vl_r2/Vtb_shake
 	cd $(SHAKE_BUILD)/vl_r2 && ./Vtb_shake +test=short +seed=$(SHAKE_SEED)
 	cd $(SHAKE_BUILD)/vl_r2 && ./Vtb_shake +test=fault +seed=$(SHAKE_SEED)
 	cd $(SHAKE_BUILD)/vl_r2 && ./Vtb_shake +test=upsets +seed=$(SHAKE_SEED)
+	cd $(SHAKE_BUILD)/vl_r2 && ./Vtb_shake +test=empty +seed=$(SHAKE_SEED)
 
 test-shake_verilator_r1: $(SHAKE_BUILD)/vl_r1/Vtb_shake
 	cd $(SHAKE_BUILD)/vl_r1 && ./Vtb_shake +test=short +seed=$(SHAKE_SEED)
