@@ -1016,6 +1016,81 @@ module tb_sample;
     end
   endtask
 
+  // EMPTY FIFO WORDS
+  // Between phases every squeeze and command FIFO is empty. A bit of a word of
+  // each is flipped there, as an upset would, and the next phase must run
+  // clean against the reference with fault_o low. Each flip is a force
+  // released a step later, so the word keeps the flipped value until its next
+  // write.
+  logic [63:0] flip_value;
+
+  `define SAMPLE_FLIP(path, index) \
+    begin \
+      flip_value = '0; \
+      flip_value[$bits(path)-1:0] = path; \
+      flip_value[index] = ~flip_value[index]; \
+      force path = flip_value[$bits(path)-1:0]; \
+      #1 release path; \
+    end
+
+  task automatic flip_empty(int round);
+    if (u_dut.u_fifo_p.word_level != '0 || u_dut.u_fifo_z.word_level != '0 ||
+        u_dut.u_fifo_c.word_level != '0 || u_dut.cmd_p_level != '0 || u_dut.cmd_z_level != '0 ||
+        u_dut.cmd_c_level != '0)
+      fail($sformatf("empty %0d: a FIFO holds data before the flips", round));
+    case (round % 4)
+      0: begin
+        `SAMPLE_FLIP(u_dut.u_fifo_p.u_words.mem_q[0], $urandom_range(63))
+        `SAMPLE_FLIP(u_dut.u_fifo_z.u_words.mem_q[17], $urandom_range(63))
+        `SAMPLE_FLIP(u_dut.u_fifo_c.u_words.mem_q[42], $urandom_range(63))
+      end
+      1: begin
+        `SAMPLE_FLIP(u_dut.u_fifo_p.u_words.mem_q[63], 63)
+        `SAMPLE_FLIP(u_dut.u_fifo_z.u_flags.mem_q[5], 0)
+        `SAMPLE_FLIP(u_dut.u_fifo_c.u_flags.mem_q[9], 0)
+      end
+      2: begin
+        `SAMPLE_FLIP(u_dut.u_cmd_p.mem_q[0], $urandom_range($bits(u_dut.u_cmd_p.mem_q[0]) - 1))
+        `SAMPLE_FLIP(u_dut.u_cmd_z.mem_q[1], $urandom_range($bits(u_dut.u_cmd_z.mem_q[1]) - 1))
+        `SAMPLE_FLIP(u_dut.u_cmd_c.mem_q[0], $urandom_range($bits(u_dut.u_cmd_c.mem_q[0]) - 1))
+      end
+      default: begin
+        `SAMPLE_FLIP(u_dut.u_fifo_p.u_words.mem_q[31], $urandom_range(63))
+        `SAMPLE_FLIP(u_dut.u_fifo_p.u_flags.mem_q[31], 0)
+        `SAMPLE_FLIP(u_dut.u_fifo_z.u_words.mem_q[1], $urandom_range(63))
+      end
+    endcase
+    repeat (20) begin
+      @(posedge clk);
+      if (fault) begin
+        fail($sformatf("empty %0d: fault_o set by the flips", round));
+        break;
+      end
+    end
+  endtask
+
+  task automatic test_empty();
+    set_moduli(1019, 509);
+    for (int round = 0; round < 8; round++) begin
+      set_knobs($urandom_range(40), $urandom_range(40), $urandom_range(40));
+      void'(add_random_elem(SMP_FP, SDST_ARITH, $urandom_range(400, 1)));
+      void'(add_random_elem(SMP_FZ, SDST_MAT, $urandom_range(400, 1)));
+      void'(add_random_elem(SMP_FP_STAR, SDST_MAT, $urandom_range(64, 1)));
+      if (round % 2 == 0) begin
+        set_tw(64, 20);
+        void'(add_random_chall2());
+      end
+      run_phase($sformatf("empty %0d", round));
+      flip_empty(round);
+    end
+    // every FIFO takes more than its depth after the last flips
+    void'(add_random_elem(SMP_FP, SDST_ARITH, 2000));
+    void'(add_random_elem(SMP_FZ, SDST_ARITH, 2000));
+    set_tw(200, 90);
+    void'(add_random_chall2());
+    run_phase("empty after");
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -1053,6 +1128,7 @@ module tb_sample;
         "random": test_random((test == "all") ? 10 : 30);
         "paired": test_paired();
         "paired_large": test_paired_large();
+        "empty": test_empty();
         default: fail($sformatf("unknown test %s", plan[i]));
       endcase
     end
