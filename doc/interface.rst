@@ -806,12 +806,11 @@ fires outside a job is a fault outside a job (see below).
      - no
      - a word is checked from its load until it is taken; the full flag and
        read index of the part control say which words are live
-   * - squeeze part control (full flag, read index, active and second part
-       flags, bytes left, residue)
+   * - squeeze full and active flags, read index, residue count
      - cel_shake
      - yes
-     - state, zero between commands, and the guard of the squeeze buffer
-   * - squeeze part lengths and sinks
+     - they say which buffer words and residue bytes hold data
+   * - squeeze part lengths, sinks and residue bytes
      - cel_shake
      - no
      - written at every squeeze start and checked while the part is active

@@ -476,17 +476,18 @@ raises ``parity_fault_o`` (ALARM_CAUSE.PARITY) instead of a wrong digest:
   absorb position and rate, written at the suspend and compared when the
   context is resumed, before its first permutation ends;
 * the context valid bits, the phase and handshake flags, the round counter,
-  the squeeze counters and the squeeze part control carry parity compared in
-  every cycle, whatever the command, so an upset of them while idle is
-  flagged too;
+  the squeeze counters and the squeeze flags, read index and residue count
+  carry parity compared in every cycle, whatever the command, so an upset of
+  them while idle is flagged too;
 * every byte of the absorb buffer, the absorb position and the command
   register carry parity compared in every cycle in which the phase holds a
   command. The buffer is not compared in the first cycle of a command, in
   which it reads as zero, so an upset while idle is dropped and can never
   reach a block;
 * every byte of the squeeze buffer carries parity, compared for a word from
-  the block's load until the word is taken, and the part lengths and sinks
-  are compared while the part is active. Every load writes the whole buffer;
+  the block's load until the word is taken, and the part lengths, sinks and
+  residue bytes are compared while the part is active. Every load writes the
+  whole buffer, and every start clears the residue;
 * each beat in the two-entry output queue carries a parity bit, and both
   entries are checked in every cycle while they are below the level, the one
   behind the head included;

@@ -133,6 +133,7 @@ module cel_shake_squeeze
         part_d.dst    = (len0_i == '0) ? dst1_i : dst0_i;
         part_d.len1   = len1_i;
         part_d.dst1   = dst1_i;
+        part_d.residue = '0;
       end
 
       if (load_i) begin
@@ -268,42 +269,31 @@ module cel_shake_squeeze
   assign buffer_error = (word_error != '0);
 
   // PART CONTROL
-  // Flags, counts and the residue are zero between commands and stay checked.
-  // The part lengths and sinks are written at every start and read only while
-  // the command is active, so they are checked only then.
-  localparam int unsigned PART_CMD_W = BUDGET_W + 2 * $bits(squeeze_dst_e);
-  localparam int unsigned PART_CTRL_W = $bits(part_t) - PART_CMD_W;
+  // The flags, the read index and the residue count say what the buffer and
+  // the residue hold, and stay checked while idle. The lengths, sinks and
+  // residue bytes are written at every start and read only while the part is
+  // active, so they are checked only then.
+  localparam int unsigned PART_CTRL_W = 2 + WORD_IDX_W + 3;
+  localparam int unsigned PART_CMD_W = $bits(part_t) - PART_CTRL_W;
 
   logic [PART_CTRL_W-1:0] part_ctrl_d;
   logic [PART_CTRL_W-1:0] part_ctrl_q;
   logic [ PART_CMD_W-1:0] part_cmd_d;
   logic [ PART_CMD_W-1:0] part_cmd_q;
 
-  assign part_ctrl_d = {
-    part_d.full,
-    part_d.read,
-    part_d.active,
-    part_d.second,
-    part_d.left,
-    part_d.residue,
-    part_d.residue_count
+  assign part_ctrl_d = {part_d.full, part_d.read, part_d.active, part_d.residue_count};
+  assign part_ctrl_q = {part_q.full, part_q.read, part_q.active, part_q.residue_count};
+  assign part_cmd_d = {
+    part_d.second, part_d.left, part_d.len1, part_d.dst, part_d.dst1, part_d.residue
   };
-  assign part_ctrl_q = {
-    part_q.full,
-    part_q.read,
-    part_q.active,
-    part_q.second,
-    part_q.left,
-    part_q.residue,
-    part_q.residue_count
+  assign part_cmd_q = {
+    part_q.second, part_q.left, part_q.len1, part_q.dst, part_q.dst1, part_q.residue
   };
-  assign part_cmd_d = {part_d.len1, part_d.dst, part_d.dst1};
-  assign part_cmd_q = {part_q.len1, part_q.dst, part_q.dst1};
 
   (* keep_hierarchy = "yes" *)
   cel_par_check #(
       .WIDTH  (PART_CTRL_W),
-      .GROUP_W(16)
+      .GROUP_W(PART_CTRL_W)
   ) u_part_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -316,7 +306,7 @@ module cel_shake_squeeze
   (* keep_hierarchy = "yes" *)
   cel_par_check #(
       .WIDTH  (PART_CMD_W),
-      .GROUP_W(PART_CMD_W)
+      .GROUP_W(16)
   ) u_part_cmd_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -352,6 +342,7 @@ module cel_shake_squeeze
   `CEL_ASSERT_DIS(SqueezeStartLength, start_i |-> (len0_i != '0 || len1_i != '0), abort_i)
   `CEL_ASSERT(SqueezeQueueLevel, queue_level_q <= OUT_LEVEL_W'(OUT_DEPTH))
   `CEL_ASSERT(SqueezeFullWhenActive, part_q.full |-> part_q.active)
+  `CEL_ASSERT(SqueezeIdleNoResidue, !part_q.active |-> (part_q.residue_count == '0))
   `CEL_ASSERT(SqueezeQueueLevelParity, !queue_level_error)
   `CEL_ASSERT(SqueezeQueueHold,
               (out_valid_o && !out_ready_i && !abort_i) |=> (out_valid_o && $stable(out_o)

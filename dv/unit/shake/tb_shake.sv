@@ -1163,11 +1163,11 @@ module tb_shake;
   // EMPTY STORAGE
   // Upsets of storage that holds nothing: the squeeze buffer while no block is
   // loaded, the absorb buffer and position and the command register while the
-  // phase is idle, a squeeze word that was already taken, and the part lengths
-  // of an inactive part. None is flagged, and the next commands, checked
+  // phase is idle, a squeeze word that was already taken, and the lengths,
+  // sinks and residue bytes of an inactive part. None is flagged, and the next commands, checked
   // against the model byte for byte, are not changed by them. Then the guards
-  // of that storage: the squeeze full flag, the phase and the queue level,
-  // each flipped while idle, must still be flagged.
+  // of that storage: the squeeze full flag, the phase, the queue level and
+  // the residue count, each flipped while idle, must still be flagged.
   logic squeezing_late;
   assign squeezing_late = dut.u_squeeze.part_q.full && (dut.u_squeeze.part_q.read > 5'd3);
 
@@ -1188,14 +1188,14 @@ module tb_shake;
     shake_cmd_t cmd;
 
     // idle storage, each upset followed by commands that use it
-    for (int trial = 0; trial < 8; trial++) begin
+    for (int trial = 0; trial < 10; trial++) begin
       add_job(1'b0, one_shot(1'b1, ABS_DMA, 100, 0), 150);
       wait_idle();
       repeat (5) @(posedge clk);
       #1;
       if (dut.phase_q != cel_shake_pkg::PH_IDLE || dut.u_squeeze.part_q.full)
         fail("not idle before the upset");
-      // part_q ends with dst1, the 56-bit residue and its 3-bit count; len1 sits above dst
+      // part_q ends with left, len1, dst, dst1, the 56-bit residue and its 3-bit count
       case (trial)
         0: `SHAKE_FLIP(dut.u_squeeze.buffer_q[7], $urandom_range(63))
         1: `SHAKE_FLIP(dut.u_squeeze.buffer_q[20], 63)
@@ -1204,7 +1204,9 @@ module tb_shake;
         4: `SHAKE_FLIP(dut.u_absorb.pos_q, $urandom_range(5))
         5: `SHAKE_FLIP(dut.u_ctrl.cmd_q, $urandom_range($bits(dut.u_ctrl.cmd_q) - 1))
         6: `SHAKE_FLIP(dut.u_squeeze.part_q, 59 + 2 * DST_W + $urandom_range(15))
-        default: `SHAKE_FLIP(dut.u_squeeze.part_q, 59)
+        7: `SHAKE_FLIP(dut.u_squeeze.part_q, 59)
+        8: `SHAKE_FLIP(dut.u_squeeze.part_q, 3 + $urandom_range(55))
+        default: `SHAKE_FLIP(dut.u_squeeze.part_q, 75 + 2 * DST_W + $urandom_range(15))
       endcase
       check_quiet($sformatf("idle storage %0d", trial), 20);
       cmd = one_shot(1'b0, ABS_TREE, 400, 0);
@@ -1232,7 +1234,7 @@ module tb_shake;
     end
 
     // the guards, flipped while idle
-    for (int trial = 0; trial < 3; trial++) begin
+    for (int trial = 0; trial < 4; trial++) begin
       add_job(1'b0, one_shot(1'b1, ABS_DMA, 40, 0), 40);
       wait_idle();
       $assertkill(0, dut);
@@ -1243,7 +1245,8 @@ module tb_shake;
           force dut.u_ctrl.phase_q = cel_shake_pkg::PH_TAIL;
           #1 release dut.u_ctrl.phase_q;
         end
-        default: `SHAKE_FLIP(dut.u_squeeze.queue_level_q, 0)
+        2: `SHAKE_FLIP(dut.u_squeeze.queue_level_q, 0)
+        default: `SHAKE_FLIP(dut.u_squeeze.part_q, 0)
       endcase
       expect_parity($sformatf("guard %0d while idle", trial), 2);
       $asserton(0, dut);
