@@ -222,6 +222,12 @@ erased. The squeeze buffer is checked in every cycle, also while it holds no
 data, unlike a sequencer command register, whose payload is checked only while
 it holds a command. ``make fault-one TARGET=cel_top_tb.u_dut.u_shake.u_squeeze.buffer_q
 WORD=18 BIT=25 CYCLE=9`` runs it again. No upset left the ring broken or hung.
+The squeeze buffer, the absorb buffer, the SHAKE command register and the
+sequencer's cursor address steps have since been checked only while they hold
+data (the specification's list of checked storage), and
+``fault_empty_squeeze_sign`` runs this upset and expects the model's
+signature with no alarm. The campaign has not been run again on that
+revision.
 
 Earlier revisions
 ~~~~~~~~~~~~~~~~~
