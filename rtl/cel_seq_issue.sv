@@ -58,12 +58,14 @@ module cel_seq_issue
   // Built in two registered steps behind the cursor, the low bits first and the
   // carry into the high bits second, to keep the wide adders off the command
   // path. cel_seq holds a read or write for two cycles after a cursor move.
-  // Each step has a parity checked in every cycle of a job, so a flipped bit is flagged
-  // before a command can take it. Between jobs the steps are refilled in every cycle
-  // and read by nothing, and the three start cycles refill both before the first
-  // command, so cel_seq masks the check outside a job. The signature address comes from the first
-  // job copy, not from the copy selected by the parity checks, because a parity
-  // error in it stops the job first and the clean-up writes no cursor address.
+  // Each step has a parity compared in every cycle, so a flipped bit is flagged
+  // before a command can take it. cel_seq takes the result only while a job
+  // starts or microcode runs: between jobs the steps are refilled in every
+  // cycle and read by nothing, and the three start cycles refill both before
+  // the first command. The scrub program reads no cursor address. The signature
+  // address comes from the first job copy, not from the copy selected by the
+  // parity checks, because a parity error in it stops the job first and the
+  // clean-up writes no cursor address.
   localparam int unsigned LOW_W = CURSOR_W + 2;  // two carries or a borrow
   localparam int unsigned ADDR_HIGH_W = AXI_ADDR_W - CURSOR_W;
   localparam int unsigned LEN_HIGH_W = LEN_W - CURSOR_W;
