@@ -12,8 +12,7 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
-#include "cel_fault.h"
-#include "tb_util.h"
+#include "tb_fault_util.h"
 
 namespace tb {
 namespace {
@@ -23,15 +22,7 @@ using cel::Key;
 using cel::ParamSet;
 using cel::Status;
 
-const std::string kDut = "cel_top_tb.u_dut";
-
 // TARGETS
-
-std::vector<fault::Target> macros(const std::string& scope, const std::string& within = "") {
-  return fault::find(kDut + scope, [&](const std::string& leaf, const std::string& full) {
-    return leaf == "mem" && full.find(within) != std::string::npos;
-  });
-}
 
 std::vector<fault::Target> matrix_bank() { return macros(".u_mat", ".g_half["); }
 std::vector<fault::Target> e_store() { return macros(".u_mat.u_estore"); }
@@ -51,179 +42,13 @@ std::vector<fault::Target> first_of(const std::vector<fault::Target>& all, const
   return out;
 }
 
-std::string bits_text(const std::vector<unsigned>& bits) {
-  std::string s;
-  for (unsigned b : bits) s += (s.empty() ? "" : ",") + std::to_string(b);
-  return s;
-}
-
-// INJECTION
-
-// Flips bits of the first macro word written after arm(), before any later
-// clock edge, so the next read of that word sees the error.
-class WriteTrap {
- public:
-  WriteTrap(Env& env, const std::vector<fault::Target>& arrays, std::vector<unsigned> bits)
-      : env_(env), snapshot_(arrays), bits_(std::move(bits)) {}
-  void arm() {
-    snapshot_.take();
-    armed_ = true;
-  }
-  void poll() {
-    if (!armed_ || fired_) return;
-    auto hit = snapshot_.changed();
-    if (hit.first < 0) return;
-    fault::Signal word(snapshot_.arrays()[hit.first].name, hit.second);
-    for (unsigned b : bits_) word.flip(b);
-    env_.dut()->eval();
-    fired_ = true;
-    where_ = word.name();
-    std::printf("[%" PRIu64 "] flipped bits %s of %s\n", env_.cycle, bits_text(bits_).c_str(), where_.c_str());
-  }
-  bool fired() const { return fired_; }
-
- private:
-  Env& env_;
-  fault::Snapshot snapshot_;
-  std::vector<unsigned> bits_;
-  bool armed_ = false, fired_ = false;
-  std::string where_;
-};
-
-// Flips bits of a flop the first time cond() holds.
-class FlopUpset {
- public:
-  FlopUpset(Env& env, const std::string& name, std::function<std::vector<unsigned>(const fault::Signal&)> bits,
-            std::function<bool()> cond)
-      : env_(env), signal_(name), bits_(std::move(bits)), cond_(std::move(cond)) {}
-  void poll() {
-    if (fired_ || !cond_()) return;
-    std::vector<unsigned> bits = bits_(signal_);
-    std::string before = signal_.width() <= 64 ? fault::hex(signal_.get()) : "wide";
-    for (unsigned b : bits) signal_.flip(b);
-    env_.dut()->eval();
-    fired_ = true;
-    std::printf("[%" PRIu64 "] flipped bits %s of %s (was %s)\n", env_.cycle, bits_text(bits).c_str(),
-                signal_.name().c_str(), before.c_str());
-  }
-  bool fired() const { return fired_; }
-
- private:
-  Env& env_;
-  fault::Signal signal_;
-  std::function<std::vector<unsigned>(const fault::Signal&)> bits_;
-  std::function<bool()> cond_;
-  bool fired_ = false;
-};
-
-std::function<std::vector<unsigned>(const fault::Signal&)> fixed(std::vector<unsigned> bits) {
-  return [bits](const fault::Signal&) { return bits; };
-}
-
-// Rings the doorbell for the posted jobs and polls the injector every cycle until they complete.
-void run_with(Env& env, const std::function<void()>& poll, uint64_t timeout = 1500000) {
-  env.hooks.push_back(poll);
-  env.doorbell();
-  try {
-    env.drain(timeout);
-  } catch (...) {
-    env.hooks.pop_back();
-    throw;
-  }
-  env.hooks.pop_back();
-}
-
 // BENCH
 
-void set_test_seeds(Env& env, const Bytes& seed, const Bytes& salt) {
-  for (unsigned j = 0; j < CEL_TEST_WORDS; ++j) {
-    uint32_t ws = 0, wt = 0;
-    for (unsigned b = 0; b < 4; ++b) {
-      ws |= static_cast<uint32_t>(seed[4 * j + b]) << (8 * b);
-      wt |= static_cast<uint32_t>(salt[4 * j + b]) << (8 * b);
-    }
-    env.check(!env.write(CEL_REG_TEST_SEED(j), ws), "TEST_SEED write in TEST");
-    env.check(!env.write(CEL_REG_TEST_SALT(j), wt), "TEST_SALT write in TEST");
-  }
-  env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) | CEL_CTRL_TEST_SEEDS);
-}
-
-struct Bench {
-  Env& env;
-  ParamSet ps;
-  Derived d;
-  Bytes seed, salt;
-  Key key;  // the key every KEYGEN from the test seeds makes
-  std::unique_ptr<fault::Snapshot> working;  // e' store and tree memories after the sweep
-
-  Bench(Env& e, const std::string& set) : env(e), ps(cel::test_set(set)), d(cel::derive(ps)) {
-    // an upset breaks the invariants the design's assertions check, on purpose
-    env.dut()->contextp()->assertOn(false);
-    env.boot();
-    env.check(env.load_set(0, ps) == cel::LoadResult::kOk, "load of " + ps.name + " into set 0");
-    env.ring_setup(16);
-    env.write(CEL_REG_IRQ_ENABLE, CEL_IRQ_ALARM);
-    seed = cel::test_bytes(env.seed * 100 + 1, 64);
-    salt = cel::test_bytes(env.seed * 100 + 2, 64);
-    set_test_seeds(env, seed, salt);
-    key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
-    std::vector<fault::Target> memories = e_store();
-    for (auto group : {seed_tree(), merkle_tree()}) memories.insert(memories.end(), group.begin(), group.end());
-    working = std::make_unique<fault::Snapshot>(memories);
-  }
-
-  unsigned keygen(unsigned set, unsigned slot, Status want, const std::string& what) {
-    Job job = plain_job(env, CEL_OP_KEYGEN, set, slot);
-    job.pk_addr = env.alloc(d.pk_bytes);
-    job.pk_len = d.pk_bytes;
-    Expect e = expect_status(want, what, want == Status::kOk ? d.pk_bytes : 0);
-    if (want == Status::kOk) {
-      Bytes pk = key.pk;
-      uint64_t addr = job.pk_addr;
-      Env* envp = &env;
-      e.check = [envp, pk, addr, what] {
-        envp->check(envp->mem.read(addr, pk.size()) == pk, what + ": public key differs from the model");
-      };
-    }
-    return env.post(job, e);
-  }
-
-  SignedMsg message(uint64_t s, size_t len) const { return sign_for(ps, key, s, len); }
+struct Bench : FaultBench {
+  Bench(Env& e, const std::string& set) : FaultBench(e, cel::test_set(set), 1) {}
 };
 
 // FAULT ENDINGS
-
-void expect_alarm(Env& env, uint32_t cause, const std::string& what) {
-  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
-  env.check((got & cause) == cause, what + ": ALARM_CAUSE " + hex32(got) + ", expected bit " + hex32(cause));
-  env.check(env.dut()->alarm_o, what + ": alarm_o low after the fault");
-  env.check(env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_ALARM, what + ": IRQ_STATUS.ALARM clear after the fault");
-  env.write(CEL_REG_ALARM_CAUSE, got);
-  env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
-  env.check(env.read(CEL_REG_ALARM_CAUSE) == 0 && !env.dut()->alarm_o, what + ": the alarm does not clear");
-}
-
-void expect_no_alarm(Env& env, const std::string& what) {
-  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
-  env.check(got == 0 && !env.dut()->alarm_o, what + ": ALARM_CAUSE " + hex32(got) + " without a fault");
-}
-
-// e, both v buffers, the e' store and both tree memories hold nothing of the job
-void expect_cleared(Bench& b, const std::string& what) {
-  Env& env = b.env;
-  env.check(fault::Signal(kDut + ".u_mat.e_q").zero(), what + ": e not cleared");
-  env.check(fault::Signal(kDut + ".u_mat.v_buf_o").zero(), what + ": v buffers not cleared");
-  auto left = b.working->changes();
-  if (!left.empty())
-    env.error(what + ": " + std::to_string(left.size()) + " words of the e' store and tree memories differ from their " +
-              "swept state, first " + b.working->arrays()[left[0].first].name + "[" + std::to_string(left[0].second) +
-              "]");
-}
-
-void expect_slots(Env& env, uint32_t mask, const std::string& what) {
-  uint32_t valid = env.read(CEL_REG_SLOT_VALID);
-  env.check(valid == mask, what + ": SLOT_VALID " + hex32(valid) + ", expected " + hex32(mask));
-}
 
 // the ring runs on: a KEYGEN and a VERIFY under the new key, both against the model
 void expect_next_jobs(Bench& b, unsigned slot, const std::string& what) {
@@ -428,36 +253,14 @@ void seq_upset(Env& env, uint8_t op, const std::string& flop, std::function<std:
   expect_next_jobs(b, 1, what);
 }
 
-// cycles after the doorbell, while the job runs
-std::function<bool(Env&)> after(uint64_t cycles) {
-  auto start = std::make_shared<uint64_t>(0);
-  return [start, cycles](Env& env) {
-    if (!*start) *start = env.cycle;
-    return env.cycle - *start >= cycles;
-  };
-}
-
-std::function<bool(Env&)> in_round(unsigned round) {
-  auto signal = std::make_shared<fault::Signal>(kDut + ".u_seq.round_q");
-  return [signal, round](Env&) { return signal->get()[0] == round; };
-}
-
-// a scoreboard count of four bits per unit, with one parity bit per unit
-const unsigned kCountBits = 4;
-
 // The lowest clear bit from `from` up of the first unit with commands outstanding, so its count rises.
-std::function<std::vector<unsigned>(const fault::Signal&)> busy_count(unsigned from, std::shared_ptr<int> unit) {
+BitPick busy_count(unsigned from, std::shared_ptr<int> unit) {
   return [=](const fault::Signal& count) {
-    std::vector<uint32_t> v = count.get();
-    for (unsigned u = 0; u < count.width() / kCountBits; ++u) {
-      unsigned n = (v[u * kCountBits / 32] >> (u * kCountBits % 32)) & 0xFu;
-      if (!n) continue;
-      *unit = static_cast<int>(u);
-      for (unsigned b = from; b < kCountBits; ++b)
-        if (!((n >> b) & 1u)) return std::vector<unsigned>{u * kCountBits + b};
-      throw Fatal("the busy unit's count has no clear bit");
-    }
-    throw Fatal("no unit had a command outstanding");
+    int u = -1;
+    std::vector<unsigned> bits = busy_count_bit(count, from, &u);
+    if (bits.empty()) throw Fatal("no unit had a command outstanding with a clear count bit");
+    *unit = u;
+    return bits;
   };
 }
 
@@ -927,18 +730,6 @@ Register r_presign_discard("fault_presign_discard_verify", [](Env& env) {
 });
 
 // SEQUENCER HARDENING
-
-// true from the cycle in which the sequencer takes a job (valid and ready at
-// its job port), delayed by `cycles`
-std::function<bool(Env&)> after_take(unsigned cycles) {
-  auto valid = std::make_shared<fault::Signal>(kDut + ".u_seq.job_valid_i");
-  auto ready = std::make_shared<fault::Signal>(kDut + ".u_seq.job_ready_o");
-  auto taken = std::make_shared<uint64_t>(0);
-  return [=](Env& env) {
-    if (!*taken && valid->bit(0) && ready->bit(0)) *taken = env.cycle + 1;
-    return *taken && env.cycle + 1 - *taken == cycles;
-  };
-}
 
 // A fault from the cycle the sequencer takes the job ends that job with FAULT,
 // as a fault of the job: its slot goes, slot 3 stays. The flip hits the
@@ -1559,15 +1350,6 @@ Register r_pattern("fault_pattern_sign", [](Env& env) {
 });
 
 // RESULT WAITING FOR THE JOB QUEUE
-
-// cel_seq's job state JOB_RESULT (D3 code 6): the status is decided and the
-// result waits for the job queue
-const uint32_t kSeqResult = 0x33;
-
-std::function<bool()> in_result(Env& env) {
-  auto state = std::make_shared<fault::Signal>(kDut + ".u_seq.state_q");
-  return [state] { return state->get()[0] == kSeqResult; };
-}
 
 // A command register's valid pair broken while a PRESIGN's result waits: the
 // PRESIGN keeps its OK, and the fault is one outside a job, so every slot and

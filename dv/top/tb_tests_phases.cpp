@@ -6,8 +6,7 @@
 #include <cstdio>
 #include <memory>
 
-#include "cel_fault.h"
-#include "tb_util.h"
+#include "tb_fault_util.h"
 
 namespace tb {
 namespace {
@@ -16,8 +15,6 @@ using cel::Derived;
 using cel::Key;
 using cel::ParamSet;
 using cel::Status;
-
-const std::string kDut = "cel_top_tb.u_dut";
 
 // job phases in the order of cel_cover's phase_e
 enum class Phase : uint32_t { kIdle, kStart, kExpand, kRounds, kChallenges, kOutput, kVerify };
@@ -34,61 +31,10 @@ const double kWatchdogWall = 400.0;
 
 // BENCH
 
-void set_test_seeds(Env& env, const Bytes& seed, const Bytes& salt) {
-  for (unsigned j = 0; j < CEL_TEST_WORDS; ++j) {
-    uint32_t ws = 0, wt = 0;
-    for (unsigned b = 0; b < 4; ++b) {
-      ws |= static_cast<uint32_t>(seed[4 * j + b]) << (8 * b);
-      wt |= static_cast<uint32_t>(salt[4 * j + b]) << (8 * b);
-    }
-    env.check(!env.write(CEL_REG_TEST_SEED(j), ws), "TEST_SEED write in TEST");
-    env.check(!env.write(CEL_REG_TEST_SALT(j), wt), "TEST_SALT write in TEST");
-  }
-  env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) | CEL_CTRL_TEST_SEEDS);
-}
+struct Bench : FaultBench {
+  explicit Bench(Env& e) : FaultBench(e, cel::test_set("tiny-r-t128"), 41) {}
 
-struct Bench {
-  Env& env;
-  ParamSet ps;
-  Derived d;
-  Bytes seed, salt;
-  Key key;  // the key every KEYGEN from the test seeds makes
-  std::unique_ptr<fault::Snapshot> working;  // e' store and tree memories after the sweep
-
-  explicit Bench(Env& e) : env(e), ps(cel::test_set("tiny-r-t128")), d(cel::derive(ps)) {
-    env.dut()->contextp()->assertOn(false);
-    env.boot();
-    env.check(env.load_set(0, ps) == cel::LoadResult::kOk, "load of " + ps.name + " into set 0");
-    env.ring_setup(16);
-    env.write(CEL_REG_IRQ_ENABLE, CEL_IRQ_ALARM);
-    seed = cel::test_bytes(env.seed * 100 + 41, 64);
-    salt = cel::test_bytes(env.seed * 100 + 42, 64);
-    set_test_seeds(env, seed, salt);
-    key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
-    std::vector<fault::Target> memories;
-    for (const char* scope : {".u_mat.u_estore", ".u_tree.u_sign.u_seed_mem", ".u_tree.u_sign.u_merkle_mem"}) {
-      auto group = fault::find(kDut + scope, [](const std::string& leaf, const std::string&) { return leaf == "mem"; });
-      memories.insert(memories.end(), group.begin(), group.end());
-    }
-    working = std::make_unique<fault::Snapshot>(memories);
-  }
-
-  Bytes sign_seed() const { return Bytes(seed.begin(), seed.begin() + d.lb); }
-  Bytes sign_salt() const { return Bytes(salt.begin(), salt.begin() + 2 * d.lb); }
-
-  void keygen(unsigned slot, const std::string& what) {
-    Job job = plain_job(env, CEL_OP_KEYGEN, 0, slot);
-    job.pk_len = d.pk_bytes;
-    job.pk_addr = env.alloc(d.pk_bytes);
-    Expect e = expect_status(Status::kOk, what, d.pk_bytes);
-    Bytes pk = key.pk;
-    uint64_t addr = job.pk_addr;
-    Env* envp = &env;
-    e.check = [envp, pk, addr, what] {
-      envp->check(envp->mem.read(addr, pk.size()) == pk, what + ": public key differs from the model");
-    };
-    env.post(job, e);
-  }
+  void keygen(unsigned slot, const std::string& what) { FaultBench::keygen(slot, Status::kOk, what); }
 
   // a SIGN with verify after sign over a buffer filled with a pattern that holds no zero byte
   struct SignRun {
@@ -159,39 +105,6 @@ void expect_no_signature(Env& env, const Bench::SignRun& run, const std::string&
   env.check(nonzero == 0, what + ": " + std::to_string(nonzero) + " written bytes not zero after the FAULT");
   env.check(changed == 0, what + ": " + std::to_string(changed) + " bytes changed that the engine never wrote");
   std::printf("%s: %zu of %u buffer bytes written, all zero again\n", what.c_str(), wrote, run.job.sig_len);
-}
-
-void expect_alarm(Env& env, uint32_t cause, const std::string& what) {
-  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
-  std::printf("%s: ALARM_CAUSE %s\n", what.c_str(), hex32(got).c_str());
-  env.check((got & cause) == cause, what + ": ALARM_CAUSE " + hex32(got) + ", expected bit " + hex32(cause));
-  env.check(env.dut()->alarm_o, what + ": alarm_o low after the fault");
-  env.check(env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_ALARM, what + ": IRQ_STATUS.ALARM clear after the fault");
-  env.write(CEL_REG_ALARM_CAUSE, got);
-  env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
-  env.check(env.read(CEL_REG_ALARM_CAUSE) == 0 && !env.dut()->alarm_o, what + ": the alarm does not clear");
-}
-
-void expect_no_alarm(Env& env, const std::string& what) {
-  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
-  env.check(got == 0 && !env.dut()->alarm_o, what + ": ALARM_CAUSE " + hex32(got) + " without a fault");
-}
-
-void expect_slots(Env& env, uint32_t mask, const std::string& what) {
-  uint32_t valid = env.read(CEL_REG_SLOT_VALID);
-  env.check(valid == mask, what + ": SLOT_VALID " + hex32(valid) + ", expected " + hex32(mask));
-}
-
-// e, both v buffers, the e' store and both tree memories hold nothing of the job
-void expect_cleared(Bench& b, const std::string& what) {
-  Env& env = b.env;
-  env.check(fault::Signal(kDut + ".u_mat.e_q").zero(), what + ": e not cleared");
-  env.check(fault::Signal(kDut + ".u_mat.v_buf_o").zero(), what + ": v buffers not cleared");
-  auto left = b.working->changes();
-  if (!left.empty())
-    env.error(what + ": " + std::to_string(left.size()) + " words of the e' store and tree memories differ from their " +
-              "swept state, first " + b.working->arrays()[left[0].first].name + "[" + std::to_string(left[0].second) +
-              "]");
 }
 
 // The coverage build binds cel_cover into the harness, and its alarm phase
@@ -289,24 +202,6 @@ uint64_t phase_start(const Landmarks& m, Phase p) {
     default:
       throw Fatal("no landmark for the phase");
   }
-}
-
-// a scoreboard count of four bits per unit, with one parity bit per unit
-const unsigned kCountBits = 4;
-
-// the lowest clear bit from `from` up of the first unit with commands outstanding, or none
-std::vector<unsigned> busy_count_bit(const fault::Signal& count, unsigned from, int* unit) {
-  std::vector<uint32_t> v = count.get();
-  for (unsigned u = 0; u < count.width() / kCountBits; ++u) {
-    unsigned n = (v[u * kCountBits / 32] >> (u * kCountBits % 32)) & 0xFu;
-    if (!n) continue;
-    for (unsigned b = from; b < kCountBits; ++b)
-      if (!((n >> b) & 1u)) {
-        *unit = static_cast<int>(u);
-        return {u * kCountBits + b};
-      }
-  }
-  return {};
 }
 
 enum class Upset {

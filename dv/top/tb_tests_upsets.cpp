@@ -6,8 +6,7 @@
 #include <cstdio>
 #include <memory>
 
-#include "cel_fault.h"
-#include "tb_util.h"
+#include "tb_fault_util.h"
 
 namespace tb {
 namespace {
@@ -17,133 +16,13 @@ using cel::Key;
 using cel::ParamSet;
 using cel::Status;
 
-const std::string kDut = "cel_top_tb.u_dut";
-// cel_seq's job state JOB_RESULT: the status is decided and the result waits for the job queue
-const uint32_t kSeqResult = 0x33;
-
 // BENCH
 
-std::vector<fault::Target> macros(const std::string& scope) {
-  return fault::find(kDut + scope, [](const std::string& leaf, const std::string&) { return leaf == "mem"; });
-}
-
-void set_test_seeds(Env& env, const Bytes& seed, const Bytes& salt) {
-  for (unsigned j = 0; j < CEL_TEST_WORDS; ++j) {
-    uint32_t ws = 0, wt = 0;
-    for (unsigned b = 0; b < 4; ++b) {
-      ws |= static_cast<uint32_t>(seed[4 * j + b]) << (8 * b);
-      wt |= static_cast<uint32_t>(salt[4 * j + b]) << (8 * b);
-    }
-    env.check(!env.write(CEL_REG_TEST_SEED(j), ws), "TEST_SEED write in TEST");
-    env.check(!env.write(CEL_REG_TEST_SALT(j), wt), "TEST_SALT write in TEST");
-  }
-  env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) | CEL_CTRL_TEST_SEEDS);
-}
-
-// Boot, set 0 loaded, test seeds in use, and the working memories after the sweep.
-struct Rig {
-  Env& env;
-  ParamSet ps;
-  Derived d;
-  Bytes seed, salt;
-  Key key;  // the key every KEYGEN from the test seeds makes
-  std::unique_ptr<fault::Snapshot> working;
-
-  Rig(Env& e, const ParamSet& set) : env(e), ps(set), d(cel::derive(set)) {
-    // an upset breaks the invariants the design's assertions check, on purpose
-    env.dut()->contextp()->assertOn(false);
-    env.boot();
-    env.check(env.load_set(0, ps) == cel::LoadResult::kOk, "load of " + ps.name + " into set 0");
-    env.ring_setup(16);
-    env.write(CEL_REG_IRQ_ENABLE, CEL_IRQ_ALARM);
-    seed = cel::test_bytes(env.seed * 100 + 31, 64);
-    salt = cel::test_bytes(env.seed * 100 + 32, 64);
-    set_test_seeds(env, seed, salt);
-    key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
-    std::vector<fault::Target> memories = macros(".u_mat.u_estore");
-    for (auto group : {macros(".u_tree.u_sign.u_seed_mem"), macros(".u_tree.u_sign.u_merkle_mem")})
-      memories.insert(memories.end(), group.begin(), group.end());
-    working = std::make_unique<fault::Snapshot>(memories);
-  }
-
-  unsigned keygen(unsigned slot, Status want, const std::string& what) {
-    Job job = plain_job(env, CEL_OP_KEYGEN, 0, slot);
-    job.pk_addr = env.alloc(d.pk_bytes);
-    job.pk_len = d.pk_bytes;
-    Expect e = expect_status(want, what, want == Status::kOk ? d.pk_bytes : 0);
-    if (want == Status::kOk) {
-      Bytes pk = key.pk;
-      uint64_t addr = job.pk_addr;
-      Env* envp = &env;
-      e.check = [envp, pk, addr, what] {
-        envp->check(envp->mem.read(addr, pk.size()) == pk, what + ": public key differs from the model");
-      };
-    }
-    return env.post(job, e);
-  }
-
-  // a SIGN of msg into a buffer of sig_bytes + 16 bytes of 0xEE
-  Job sign_job(unsigned slot, uint8_t flags, const Bytes& msg) {
-    Job job = plain_job(env, CEL_OP_SIGN, 0, slot);
-    job.flags = flags;
-    job.msg_addr = env.place(msg);
-    job.msg_len = static_cast<uint32_t>(msg.size());
-    job.sig_len = d.sig_bytes + 16;
-    job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
-    return job;
-  }
-
-  Bytes model_sig(const Bytes& msg) const {
-    return cel::sign(ps, key, Bytes(seed.begin(), seed.begin() + d.lb), Bytes(salt.begin(), salt.begin() + 2 * d.lb),
-                     msg);
-  }
+struct Rig : FaultBench {
+  Rig(Env& e, const ParamSet& set) : FaultBench(e, set, 31) {}
 };
 
 // CHECKS
-
-void expect_alarm(Env& env, uint32_t cause, const std::string& what) {
-  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
-  env.check((got & cause) == cause, what + ": ALARM_CAUSE " + hex32(got) + ", expected bit " + hex32(cause));
-  env.check(env.dut()->alarm_o, what + ": alarm_o low after the fault");
-  env.check(env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_ALARM, what + ": IRQ_STATUS.ALARM clear after the fault");
-  env.write(CEL_REG_ALARM_CAUSE, got);
-  env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
-  env.check(env.read(CEL_REG_ALARM_CAUSE) == 0 && !env.dut()->alarm_o, what + ": the alarm does not clear");
-}
-
-void expect_no_alarm(Env& env, const std::string& what) {
-  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
-  env.check(got == 0 && !env.dut()->alarm_o, what + ": ALARM_CAUSE " + hex32(got) + " without a fault");
-}
-
-void expect_slots(Env& env, uint32_t mask, const std::string& what) {
-  uint32_t valid = env.read(CEL_REG_SLOT_VALID);
-  env.check(valid == mask, what + ": SLOT_VALID " + hex32(valid) + ", expected " + hex32(mask));
-}
-
-void expect_not_parked(Env& env, const std::string& what) {
-  uint32_t parked = env.read(CEL_REG_PRESIGN);
-  env.check(!(parked & CEL_PRESIGN_PARKED), what + ": PRESIGN register " + hex32(parked) + ", a presign is parked");
-}
-
-// words of the e' store and both tree memories that differ from their swept state
-size_t dirty_words(Rig& r) { return r.working->changes().size(); }
-
-void expect_cleared(Rig& r, const std::string& what) {
-  Env& env = r.env;
-  env.check(fault::Signal(kDut + ".u_mat.e_q").zero(), what + ": e not cleared");
-  env.check(fault::Signal(kDut + ".u_mat.v_buf_o").zero(), what + ": v buffers not cleared");
-  size_t left = dirty_words(r);
-  env.check(left == 0, what + ": " + std::to_string(left) + " words of the e' store and tree memories differ from " +
-                           "their swept state");
-}
-
-// no byte of a signature left in a buffer filled with 0xEE: each is zero or untouched
-void expect_no_signature(Env& env, const Job& job, const std::string& what) {
-  Bytes got = env.mem.read(job.sig_addr, job.sig_len);
-  size_t left = std::count_if(got.begin(), got.end(), [](uint8_t x) { return x != 0 && x != 0xEE; });
-  env.check(left == 0, what + ": " + std::to_string(left) + " signature bytes left in the buffer");
-}
 
 // the ring runs on: a KEYGEN and a VERIFY under the new key, both against the model
 void expect_next_jobs(Rig& r, unsigned slot, const std::string& what) {
@@ -152,26 +31,6 @@ void expect_next_jobs(Rig& r, unsigned slot, const std::string& what) {
   r.env.verify_job(0, slot, s.msg, s.sig, Status::kOk, what + ": next VERIFY");
   ring_and_drain(r.env);
   expect_no_alarm(r.env, what + ": next jobs");
-}
-
-// Rings the doorbell for the posted jobs and calls poll every cycle until they complete.
-void run_with(Env& env, const std::function<void()>& poll, uint64_t timeout = 1500000) {
-  env.hooks.push_back(poll);
-  env.doorbell();
-  try {
-    env.drain(timeout);
-  } catch (...) {
-    env.hooks.pop_back();
-    throw;
-  }
-  env.hooks.pop_back();
-}
-
-// the last completion written to the entry of job `index`
-const Completion* completion_of(Env& env, unsigned index) {
-  for (size_t j = env.completions.size(); j-- > 0;)
-    if (env.completions[j].entry == index % env.ring_size()) return &env.completions[j];
-  return nullptr;
 }
 
 // An action `at` cycles after the status of the job that gate() names is
@@ -227,12 +86,6 @@ unsigned completions_taken_while_held(Env& env, unsigned slot) {
   std::printf("with completions held, %u jobs started, so %u completions were taken in\n", started, started - 1);
   env.check(started >= 1 && started <= 7, "jobs started with completions held: " + std::to_string(started));
   return started - 1;
-}
-
-// the job queue's ring index of its held job is `index`
-std::function<bool()> running_job(unsigned index) {
-  auto run = std::make_shared<fault::Signal>(kDut + ".u_jobq.u_run_idx.value_q");
-  return [run, index] { return run->get()[0] == (index & CEL_RING_IDX_MASK); };
 }
 
 // JOB QUEUE HELD FIELDS
@@ -305,11 +158,6 @@ Register r_held_index("fault_jobq_held_index_sign", [](Env& env) { held_field(en
 
 // SHAKE OUTPUT QUEUE
 
-std::function<bool()> in_round(unsigned round) {
-  auto signal = std::make_shared<fault::Signal>(kDut + ".u_seq.round_q");
-  return [signal, round] { return signal->get()[0] == round; };
-}
-
 // cycles from the flip to alarm_o: flagged at the next edge, and the alarm is registered
 const uint64_t kFlipToAlarm = 3;
 // cycles from the flip to the completion's address handshake, the clean-up
@@ -368,7 +216,7 @@ void level_flip(Env& env, uint32_t level, unsigned bit, const std::string& what)
   auto round2 = in_round(2);
   run_with(env, [&] {
     run.watch_alarm();
-    if (run.flipped || !round2() || queue.get()[0] != level) return;
+    if (run.flipped || !round2(env) || queue.get()[0] != level) return;
     queue.flip(bit);
     env.dut()->eval();
     run.flipped = env.cycle;

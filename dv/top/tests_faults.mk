@@ -17,7 +17,7 @@
 FAULT_BUILD := $(BUILD)/fault
 FAULT_SIM   := $(FAULT_BUILD)/sim/Vcel_top_tb
 FAULT_CPP   := $(CEL_ROOT)/dv/fault/cel_fault.cpp
-FAULT_DEPS  := $(TOP_DEPS) $(FAULT_CPP) $(CEL_ROOT)/dv/fault/cel_fault.h
+FAULT_DEPS  := $(TOP_DEPS) $(FAULT_CPP) $(CEL_ROOT)/dv/fault/cel_fault.h $(TOP_DIR)/tb_fault_util.h
 
 $(FAULT_SIM): $(FAULT_DEPS)
 	@mkdir -p $(FAULT_BUILD)/sim
