@@ -6,101 +6,33 @@
 #include <cstdio>
 #include <memory>
 
-#include "cel_fault.h"
-#include "tb_util.h"
+#include "tb_fault_util.h"
 
 namespace tb {
 namespace {
 
-using cel::Derived;
 using cel::Key;
-using cel::ParamSet;
 using cel::Status;
 
-const std::string kDut = "cel_top_tb.u_dut";
-// cel_seq's job state JOB_RUN
+// cel_seq's job state JOB_RUN (D3 code 3)
 const uint32_t kSeqRun = 0x1E;
 
 // BENCH
 
-void set_test_seeds(Env& env, const Bytes& seed, const Bytes& salt) {
-  for (unsigned j = 0; j < CEL_TEST_WORDS; ++j) {
-    uint32_t ws = 0, wt = 0;
-    for (unsigned b = 0; b < 4; ++b) {
-      ws |= static_cast<uint32_t>(seed[4 * j + b]) << (8 * b);
-      wt |= static_cast<uint32_t>(salt[4 * j + b]) << (8 * b);
-    }
-    env.check(!env.write(CEL_REG_TEST_SEED(j), ws), "TEST_SEED write in TEST");
-    env.check(!env.write(CEL_REG_TEST_SALT(j), wt), "TEST_SALT write in TEST");
-  }
-  env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) | CEL_CTRL_TEST_SEEDS);
-}
-
-// Boot, set 0 loaded, test seeds in use, a key from them in slot 0 and another in slot 3.
-struct Rig {
-  Env& env;
-  ParamSet ps;
-  Derived d;
-  Bytes seed, salt;
-  Key key;
-
-  Rig(Env& e, const std::string& set) : env(e), ps(cel::test_set(set)), d(cel::derive(ps)) {
-    // an upset breaks the invariants the design's assertions check, on purpose
-    env.dut()->contextp()->assertOn(false);
-    env.boot();
-    env.check(env.load_set(0, ps) == cel::LoadResult::kOk, "load of " + ps.name + " into set 0");
-    env.ring_setup(16);
-    env.write(CEL_REG_IRQ_ENABLE, CEL_IRQ_ALARM);
-    seed = cel::test_bytes(env.seed * 100 + 41, 64);
-    salt = cel::test_bytes(env.seed * 100 + 42, 64);
-    set_test_seeds(env, seed, salt);
-    key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
-
-    Job job = plain_job(env, CEL_OP_KEYGEN, 0, 0);
-    job.pk_addr = env.alloc(d.pk_bytes);
-    job.pk_len = d.pk_bytes;
-    env.post(job, expect_status(Status::kOk, "KEYGEN into slot 0", d.pk_bytes));
-    Key other = key_for(ps, env.seed * 10 + 43);
-    env.import_pk(0, 3, other.pk, Status::kOk, "IMPORT_PK into slot 3");
+// The fault bench with a key from the test seeds in slot 0 and another in slot 3.
+struct Rig : FaultBench {
+  Rig(Env& e, const std::string& set) : FaultBench(e, cel::test_set(set), 51) {
+    keygen(0, Status::kOk, "KEYGEN into slot 0");
+    env.import_pk(0, 3, other().pk, Status::kOk, "IMPORT_PK into slot 3");
     ring_and_drain(env);
-    check_slots(1u | 1u << 3, "before the SIGN");
+    expect_slots(env, 1u | 1u << 3, "before the SIGN");
   }
 
-  void check_slots(uint32_t mask, const std::string& what) {
-    uint32_t valid = env.read(CEL_REG_SLOT_VALID);
-    env.check(valid == mask, what + ": SLOT_VALID " + hex32(valid) + ", expected " + hex32(mask));
-  }
+  Key other() const { return key_for(ps, env.seed * 10 + 43); }
 
-  // A SIGN with verify after sign, as the fault campaign runs it, into a
-  // buffer of sig_bytes + 16 bytes of 0xEE.
-  Job sign_job(const Bytes& msg) {
-    Job job = plain_job(env, CEL_OP_SIGN, 0, 0);
-    job.flags = CEL_FLAG_VERIFY_AFTER_SIGN;
-    job.msg_addr = env.place(msg);
-    job.msg_len = static_cast<uint32_t>(msg.size());
-    job.sig_len = d.sig_bytes + 16;
-    job.sig_addr = env.place(Bytes(job.sig_len, 0xEE));
-    return job;
-  }
-
-  Bytes model_sig(const Bytes& msg) const {
-    return cel::sign(ps, key, Bytes(seed.begin(), seed.begin() + d.lb), Bytes(salt.begin(), salt.begin() + 2 * d.lb),
-                     msg);
-  }
+  // a SIGN with verify after sign, as the fault campaign runs it
+  Job sign(const Bytes& msg) { return sign_job(0, CEL_FLAG_VERIFY_AFTER_SIGN, msg); }
 };
-
-// Rings the doorbell and calls poll every cycle until the posted jobs complete.
-void run_with(Env& env, const std::function<void()>& poll, uint64_t timeout = 1500000) {
-  env.hooks.push_back(poll);
-  env.doorbell();
-  try {
-    env.drain(timeout);
-  } catch (...) {
-    env.hooks.pop_back();
-    throw;
-  }
-  env.hooks.pop_back();
-}
 
 // An upset of one bit, made once in the first cycle from `after` cycles past
 // the doorbell in which `when` holds.
@@ -134,23 +66,9 @@ uint64_t sign_with(Rig& r, const Upset& u, const Job& job, Expect e) {
   return flipped;
 }
 
-void expect_alarm(Env& env, uint32_t cause, const std::string& what) {
-  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
-  env.check((got & cause) == cause, what + ": ALARM_CAUSE " + hex32(got) + ", expected bit " + hex32(cause));
-  env.check(env.dut()->alarm_o, what + ": alarm_o low after the fault");
-  env.write(CEL_REG_ALARM_CAUSE, got);
-  env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
-}
-
-void expect_no_alarm(Env& env, const std::string& what) {
-  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
-  env.check(got == 0 && !env.dut()->alarm_o, what + ": ALARM_CAUSE " + hex32(got) + " without a fault");
-}
-
 // the ring runs on: a VERIFY under the key in slot 3 is accepted
 void expect_next_verify(Rig& r, const std::string& what) {
-  Key other = key_for(r.ps, r.env.seed * 10 + 43);
-  SignedMsg s = sign_for(r.ps, other, r.env.seed * 10 + 44, 51);
+  SignedMsg s = sign_for(r.ps, r.other(), r.env.seed * 10 + 44, 51);
   r.env.verify_job(0, 3, s.msg, s.sig, Status::kOk, what + ": next VERIFY");
   ring_and_drain(r.env);
   expect_no_alarm(r.env, what + ": next VERIFY");
@@ -161,7 +79,7 @@ void expect_next_verify(Rig& r, const std::string& what) {
 void empty_upset(Env& env, const std::string& set, const Upset& u, const std::string& what) {
   Rig r(env, set);
   Bytes msg = cel::test_bytes(env.seed * 10 + 45, 97);
-  Job job = r.sign_job(msg);
+  Job job = r.sign(msg);
   Bytes want = r.model_sig(msg);
   sign_with(r, u, job, expect_status(Status::kOk, "SIGN with " + what, r.d.sig_bytes));
   env.check(env.mem.read(job.sig_addr, want.size()) == want, what + ": signature differs from the model");
@@ -169,7 +87,7 @@ void empty_upset(Env& env, const std::string& set, const Upset& u, const std::st
   env.check(std::all_of(tail.begin(), tail.end(), [](uint8_t x) { return x == 0xEE; }),
             what + ": bytes past sig_bytes written");
   expect_no_alarm(env, what);
-  r.check_slots(1u | 1u << 3, what);
+  expect_slots(env, 1u | 1u << 3, what);
   expect_next_verify(r, what);
 }
 
@@ -279,17 +197,16 @@ Register r_sample_fifo("fault_empty_sample_fifo_sign", [](Env& env) {
 Register r_guard_full("fault_empty_guard_squeeze_full_sign", [](Env& env) {
   Rig r(env, "tiny-r-t128");
   std::string what = "squeeze full flag set before the take";
-  Job job = r.sign_job(cel::test_bytes(env.seed * 10 + 46, 97));
+  Job job = r.sign(cel::test_bytes(env.seed * 10 + 46, 97));
   Upset u{kDut + ".u_shake.u_squeeze.part_q", -1, squeeze_full_bit(), 9};
   u.when = bit_is(u.target, u.bit, false);
   sign_with(r, u, job, expect_status(Status::kKeyPolicy, "SIGN after the " + what));
   expect_alarm(env, CEL_ALARM_PARITY, what);
-  r.check_slots(0, what);
+  expect_slots(env, 0, what);
   Bytes got = env.mem.read(job.sig_addr, job.sig_len);
   env.check(std::all_of(got.begin(), got.end(), [](uint8_t x) { return x == 0xEE; }),
             what + ": the SIGN wrote to its buffer");
-  Key other = key_for(r.ps, env.seed * 10 + 43);
-  env.import_pk(0, 3, other.pk, Status::kOk, what + ": IMPORT_PK again");
+  env.import_pk(0, 3, r.other().pk, Status::kOk, what + ": IMPORT_PK again");
   ring_and_drain(env);
   expect_next_verify(r, what);
 });
@@ -299,14 +216,12 @@ Register r_guard_full("fault_empty_guard_squeeze_full_sign", [](Env& env) {
 Register r_guard_phase("fault_empty_guard_shake_phase_sign", [](Env& env) {
   Rig r(env, "tiny-r-t128");
   std::string what = "SHAKE phase bit 1 flipped between commands";
-  Job job = r.sign_job(cel::test_bytes(env.seed * 10 + 47, 97));
+  Job job = r.sign(cel::test_bytes(env.seed * 10 + 47, 97));
   Upset u{kDut + ".u_shake.u_ctrl.phase_q", -1, 1, 0};
   u.when = shake_idle_after(5);
   sign_with(r, u, job, expect_status(Status::kFault, "SIGN with the " + what));
   expect_alarm(env, CEL_ALARM_PARITY, what);
-  Bytes got = env.mem.read(job.sig_addr, job.sig_len);
-  size_t left = std::count_if(got.begin(), got.end(), [](uint8_t x) { return x != 0 && x != 0xEE; });
-  env.check(left == 0, what + ": " + std::to_string(left) + " signature bytes left in the buffer");
+  expect_no_signature(env, job, what);
   expect_next_verify(r, what);
 });
 
@@ -316,7 +231,7 @@ Register r_guard_cmd("fault_empty_guard_seq_cmd_sign", [](Env& env) {
   Rig r(env, "tiny-r-t128");
   std::string what = "valid bit of the sequencer's empty SHAKE command register";
   std::string reg = kDut + ".u_seq.u_issue.u_shake_reg.";
-  Job job = r.sign_job(cel::test_bytes(env.seed * 10 + 48, 97));
+  Job job = r.sign(cel::test_bytes(env.seed * 10 + 48, 97));
   Upset u{reg + "valid_q", -1, 0, 0};
   u.when = all_of({shake_idle_after(3), bit_is(reg + "valid_q", 0, false)});
   sign_with(r, u, job, expect_status(Status::kFault, "SIGN with the " + what + " set"));
