@@ -344,7 +344,11 @@ Unit tests
 ``csr_*`` and ``prim_*`` exercise each unit with random stalls on every
 stream, aborts and resets in mid-command, and planted errors (shadow-state
 flips, SECDED single and double errors, unwritten and misaddressed memory
-words, reference-tree upsets, job queue register upsets). Each unit also
+words, reference-tree upsets, job queue register upsets). ``shake_empty``
+and ``sample_empty`` flip buffers, FIFO words and command registers that hold
+nothing, expect no flag and reference-exact output from the next commands,
+and in cel_shake flip the flags and levels that guard them, which must be
+flagged. Each unit also
 runs in a Verilator build, which the coverage target reuses.
 ``formal_twin_*`` run the SVA twins of the proofs in ``formal/``.
 
