@@ -18,6 +18,7 @@ module cel_seq_issue
     input  logic           [AXI_ADDR_W-1:0] sig_addr_i,          // from the first job copy
     output unit_mask_t                      free_o,
     output logic                            parity_error_o,
+    output logic                            address_error_o,     // cursor addresses, in a job only
     // commands
     output logic                            key_cmd_valid_o,
     input  logic                            key_cmd_ready_i,
@@ -57,10 +58,14 @@ module cel_seq_issue
   // Built in two registered steps behind the cursor, the low bits first and the
   // carry into the high bits second, to keep the wide adders off the command
   // path. cel_seq holds a read or write for two cycles after a cursor move.
-  // Each step has a parity checked in every cycle, so a flipped bit is flagged
-  // before a command can take it. The signature address comes from the first
-  // job copy, not from the copy selected by the parity checks, because a parity
-  // error in it stops the job first and the clean-up writes no cursor address.
+  // Each step has a parity compared in every cycle, so a flipped bit is flagged
+  // before a command can take it. cel_seq takes the result only while a job
+  // starts or microcode runs: between jobs the steps are refilled in every
+  // cycle and read by nothing, and the three start cycles refill both before
+  // the first command. The scrub program reads no cursor address. The signature
+  // address comes from the first job copy, not from the copy selected by the
+  // parity checks, because a parity error in it stops the job first and the
+  // clean-up writes no cursor address.
   localparam int unsigned LOW_W = CURSOR_W + 2;  // two carries or a borrow
   localparam int unsigned ADDR_HIGH_W = AXI_ADDR_W - CURSOR_W;
   localparam int unsigned LEN_HIGH_W = LEN_W - CURSOR_W;
@@ -465,5 +470,6 @@ module cel_seq_issue
       .parity_error_o(parity_error[UNIT_RNG])
   );
 
-  assign parity_error_o = (|parity_error) || cursor_parity_error;
+  assign parity_error_o  = |parity_error;
+  assign address_error_o = cursor_parity_error;
 endmodule
