@@ -62,6 +62,9 @@ void HostMemory::reset() {
   b_ = Beat{};
   r_burst_ = -1;
   stray_id_ = -1;
+  stray_b_id_ = -1;
+  b_stray_ = false;
+  w_beats_ = 0;
   ar_stall_ = aw_stall_ = w_stall_ = false;
 }
 
@@ -104,10 +107,21 @@ void HostMemory::drive(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
     arready_ = awready_ = wready_ = false;
     r_ = Beat{};
     b_ = Beat{};
+    b_stray_ = false;
   } else {
-    arready_ = pct(cfg.ar_ready_pct);
-    awready_ = pct(cfg.aw_ready_pct) && !(cfg.hold_cpl_aw && dut->m_axi_awvalid_o && dut->m_axi_awid_o == 0);
-    wready_ = pct(cfg.w_ready_pct);
+    BusView view;
+    view.cycle = cycle;
+    view.ar_valid = dut->m_axi_arvalid_o;
+    view.ar_id = dut->m_axi_arid_o;
+    view.aw_valid = dut->m_axi_awvalid_o;
+    view.aw_id = dut->m_axi_awid_o;
+    view.w_valid = dut->m_axi_wvalid_o;
+    view.w_first = w_beats_ == 0;
+    view.w_last = dut->m_axi_wlast_o;
+    arready_ = pct(cfg.ar_ready_pct) && (!cfg.ar_gate || cfg.ar_gate(view));
+    awready_ = pct(cfg.aw_ready_pct) && !(cfg.hold_cpl_aw && dut->m_axi_awvalid_o && dut->m_axi_awid_o == 0) &&
+               (!cfg.aw_gate || cfg.aw_gate(view));
+    wready_ = pct(cfg.w_ready_pct) && (!cfg.w_gate || cfg.w_gate(view));
 
     // R channel: a beat once offered is held until taken
     if (!r_.valid && stray_id_ >= 0) {
@@ -143,7 +157,11 @@ void HostMemory::drive(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
         r_burst_ = j;
       }
     }
-    if (!b_.valid && !bq_.empty() && bq_.front().b_cycle <= cycle && pct(cfg.b_valid_pct)) {
+    if (!b_.valid && stray_b_id_ >= 0) {
+      b_ = Beat{true, static_cast<unsigned>(stray_b_id_), 0, 0, true};
+      b_stray_ = true;
+      stray_b_id_ = -1;
+    } else if (!b_.valid && !bq_.empty() && bq_.front().b_cycle <= cycle && pct(cfg.b_valid_pct)) {
       b_ = Beat{true, bq_.front().id, 0, bq_.front().resp, true};
     }
   }
@@ -172,7 +190,8 @@ void HostMemory::sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
     if (arready_) {
       check_burst("AR", dut->m_axi_arid_o, dut->m_axi_araddr_o, dut->m_axi_arlen_o, dut->m_axi_arsize_o,
                   dut->m_axi_arburst_o);
-      ReadBurst rb{dut->m_axi_arid_o, dut->m_axi_araddr_o, dut->m_axi_arlen_o, 0, cycle, cycle + cfg.read_latency};
+      uint64_t latency = cfg.read_latency + (cfg.read_jitter ? rng_() % (cfg.read_jitter + 1) : 0);
+      ReadBurst rb{dut->m_axi_arid_o, dut->m_axi_araddr_o, dut->m_axi_arlen_o, 0, cycle, cycle + latency};
       reads_.push_back(rb);
       ar_log.push_back(rb);
       if (on_ar) on_ar(rb);
@@ -235,6 +254,7 @@ void HostMemory::sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
     if (wready_) {
       wdata_.push_back(WBeat{dut->m_axi_wdata_o, static_cast<uint8_t>(dut->m_axi_wstrb_o),
                              static_cast<bool>(dut->m_axi_wlast_o), cycle});
+      w_beats_ = dut->m_axi_wlast_o ? 0 : w_beats_ + 1;
       w_stall_ = false;
     } else {
       w_stall_ = true;
@@ -247,7 +267,10 @@ void HostMemory::sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
   match_writes(cycle);
 
   // B
-  if (b_.valid && dut->m_axi_bready_o) {
+  if (b_.valid && b_stray_ && dut->m_axi_bready_o) {
+    b_ = Beat{};
+    b_stray_ = false;
+  } else if (b_.valid && dut->m_axi_bready_o) {
     WriteBurst& wb = bq_.front();
     for (WriteBurst& logged : write_log) {
       if (logged.aw_cycle == wb.aw_cycle && logged.addr == wb.addr && !logged.b_done) {

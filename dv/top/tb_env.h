@@ -29,6 +29,17 @@ struct Fatal : std::runtime_error {
 
 // HOST MEMORY
 
+// What the engine offers on the address and write data channels in a cycle,
+// for the ready gates below
+struct BusView {
+  uint64_t cycle = 0;
+  bool ar_valid = false, aw_valid = false, w_valid = false;
+  unsigned ar_id = 0, aw_id = 0;
+  bool w_first = false;  // the offered W beat is the first of its burst
+  bool w_last = false;
+};
+using ReadyGate = std::function<bool(const BusView&)>;
+
 struct AxiConfig {
   unsigned read_latency = 20;  // AR handshake to first R beat
   unsigned write_latency = 6;  // last W beat to B response
@@ -40,6 +51,9 @@ struct AxiConfig {
   bool interleave = false;     // R beats of different IDs may interleave
   bool commit_at_b = false;    // write data becomes visible with its B response
   bool hold_cpl_aw = false;    // AWREADY low while the engine offers an ID 0 address (a completion)
+  unsigned read_jitter = 0;    // up to this many cycles added to read_latency, drawn per burst
+  // a ready output is high only where its percentage and its gate both allow it
+  ReadyGate ar_gate, aw_gate, w_gate;
 };
 
 struct ErrorRule {
@@ -110,6 +124,9 @@ class HostMemory {
   size_t plants_pending() const { return plants_.size(); }
   // a spurious R beat on the next free cycle, to test the unexpected-ID rule
   void inject_stray_beat(unsigned id) { stray_id_ = static_cast<int>(id); }
+  // a spurious B response on the next free cycle
+  void inject_stray_b(unsigned id) { stray_b_id_ = static_cast<int>(id); }
+  bool b_offered() const { return b_.valid; }
   bool r_offered() const { return r_.valid; }  // an R beat waits for RREADY
 
   void drive(Vcel_top_tb* dut, uint64_t cycle, bool in_reset);
@@ -125,6 +142,9 @@ class HostMemory {
   Beat r_, b_;
   int r_burst_ = -1;
   int stray_id_ = -1;
+  int stray_b_id_ = -1;
+  bool b_stray_ = false;
+  unsigned w_beats_ = 0;  // W beats taken of the burst in progress
   bool arready_ = false, awready_ = false, wready_ = false;
   // payload held while valid is stalled
   bool ar_stall_ = false, aw_stall_ = false, w_stall_ = false;
