@@ -92,6 +92,45 @@ Top-level tests
        verify after sign reject: FAULT, no signature bytes left, the slot
        erased, ALARM_CAUSE.VERIFY_REJECT alone, and the next SIGN on another
        slot passes
+   * - ``top_stress_w_backpressure``
+     - nine rounds, each a ring of KEYGEN on two sets, SIGN with and
+       without verify after sign, VERIFY of a good and a changed signature
+       and a bad opcode, under one W and AW ready pattern: first or last beat
+       of every burst held off for up to 400 cycles, WREADY low in stretches
+       of up to 500 cycles, high in one cycle of six, toggling every one or
+       two cycles, random, and AWREADY held off with W ready; every output
+       byte against the model, no strobe outside an output buffer,
+       completions in ring order, and at least one completion record waiting
+       between its beats
+   * - ``top_stress_bus_a``, ``_b``, ``_c``
+     - a random ring on tiny-r-t128, tiny-g-f128 and small-r-f192 in four
+       phases of 16 jobs, each phase with its own ring size, test seeds, read
+       latency with a random part per burst, R and B gaps, R interleaved
+       across IDs, and W and AW ready patterns; KEYGEN, IMPORT_PK, SIGN with
+       and without verify after sign, PRESIGN with its SIGN, VERIFY, ZEROIZE_SLOT,
+       bad opcodes and NO_PRESIGN against a model of the slots and the presign,
+       byte for byte, with SLOT_INFO checked at the end (fixed seeds 11, 22
+       and 33)
+   * - ``top_stress_write_errors``
+     - SLVERR and DECERR on the first, a middle and the last signature beat
+       under W backpressure end BUS_ERROR with zero output bytes, every byte
+       the SIGN wrote zeroed (the failing beat's own bytes are not checked)
+       and the slot kept; SLVERR on a KEYGEN's public key leaves the slot
+       empty; aborts with W stopped before the first signature beat and
+       inside a burst end ABORTED with the bytes zeroed and the slot erased;
+       SLVERR on the second beat of a completion record that waited between
+       its beats stops the ring with CPL_PROD at the failed entry
+   * - ``top_stress_abort_record_wait``
+     - W stops after the first beat of a VERIFY's completion record, and the
+       SIGN or KEYGEN behind it is aborted while the second beat waits (the
+       KEYGEN once its public key address is out): the
+       record arrives whole with OK, the aborted job ends ABORTED with its
+       bytes zeroed and its slot erased, and the ring goes on
+   * - ``top_stress_stray_r_waiting``, ``top_stress_stray_b_waiting``
+     - an R beat or B response of ID 1 while the job's first ID 1 address
+       waits for its ready, with nothing of ID 1 outstanding on the bus, ends
+       the VERIFY, KEYGEN or SIGN with BUS_ERROR (the KEYGEN's slot empty,
+       the SIGN's bytes zeroed and its slot kept) and the ring goes on
    * - ``top_r1`` to ``top_r13`` rows
      - the design-review cases named in ``design_review.rst``
    * - ``top_sign``, ``top_r10_presign_parked``
@@ -571,7 +610,9 @@ chall2 ones clustered at either end of a non-power-of-two t
 (``sample_chall2``, ``top_sign_chall2_ends``); eight read bursts outstanding
 (``dma_outstanding``); an abort with bursts outstanding (``top_abort``,
 ``top_sign_abort``); SLVERR in mid-message (``top_slverr``,
-``top_sign_slverr``).
+``top_sign_slverr``); W held off on the first and the last beat of a burst
+and between the two beats of a completion record, which the test counts
+(``top_stress_w_backpressure``).
 
 Planned
 -------
