@@ -126,6 +126,16 @@ Top-level tests
        KEYGEN once its public key address is out): the
        record arrives whole with OK, the aborted job ends ABORTED with its
        bytes zeroed and its slot erased, and the ring goes on
+   * - ``top_stress_abort_sweep``
+     - a SIGN with verify after sign or a VERIFY aborted at ten points from
+       8% to 85% of its reference run, under changing W and AW patterns,
+       each followed by a VERIFY, a SIGN on the other set and a VERIFY of a
+       changed signature that must match the model exactly; ABORTED with
+       zero bytes, the signing slot erased, the other slots kept, no alarm
+   * - ``top_stress_reset_w_stopped``
+     - reset of the engine and the memory model while W is stopped a few
+       beats into a SIGN's signature, then load, KEYGEN and SIGN with verify
+       after sign byte for byte
    * - ``top_stress_stray_r_waiting``, ``top_stress_stray_b_waiting``
      - an R beat or B response of ID 1 while the job's first ID 1 address
        waits for its ready, with nothing of ID 1 outstanding on the bus, ends

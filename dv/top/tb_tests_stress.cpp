@@ -840,6 +840,131 @@ void top_stress_abort_record_wait(Env& env) {
 }
 Register r_abort_record_wait("top_stress_abort_record_wait", top_stress_abort_record_wait);
 
+// ABORTS ACROSS A JOB
+
+// Cycles from the doorbell to the completion's AW handshake of the jobs posted
+uint64_t timed_drain(Env& env) {
+  uint64_t start = env.cycle;
+  ring_and_drain(env);
+  return env.completions.back().aw_cycle - start;
+}
+
+// A SIGN with verify after sign, or a VERIFY, is aborted at ten points
+// spread over its run, with the W and AW patterns of the round. The jobs
+// behind it (a VERIFY, a SIGN on the other set and a VERIFY of a changed
+// signature) must come out exactly as the model has them, so no unit may
+// keep state from the aborted job.
+void top_stress_abort_sweep(Env& env) {
+  const ParamSet& ps0 = cel::test_set("tiny-g-f128");
+  const ParamSet& ps1 = cel::test_set("tiny-r-t128");
+  boot_sets(env, {&ps0, &ps1}, 16);
+  WritePatterns pat(env);
+  WriteFence write_fence(env);
+  Seeds seeds = use_seeds(env, env.seed * 1000 + 31);
+  Key key0 = cel::keygen(ps0, seeds.seed_sk(ps0)), key1 = cel::keygen(ps1, seeds.seed_sk(ps1));
+  post_keygen(env, 0, 0, ps0, key0, Status::kOk, "KEYGEN on set 0");
+  post_keygen(env, 1, 1, ps1, key1, Status::kOk, "KEYGEN on set 1");
+  env.import_pk(1, 2, key1.pk, Status::kOk, "IMPORT_PK on set 1");
+  env.import_pk(0, 3, key0.pk, Status::kOk, "IMPORT_PK on set 0");
+  ring_and_drain(env);
+  Bytes msg = cel::test_bytes(env.seed * 1000 + 32, 400);
+  Bytes sig0 = cel::sign(ps0, key0, seeds.root(ps0), seeds.salt_of(ps0), msg);
+  Bytes sig1 = cel::sign(ps1, key1, seeds.root(ps1), seeds.salt_of(ps1), msg);
+  SignedMsg long_msg = sign_for(ps0, key0, 3300, 3000);
+  SignedMsg by_key1 = sign_for(ps1, key1, 3400, 90);
+
+  // reference runs under the default bus
+  post_sign(env, 0, 0, CEL_FLAG_VERIFY_AFTER_SIGN, ps0, msg, sig0, Status::kOk, "reference SIGN");
+  uint64_t sign_cycles = timed_drain(env);
+  env.verify_job(0, 3, long_msg.msg, long_msg.sig, Status::kOk, "reference VERIFY");
+  uint64_t verify_cycles = timed_drain(env);
+  std::printf("reference SIGN with verify after sign %" PRIu64 " cycles, VERIFY %" PRIu64 " cycles\n", sign_cycles,
+              verify_cycles);
+
+  static const Stall w_modes[] = {Stall::kNone, Stall::kRandom, Stall::kLast, Stall::kToggle, Stall::kFirst};
+  unsigned aborted = 0;
+  for (unsigned point = 1; point <= 10; ++point) {
+    bool verify = point % 3 == 0;
+    // points up to 85% of the reference run, so the status is not decided yet
+    uint64_t at = (verify ? verify_cycles : sign_cycles) * (point * 85 / 10) / 100;
+    std::string what = std::string(verify ? "VERIFY" : "SIGN") + " aborted " + std::to_string(at) + " cycles after the doorbell";
+    pat.set(w_modes[point % 5], point % 2 ? Stall::kRandom : Stall::kNone);
+    pat.w.min_wait = pat.aw.min_wait = 1 + point;
+    pat.w.max_wait = pat.aw.max_wait = 10 + 4 * point;
+    if (!verify && !slot_valid(env, 0)) {
+      post_keygen(env, 0, 0, ps0, key0, Status::kOk, "KEYGEN before the " + what);
+      ring_and_drain(env);
+    }
+    Posted victim;
+    if (verify)
+      victim.index = env.verify_job(0, 3, long_msg.msg, long_msg.sig, Status::kAborted, what);
+    else
+      victim = post_sign(env, 0, 0, CEL_FLAG_VERIFY_AFTER_SIGN, ps0, msg, {}, Status::kAborted, what);
+    env.verify_job(1, 2, by_key1.msg, by_key1.sig, Status::kOk, "VERIFY after the " + what);
+    post_sign(env, 1, 1, point % 2 ? CEL_FLAG_VERIFY_AFTER_SIGN : 0, ps1, msg, sig1, Status::kOk, "SIGN after the " + what);
+    env.verify_job(0, 3, long_msg.msg, flip_one(env, long_msg.sig), Status::kInvalid, "changed VERIFY after the " + what);
+    uint64_t start = env.cycle;
+    env.doorbell();
+    env.wait_until([&] { return env.cycle >= start + at; }, at + 10, what);
+    env.check(job_running(env, victim.index), what + ": the job is not running at the abort");
+    env.write(CEL_REG_ABORT, victim.index & CEL_RING_IDX_MASK);
+    ++aborted;
+    env.drain();
+    if (!verify) env.check(!slot_valid(env, 0), what + ": the signing slot is not zeroized");
+    env.check((env.read(CEL_REG_SLOT_VALID) & 0xEu) == 0xEu, what + ": slots 1 to 3 lost a key");
+    uint32_t alarm = env.read(CEL_REG_ALARM_CAUSE);
+    env.check(alarm == 0, what + ": ALARM_CAUSE " + hex32(alarm));
+  }
+  std::printf("aborts: %u\n", aborted);
+
+  if (!slot_valid(env, 0)) post_keygen(env, 0, 0, ps0, key0, Status::kOk, "KEYGEN after the sweep");
+  post_sign(env, 0, 0, CEL_FLAG_VERIFY_AFTER_SIGN, ps0, msg, sig0, Status::kOk, "SIGN after the sweep");
+  ring_and_drain(env);
+}
+Register r_abort_sweep("top_stress_abort_sweep", top_stress_abort_sweep);
+
+// RESET WITH W STOPPED
+
+// Reset of the engine and the memory model while W is stopped with a
+// signature beat offered, after a few beats of the SIGN went out. After the
+// reset the engine loads, makes its key and signs again, byte for byte.
+void top_stress_reset_w_stopped(Env& env) {
+  const ParamSet& ps = cel::test_set("tiny-r-t128");
+  WritePatterns pat(env);
+  WriteFence write_fence(env);
+  for (unsigned round = 0; round < 2; ++round) {
+    std::string what = "round " + std::to_string(round);
+    boot_sets(env, {&ps}, 16);
+    Seeds seeds = use_seeds(env, env.seed * 1000 + 41 + round);
+    Key key = cel::keygen(ps, seeds.seed_sk(ps));
+    Bytes msg = cel::test_bytes(env.seed * 1000 + 43, 77);
+    Bytes sig = cel::sign(ps, key, seeds.root(ps), seeds.salt_of(ps), msg);
+    pat.set(Stall::kRandom, Stall::kNone);
+    pat.w.hold = false;
+    post_keygen(env, 0, 0, ps, key, Status::kOk, what + ": KEYGEN");
+    post_sign(env, 0, 0, CEL_FLAG_VERIFY_AFTER_SIGN, ps, msg, sig, Status::kOk, what + ": SIGN");
+    ring_and_drain(env);
+    if (round == 1) break;
+
+    // the next SIGN is reset with W stopped inside a burst
+    post_sign(env, 0, 0, CEL_FLAG_VERIFY_AFTER_SIGN, ps, msg, sig, Status::kOk, what + ": SIGN cut by the reset");
+    unsigned taken = 0;
+    env.hooks.push_back([&] {
+      Vcel_top_tb* dut = env.dut();
+      if (dut->m_axi_wvalid_o && dut->m_axi_wready_i) ++taken;
+      if (taken >= 5 + 8 * round) pat.w.hold = true;
+    });
+    env.doorbell();
+    env.wait_until([&] { return pat.w.hold && env.dut()->m_axi_wvalid_o; }, 200000,
+                   what + ": W stopped with a signature beat offered");
+    env.run(50);
+    env.hooks.pop_back();
+    env.forget_pending("reset with W stopped");
+    pat.w.hold = false;
+  }
+}
+Register r_reset_w("top_stress_reset_w_stopped", top_stress_reset_w_stopped);
+
 // STRAY RESPONSES WHILE AN ADDRESS WAITS
 
 // An R beat or B response of ID 1 while the engine's first ID 1 address of a
