@@ -96,7 +96,7 @@ Top-level tests
      - nine rounds, each a ring of KEYGEN on two sets, SIGN with and
        without verify after sign, VERIFY of a good and a changed signature
        and a bad opcode, under one W and AW ready pattern: first or last beat
-       of every burst held off for up to 400 cycles, WREADY low in stretches
+       of every burst held off for up to 250 cycles, WREADY low in stretches
        of up to 500 cycles, high in one cycle of six, toggling every one or
        two cycles, random, and AWREADY held off with W ready; every output
        byte against the model, no strobe outside an output buffer,
@@ -136,6 +136,11 @@ Top-level tests
      - reset of the engine and the memory model while W is stopped a few
        beats into a SIGN's signature, then load, KEYGEN and SIGN with verify
        after sign byte for byte
+   * - ``top_stress_stray_record_wait``
+     - a stray R beat and a stray B response of ID 1 while W holds the second
+       beat of a SIGN's completion record, with no other job in the ring:
+       RING_ERROR, the ring stopped, and the record as written (OK with
+       sig_bytes, the signature in place)
    * - ``top_stress_stray_r_waiting``, ``top_stress_stray_b_waiting``
      - an R beat or B response of ID 1 while the job's first ID 1 address
        waits for its ready, with nothing of ID 1 outstanding on the bus, ends

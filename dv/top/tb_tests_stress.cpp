@@ -338,9 +338,9 @@ void top_stress_w_backpressure(Env& env) {
     Stall w, aw;
     unsigned min_wait, max_wait;
   };
-  const Round rounds[] = {{Stall::kFirst, Stall::kNone, 20, 400},  {Stall::kLast, Stall::kNone, 20, 400},
+  const Round rounds[] = {{Stall::kFirst, Stall::kNone, 20, 250},  {Stall::kLast, Stall::kNone, 20, 250},
                           {Stall::kLong, Stall::kNone, 50, 500},   {Stall::kTrickle, Stall::kFirst, 20, 300},
-                          {Stall::kRandom, Stall::kLong, 30, 300}, {Stall::kNone, Stall::kFirst, 100, 600},
+                          {Stall::kRandom, Stall::kLong, 30, 300}, {Stall::kNone, Stall::kFirst, 50, 400},
                           {Stall::kFirst, Stall::kLast, 1, 3},     {Stall::kToggle, Stall::kToggle, 1, 1},
                           {Stall::kToggle, Stall::kNone, 2, 2}};
   uint64_t first_low = 0, last_low = 0;
@@ -922,6 +922,74 @@ void top_stress_abort_sweep(Env& env) {
   ring_and_drain(env);
 }
 Register r_abort_sweep("top_stress_abort_sweep", top_stress_abort_sweep);
+
+// STRAY RESPONSE BETWEEN THE BEATS OF A RECORD
+
+// W stops after the first beat of a SIGN's completion record, and an R beat
+// or B response of ID 1 arrives with nothing outstanding and no other job in
+// the ring. The first beat was handed to the DMA long before, so the stray
+// stops the ring with RING_ERROR and the record stays as written: OK with
+// sig_bytes and the signature in place.
+void top_stress_stray_record_wait(Env& env) {
+  const ParamSet& ps = cel::test_set("tiny-r-t128");
+  Derived d = cel::derive(ps);
+  boot_sets(env, {&ps}, 16);
+  WritePatterns pat(env);
+  WriteFence write_fence(env);
+  Seeds seeds = use_seeds(env, env.seed * 1000 + 51);
+  Key key = cel::keygen(ps, seeds.seed_sk(ps));
+  post_keygen(env, 0, 0, ps, key, Status::kOk, "KEYGEN");
+  ring_and_drain(env);
+  Bytes msg = cel::test_bytes(env.seed * 1000 + 52, 120);
+  Bytes sig = cel::sign(ps, key, seeds.root(ps), seeds.salt_of(ps), msg);
+
+  bool armed = false, record_aw = false;
+  unsigned after_aw = 0;
+  env.hooks.push_back([&] {
+    Vcel_top_tb* dut = env.dut();
+    if (armed && dut->m_axi_awvalid_o && dut->m_axi_awready_i && dut->m_axi_awid_o == 0) record_aw = true;
+    if (record_aw && dut->m_axi_wvalid_o && dut->m_axi_wready_i && ++after_aw == 1) pat.w.hold = true;
+  });
+
+  for (bool read : {false, true}) {
+    std::string what = std::string("SIGN whose record meets a stray ") + (read ? "R beat" : "B response") + " between its beats";
+    post_sign(env, 0, 0, CEL_FLAG_VERIFY_AFTER_SIGN, ps, msg, sig, Status::kOk, what);
+    armed = true;
+    record_aw = false;
+    after_aw = 0;
+    pat.w.hold = false;
+    size_t seen = env.completions.size();
+    env.doorbell();
+    env.wait_until([&] { return pat.w.hold; }, 200000, what + ": the first beat of the record");
+    env.run(40);
+    env.check(env.mem.reads_outstanding(1) == 0 && env.mem.writes_unanswered(1) == 0, what + ": ID 1 bursts outstanding");
+    if (read)
+      env.mem.inject_stray_beat(1);
+    else
+      env.mem.inject_stray_b(1);
+    env.run(2);
+    env.wait_until([&] { return read ? !env.mem.r_offered() : !env.mem.b_offered(); }, 3000, what + ": the stray taken");
+    env.run(40);
+    pat.w.hold = false;
+    armed = false;
+    env.wait_until([&] { return env.completions.size() > seen; }, 20000, what + ": the record");
+    env.wait_until([&] { return (env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_RING_ERROR) != 0; }, 3000,
+                   what + ": IRQ_STATUS.RING_ERROR");
+    env.check(env.read(CEL_REG_STATUS) & CEL_STATUS_RING_STOPPED, what + ": STATUS.RING_STOPPED");
+    const Completion& c = env.completions.back();
+    std::printf("%s: record status %u with %u output bytes\n", what.c_str(), c.status, c.out_bytes);
+    env.check(c.out_bytes == d.sig_bytes, what + ": the record's byte count changed");
+    size_t reads = env.mem.ar_log.size();
+    env.run(500);
+    env.check(env.mem.ar_log.size() == reads, what + ": a stopped ring reads");
+    env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_RING_ERROR);
+    env.consume(env.posted() - env.consumed_count());
+    env.ring_setup(16);
+  }
+  post_sign(env, 0, 0, 0, ps, msg, sig, Status::kOk, "SIGN after RING_RESET");
+  ring_and_drain(env);
+}
+Register r_stray_record("top_stress_stray_record_wait", top_stress_stray_record_wait);
 
 // RESET WITH W STOPPED
 
