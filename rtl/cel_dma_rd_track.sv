@@ -177,10 +177,30 @@ module cel_dma_rd_track
       .out_data_o (r_beat)
   );
 
+  // BURSTS ON THE BUS
+  // A beat matches only a burst that AR has taken, so one whose ID has bursts
+  // only in the address slice is stray. The AR handshake is registered first,
+  // so AR ready reaches a flop only, and it still counts before any beat of
+  // that burst leaves the R slice.
+  logic [CLIENTS-1:0]              ar_accept_q;
+  logic [CLIENTS-1:0][TRACK_W-1:0] accepted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_accept_q <= '0;
+      accepted_q  <= '0;
+    end else begin
+      for (int unsigned id = 0; id < CLIENTS; id++) begin
+        ar_accept_q[id] <= m_axi_arvalid_o && m_axi_arready_i && (ar_out.id == 1'(id));
+        accepted_q[id]  <= accepted_q[id] + TRACK_W'(ar_accept_q[id]) - TRACK_W'(track_pop[id]);
+      end
+    end
+  end
+
   assign padding = (pad_q != '0);
   assign r_take = r_valid && !padding;
   assign r_id = r_beat.id[0];
-  assign r_known = (r_beat.id < AXI_ID_W'(CLIENTS)) && track_valid[r_id];
+  assign r_known = (r_beat.id < AXI_ID_W'(CLIENTS)) && (accepted_q[r_id] != '0);
   assign r_expect_last = (count_q[r_id] == track_len[r_id]);
   assign r_end = r_take && r_known && (r_expect_last || r_beat.last);
   assign r_last_error = (r_beat.last != r_expect_last);
@@ -254,4 +274,9 @@ module cel_dma_rd_track
       m_axi_arvalid_o |-> ({1'b0, m_axi_araddr_o[11:0]} + 13'({m_axi_arlen_o, 3'b000}) + 13'd8 <= 13'd4096))
   `CEL_ASSERT(DropOnlyData, drop_q <= track_level[DATA_ID])
   `CEL_ASSERT(RdTrackMatchesCount, OUT_W'(track_level[0]) + OUT_W'(track_level[1]) == outstanding_q)
+  for (genvar id = 0; id < CLIENTS; id++) begin : gen_accepted_check
+    `CEL_ASSERT(RdAcceptedTracked,
+                TRACK_W'(accepted_q[id]) + TRACK_W'(ar_accept_q[id]) <= track_level[id])
+    `CEL_ASSERT(RdAcceptedHead, (accepted_q[id] != '0) |-> track_valid[id])
+  end
 endmodule

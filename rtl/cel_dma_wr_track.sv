@@ -63,10 +63,14 @@ module cel_dma_wr_track
   } order_t;
 
   typedef struct packed {
-    logic                  id;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     logic                  last;
+  } w_bus_t;
+
+  typedef struct packed {
+    logic   id;
+    w_bus_t bus;
   } w_beat_t;
 
   // ADDRESS CHANNEL
@@ -167,9 +171,11 @@ module cel_dma_wr_track
   assign w_pop_o = w_move ? (order_head.id ? 2'b10 : 2'b01) : 2'b00;
   assign w_in = '{
           id: order_head.id,
-          data: w_data_i[order_head.id],
-          strb: w_strb_i[order_head.id],
-          last: (beat_q == order_head.len)
+          bus: '{
+              data: w_data_i[order_head.id],
+              strb: w_strb_i[order_head.id],
+              last: (beat_q == order_head.len)
+          }
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -180,55 +186,62 @@ module cel_dma_wr_track
     end
   end
 
-  // W OUTPUT STAGE
-  // The bus register holds the beat presented on W and the spare register
-  // the one behind it. An abort zeroes a data beat in the spare register,
-  // because only a beat already presented must keep its payload.
-  w_beat_t w_bus_q;
-  w_beat_t w_spare_q;
-  w_beat_t w_spare;
-  logic    w_bus_valid_q;
-  logic    w_spare_valid_q;
-  logic    w_bus_free;
+  // W SLICE
+  // A two-entry slice with a registered ready, as on the other channels, so
+  // m_axi_wready_i only moves the slice. An abort zeroes a data beat in the
+  // skid entry, because only a beat already presented must keep its payload.
+  w_bus_t  w_out_q;
+  w_beat_t w_skid_q;
+  w_beat_t w_skid;
+  logic    w_out_valid_q;
+  logic    w_skid_valid_q;
+  logic    w_ready_q;
+  logic    w_out_free;
+  logic    w_out_valid_d;
+  logic    w_skid_valid_d;
 
-  assign w_room = !w_spare_valid_q;
-  assign w_bus_free = !w_bus_valid_q || m_axi_wready_i;
+  assign w_room = w_ready_q;
+  assign w_out_free = !w_out_valid_q || m_axi_wready_i;
+  assign w_out_valid_d = w_skid_valid_q || w_move || (w_out_valid_q && !m_axi_wready_i);
+  assign w_skid_valid_d = !m_axi_wready_i && (w_skid_valid_q || (w_move && w_out_valid_q));
 
   always_comb begin
-    w_spare = w_spare_q;
-    if (abort_i && (w_spare_q.id == 1'(DATA_ID))) begin
-      w_spare.data = '0;
-      w_spare.strb = '0;
+    w_skid = w_skid_q;
+    if (abort_i && (w_skid_q.id == 1'(DATA_ID))) begin
+      w_skid.bus.data = '0;
+      w_skid.bus.strb = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_bus_q         <= '0;
-      w_spare_q       <= '0;
-      w_bus_valid_q   <= 1'b0;
-      w_spare_valid_q <= 1'b0;
-    end else if (w_bus_free) begin
-      if (w_spare_valid_q) begin
-        w_bus_q         <= w_spare;
-        w_bus_valid_q   <= 1'b1;
-        w_spare_valid_q <= 1'b0;
-      end else begin
-        w_bus_q       <= w_in;
-        w_bus_valid_q <= w_move;
-      end
-    end else if (w_move) begin
-      w_spare_q       <= w_in;
-      w_spare_valid_q <= 1'b1;
+      w_out_valid_q  <= 1'b0;
+      w_skid_valid_q <= 1'b0;
+      w_ready_q      <= 1'b0;
     end else begin
-      w_spare_q <= w_spare;
+      w_out_valid_q  <= w_out_valid_d;
+      w_skid_valid_q <= w_skid_valid_d;
+      w_ready_q      <= !w_skid_valid_d;
     end
   end
 
-  assign m_axi_wvalid_o = w_bus_valid_q;
-  assign m_axi_wdata_o  = w_bus_q.data;
-  assign m_axi_wstrb_o  = w_bus_q.strb;
-  assign m_axi_wlast_o  = w_bus_q.last;
+  // The output entry loads whenever it is free, and the skid entry samples
+  // the beat offered while empty and holds its own, zeroed on abort, while
+  // full.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_out_q  <= '0;
+      w_skid_q <= '0;
+    end else begin
+      if (w_out_free) w_out_q <= w_skid_valid_q ? w_skid.bus : w_in.bus;
+      w_skid_q <= w_skid_valid_q ? w_skid : w_in;
+    end
+  end
+
+  assign m_axi_wvalid_o = w_out_valid_q;
+  assign m_axi_wdata_o  = w_out_q.data;
+  assign m_axi_wstrb_o  = w_out_q.strb;
+  assign m_axi_wlast_o  = w_out_q.last;
 
   // RESPONSE TRACKERS
   logic [CLIENTS-1:0]              track_push;
@@ -239,7 +252,6 @@ module cel_dma_wr_track
   logic [CLIENTS-1:0]              acc_error_q;
   logic [TRACK_W-1:0]              drop_q;
   logic [TRACK_W-1:0]              drop_d;
-  logic                            b_valid;
   logic                            b_take;
   logic                            b_id;
   logic                            b_known;
@@ -269,35 +281,57 @@ module cel_dma_wr_track
     assign track_pop[id] = b_take && b_known && (b_id == 1'(id));
   end
 
-  // Every B field is registered in the response slice before any decode.
-  // The tracker takes a response every cycle, so the slice never fills.
+  // B REGISTER
+  // Every B field is registered before any decode. The tracker takes a
+  // response every cycle, so one register stage is enough and B ready is a
+  // register that rises at the first edge after reset.
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     logic [1:0]          resp;
   } b_word_t;
 
-  b_word_t b_in;
-  b_word_t b_resp;
+  b_word_t b_resp_q;
+  logic    b_valid_q;
+  logic    b_ready_q;
 
-  assign b_in = '{id: m_axi_bid_i, resp: m_axi_bresp_i};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q <= 1'b0;
+      b_valid_q <= 1'b0;
+      b_resp_q  <= '0;
+    end else begin
+      b_ready_q <= 1'b1;
+      b_valid_q <= m_axi_bvalid_i && b_ready_q;
+      b_resp_q  <= '{id: m_axi_bid_i, resp: m_axi_bresp_i};
+    end
+  end
 
-  cel_skid #(
-      .WIDTH($bits(b_word_t))
-  ) u_b_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (m_axi_bvalid_i),
-      .in_ready_o (m_axi_bready_o),
-      .in_data_i  (b_in),
-      .out_valid_o(b_valid),
-      .out_ready_i(1'b1),
-      .out_data_o (b_resp)
-  );
+  assign m_axi_bready_o = b_ready_q;
 
-  assign b_take = b_valid;
-  assign b_id = b_resp.id[0];
-  assign b_known = (b_resp.id < AXI_ID_W'(CLIENTS)) && track_valid[b_id];
-  assign b_error = (b_resp.resp != AXI_RESP_OKAY);
+  // BURSTS ON THE BUS
+  // A response matches only a burst that AW has taken, so one whose ID has
+  // bursts only in the address slice is stray. The AW handshake is registered
+  // first, so AW ready reaches a flop only, and it still counts before any
+  // response to that burst leaves the B slice.
+  logic [CLIENTS-1:0]              aw_accept_q;
+  logic [CLIENTS-1:0][TRACK_W-1:0] accepted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_accept_q <= '0;
+      accepted_q  <= '0;
+    end else begin
+      for (int unsigned id = 0; id < CLIENTS; id++) begin
+        aw_accept_q[id] <= m_axi_awvalid_o && m_axi_awready_i && (aw_out.id == 1'(id));
+        accepted_q[id]  <= accepted_q[id] + TRACK_W'(aw_accept_q[id]) - TRACK_W'(track_pop[id]);
+      end
+    end
+  end
+
+  assign b_take = b_valid_q;
+  assign b_id = b_resp_q.id[0];
+  assign b_known = (b_resp_q.id < AXI_ID_W'(CLIENTS)) && (accepted_q[b_id] != '0);
+  assign b_error = (b_resp_q.resp != AXI_RESP_OKAY);
   assign b_drop = b_id && (drop_q != '0);
   assign stray_o = b_take && !b_known;
 
@@ -335,8 +369,8 @@ module cel_dma_wr_track
 
   assign data_pending_o = (track_level[DATA_ID] != drop_q);
   assign data_idle_o = (track_level[DATA_ID] == '0);
-  assign idle_o = !m_axi_awvalid_o && !order_valid && !w_bus_valid_q && !w_spare_valid_q &&
-      !b_valid && (track_level[0] == '0) && (track_level[1] == '0);
+  assign idle_o = !m_axi_awvalid_o && !order_valid && !w_out_valid_q && !w_skid_valid_q &&
+      !b_valid_q && (track_level[0] == '0) && (track_level[1] == '0);
 
   // ASSERTIONS
   `CEL_ASSERT_HANDSHAKE(AwHold, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
@@ -349,10 +383,24 @@ module cel_dma_wr_track
       Aw4k,
       m_axi_awvalid_o |-> ({1'b0, m_axi_awaddr_o[11:0]} + 13'({m_axi_awlen_o, 3'b000}) + 13'd8 <= 13'd4096))
   `CEL_ASSERT(
-      WSpareZeroed,
-      (abort_i && w_spare_valid_q && w_spare_q.id && !w_bus_free) |=> (w_spare_q.strb == '0))
-  `CEL_ASSERT(WBusLoadZeroed,
-              (abort_i && w_bus_free) |=> (!w_bus_valid_q || !w_bus_q.id || w_bus_q.strb == '0))
+      WSkidZeroed,
+      (abort_i && w_skid_valid_q && w_skid_q.id && !w_out_free) |=> (w_skid_q.bus.strb == '0))
+  `CEL_ASSERT(
+      WOutLoadZeroed,
+      (abort_i && w_out_free && (w_skid_valid_q ? w_skid_q.id : (w_move && w_in.id))) |=> (w_out_q.strb == '0))
+  `CEL_ASSERT(WReadyMeansRoom, $past(rst_ni) |-> (w_ready_q == !w_skid_valid_q))
+  `CEL_ASSERT(WSkidOnlyBehindOutput, w_skid_valid_q |-> w_out_valid_q)
+  `CEL_ASSERT(WSkidHolds,
+              (w_skid_valid_q && !m_axi_wready_i && !abort_i) |=> (w_skid_valid_q && $stable
+              (w_skid_q)))
+  `CEL_ASSERT(WSkidDrainsFirst,
+              (w_skid_valid_q && m_axi_wready_i && !abort_i) |=> (w_out_valid_q && w_out_q == $past
+              (w_skid_q.bus)))
   `CEL_ASSERT(WrPopValid, (w_pop_o != '0) |-> ((w_pop_o & w_valid_i) == w_pop_o))
   `CEL_ASSERT(WrDropRange, drop_q <= track_level[DATA_ID])
+  for (genvar id = 0; id < CLIENTS; id++) begin : gen_accepted_check
+    `CEL_ASSERT(WrAcceptedTracked,
+                TRACK_W'(accepted_q[id]) + TRACK_W'(aw_accept_q[id]) <= track_level[id])
+    `CEL_ASSERT(WrAcceptedHead, (accepted_q[id] != '0) |-> track_valid[id])
+  end
 endmodule

@@ -41,6 +41,7 @@ module tb_axi_mem
   int unsigned ar_ready_pct = 100;
   int unsigned aw_ready_pct = 100;
   int unsigned w_ready_pct = 100;
+  bit          w_block = 1'b0;  // WREADY held low
   int unsigned r_valid_pct = 100;
   int unsigned b_valid_pct = 100;
   bit          interleave = 1'b1;
@@ -303,7 +304,7 @@ module tb_axi_mem
 
       arready_o <= chance(ar_ready_pct);
       awready_o <= chance(aw_ready_pct);
-      wready_o  <= chance(w_ready_pct);
+      wready_o  <= chance(w_ready_pct) && !w_block;
     end
   end
 

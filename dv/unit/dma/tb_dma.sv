@@ -541,7 +541,7 @@ module tb;
 
   assign r_slice_take = dut.u_rd_track.u_r_slice.out_valid_o && dut.u_rd_track.u_r_slice.out_ready_i;
   assign r_slice_last = dut.u_rd_track.u_r_slice.out_data_o[0];
-  assign b_slice_take = dut.u_wr_track.u_b_slice.out_valid_o && dut.u_wr_track.u_b_slice.out_ready_i;
+  assign b_slice_take = dut.u_wr_track.b_valid_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -563,6 +563,43 @@ module tb;
       if (rvalid && !rready) r_stalls++;
       r_run = (rvalid && rready) ? r_run + 1 : 0;
       if (r_run > r_run_peak) r_run_peak = r_run;
+    end
+  end
+
+  // W CHANNEL
+  // W beats held by WREADY are counted on the first and the last beat of a
+  // burst, and a cycle without a beat inside a burst is a gap, which the
+  // buffered bursts never need.
+  bit          w_first;
+  int unsigned w_first_stalls;
+  int unsigned w_last_stalls;
+  int unsigned w_gaps;
+  int unsigned w_run;
+  int unsigned w_run_peak;
+  bit          w_block_random;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_first = 1;
+      w_run   = 0;
+    end else begin
+      if (wvalid && !wready && w_first) w_first_stalls++;
+      if (wvalid && !wready && wlast) w_last_stalls++;
+      if (!wvalid && !w_first) w_gaps++;
+      w_run = (wvalid && wready) ? w_run + 1 : 0;
+      if (w_run > w_run_peak) w_run_peak = w_run;
+      if (wvalid && wready) w_first = wlast;
+    end
+  end
+
+  // long WREADY stalls at random points while w_block_random is set
+  always begin
+    @(posedge clk);
+    if (w_block_random) begin
+      repeat (rnd_range(20, 300)) @(posedge clk);
+      u_mem.w_block = 1'b1;
+      repeat (rnd_range(50, 400)) @(posedge clk);
+      u_mem.w_block = 1'b0;
     end
   end
 
@@ -1068,6 +1105,173 @@ module tb;
     end
   endtask
 
+  // W slice under full rate, random and long WREADY stalls, and aborts with
+  // a data beat waiting behind the one presented
+  task automatic test_wready();
+    int unsigned skid_aborts;
+
+    // full rate: each burst moves a beat a cycle
+    set_pressure(0);
+    w_run_peak = 0;
+    for (int i = 0; i < 4; i++) add_write(1, 4096, 40'h90_0000_0000 + 40'(i * 8192));
+    wait_drain();
+    $display("full rate: %0d W beats back to back", w_run_peak);
+    if (w_run_peak < 16) fail($sformatf("longest W run %0d beats, want 16 or more", w_run_peak));
+
+    // random and long stalls
+    w_first_stalls = 0;
+    w_last_stalls  = 0;
+    for (int round = 0; round < 6; round++) begin
+      set_pressure(1);
+      u_mem.w_ready_pct = rnd_range(20, 90);
+      w_block_random = 1;
+      for (int i = 0; i < 30; i++) begin
+        if (chance(70)) add_write(1, chance(20) ? rnd_range(1, 24) : rnd_range(1, 3000));
+        else add_write(0, chance(50) ? 16 : rnd_range(1, 200));
+        if (chance(30)) add_read(1, rnd_range(1, 2000));
+      end
+      while (!all_done()) @(posedge clk);
+      w_block_random = 0;
+      wait_drain();
+    end
+    $display("stalls: %0d on a first beat, %0d on a last beat", w_first_stalls, w_last_stalls);
+    if (w_first_stalls == 0) fail("WREADY never low on the first beat of a burst");
+    if (w_last_stalls == 0) fail("WREADY never low on the last beat of a burst");
+
+    // abort with a data beat in the skid entry of the W slice
+    skid_aborts = 0;
+    for (int round = 0; round < 8; round++) begin
+      int unsigned n;
+      int unsigned hold;
+      int unsigned release_at;
+      set_pressure(round % 2);
+      u_mem.w_ready_pct = 100;
+      add_write(1, rnd_range(500, 3000));
+      u_mem.w_block = 1'b1;
+      n = 0;
+      while (!(dut.u_wr_track.w_skid_valid_q && dut.u_wr_track.w_skid_q.id)) begin
+        @(posedge clk);
+        n++;
+        if (n > 5000) begin
+          fail("no data beat reached the skid entry of the W slice");
+          break;
+        end
+      end
+      // completion traffic queues behind the held data beats
+      if (round % 2 == 1) add_write(0, 16);
+      repeat (rnd_range(0, 4)) @(posedge clk);
+      if (dut.u_wr_track.w_skid_valid_q && dut.u_wr_track.w_skid_q.id && wvalid) skid_aborts++;
+      hold = rnd_range(1, 6);
+      release_at = rnd_range(0, 12);
+      abort_started = 1;
+      late_beats = 0;
+      abort <= 1'b1;
+      for (int unsigned k = 0; k <= hold || k <= release_at; k++) begin
+        if (k == release_at) u_mem.w_block = 1'b0;
+        if (k == hold) abort <= 1'b0;
+        @(posedge clk);
+      end
+      abort <= 1'b0;
+      u_mem.w_block = 1'b0;
+      while (wr_todo[1].size() != 0) @(posedge clk);
+      wait_drain();
+      check_cut_writes();
+      add_write(1, rnd_range(1, 3000));
+      add_read(1, rnd_range(1, 300));
+      wait_drain();
+    end
+    if (skid_aborts < 6) fail($sformatf("only %0d aborts met a data beat in the W skid entry", skid_aborts));
+    if (w_gaps != 0) fail($sformatf("%0d cycles without a W beat inside a burst", w_gaps));
+  endtask
+
+  // wait for a valid on an address channel with the given ID
+  task automatic wait_address(input bit write, input int unsigned id);
+    int unsigned n;
+    n = 0;
+    while (!(write ? (awvalid && awid == 4'(id)) : (arvalid && arid == 4'(id)))) begin
+      @(posedge clk);
+      n++;
+      if (n > 2000) begin
+        fail($sformatf("no %s burst of ID %0d", write ? "AW" : "AR", id));
+        return;
+      end
+    end
+  endtask
+
+  // inject one stray response and wait until it has been taken
+  task automatic send_stray(input bit write, input int unsigned id);
+    if (write) u_mem.stray_b_id = id;
+    else u_mem.stray_r_id = id;
+    while (write ? (u_mem.stray_b_id >= 0 || u_mem.b_busy) : (u_mem.stray_r_id >= 0 || u_mem.r_busy))
+      @(posedge clk);
+    repeat (6) @(posedge clk);
+  endtask
+
+  // An R or B response whose ID has bursts only in the address slice is
+  // stray: reported on bus_error_o with no data transfer running, and failing
+  // the data transfer that runs, while the burst itself completes cleanly
+  // once the bus takes it.
+  task automatic test_stray_slice();
+    set_pressure(0);
+    for (int round = 0; round < 2; round++) begin
+      int unsigned errs;
+      int unsigned reads;
+      int unsigned writes;
+      errs   = bus_errors;
+      reads  = rd_completed[0];
+      writes = wr_completed[0];
+      // descriptor read held in the AR slice
+      u_mem.ar_ready_pct = 0;
+      add_read(0, 64, READ_BASE + 40'h1000 + 40'(round * 64));
+      wait_address(0, 0);
+      repeat (round * 3) @(posedge clk);
+      send_stray(0, 0);
+      if (bus_errors != errs + 1)
+        fail("stray R with the ID of a burst in the AR slice not reported");
+      if (rd_completed[0] != reads) fail("descriptor read ended while its burst was in the AR slice");
+      u_mem.ar_ready_pct = 100;
+      wait_drain();
+
+      // completion write held in the AW slice
+      u_mem.aw_ready_pct = 0;
+      add_write(0, 16);
+      wait_address(1, 0);
+      repeat (round * 3) @(posedge clk);
+      send_stray(1, 0);
+      if (bus_errors != errs + 2)
+        fail("stray B with the ID of a burst in the AW slice not reported");
+      if (wr_completed[0] != writes) fail("completion write done while its burst was in the AW slice");
+      u_mem.aw_ready_pct = 100;
+      wait_drain();
+
+      // data read held in the AR slice: the read fails, nothing is reported
+      u_mem.ar_ready_pct = 0;
+      add_read(1, 64, READ_BASE + 40'h2000 + 40'(round * 64), 1);
+      wait_address(0, 1);
+      send_stray(0, 1);
+      u_mem.ar_ready_pct = 100;
+      wait_drain();
+
+      // data write held in the AW slice: the write fails, nothing is reported
+      u_mem.aw_ready_pct = 0;
+      add_write(1, 40, '0, 1);
+      wait_address(1, 1);
+      send_stray(1, 1);
+      u_mem.aw_ready_pct = 100;
+      wait_drain();
+      if (bus_errors != errs + 2)
+        fail($sformatf("%0d stray reports for strays of running data transfers", bus_errors - errs - 2));
+
+      // clean transfers afterwards
+      add_read(0, 64);
+      add_read(1, 300);
+      add_write(0, 16);
+      add_write(1, 300);
+      wait_drain();
+      if (bus_errors != errs + 2) fail("stray report without a stray");
+    end
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -1075,6 +1279,11 @@ module tb;
     abort = 1'b0;
     desc_stall = 0;
     abort_started = 0;
+    w_block_random = 0;
+    w_first_stalls = 0;
+    w_last_stalls = 0;
+    w_gaps = 0;
+    w_run_peak = 0;
     wr_next = 40'h80_0000_0000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1094,6 +1303,8 @@ module tb;
       "buffer": test_buffer();
       "reset": test_reset();
       "slice": test_slice();
+      "wready": test_wready();
+      "stray_slice": test_stray_slice();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += u_mem.errors;
