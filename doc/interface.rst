@@ -99,7 +99,9 @@ AXI4 manager rules
 * A response other than OKAY on a completion write stops the ring and sets
   ``IRQ_STATUS.RING_ERROR``.
 * An R beat or B response with an ID that has nothing outstanding, or an RLAST
-  on the wrong beat, is a bus error. It counts for the job that the engine
+  on the wrong beat, is a bus error. A burst is outstanding from its AR or AW
+  handshake, so a response whose ID has bursts only waiting to be taken on AR
+  or AW is such a response. It counts for the job that the engine
   holds, from the cycle the engine takes the job from the ring until the
   cycle the first beat of its completion record is handed to the DMA, and
   that job then ends with ``BUS_ERROR`` unless it ends with ``FAULT`` or

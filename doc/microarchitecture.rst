@@ -890,14 +890,18 @@ delivers the rest of the command's bytes as zeros and pulses ``rd_error_o``
 with ``rd_done_o``. ``abort_i`` drops the data client's commands and drains
 its outstanding bursts; descriptor and completion traffic continue.
 
-Every AXI channel meets the bus at a register. R and B enter through
-two-entry register slices (cel_skid). Each field is in flops before the
-trackers decode it, and ``m_axi_rready_o`` and ``m_axi_bready_o`` come
-straight from the slices' ready registers. AR and AW leave through the same
-slice, and their ready inputs only move it. The W output stage is a bus
-register with a spare register behind it, and ``m_axi_wready_i`` only moves
-those two. A read burst counts as outstanding from the cycle it is granted
-into the AR slice until its last beat leaves the R slice. The limit of eight
+Every AXI channel meets the bus at a register. R enters through a two-entry
+register slice (cel_skid) and B through one register, because the write
+tracker takes a response every cycle. Each field is in flops before the
+trackers decode it, and ``m_axi_rready_o`` and ``m_axi_bready_o`` are
+registers. AR and AW leave through the same slice, and W through a slice of
+the same form whose skid entry also carries the beat's ID. Their ready inputs
+only move the slices, so each reaches flops alone. An abort zeroes the data
+and strobes of a data beat in the W skid entry, since only the beat already
+presented must keep its payload. The W slice passes a beat a cycle, so a
+burst, whose beats are all buffered before it is granted, leaves with no gap
+while WREADY is high. A read burst counts as outstanding from the cycle it is
+granted into the AR slice until its last beat leaves the R slice. The limit of eight
 therefore holds for bursts and beats waiting in either slice, and an abort
 drops those too. The R slice passes one beat per cycle and only fills while the
 tracker pads a burst cut short by an early RLAST. Each response slice adds
@@ -908,11 +912,18 @@ at the first edge after reset, which keeps every AXI valid and ready low in
 the first cycle after reset, as the Reset section of the interface
 specification requires.
 
-A burst enters its tracker when it is granted, not when AR or AW takes it.
-A response whose ID has bursts only in the address slice, never presented,
-is therefore matched to them rather than reported as stray. That needs a
-subordinate that answers a burst it has not accepted, and we do not check
-for it.
+A burst enters its tracker when it is granted, and a response matches it
+only once AR or AW has taken it. Each tracker counts, per ID, the bursts that
+the bus has taken and that have not ended. The handshake is registered before
+it counts, which still comes before any response to that burst leaves its
+slice. A response whose ID has no such burst is stray, also when bursts of
+that ID wait in the address slice, and those bursts complete when the bus
+takes and answers them.
+
+One case is not caught. An R beat that waits in the R slice while the tracker
+pads a burst cut short by an early RLAST is decoded only after the padding,
+so a burst that AR takes during that wait can claim a stray beat that arrived
+before it. It takes a subordinate that breaks the protocol twice in a row.
 
 cel_jobq and cel_csr
 --------------------

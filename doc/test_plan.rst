@@ -333,6 +333,35 @@ words, reference-tree upsets, job queue register upsets). Each unit also
 runs in a Verilator build, which the coverage target reuses.
 ``formal_twin_*`` run the SVA twins of the proofs in ``formal/``.
 
+The DMA tests run against an AXI subordinate model that checks the burst
+rules, WLAST and the hold of every presented payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``dma_random``, ``dma_outstanding``, ``dma_isolation``
+     - random reads and writes at any alignment with random stalls, eight
+       read bursts outstanding, a stalled descriptor consumer that does not
+       hold up data reads
+   * - ``dma_errors``, ``dma_protocol``
+     - SLVERR and DECERR on reads and writes, stray R and B responses with a
+       transfer running and with none, early and missing RLAST
+   * - ``dma_abort``, ``dma_reset``, ``dma_buffer``, ``dma_slice``
+     - aborts and resets with bursts outstanding, SECDED upsets in the read
+       buffer, the R slice at full rate and under early RLAST
+   * - ``dma_wready``
+     - 4 KiB writes at full rate (a run of 16 or more W beats back to back),
+       random and long WREADY stalls that hold the first and the last beat of
+       bursts, no cycle without a beat inside a burst, and aborts with a data
+       beat in the W slice's skid entry, which leaves with zero strobes
+   * - ``dma_stray_slice``
+     - a stray R and a stray B with the ID of a burst still in the AR or AW
+       slice: reported on ``bus_error_o`` with no data transfer running, or
+       failing the data transfer that runs, while the held burst completes
+       cleanly once the bus takes it
+
 Cover points
 ------------
 

@@ -544,12 +544,19 @@ module cel_dma_formal
   logic                                         shake_wait_q;
   logic                                         pack_wait_q;
   logic                                         abort_q;
+  logic                                         w_skid_wait_q;
   logic     [AXI_ID_W+AXI_ADDR_W+AXI_LEN_W-1:0] ar_payload_q;
   logic     [AXI_ID_W+AXI_ADDR_W+AXI_LEN_W-1:0] aw_payload_q;
   logic     [          AXI_DATA_W+AXI_STRB_W:0] w_payload_q;
   bs_beat_t                                     desc_beat_q;
   bs_beat_t                                     shake_beat_q;
   bs_beat_t                                     pack_beat_q;
+  logic     [          AXI_DATA_W+AXI_STRB_W+1:0] w_skid_payload_q;
+  logic                                         w_skid_valid;
+  logic     [          AXI_DATA_W+AXI_STRB_W+1:0] w_skid_payload;
+
+  assign w_skid_valid   = u_dma.u_wr_track.w_skid_valid_q;
+  assign w_skid_payload = u_dma.u_wr_track.w_skid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -561,6 +568,8 @@ module cel_dma_formal
       shake_wait_q <= 1'b0;
       pack_wait_q  <= 1'b0;
       abort_q      <= 1'b0;
+      w_skid_wait_q <= 1'b0;
+      w_skid_payload_q <= '0;
       ar_payload_q <= '0;
       aw_payload_q <= '0;
       w_payload_q  <= '0;
@@ -576,6 +585,8 @@ module cel_dma_formal
       shake_wait_q <= rd_shake_valid && !rd_shake_ready_i;
       pack_wait_q  <= rd_pack_valid && !rd_pack_ready_i;
       abort_q      <= abort_i;
+      w_skid_wait_q <= w_skid_valid && !wready_i && !abort_i;
+      w_skid_payload_q <= w_skid_payload;
       ar_payload_q <= {arid, araddr, arlen};
       aw_payload_q <= {awid, awaddr, awlen};
       w_payload_q  <= {wdata, wstrb, wlast};
@@ -594,6 +605,7 @@ module cel_dma_formal
   logic chk_ar_request;
   logic chk_aw_hold;
   logic chk_w_hold;
+  logic chk_w_slice;
   logic chk_desc_hold;
   logic chk_shake_hold;
   logic chk_pack_hold;
@@ -630,6 +642,11 @@ module cel_dma_formal
   assign chk_ar_hold = !ar_wait_q || (arvalid && {arid, araddr, arlen} == ar_payload_q);
   assign chk_aw_hold = !aw_wait_q || (awvalid && {awid, awaddr, awlen} == aw_payload_q);
   assign chk_w_hold = !w_wait_q || (wvalid && {wdata, wstrb, wlast} == w_payload_q);
+  // A beat in the skid entry of the W slice sits behind the one presented,
+  // and holds while W is not ready, unless an abort zeroes it.
+  assign chk_w_slice = (!w_skid_valid || wvalid) &&
+      (!w_skid_wait_q || (w_skid_valid && w_skid_payload == w_skid_payload_q)) &&
+      (!past_valid_q || (u_dma.u_wr_track.w_ready_q == !w_skid_valid));
   assign chk_desc_hold = !desc_wait_q || (desc_valid && desc_beat == desc_beat_q);
   assign chk_shake_hold = !shake_wait_q || abort_i || abort_q ||
       (rd_shake_valid && rd_shake_beat == shake_beat_q);
@@ -676,6 +693,7 @@ module cel_dma_formal
 `ifdef DMA_CHECK_WRITE
       AwHold : assert (chk_aw_hold);
       WHold : assert (chk_w_hold);
+      WSlice : assert (chk_w_slice);
       Aw4k : assert (chk_aw_4k);
       WAfterAw : assert (chk_w_after_aw);
       WLast : assert (chk_wlast);
@@ -699,6 +717,7 @@ module cel_dma_formal
       CoverWLast : cover (w_take && wlast && w_beat_q >= 4'd2);
       CoverLongBurst : cover (aw_take && awlen >= 8'd7);
       CoverResponse : cover (b_take && bid);
+      CoverWSkidHeld : cover (w_skid_wait_q && w_skid_valid && !wready_i);
     end
   end
 `else
@@ -716,6 +735,7 @@ module cel_dma_formal
   `CEL_ASSERT_HANDSHAKE(ArHoldSva, arvalid, arready_i, {arid, araddr, arlen}, 1'b0)
   `CEL_ASSERT_HANDSHAKE(AwHoldSva, awvalid, awready_i, {awid, awaddr, awlen}, 1'b0)
   `CEL_ASSERT_HANDSHAKE(WHoldSva, wvalid, wready_i, {wdata, wstrb, wlast}, 1'b0)
+  `CEL_ASSERT(WSliceSva, chk_w_slice)
   `CEL_ASSERT_HANDSHAKE(DescHoldSva, desc_valid, desc_ready_i, desc_beat, 1'b0)
   `CEL_ASSERT_HANDSHAKE(ShakeHoldSva, rd_shake_valid, rd_shake_ready_i, rd_shake_beat, abort_i)
   `CEL_ASSERT_HANDSHAKE(PackHoldSva, rd_pack_valid, rd_pack_ready_i, rd_pack_beat, abort_i)

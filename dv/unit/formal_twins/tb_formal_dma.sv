@@ -110,6 +110,9 @@ module tb;
   // Each stream closes a beat with the last flag at a random point, which
   // keeps the stream apart from the command lengths. That is legal for the
   // checks here, which look at the bus and at the order of read beats.
+  // WREADY also stays low for long stretches
+  int unsigned w_stall = 0;
+
   task automatic drive();
     abort = chance(3);
     desc_cmd_valid = chance(200);
@@ -139,7 +142,9 @@ module tb;
     wr_last = chance(60);
     arready = chance(500);
     awready = chance(500);
-    wready = chance(600);
+    if (w_stall != 0) w_stall--;
+    else if (chance(5)) w_stall = 20 + below(200);
+    wready = (w_stall == 0) && chance(600);
     rvalid = chance(600);
     rid = chance(500);
     rresp = chance(950) ? AXI_RESP_OKAY : 2'(below(4));
@@ -156,6 +161,8 @@ module tb;
   int unsigned page_splits = 0;
   int unsigned wlasts = 0;
   int unsigned responses = 0;
+  int unsigned skid_holds = 0;
+  int unsigned skid_aborts = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -168,6 +175,10 @@ module tb;
       end
       if (dut.w_take && dut.wlast) wlasts <= wlasts + 1;
       if (dut.b_take) responses <= responses + 1;
+      if (dut.w_skid_valid && !wready) skid_holds <= skid_holds + 1;
+      if (dut.w_skid_valid && dut.u_dma.u_wr_track.w_skid_q.id && abort) begin
+        skid_aborts <= skid_aborts + 1;
+      end
     end
   end
 
@@ -190,11 +201,15 @@ module tb;
     $display("cycles with 8 reads outstanding: %0d, bursts ending at a page end: %0d", eight_out,
              page_splits);
     $display("write bursts closed: %0d, responses: %0d", wlasts, responses);
+    $display("cycles with a held W skid entry: %0d, aborts on a data beat there: %0d", skid_holds,
+             skid_aborts);
     if (desc_beats < 100 || data_beats < 100) $error("too few read beats");
     if (dropped == 0) $error("no beat of a dropped burst");
     if (eight_out == 0) $error("never 8 reads outstanding");
     if (page_splits == 0) $error("no burst ending at a page end");
     if (wlasts < 100 || responses < 100) $error("too few write bursts");
+    if (skid_holds == 0) $error("the W skid entry never held a beat");
+    if (skid_aborts == 0) $error("no abort with a data beat in the W skid entry");
     $display("PASS formal_twin_dma");
     $finish;
   end
