@@ -551,48 +551,48 @@ module cel_dma_formal
   bs_beat_t                                     desc_beat_q;
   bs_beat_t                                     shake_beat_q;
   bs_beat_t                                     pack_beat_q;
-  logic     [          AXI_DATA_W+AXI_STRB_W+1:0] w_skid_payload_q;
+  logic     [        AXI_DATA_W+AXI_STRB_W+1:0] w_skid_payload_q;
   logic                                         w_skid_valid;
-  logic     [          AXI_DATA_W+AXI_STRB_W+1:0] w_skid_payload;
+  logic     [        AXI_DATA_W+AXI_STRB_W+1:0] w_skid_payload;
 
   assign w_skid_valid   = u_dma.u_wr_track.w_skid_valid_q;
   assign w_skid_payload = u_dma.u_wr_track.w_skid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past_valid_q <= 1'b0;
-      ar_wait_q    <= 1'b0;
-      aw_wait_q    <= 1'b0;
-      w_wait_q     <= 1'b0;
-      desc_wait_q  <= 1'b0;
-      shake_wait_q <= 1'b0;
-      pack_wait_q  <= 1'b0;
-      abort_q      <= 1'b0;
-      w_skid_wait_q <= 1'b0;
+      past_valid_q     <= 1'b0;
+      ar_wait_q        <= 1'b0;
+      aw_wait_q        <= 1'b0;
+      w_wait_q         <= 1'b0;
+      desc_wait_q      <= 1'b0;
+      shake_wait_q     <= 1'b0;
+      pack_wait_q      <= 1'b0;
+      abort_q          <= 1'b0;
+      w_skid_wait_q    <= 1'b0;
       w_skid_payload_q <= '0;
-      ar_payload_q <= '0;
-      aw_payload_q <= '0;
-      w_payload_q  <= '0;
-      desc_beat_q  <= '0;
-      shake_beat_q <= '0;
-      pack_beat_q  <= '0;
+      ar_payload_q     <= '0;
+      aw_payload_q     <= '0;
+      w_payload_q      <= '0;
+      desc_beat_q      <= '0;
+      shake_beat_q     <= '0;
+      pack_beat_q      <= '0;
     end else begin
-      past_valid_q <= 1'b1;
-      ar_wait_q    <= arvalid && !arready_i;
-      aw_wait_q    <= awvalid && !awready_i;
-      w_wait_q     <= wvalid && !wready_i;
-      desc_wait_q  <= desc_valid && !desc_ready_i;
-      shake_wait_q <= rd_shake_valid && !rd_shake_ready_i;
-      pack_wait_q  <= rd_pack_valid && !rd_pack_ready_i;
-      abort_q      <= abort_i;
-      w_skid_wait_q <= w_skid_valid && !wready_i && !abort_i;
+      past_valid_q     <= 1'b1;
+      ar_wait_q        <= arvalid && !arready_i;
+      aw_wait_q        <= awvalid && !awready_i;
+      w_wait_q         <= wvalid && !wready_i;
+      desc_wait_q      <= desc_valid && !desc_ready_i;
+      shake_wait_q     <= rd_shake_valid && !rd_shake_ready_i;
+      pack_wait_q      <= rd_pack_valid && !rd_pack_ready_i;
+      abort_q          <= abort_i;
+      w_skid_wait_q    <= w_skid_valid && !wready_i && !abort_i;
       w_skid_payload_q <= w_skid_payload;
-      ar_payload_q <= {arid, araddr, arlen};
-      aw_payload_q <= {awid, awaddr, awlen};
-      w_payload_q  <= {wdata, wstrb, wlast};
-      desc_beat_q  <= desc_beat;
-      shake_beat_q <= rd_shake_beat;
-      pack_beat_q  <= rd_pack_beat;
+      ar_payload_q     <= {arid, araddr, arlen};
+      aw_payload_q     <= {awid, awaddr, awlen};
+      w_payload_q      <= {wdata, wstrb, wlast};
+      desc_beat_q      <= desc_beat;
+      shake_beat_q     <= rd_shake_beat;
+      pack_beat_q      <= rd_pack_beat;
     end
   end
 
