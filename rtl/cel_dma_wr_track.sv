@@ -312,7 +312,7 @@ module cel_dma_wr_track
   // A response matches only a burst that AW has taken, so one whose ID has
   // bursts only in the address slice is stray. The AW handshake is registered
   // first, so AW ready reaches a flop only, and it still counts before any
-  // response to that burst leaves the B slice.
+  // response to that burst leaves the B register.
   logic [CLIENTS-1:0]              aw_accept_q;
   logic [CLIENTS-1:0][TRACK_W-1:0] accepted_q;
 
@@ -390,12 +390,10 @@ module cel_dma_wr_track
       (abort_i && w_out_free && (w_skid_valid_q ? w_skid_q.id : (w_move && w_in.id))) |=> (w_out_q.strb == '0))
   `CEL_ASSERT(WReadyMeansRoom, $past(rst_ni) |-> (w_ready_q == !w_skid_valid_q))
   `CEL_ASSERT(WSkidOnlyBehindOutput, w_skid_valid_q |-> w_out_valid_q)
-  `CEL_ASSERT(WSkidHolds,
-              (w_skid_valid_q && !m_axi_wready_i && !abort_i) |=> (w_skid_valid_q && $stable
-              (w_skid_q)))
+  `CEL_ASSERT(WSkidHolds, (w_skid_valid_q && !m_axi_wready_i && !abort_i) |=> w_skid_valid_q)
+  `CEL_ASSERT(WSkidStable, (w_skid_valid_q && !m_axi_wready_i && !abort_i) |=> $stable(w_skid_q))
   `CEL_ASSERT(WSkidDrainsFirst,
-              (w_skid_valid_q && m_axi_wready_i && !abort_i) |=> (w_out_valid_q && w_out_q == $past
-              (w_skid_q.bus)))
+              (w_skid_valid_q && m_axi_wready_i && !abort_i) |=> (w_out_q == $past(w_skid_q.bus)))
   `CEL_ASSERT(WrPopValid, (w_pop_o != '0) |-> ((w_pop_o & w_valid_i) == w_pop_o))
   `CEL_ASSERT(WrDropRange, drop_q <= track_level[DATA_ID])
   for (genvar id = 0; id < CLIENTS; id++) begin : gen_accepted_check
