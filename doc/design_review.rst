@@ -76,7 +76,7 @@ and the test or run that covers it.
      - A reset with eight read bursts outstanding feeds old beats to the first descriptor fetch after reset.
      - medium
      - The AXI subordinate is reset with the block; firmware quiesces before a block-only reset; an unexpected RID, BID or RLAST is a bus error.
-     - ``top_r12_reset_outstanding``, ``dma_protocol`` and ``jobq_p4_stray`` (unit)
+     - ``top_r12_reset_outstanding``, ``dma_protocol``, ``dma_stray_slice`` and ``jobq_p4_stray`` (unit)
    * - R13
      - The cache tag does not cover s, so two slots sharing seed_pk verify against a stale s; a Verify that stops early could leave the tag set over a half-expanded bank.
      - medium
