@@ -168,16 +168,29 @@ def unit_figures(work):
     return figures
 
 
+GRID_MISSES = ("missing_vias", "rails_without_via", "open_channels")
+
+
+def grid_figures(work):
+    figures = {"unit": work.name}
+    figures.update(read_grid_warnings(work / "logs" / PLATFORM / work.name / VARIANT / "2_4_floorplan_pdn.log"))
+    return figures
+
+
+def grid_misses(figures):
+    return [f"{figures[name]} {name.replace('_', ' ')}" for name in GRID_MISSES if figures[name] != 0]
+
+
 def misses(figures):
     found = []
     if figures["unrouted_nets"] != 0:
         found.append(f"{figures['unrouted_nets']} unrouted nets")
     if figures["drc_violations"] != 0:
         found.append(f"{figures['drc_violations']} router DRC violations")
-    for name in ("power_grid_vdd_faults", "power_grid_vss_faults", "missing_vias", "rails_without_via",
-                 "open_channels"):
+    for name in ("power_grid_vdd_faults", "power_grid_vss_faults"):
         if figures[name] != 0:
             found.append(f"{figures[name]} {name.replace('_', ' ')}")
+    found.extend(grid_misses(figures))
     if figures["setup_wns_slow"] < 0:
         found.append(f"setup slack {figures['setup_wns_slow']:.3f} ns at the slow corner")
     if figures["hold_wns_fast"] < 0:
@@ -197,11 +210,15 @@ COLUMNS = (("unit", "unit"), ("cells", "cells"), ("macros", "macros"), ("die_are
            ("unrouted_nets", "unrouted"), ("power_grid_vdd_faults", "VDD open"),
            ("power_grid_vss_faults", "VSS open"), ("grid_warnings", "grid warn"), ("slew_violations", "slew"), ("cap_violations", "cap"),
            ("fanout_violations", "fanout"), ("run_seconds", "seconds"))
+GRID_COLUMNS = (("unit", "unit"), ("missing_vias", "no via"), ("rails_without_via", "bare rail"),
+                ("open_channels", "open chan"), ("row_slivers_removed", "slivers"), ("grid_warnings", "grid warn"))
 
 
 def main():
     parser = argparse.ArgumentParser(
         description="Print the figures of layout runs; exit 1 on a missing or unparsed report or a missed target.")
+    parser.add_argument("--grid", action="store_true",
+                        help="read only the power grid step of a run that stopped after the floorplan")
     parser.add_argument("work", nargs="+", type=Path, help="work folder of a unit, build/pnr/<unit>")
     args = parser.parse_args()
 
@@ -209,24 +226,25 @@ def main():
     rows = []
     for work in args.work:
         try:
-            figures = unit_figures(work)
+            figures = grid_figures(work) if args.grid else unit_figures(work)
         except ReportError as error:
             print(f"{work.name}: {error}")
             failed = True
             rows.append({"unit": work.name})
             continue
         rows.append(figures)
-        found = misses(figures)
+        found = grid_misses(figures) if args.grid else misses(figures)
         figures["result"] = "met" if not found else "missed: " + ", ".join(found)
         failed = failed or bool(found)
 
+    columns = GRID_COLUMNS if args.grid else COLUMNS
     if len(rows) == 1 and "result" in rows[0]:
         for name, value in rows[0].items():
             print(f"{name} {format_value(value)}")
     else:
-        print(" ".join(f"{title:>10}" for _, title in COLUMNS) + "  result")
+        print(" ".join(f"{title:>10}" for _, title in columns) + "  result")
         for row in rows:
-            cells = [format_value(row[name]) if name in row else "-" for name, _ in COLUMNS]
+            cells = [format_value(row[name]) if name in row else "-" for name, _ in columns]
             print(" ".join(f"{cell:>10}" for cell in cells) + "  " + row.get("result", "no figures"))
     return 1 if failed else 0
 
