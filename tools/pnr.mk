@@ -1,13 +1,16 @@
 # Layout with laypnr under OpenROAD-flow-scripts, from the gatesyn netlist of each unit.
 #   make pnr                    every unit, then the table of figures; fails where a unit misses a target
 #   make pnr-unit UNIT=cel_dma  one unit
-# A run starts afresh in build/pnr/<unit>/ and writes its figures to build/pnr/<unit>/figures.txt.
+#   make pnr-grid UNIT=cel_mat  one unit up to its power grid, with the grid step's warnings
+# A run starts afresh in build/pnr/<unit>/ and writes its figures to build/pnr/<unit>/figures.txt; a grid run
+# does the same in build/pnr_grid/<unit>/.
 
 PNR_UNITS  ?= cel_keys cel_jobq cel_seq cel_csr cel_pack cel_dma cel_sample cel_shake cel_mat cel_tree cel_arith
 PNR_CORES  ?= 3
 PNR_CONFIG  = $(CEL_ROOT)/syn/pnr/config.mk
 PNR_SDC     = $(CEL_ROOT)/syn/cel_top.sdc
 PNR_WORK    = $(BUILD)/pnr
+PNR_GRID_WORK = $(BUILD)/pnr_grid
 PNR_REPORT  = python3 $(CEL_ROOT)/syn/pnr_report.py
 
 # laypnr takes OpenROAD's place as the flow's tool
@@ -15,32 +18,37 @@ PNR_FLOW_ARGS = OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
 # The netlist comes from gatesyn, so the flow's synthesis step is marked old (-o) and its two results are
 # put in place here; without -o every make call would start again from synthesis.
-# $(call pnr_run,unit)
-define pnr_run
+# $(call pnr_flow,unit,work folder,flow target)
+define pnr_flow
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
 	@test -x "$(PNR_EXE)" || { echo "missing: $(PNR_EXE)"; exit 1; }
 	@test -f $(SYNTH_DIR)/$(1)/$(1).v || $(MAKE) --no-print-directory synth-unit UNIT=$(1)
-	@rm -rf $(PNR_WORK)/$(1)
-	@mkdir -p $(PNR_WORK)/$(1)/results/ihp-sg13g2/$(1)/base
-	@cp $(SYNTH_DIR)/$(1)/$(1).v $(PNR_WORK)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
-	@cp $(PNR_SDC) $(PNR_WORK)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.sdc
-	@echo "layout of $(1) in $(PNR_WORK)/$(1)"
-	@cd $(PNR_WORK)/$(1) && start=$$(date +%s) && \
+	@rm -rf $(2)/$(1)
+	@mkdir -p $(2)/$(1)/results/ihp-sg13g2/$(1)/base
+	@cp $(SYNTH_DIR)/$(1)/$(1).v $(2)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
+	@cp $(PNR_SDC) $(2)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.sdc
+	@echo "layout of $(1) to $(3) in $(2)/$(1)"
+	@cd $(2)/$(1) && start=$$(date +%s) && \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(PNR_WORK)/$(1) \
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(2)/$(1) \
 	  SYNTH_NETLIST_FILES=$(SYNTH_DIR)/$(1)/$(1).v $(PNR_FLOW_ARGS) \
-	  -o $(PNR_WORK)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v \
-	  -o $(PNR_WORK)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.sdc \
-	  finish > $(PNR_WORK)/$(1)/flow.log 2>&1; \
+	  -o $(2)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v \
+	  -o $(2)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.sdc \
+	  $(3) > $(2)/$(1)/flow.log 2>&1; \
 	status=$$?; \
-	echo "run_seconds $$(( $$(date +%s) - start ))" > $(PNR_WORK)/$(1)/run_time.txt; \
-	test $$status -eq 0 || { tail -n 20 $(PNR_WORK)/$(1)/flow.log; echo "$(1): layout flow failed"; exit $$status; }
+	echo "run_seconds $$(( $$(date +%s) - start ))" > $(2)/$(1)/run_time.txt; \
+	test $$status -eq 0 || { tail -n 20 $(2)/$(1)/flow.log; echo "$(1): layout flow failed"; exit $$status; }
+endef
+
+# $(call pnr_run,unit)
+define pnr_run
+	$(call pnr_flow,$(1),$(PNR_WORK),finish)
 	@$(PNR_REPORT) $(PNR_WORK)/$(1) > $(PNR_WORK)/$(1)/figures.txt; \
 	  status=$$?; cat $(PNR_WORK)/$(1)/figures.txt; exit $$status
 endef
 
-.PHONY: pnr pnr-unit $(addprefix pnr-unit-,$(PNR_UNITS))
+.PHONY: pnr pnr-unit pnr-grid $(addprefix pnr-unit-,$(PNR_UNITS))
 pnr:
 	-@$(MAKE) --no-print-directory -k $(addprefix pnr-unit-,$(PNR_UNITS))
 	@$(PNR_REPORT) $(addprefix $(PNR_WORK)/,$(PNR_UNITS))
@@ -51,3 +59,11 @@ $(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%:
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<unit>"; exit 1; }
 	$(call pnr_run,$(UNIT))
+
+# The floorplan stages alone, macro placement, rows and power grid, take minutes where a full layout takes
+# most of an hour, so grid settings are tried here first.
+pnr-grid:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-grid UNIT=<unit>"; exit 1; }
+	$(call pnr_flow,$(UNIT),$(PNR_GRID_WORK),floorplan)
+	@$(PNR_REPORT) --grid $(PNR_GRID_WORK)/$(UNIT) > $(PNR_GRID_WORK)/$(UNIT)/figures.txt; \
+	  status=$$?; cat $(PNR_GRID_WORK)/$(UNIT)/figures.txt; exit $$status
