@@ -123,6 +123,8 @@ module cel_seq
   logic                       cursor_parity_error;
   logic                       scrub;
   logic                       scrub_set;
+  logic                       revoke;
+  logic                       slot_commit;
   logic                       start_last;
   logic                       kill;
   job_status_e                status_q;
@@ -133,6 +135,7 @@ module cel_seq
   logic                       op_keygen;
   logic                       op_sign;
   logic                       op_presign;
+  logic                       op_import;
   logic                       in_start;
   logic                       in_run;
   logic                       in_abort;
@@ -147,6 +150,7 @@ module cel_seq
   assign op_keygen = (job.opcode == 8'(OP_KEYGEN));
   assign op_sign = (job.opcode == 8'(OP_SIGN));
   assign op_presign = (job.opcode == 8'(OP_PRESIGN));
+  assign op_import = (job.opcode == 8'(OP_IMPORT_PK));
   assign shadow_all_o = op_keygen || op_sign || op_presign;
   assign in_start = (state_q == JOB_START);
   assign in_run = (state_q == JOB_RUN);
@@ -167,7 +171,7 @@ module cel_seq
   cel_seq_job u_job (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .load_i              ((state_q == JOB_IDLE) && job_valid_i),
+      .load_i              ((state_q == JOB_IDLE) && job_valid_i && !revoke),
       .job_i               (job_i),
       .start_i             (in_start),
       .settled_i           (start_last),
@@ -317,6 +321,8 @@ module cel_seq
   // a stop or an illegal job state in the end cycle overrides the OK
   assign presign_park = in_run && advance && (word.kind == UOP_END) && (word.status == ST_OK) &&
       op_presign && !kill;
+  assign slot_commit = in_run && advance && (word.kind == UOP_END) && (word.status == ST_OK) &&
+      (op_keygen || op_import) && !kill;
 
   cel_seq_admit #(
       .KEY_SLOTS(KEY_SLOTS)
@@ -400,9 +406,13 @@ module cel_seq
   assign run_parity_error = ((^round_q) != round_parity_q) || cursor_parity_error ||
       const_parity_error;
 
-  // The cursor address steps hold a value only from the start of a job.
+  // The cursor address steps hold a value only from the start of a job. The
+  // revoke program takes its slot from the job copies, so they are checked
+  // while its key word waits to issue.
   assign issue_parity_error = cmd_parity_error ||
-      ((in_start || executing) && address_parity_error);
+      ((in_start || executing) && address_parity_error) ||
+      (in_scrub && stepping && (word.kind == UOP_ISSUE) && (word.unit == UNIT_KEYS) &&
+       job_parity_error);
 
   // From the cycle that takes a job until its status is decided. A fault at
   // any other time, also while a decided result waits for the job queue or
@@ -520,6 +530,8 @@ module cel_seq
       .job_valid_i     (job_valid_i),
       .result_ready_i  (result_ready_i),
       .scrub_set_i     (scrub_set),
+      .slot_commit_i   (slot_commit),
+      .job_bus_error_i (job_bus_error_i),
       .slot_secret_i   (op_keygen || op_sign || op_presign),
       .check_status_i  (check_status_q),
       .entry_digits_i  (entry_digits),
@@ -538,6 +550,7 @@ module cel_seq
       .status_o        (status_q),
       .status_illegal_o(status_illegal),
       .scrub_o         (scrub),
+      .revoke_o        (revoke),
       .held_o          (held),
       .unit_reset_o    (unit_reset),
       .start_last_o    (start_last),
@@ -579,7 +592,7 @@ module cel_seq
   // ---------------------------------------------------------------------------
   logic [LEN_W-1:0] out_bytes;
 
-  assign job_ready_o = (state_q == JOB_IDLE) && !scrub && !unit_reset;
+  assign job_ready_o = (state_q == JOB_IDLE) && !scrub && !revoke && !unit_reset;
   assign result_valid_o = in_result && !status_illegal;
   always_comb begin
     out_bytes = '0;
@@ -616,6 +629,8 @@ module cel_seq
   `CEL_ASSERT(
       SeqIdleNoCommand,
       idle_o |-> !(key_cmd_valid_o || shake_cmd_valid_o || sample_cmd_valid_o || arith_cmd_valid_o || mat_cmd_valid_o || tree_cmd_valid_o || pack_cmd_valid_o || rd_cmd_valid_o || wr_cmd_valid_o || rng_req_valid_o))
+  `CEL_ASSERT(SeqScrubKeyZeroize,
+              (in_scrub && issue && (word.unit == UNIT_KEYS)) |-> (word.op == 4'(KEY_ZEROIZE)))
   `CEL_ASSERT(SeqResultAfterEmpty, (in_run && (state_d == JOB_RESULT)) |-> (empty == '1))
   `CEL_ASSERT(SeqResultCommandAlone, result_armed |-> empty[word.unit])
   `CEL_ASSERT_HANDSHAKE(SeqResultHold, result_valid_o, result_ready_i, result_o, 1'b0)

@@ -202,7 +202,7 @@ package cel_seq_pkg;
     JOB_ABORT = D3_CODE[4],
     JOB_CLEAN = D3_CODE[5],
     JOB_RESULT = D3_CODE[6],
-    JOB_SCRUB = D3_CODE[7]  // working memory of a discarded presign, no job
+    JOB_SCRUB = D3_CODE[7]  // scrub or slot revoke, no job
   } job_state_e;
 
   typedef enum logic [D3_W-1:0] {
@@ -220,6 +220,7 @@ package cel_seq_pkg;
   localparam int unsigned ENTRY_KEYGEN = 123;
   localparam int unsigned ENTRY_SIGN = 163;
   localparam int unsigned ENTRY_SCRUB = 400;
+  localparam int unsigned ENTRY_REVOKE = 403;
 
   typedef logic [PC_LEVELS*PC_DIGIT_W-1:0] pc_digits_t;
 

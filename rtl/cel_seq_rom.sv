@@ -52,7 +52,8 @@ module cel_seq_rom
   localparam int unsigned L_VAS_SEED = L_S_VAS + 3;
   localparam int unsigned L_SLOT_CLEAN = L_VAS_SEED + 6;
   localparam int unsigned L_SCRUB = ENTRY_SCRUB;
-  localparam int unsigned L_END = L_SCRUB + 3;
+  localparam int unsigned L_REVOKE = ENTRY_REVOKE;
+  localparam int unsigned L_END = L_REVOKE + 2;
 
   if (L_KEYGEN != L_V_FINAL + 21) begin : g_keygen_entry
     $error("KEYGEN entry does not follow the VERIFY program");
@@ -65,6 +66,10 @@ module cel_seq_rom
 
   if (L_SCRUB < L_SLOT_CLEAN + 4) begin : g_scrub_entry
     $error("the scrub program overlaps the SIGN program");
+  end
+
+  if (L_REVOKE != L_SCRUB + 3) begin : g_revoke_entry
+    $error("the revoke program does not follow the scrub program");
   end
 
   if (L_END > PC_DIGITS * PC_DIGITS * PC_DIGITS) begin : g_rom_size
@@ -815,6 +820,10 @@ module cel_seq_rom
       L_SCRUB + 0: word_o = u_mat(MAT_CLEAR);
       L_SCRUB + 1: word_o = u_tree_sign(TR_CLEAR);
       L_SCRUB + 2: word_o = u_end(ST_OK);
+
+      // slot of a KEYGEN or IMPORT_PK that the job queue ended with BUS_ERROR
+      L_REVOKE + 0: word_o = u_key(KEY_ZEROIZE);
+      L_REVOKE + 1: word_o = u_end(ST_OK);
 
       // PRESIGN parks with everything up to dig_cmt in place
       L_S_PARK + 0: word_o = u_end(ST_OK);

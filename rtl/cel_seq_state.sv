@@ -10,6 +10,8 @@ module cel_seq_state
     input  logic                      job_valid_i,
     input  logic                      result_ready_i,
     input  logic                      scrub_set_i,
+    input  logic                      slot_commit_i,     // a KEYGEN or IMPORT_PK program ends with OK
+    input  logic                      job_bus_error_i,
     input  logic                      slot_secret_i,     // KEYGEN, SIGN or PRESIGN
     input  job_status_e               check_status_i,
     input  pc_digits_t                entry_digits_i,
@@ -30,6 +32,7 @@ module cel_seq_state
     output job_status_e               status_o,
     output logic                      status_illegal_o,
     output logic                      scrub_o,
+    output logic                      revoke_o,          // the slot of the last job is to be zeroized
     output logic                      held_o,            // a job is owed a result
     output logic                      unit_reset_o,      // the units are aborted with no job
     output logic                      start_last_o,
@@ -70,12 +73,26 @@ module cel_seq_state
   (* keep *)
   logic        [     2:0] scrub_q;  // a scrub is due, three copies
   logic                   scrub;
+  logic                   scrub_take;
+  (* keep *)
+  logic        [     2:0] committed_q;  // the held job wrote its slot, three copies
+  logic                   committed_d;
+  logic                   committed;
+  (* keep *)
+  logic        [     2:0] revoke_q;  // a revoke is due, three copies
+  logic                   revoke;
+  logic                   revoke_set;
+  logic                   revoke_take;
   logic                   in_start;
   logic                   in_abort;
   logic                   in_scrub;
 
   assign held = (held_q[0] & held_q[1]) | (held_q[0] & held_q[2]) | (held_q[1] & held_q[2]);
   assign scrub = (scrub_q[0] & scrub_q[1]) | (scrub_q[0] & scrub_q[2]) | (scrub_q[1] & scrub_q[2]);
+  assign committed = (committed_q[0] & committed_q[1]) | (committed_q[0] & committed_q[2]) |
+      (committed_q[1] & committed_q[2]);
+  assign revoke = (revoke_q[0] & revoke_q[1]) | (revoke_q[0] & revoke_q[2]) |
+      (revoke_q[1] & revoke_q[2]);
   assign in_start = (state_i == JOB_START);
   assign in_abort = (state_i == JOB_ABORT);
   assign in_scrub = (state_i == JOB_SCRUB);
@@ -124,6 +141,19 @@ module cel_seq_state
   assign reset_done_d = in_abort && !held && (state_d == JOB_IDLE);
 
   // ---------------------------------------------------------------------------
+  // LATE BUS ERROR OF A SLOT WRITE
+  // ---------------------------------------------------------------------------
+  // The job queue can end a job with BUS_ERROR after its program has ended,
+  // until the first beat of its completion is handed over. A KEYGEN or
+  // IMPORT_PK that committed its slot then has the slot zeroized by the
+  // revoke program before the next job is taken. The flag is kept from the
+  // program end until the next job starts or the job is aborted, which ends
+  // it with FAULT or ABORTED, and a record with either status keeps it.
+  assign revoke_set = committed && job_bus_error_i;
+  assign revoke_take = (state_i == JOB_IDLE) && !unit_reset && revoke;
+  assign scrub_take = (state_i == JOB_IDLE) && !unit_reset && !revoke && scrub;
+
+  // ---------------------------------------------------------------------------
   // NEXT STATE
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -145,6 +175,11 @@ module cel_seq_state
       JOB_IDLE: begin
         if (unit_reset) begin
           state_d = JOB_ABORT;
+        end else if (revoke) begin
+          state_d = JOB_SCRUB;
+          pc_load_o = 1'b1;
+          pc_load_digits_o = pc_digits(ENTRY_REVOKE);
+          pc_load_addr_o = UADDR_W'(ENTRY_REVOKE);
         end else if (scrub) begin
           state_d = JOB_SCRUB;
           pc_load_o = 1'b1;
@@ -238,6 +273,12 @@ module cel_seq_state
     end
   end
 
+  always_comb begin
+    committed_d = committed;
+    if (slot_commit_i) committed_d = 1'b1;
+    if (revoke_set || (state_d == JOB_START) || (state_d == JOB_ABORT)) committed_d = 1'b0;
+  end
+
   // ---------------------------------------------------------------------------
   // REGISTERS
   // ---------------------------------------------------------------------------
@@ -245,6 +286,8 @@ module cel_seq_state
     if (!rst_ni) begin
       held_q         <= '0;
       scrub_q        <= '0;
+      committed_q    <= '0;
+      revoke_q       <= '0;
       status_code_q  <= D3_CODE[1];
       cleaned_q      <= 1'b0;
       reset_done_q   <= 1'b0;
@@ -255,8 +298,12 @@ module cel_seq_state
     end else begin
       held_q <= {3{held_d}};
       if (scrub_set_i) scrub_q <= '1;
-      else if (in_scrub) scrub_q <= '0;
+      else if (scrub_take) scrub_q <= '0;
       else scrub_q <= {3{scrub}};
+      committed_q <= {3{committed_d}};
+      if (revoke_set) revoke_q <= '1;
+      else if (revoke_take) revoke_q <= '0;
+      else revoke_q <= {3{revoke}};
       status_code_q <= D3_CODE[4'(status_d)+1'b1];
       cleaned_q <= cleaned_d;
       reset_done_q <= reset_done_d;
@@ -271,10 +318,13 @@ module cel_seq_state
   assign status_o = status_q;
   assign status_illegal_o = held && status_illegal;
   assign scrub_o = scrub;
+  assign revoke_o = revoke;
   assign held_o = held;
   assign unit_reset_o = (state_i == JOB_IDLE) && unit_reset;
   assign start_last_o = in_start && (start_count_q == 2'd2) && !start_error;
   assign count_error_o = (in_start && start_error) || (in_abort && abort_error);
 
   `CEL_ASSERT_KNOWN(SeqStatusCodeKnown, status_code_q)
+  `CEL_ASSERT(SeqCommitOnlyOk, slot_commit_i |-> (status_d == ST_OK))
+  `CEL_ASSERT(SeqRevokeFirst, revoke_take |=> (state_i == JOB_SCRUB))
 endmodule
