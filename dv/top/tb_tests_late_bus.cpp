@@ -1,0 +1,331 @@
+// Only the fault build (simulator VPI on every variable) defines CEL_FAULT_BUILD.
+#ifdef CEL_FAULT_BUILD
+
+#include <cinttypes>
+#include <cstdio>
+#include <memory>
+
+#include "tb_fault_util.h"
+
+namespace tb {
+namespace {
+
+using cel::Key;
+using cel::ParamSet;
+using cel::Status;
+
+// cel_seq's job state JOB_RUN (D3 code 3)
+constexpr uint32_t kSeqRun = 0x1E;
+
+// BENCH
+
+struct Rig : FaultBench {
+  explicit Rig(Env& e) : FaultBench(e, cel::test_set("tiny-r-t128"), 37) {}
+};
+
+enum class Kind { kKeygen, kImport };
+enum class Aim {
+  kRunning,  // while the program runs with no data transfer, so it goes on to commit the slot
+  kDecided,  // in the cycle after the status is decided
+  kLast,     // the last cycle that counts: the stray meets the record's first beat
+  kAfter     // one cycle later, when it stops the ring
+};
+
+const char* aim_text(Aim aim) {
+  switch (aim) {
+    case Aim::kRunning: return "while the program runs";
+    case Aim::kDecided: return "one cycle after the status is decided";
+    case Aim::kLast: return "in the last cycle of the window";
+    default: return "one cycle after the window";
+  }
+}
+
+// LATE STRAY
+
+// Sends one stray response of ID 1 at an aim taken from the design's state,
+// for the job the job queue holds as `index`, and logs what follows: the
+// record's command and first beat, the stray at the job queue, the slot's
+// valid bit and the count of the record in CPL_PROD.
+class LateStray {
+ public:
+  LateStray(Env& env, bool read, Aim aim, unsigned index, unsigned slot)
+      : env_(env), read_(read), aim_(aim), held_(running_job(index)) {
+    unsigned slots = (env.read(CEL_REG_HWCFG) >> CEL_HWCFG_KEY_SLOTS_SHIFT) & CEL_HWCFG_KEY_SLOTS_MASK;
+    unsigned width = info_.width() / slots;
+    valid_bit_ = slot * width + width - 1;
+  }
+
+  void poll() {
+    bool bus_error = bus_error_.bit(0);
+    bool valid = info_.bit(valid_bit_);
+    if (aim_ == Aim::kRunning && !sent && state_.get()[0] == kSeqRun && held_()) {
+      read_done_ = read_done_ || read_done_in_.bit(0);
+      if (read_done_ || ++run_cycles_ >= kRunCycles) send();
+    }
+    if (!decided && state_.get()[0] == kSeqResult && held_()) {
+      decided = env_.cycle;
+      slot_at_decision = valid;
+      std::printf("[%" PRIu64 "] status decided, slot valid %d\n", env_.cycle, valid);
+    }
+    if (sent && !arrived && bus_error) {
+      arrived = env_.cycle;
+      std::printf("[%" PRIu64 "] stray at the job queue\n", env_.cycle);
+    }
+    if (!decided) return;
+
+    if (!command && cmd_valid_.bit(0) && cmd_ready_.bit(0)) command = env_.cycle;
+    if (command && !first_beat && beat_valid_.bit(0) && beat_ready_.bit(0)) first_beat = env_.cycle;
+
+    bool fire = (aim_ == Aim::kDecided && env_.cycle == decided) ||
+                (aim_ == Aim::kLast && command && env_.cycle == command) ||
+                (aim_ == Aim::kAfter && command && env_.cycle == command + 1);
+    if (fire && !sent) send();
+    if (sent && !cleared && slot_was_ && !valid) {
+      cleared = env_.cycle;
+      std::printf("[%" PRIu64 "] slot valid bit cleared\n", env_.cycle);
+    }
+    slot_was_ = valid;
+
+    uint32_t prod = prod_.get()[0];
+    if (first_beat && !counted && prod != prod_at_beat_) {
+      counted = env_.cycle;
+      slot_at_count = valid;
+      std::printf("[%" PRIu64 "] CPL_PROD counts the record, slot valid %d\n", env_.cycle, valid);
+    }
+    if (!first_beat) prod_at_beat_ = prod;
+  }
+
+  void send() {
+    sent = env_.cycle;
+    id1_busy = env_.mem.reads_outstanding(1) != 0 || env_.mem.writes_unanswered(1) != 0;
+    if (read_)
+      env_.mem.inject_stray_beat(1);
+    else
+      env_.mem.inject_stray_b(1);
+    std::printf("[%" PRIu64 "] stray %s of ID 1 offered\n", env_.cycle, read_ ? "R beat" : "B response");
+  }
+
+  uint64_t decided = 0, command = 0, first_beat = 0, sent = 0, arrived = 0, cleared = 0, counted = 0;
+  bool slot_at_decision = false, slot_at_count = false, id1_busy = false;
+
+ private:
+  Env& env_;
+  bool read_;
+  Aim aim_;
+  std::function<bool()> held_;
+  fault::Signal state_{kDut + ".u_seq.state_q"};
+  fault::Signal cmd_valid_{kDut + ".u_jobq.cpl_cmd_valid_o"};
+  fault::Signal cmd_ready_{kDut + ".u_jobq.cpl_cmd_ready_i"};
+  fault::Signal beat_valid_{kDut + ".u_jobq.cpl_valid_o"};
+  fault::Signal beat_ready_{kDut + ".u_jobq.cpl_ready_i"};
+  fault::Signal bus_error_{kDut + ".u_jobq.bus_error_i"};
+  fault::Signal prod_{kDut + ".u_jobq.cpl_prod_o"};
+  fault::Signal info_{kDut + ".u_keys.info_q"};
+  fault::Signal read_done_in_{kDut + ".u_seq.rd_done_i"};
+  static constexpr unsigned kRunCycles = 1000;  // into a KEYGEN, which reads nothing
+  unsigned run_cycles_ = 0;
+  bool read_done_ = false;  // an IMPORT_PK's key read is in
+  unsigned valid_bit_ = 0;
+  bool slot_was_ = false;
+  uint32_t prod_at_beat_ = 0;
+};
+
+// the aim landed where it was meant to, with nothing of ID 1 on the bus
+void expect_aim(Env& env, const LateStray& s, Aim aim, const std::string& what) {
+  env.check(s.decided != 0, what + ": the job's status was never decided");
+  env.check(s.sent != 0, what + ": the stray was never sent");
+  env.check(!s.id1_busy, what + ": an ID 1 burst was outstanding when the stray was sent");
+  env.check(s.arrived != 0, what + ": the stray never reached the job queue");
+  env.check(s.slot_at_decision, what + ": the slot was not valid when the status was decided");
+  if (s.arrived && s.first_beat) std::printf("%s: command %" PRIu64 ", first beat %" PRIu64 ", stray at the job queue %" PRIu64 "\n", what.c_str(), s.command, s.first_beat, s.arrived);
+  if (aim == Aim::kRunning) {
+    env.check(s.sent < s.decided && s.arrived < s.decided,
+              what + ": the stray did not reach the job queue before the status was decided");
+    return;
+  }
+  if (!s.arrived || !s.first_beat) {
+    env.error(what + ": the record's first beat was never handed over");
+    return;
+  }
+  if (aim == Aim::kDecided)
+    env.check(s.sent == s.decided && s.arrived <= s.first_beat,
+              what + ": the stray was not sent in the decision cycle or reached the job queue after the first beat");
+  if (aim == Aim::kLast)
+    env.check(s.arrived == s.first_beat, what + ": the stray reached the job queue at cycle " +
+                                             std::to_string(s.arrived) + ", not with the first beat at " +
+                                             std::to_string(s.first_beat));
+  if (aim == Aim::kAfter)
+    env.check(s.arrived == s.first_beat + 1, what + ": the stray reached the job queue at cycle " +
+                                                 std::to_string(s.arrived) + ", not one cycle after the first beat at " +
+                                                 std::to_string(s.first_beat));
+}
+
+// SLOT_INFO of one slot
+uint32_t slot_info(Env& env, unsigned slot) {
+  env.write(CEL_REG_SLOT_SEL, slot);
+  return env.read(CEL_REG_SLOT_INFO);
+}
+
+// JOBS
+
+struct Case {
+  Kind kind;
+  bool read;
+  unsigned slot = 5;
+};
+
+// Posts the job that gets the stray and returns its ring index.
+unsigned post_victim(Rig& r, Kind kind, unsigned slot, Status want, const Key& imported, const std::string& what) {
+  if (kind == Kind::kKeygen) return r.keygen(slot, want, what);
+  return r.env.import_pk(0, slot, imported.pk, want, what);
+}
+
+// Jobs behind the victim that need its slot empty, checked against the model:
+// a KEYGEN and a SIGN with verify after sign, or an IMPORT_PK and a VERIFY.
+void post_next_jobs(Rig& r, Kind kind, unsigned slot, const Key& imported, const std::string& what) {
+  Env& env = r.env;
+  if (kind == Kind::kKeygen) {
+    r.keygen(slot, Status::kOk, what + ": KEYGEN into the same slot");
+    Bytes msg = cel::test_bytes(env.seed * 100 + 71, 66);
+    Job sign = r.sign_job(slot, CEL_FLAG_VERIFY_AFTER_SIGN, msg);
+    Bytes want = r.model_sig(msg);
+    Expect e = expect_status(Status::kOk, what + ": SIGN with the new key", r.d.sig_bytes);
+    uint64_t addr = sign.sig_addr;
+    e.check = [&env, addr, want, what] {
+      env.check(env.mem.read(addr, want.size()) == want, what + ": SIGN with the new key differs from the model");
+    };
+    env.post(sign, e);
+  } else {
+    env.import_pk(0, slot, imported.pk, Status::kOk, what + ": IMPORT_PK into the same slot");
+    SignedMsg s = sign_for(r.ps, imported, env.seed * 100 + 73, 52);
+    env.verify_job(0, slot, s.msg, s.sig, Status::kOk, what + ": VERIFY under the imported key");
+    Bytes bad = s.sig;
+    bad[bad.size() / 2] ^= 0x10;
+    env.verify_job(0, slot, s.msg, bad, Status::kInvalid, what + ": VERIFY of a changed signature");
+  }
+}
+
+// Runs the posted jobs with the stray aimed at job `index`.
+LateStray hit(Env& env, const Case& c, Aim aim, unsigned index) {
+  LateStray stray(env, c.read, aim, index, c.slot);
+  run_with(env, [&] { stray.poll(); }, 600000);
+  return stray;
+}
+
+// A stray inside the window ends a KEYGEN or IMPORT_PK that has committed its
+// slot with BUS_ERROR, and the slot is empty before CPL_PROD counts the
+// record. First alone, with the stray with the record's first beat, then
+// with the stray right after the decision and jobs behind it in the ring
+// that need the slot empty.
+void late_stray_in_window(Env& env, const Case& c) {
+  Rig r(env);
+  Key imported = key_for(r.ps, env.seed * 100 + 61);
+  const std::string job = c.kind == Kind::kKeygen ? "KEYGEN" : "IMPORT_PK";
+  const std::string stray = c.read ? "stray R beat" : "stray B response";
+  env.mem.cfg.write_latency = 1;  // the record's response as early as the model gives it
+
+  r.keygen(1, Status::kOk, "KEYGEN into slot 1");
+  env.import_pk(0, 2, imported.pk, Status::kOk, "IMPORT_PK into slot 2");
+  ring_and_drain(env);
+  const uint32_t kept = 1u << 1 | 1u << 2;
+
+  for (Aim aim : {Aim::kLast, Aim::kRunning, Aim::kDecided}) {
+    const std::string what = job + " with a " + stray + " " + aim_text(aim);
+    unsigned index = post_victim(r, c.kind, c.slot, Status::kBusError, imported, what);
+    if (aim == Aim::kDecided) post_next_jobs(r, c.kind, c.slot, imported, what);
+    LateStray s = hit(env, c, aim, index);
+    expect_aim(env, s, aim, what);
+    env.check(s.cleared != 0, what + ": the slot's valid bit never cleared");
+    env.check(s.counted != 0, what + ": CPL_PROD never counted the record");
+    env.check(!s.slot_at_count, what + ": the slot was still valid when CPL_PROD counted the record");
+    if (s.cleared && s.counted)
+      std::printf("%s: slot cleared %" PRId64 " cycles before CPL_PROD counts the record\n", what.c_str(),
+                  static_cast<int64_t>(s.counted) - static_cast<int64_t>(s.cleared));
+    const Completion* cpl = completion_of(env, index);
+    env.check(cpl && cpl->status == CEL_ST_BUS_ERROR && cpl->out_bytes == 0,
+              what + ": the record does not read BUS_ERROR with zero bytes");
+    expect_no_alarm(env, what);
+    if (aim != Aim::kDecided) {
+      uint32_t info = slot_info(env, c.slot);
+      env.check(info == 0, what + ": SLOT_INFO " + hex32(info) + " of the slot after the job");
+      expect_slots(env, kept, what);
+    } else {
+      expect_slots(env, kept | 1u << c.slot, what + ": after the jobs behind it");
+    }
+  }
+
+  // the other slots still work
+  SignedMsg s = r.message(env.seed * 100 + 75, 40);
+  env.verify_job(0, 1, s.msg, s.sig, Status::kOk, "VERIFY under the key of slot 1");
+  SignedMsg t = sign_for(r.ps, imported, env.seed * 100 + 77, 41);
+  env.verify_job(0, 2, t.msg, t.sig, Status::kOk, "VERIFY under the key of slot 2");
+  ring_and_drain(env);
+  expect_no_alarm(env, job + ": last jobs");
+}
+
+// A stray one cycle after the window stops the ring with RING_ERROR, the
+// record stays as written and the slot keeps its key, which still works
+// after RING_RESET.
+void late_stray_after_window(Env& env, const Case& c) {
+  Rig r(env);
+  Key imported = key_for(r.ps, env.seed * 100 + 63);
+  const std::string job = c.kind == Kind::kKeygen ? "KEYGEN" : "IMPORT_PK";
+  const std::string what =
+      job + " with a " + (c.read ? "stray R beat " : "stray B response ") + aim_text(Aim::kAfter);
+
+  unsigned index = post_victim(r, c.kind, c.slot, Status::kOk, imported, what);
+  LateStray s = hit(env, c, Aim::kAfter, index);
+  expect_aim(env, s, Aim::kAfter, what);
+  env.check(s.cleared == 0, what + ": the slot's valid bit cleared");
+  env.check(s.slot_at_count, what + ": the slot was not valid when CPL_PROD counted the record");
+  const Completion* cpl = completion_of(env, index);
+  uint32_t bytes = c.kind == Kind::kKeygen ? r.d.pk_bytes : 0;
+  env.check(cpl && cpl->status == CEL_ST_OK && cpl->out_bytes == bytes,
+            what + ": the record does not read OK with " + std::to_string(bytes) + " bytes");
+  env.wait_until([&] { return (env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_RING_ERROR) != 0; }, 3000,
+                 what + ": IRQ_STATUS.RING_ERROR");
+  env.check(env.read(CEL_REG_STATUS) & CEL_STATUS_RING_STOPPED, what + ": STATUS.RING_STOPPED");
+  expect_no_alarm(env, what);
+  uint32_t policy = c.kind == Kind::kKeygen ? CEL_POLICY_SIGN_VERIFY : CEL_POLICY_VERIFY;
+  uint32_t info = slot_info(env, c.slot);
+  env.check((info & CEL_SLOT_INFO_VALID) &&
+                ((info >> CEL_SLOT_INFO_POLICY_SHIFT) & CEL_SLOT_INFO_POLICY_MASK) == policy,
+            what + ": SLOT_INFO " + hex32(info) + " of the slot, expected it valid with policy " +
+                std::to_string(policy));
+  expect_slots(env, 1u << c.slot, what);
+
+  // after RING_RESET the key is in use as it was
+  env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_RING_ERROR);
+  env.ring_setup(16);
+  post_victim(r, c.kind, c.slot, Status::kKeyPolicy, imported, what + ": the same job again");
+  if (c.kind == Kind::kKeygen) {
+    Bytes msg = cel::test_bytes(env.seed * 100 + 79, 70);
+    Job sign = r.sign_job(c.slot, 0, msg);
+    Bytes want = r.model_sig(msg);
+    Expect e = expect_status(Status::kOk, what + ": SIGN with the kept key", r.d.sig_bytes);
+    uint64_t addr = sign.sig_addr;
+    e.check = [&env, addr, want, what] {
+      env.check(env.mem.read(addr, want.size()) == want, what + ": SIGN with the kept key differs from the model");
+    };
+    env.post(sign, e);
+  } else {
+    SignedMsg t = sign_for(r.ps, imported, env.seed * 100 + 81, 47);
+    env.verify_job(0, c.slot, t.msg, t.sig, Status::kOk, what + ": VERIFY under the kept key");
+  }
+  ring_and_drain(env);
+  expect_no_alarm(env, what + ": jobs after RING_RESET");
+}
+
+Register r_keygen_b("fault_late_bus_keygen_b", [](Env& env) { late_stray_in_window(env, {Kind::kKeygen, false}); });
+Register r_keygen_r("fault_late_bus_keygen_r", [](Env& env) { late_stray_in_window(env, {Kind::kKeygen, true}); });
+Register r_import_b("fault_late_bus_import_b", [](Env& env) { late_stray_in_window(env, {Kind::kImport, false}); });
+Register r_import_r("fault_late_bus_import_r", [](Env& env) { late_stray_in_window(env, {Kind::kImport, true}); });
+Register r_keygen_after("fault_late_bus_keygen_after",
+                        [](Env& env) { late_stray_after_window(env, {Kind::kKeygen, false}); });
+Register r_import_after("fault_late_bus_import_after",
+                        [](Env& env) { late_stray_after_window(env, {Kind::kImport, true}); });
+
+}  // namespace
+}  // namespace tb
+
+#endif
