@@ -111,6 +111,18 @@ AXI4 manager rules
   on the bus up to the cycle after that command is taken always counts for
   the job. A later one, or one with no job held, stops the ring with
   ``RING_ERROR`` and leaves the record as it was written.
+* A stray response that arrives while a data transfer of the held job is in
+  progress is a bus error of that transfer (see Faults and abort). One that
+  arrives at any other time in the window lets the job run to its end and
+  changes only its completion, which reads ``BUS_ERROR`` with zero output
+  bytes. Output bytes the job wrote stay in host memory, and a SIGN, VERIFY or
+  ZEROIZE_SLOT leaves its slot as the job left it. A job that ends with
+  ``BUS_ERROR`` never leaves a new key in a slot, though: when a KEYGEN or
+  IMPORT_PK has stored its key, the engine zeroizes that slot before it takes
+  the next job, with no alarm. SLOT_INFO shows the slot empty before CPL_PROD
+  counts the completion, unless the working memory of a discarded presign is
+  being cleared at that time, in which case the slot is zeroized right after
+  that clear. A PRESIGN parks nothing (see Presign).
 * The engine never drives a secret seed, an unrevealed seed-tree node or an
   error-vector element on the write data channel.
 
@@ -580,7 +592,9 @@ Key slots
 A slot holds seed_pk, s, a set index and that set's generation at the time
 the key was made, and a policy. KEYGEN creates a slot with policy sign and
 verify (3), IMPORT_PK one with policy verify (1). KEYGEN and IMPORT_PK need an
-empty slot. A slot is used by SIGN, PRESIGN and VERIFY only when it is valid,
+empty slot, and one that ends with ``BUS_ERROR`` leaves no key of its own in
+it, even when the bus error comes after the key was stored (see AXI4 manager
+rules). A slot is used by SIGN, PRESIGN and VERIFY only when it is valid,
 its policy allows the use, its set equals the job's set and its generation
 equals the set's current generation; otherwise the job ends with
 ``KEY_POLICY``. A lifecycle change, a fault outside a job and the abort of a
@@ -873,7 +887,8 @@ fires outside a job is a fault outside a job (see below).
    * - job copies
      - cel_seq
      - no
-     - checked in the start and run states
+     - checked in the start and run states, and while the zeroize of a slot
+       that a late bus error empties waits to issue
    * - start-check status
      - cel_seq
      - no
@@ -987,9 +1002,10 @@ started write burst with zero strobes), discards a parked presign, clears
 working memory (e' store, seed tree, e, v) and, for a signing job, zeroizes
 the job's key slot. If signature bytes were already written, the engine
 overwrites them with zeros and reports zero output bytes. The ring keeps
-running. A SIGN or PRESIGN that ends with BUS_ERROR clears working memory and
-overwrites the signature bytes it wrote in the same way, but keeps its key
-slot.
+running. When a bus error of a data transfer ends a SIGN or PRESIGN with
+BUS_ERROR, the engine clears working memory and overwrites the signature bytes
+in the same way, but keeps the key slot. A stray response that arrives outside a
+data transfer is handled as the AXI4 manager rules describe.
 
 Every word of the seed tree, the Merkle tree and the e' store carries a
 written flag, and its check bits also cover the word's address. A clear

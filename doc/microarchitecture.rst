@@ -443,6 +443,40 @@ For KEYGEN, the clean-up after a fault, an abort or a bus error also runs
 KEY_ZEROIZE on the job's slot. A bus error ends every other job without
 clean-up.
 
+Late bus error of a slot write
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+cel_jobq can end a job with BUS_ERROR (``job_bus_error_o``) until the first
+beat of its record is handed over. A stray response outside a data transfer
+does not stop the program, so a KEYGEN or IMPORT_PK may have run KEY_COMMIT
+or KEY_COMMIT_SIGN by then. cel_seq handles this with a revoke:
+
+* A committed flag is set in the cycle in which a KEYGEN or IMPORT_PK program
+  ends with OK, and cleared when the next job starts or the job enters
+  JOB_ABORT (its record then reads FAULT or ABORTED, which a stray does not
+  change).
+* ``job_bus_error_i`` with the flag set makes a revoke due and clears the
+  flag. From JOB_IDLE a due revoke goes ahead of a scrub and of the next job:
+  cel_seq loads ENTRY_REVOKE in JOB_SCRUB, a KEY_ZEROIZE of the job's slot and
+  an END that waits for it. cel_keys clears the slot's flags when it takes the
+  command.
+* The slot comes from the job copies, so the job register does not load
+  while a revoke is due, and a parity error of either copy while the
+  KEY_ZEROIZE waits to issue stops the program. That is a fault outside a
+  job, which zeroizes every slot.
+* Both flags are held in three copies voted two of three, like the held and
+  scrub flags, so an upset is corrected and raises no alarm. The scrub flag
+  clears when its own program is loaded, so a scrub that falls due during a
+  revoke is kept.
+
+The job queue raises its flag one cycle after the first beat at the latest
+and can offer the next job two cycles later. The revoke flag is registered in
+between, so cel_seq is already in JOB_SCRUB when that job is offered. The
+slot's valid flag clears six cycles after the first beat, two cycles before
+CPL_PROD counts the record when the write response comes one cycle after the
+last beat (``make test-fault_late_bus_keygen_b``). A scrub that has started
+before the revoke falls due runs to its end first.
+
 cel_shake
 ---------
 
@@ -953,7 +987,9 @@ record's command is taken (JOB_CPL_SEND), which covers a stray that was on the
 bus up to the cycle after the command was taken and costs two cycles per job.
 cel_seq sees ``job_bus_error_o`` while it still holds the job, so a PRESIGN
 whose stray arrives after its program has ended loses its binding and gets
-its scrub before the job queue can offer the next job. cel_csr holds the register file, the descriptor table with derived
+its scrub, and a KEYGEN or IMPORT_PK that has committed its slot gets its
+revoke (see Late bus error of a slot write), before the job queue can offer
+the next job. cel_csr holds the register file, the descriptor table with derived
 values and generations, the entropy buffer that serves ``rng_req_t``
 requests, the alarm and the counters.
 

@@ -365,6 +365,29 @@ and raise SEC_COUNT.
      - the same with the stray beat 20 cycles into a longer wait, while the
        completions of the jobs before the PRESIGN fill the engine and the
        testbench takes no completion address
+   * - ``fault_late_bus_keygen_b``, ``fault_late_bus_keygen_r``
+     - a stray B response (or R beat) of ID 1 at three points of a KEYGEN:
+       at the job queue with the first beat of its record, 1,000 cycles into
+       its program while no data transfer runs, and in the cycle after its
+       status is decided with a KEYGEN into the same slot and a SIGN behind
+       it. Each KEYGEN ends BUS_ERROR with zero bytes and no alarm, its slot
+       is empty in SLOT_INFO and before CPL_PROD counts the record (write
+       responses one cycle after the last beat), and the jobs behind it match
+       the model
+   * - ``fault_late_bus_import_b``, ``fault_late_bus_import_r``
+     - the same for IMPORT_PK, with the stray while the program runs sent
+       once its key read is done, and an IMPORT_PK into the same slot and a
+       valid and a changed signature's VERIFY behind it
+   * - ``fault_late_bus_other``
+     - late strays on a SIGN (its signature stays as the model's), a VERIFY,
+       a KEYGEN into a full slot, an IMPORT_PK of a malformed key and a
+       ZEROIZE_SLOT: BUS_ERROR with zero bytes, no alarm and the slots as the
+       jobs left them, and the full slot then signs as the model does
+   * - ``fault_late_bus_keygen_after``, ``fault_late_bus_import_after``
+     - a stray one cycle after the window (at the job queue one cycle after
+       the record's first beat): RING_ERROR, the record OK as written, the
+       slot valid with its policy and no alarm; after RING_RESET the same job
+       ends KEY_POLICY and the kept key signs or verifies
    * - ``fault_slice_sign``, ``fault_slice_keygen``, ``fault_slice_verify``
      - the first 40 upsets of the campaign's fixed draw for each job
        (``doc/fault_campaign.rst``), passing only with no escape

@@ -131,12 +131,13 @@ class LateStray {
 };
 
 // the aim landed where it was meant to, with nothing of ID 1 on the bus
-void expect_aim(Env& env, const LateStray& s, Aim aim, const std::string& what) {
+void expect_aim(Env& env, const LateStray& s, Aim aim, const std::string& what, bool slot_valid = true) {
   env.check(s.decided != 0, what + ": the job's status was never decided");
   env.check(s.sent != 0, what + ": the stray was never sent");
   env.check(!s.id1_busy, what + ": an ID 1 burst was outstanding when the stray was sent");
   env.check(s.arrived != 0, what + ": the stray never reached the job queue");
-  env.check(s.slot_at_decision, what + ": the slot was not valid when the status was decided");
+  env.check(s.slot_at_decision == slot_valid, what + ": the slot's valid bit was " +
+                                                 std::to_string(s.slot_at_decision) + " when the status was decided");
   if (s.arrived && s.first_beat) std::printf("%s: command %" PRIu64 ", first beat %" PRIu64 ", stray at the job queue %" PRIu64 "\n", what.c_str(), s.command, s.first_beat, s.arrived);
   if (aim == Aim::kRunning) {
     env.check(s.sent < s.decided && s.arrived < s.decided,
@@ -316,10 +317,90 @@ void late_stray_after_window(Env& env, const Case& c) {
   expect_no_alarm(env, what + ": jobs after RING_RESET");
 }
 
+// Jobs that store no key keep everything but their completion when a stray
+// comes after their program: a SIGN's signature stays in its buffer, a
+// VERIFY and a ZEROIZE_SLOT leave the slot as they left it, and a KEYGEN that
+// ends KEY_POLICY or an IMPORT_PK that ends INVALID leaves the slot's own key
+// or emptiness alone. The slot's key then still signs as the model does.
+void late_stray_other_jobs(Env& env) {
+  Rig r(env);
+  Key imported = key_for(r.ps, env.seed * 100 + 65);
+  r.keygen(1, Status::kOk, "KEYGEN into slot 1");
+  env.import_pk(0, 2, imported.pk, Status::kOk, "IMPORT_PK into slot 2");
+  ring_and_drain(env);
+  const uint32_t both = 1u << 1 | 1u << 2;
+
+  struct Step {
+    std::string what;
+    bool read;
+    Aim aim;
+    unsigned slot;
+    bool slot_valid;  // at the decision
+    uint32_t slots;   // SLOT_VALID afterwards
+    std::function<unsigned()> post;
+  };
+  Bytes msg = cel::test_bytes(env.seed * 100 + 83, 58);
+  Bytes want = r.model_sig(msg);
+  SignedMsg s = r.message(env.seed * 100 + 85, 44);
+  Bytes bad_pk;
+  for (const cel::Mutant& bad : cel::bad_public_keys(r.ps, imported.pk))
+    if (bad_pk.empty() && bad.sig.size() == imported.pk.size() && cel::check_public_key(r.ps, bad.sig) == Status::kInvalid)
+      bad_pk = bad.sig;
+  if (bad_pk.empty()) throw Fatal("the model made no malformed key of the right length");
+  std::vector<Step> steps = {
+      {"SIGN with a stray B response " + std::string(aim_text(Aim::kLast)), false, Aim::kLast, 1, true, both,
+       [&] {
+         Job sign = r.sign_job(1, 0, msg);
+         Expect e = expect_status(Status::kBusError, "SIGN with a late stray B response");
+         uint64_t addr = sign.sig_addr;
+         e.check = [&env, addr, want] {
+           env.check(env.mem.read(addr, want.size()) == want, "SIGN with a late stray: its signature was changed");
+         };
+         return env.post(sign, e);
+       }},
+      {"VERIFY with a stray R beat " + std::string(aim_text(Aim::kDecided)), true, Aim::kDecided, 1, true, both,
+       [&] { return env.verify_job(0, 1, s.msg, s.sig, Status::kBusError, "VERIFY with a late stray R beat"); }},
+      {"KEYGEN into a full slot with a stray B response " + std::string(aim_text(Aim::kDecided)), false,
+       Aim::kDecided, 1, true, both,
+       [&] { return r.keygen(1, Status::kBusError, "KEYGEN into a full slot with a late stray B response"); }},
+      {"IMPORT_PK of a malformed key with a stray R beat " + std::string(aim_text(Aim::kLast)), true, Aim::kLast, 4,
+       false, both,
+       [&] { return env.import_pk(0, 4, bad_pk, Status::kBusError, "IMPORT_PK of a malformed key with a late stray"); }},
+      {"ZEROIZE_SLOT with a stray B response " + std::string(aim_text(Aim::kLast)), false, Aim::kLast, 2, false,
+       1u << 1,
+       [&] {
+         return env.post(plain_job(env, CEL_OP_ZEROIZE_SLOT, 0, 2),
+                         expect_status(Status::kBusError, "ZEROIZE_SLOT with a late stray B response"));
+       }},
+  };
+  for (const Step& step : steps) {
+    unsigned index = step.post();
+    LateStray stray = hit(env, {Kind::kKeygen, step.read, step.slot}, step.aim, index);
+    expect_aim(env, stray, step.aim, step.what, step.slot_valid);
+    const Completion* cpl = completion_of(env, index);
+    env.check(cpl && cpl->status == CEL_ST_BUS_ERROR && cpl->out_bytes == 0,
+              step.what + ": the record does not read BUS_ERROR with zero bytes");
+    expect_no_alarm(env, step.what);
+    expect_slots(env, step.slots, step.what);
+  }
+
+  // slot 1 still signs as the model does
+  Job again = r.sign_job(1, CEL_FLAG_VERIFY_AFTER_SIGN, msg);
+  Expect e = expect_status(Status::kOk, "SIGN after the late strays", r.d.sig_bytes);
+  uint64_t addr = again.sig_addr;
+  e.check = [&env, addr, want] {
+    env.check(env.mem.read(addr, want.size()) == want, "SIGN after the late strays differs from the model");
+  };
+  env.post(again, e);
+  ring_and_drain(env);
+  expect_no_alarm(env, "SIGN after the late strays");
+}
+
 Register r_keygen_b("fault_late_bus_keygen_b", [](Env& env) { late_stray_in_window(env, {Kind::kKeygen, false}); });
 Register r_keygen_r("fault_late_bus_keygen_r", [](Env& env) { late_stray_in_window(env, {Kind::kKeygen, true}); });
 Register r_import_b("fault_late_bus_import_b", [](Env& env) { late_stray_in_window(env, {Kind::kImport, false}); });
 Register r_import_r("fault_late_bus_import_r", [](Env& env) { late_stray_in_window(env, {Kind::kImport, true}); });
+Register r_other("fault_late_bus_other", late_stray_other_jobs);
 Register r_keygen_after("fault_late_bus_keygen_after",
                         [](Env& env) { late_stray_after_window(env, {Kind::kKeygen, false}); });
 Register r_import_after("fault_late_bus_import_after",
