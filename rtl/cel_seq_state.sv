@@ -10,7 +10,7 @@ module cel_seq_state
     input  logic                      job_valid_i,
     input  logic                      result_ready_i,
     input  logic                      scrub_set_i,
-    input  logic                      slot_commit_i,     // a KEYGEN or IMPORT_PK program ends with OK
+    input  logic                      slot_commit_i,     // KEYGEN or IMPORT_PK ends with OK
     input  logic                      job_bus_error_i,
     input  logic                      slot_secret_i,     // KEYGEN, SIGN or PRESIGN
     input  job_status_e               check_status_i,
@@ -32,7 +32,7 @@ module cel_seq_state
     output job_status_e               status_o,
     output logic                      status_illegal_o,
     output logic                      scrub_o,
-    output logic                      revoke_o,          // the slot of the last job is to be zeroized
+    output logic                      revoke_o,          // zeroize the last job's slot
     output logic                      held_o,            // a job is owed a result
     output logic                      unit_reset_o,      // the units are aborted with no job
     output logic                      start_last_o,
@@ -149,9 +149,9 @@ module cel_seq_state
   // revoke program before the next job is taken. The flag is kept from the
   // program end until the next job starts or the job is aborted, which ends
   // it with FAULT or ABORTED, and a record with either status keeps it.
-  assign revoke_set = committed && job_bus_error_i;
-  assign revoke_take = (state_i == JOB_IDLE) && !unit_reset && revoke;
-  assign scrub_take = (state_i == JOB_IDLE) && !unit_reset && !revoke && scrub;
+  assign revoke_set   = committed && job_bus_error_i;
+  assign revoke_take  = (state_i == JOB_IDLE) && !unit_reset && revoke;
+  assign scrub_take   = (state_i == JOB_IDLE) && !unit_reset && !revoke && scrub;
 
   // ---------------------------------------------------------------------------
   // NEXT STATE

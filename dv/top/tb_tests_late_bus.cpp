@@ -138,7 +138,9 @@ void expect_aim(Env& env, const LateStray& s, Aim aim, const std::string& what, 
   env.check(s.arrived != 0, what + ": the stray never reached the job queue");
   env.check(s.slot_at_decision == slot_valid, what + ": the slot's valid bit was " +
                                                  std::to_string(s.slot_at_decision) + " when the status was decided");
-  if (s.arrived && s.first_beat) std::printf("%s: command %" PRIu64 ", first beat %" PRIu64 ", stray at the job queue %" PRIu64 "\n", what.c_str(), s.command, s.first_beat, s.arrived);
+  if (s.arrived && s.first_beat)
+    std::printf("%s: command %" PRIu64 ", first beat %" PRIu64 ", stray at the job queue %" PRIu64 "\n",
+                what.c_str(), s.command, s.first_beat, s.arrived);
   if (aim == Aim::kRunning) {
     env.check(s.sent < s.decided && s.arrived < s.decided,
               what + ": the stray did not reach the job queue before the status was decided");
@@ -156,9 +158,9 @@ void expect_aim(Env& env, const LateStray& s, Aim aim, const std::string& what, 
                                              std::to_string(s.arrived) + ", not with the first beat at " +
                                              std::to_string(s.first_beat));
   if (aim == Aim::kAfter)
-    env.check(s.arrived == s.first_beat + 1, what + ": the stray reached the job queue at cycle " +
-                                                 std::to_string(s.arrived) + ", not one cycle after the first beat at " +
-                                                 std::to_string(s.first_beat));
+    env.check(s.arrived == s.first_beat + 1,
+              what + ": the stray reached the job queue at cycle " + std::to_string(s.arrived) +
+                  ", not one cycle after the first beat at " + std::to_string(s.first_beat));
 }
 
 // SLOT_INFO of one slot
@@ -213,11 +215,11 @@ LateStray hit(Env& env, const Case& c, Aim aim, unsigned index) {
   return stray;
 }
 
-// A stray inside the window ends a KEYGEN or IMPORT_PK that has committed its
-// slot with BUS_ERROR, and the slot is empty before CPL_PROD counts the
-// record. First alone, with the stray with the record's first beat, then
-// with the stray right after the decision and jobs behind it in the ring
-// that need the slot empty.
+// A stray inside the window ends a KEYGEN or IMPORT_PK that commits its slot
+// with BUS_ERROR, and the slot is empty before CPL_PROD counts the record.
+// The job runs alone with the stray at the record's first beat, then alone
+// with the stray while its program runs, and last with the stray right after
+// the decision and jobs behind it in the ring that need the slot empty.
 void late_stray_in_window(Env& env, const Case& c) {
   Rig r(env);
   Key imported = key_for(r.ps, env.seed * 100 + 61);
@@ -344,7 +346,8 @@ void late_stray_other_jobs(Env& env) {
   SignedMsg s = r.message(env.seed * 100 + 85, 44);
   Bytes bad_pk;
   for (const cel::Mutant& bad : cel::bad_public_keys(r.ps, imported.pk))
-    if (bad_pk.empty() && bad.sig.size() == imported.pk.size() && cel::check_public_key(r.ps, bad.sig) == Status::kInvalid)
+    if (bad_pk.empty() && bad.sig.size() == imported.pk.size() &&
+        cel::check_public_key(r.ps, bad.sig) == Status::kInvalid)
       bad_pk = bad.sig;
   if (bad_pk.empty()) throw Fatal("the model made no malformed key of the right length");
   std::vector<Step> steps = {
@@ -365,7 +368,9 @@ void late_stray_other_jobs(Env& env) {
        [&] { return r.keygen(1, Status::kBusError, "KEYGEN into a full slot with a late stray B response"); }},
       {"IMPORT_PK of a malformed key with a stray R beat " + std::string(aim_text(Aim::kLast)), true, Aim::kLast, 4,
        false, both,
-       [&] { return env.import_pk(0, 4, bad_pk, Status::kBusError, "IMPORT_PK of a malformed key with a late stray"); }},
+       [&] {
+         return env.import_pk(0, 4, bad_pk, Status::kBusError, "IMPORT_PK of a malformed key with a late stray");
+       }},
       {"ZEROIZE_SLOT with a stray B response " + std::string(aim_text(Aim::kLast)), false, Aim::kLast, 2, false,
        1u << 1,
        [&] {
