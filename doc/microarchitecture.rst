@@ -898,7 +898,9 @@ s are stored in SECDED-protected RAM, behind ``cel_keys_mem``, and
 ``zeroize_all_i`` (a lifecycle change, or a fault outside a job) clears every
 slot's flags at once, drops the running command, its queued read words and
 the word still in flight from the RAM, and sweeps both RAMs to zero, whether a
-job runs or not. seed_sk leaves only on ``secret_o`` towards cel_shake.
+job runs or not. A KEY_ZEROIZE that it cuts short still reports done, because
+the sweep erases its slot as well, so a revoke or a clean-up that waits for it
+goes on without an abort. seed_sk leaves only on ``secret_o`` towards cel_shake.
 KEY_IMPORT stores seed_pk bytes and s elements from the parser without making
 the slot valid; KEY_COMMIT makes it valid with policy verify.
 

@@ -523,15 +523,20 @@ module cel_keys
       sec_q   <= 1'b0;
       quiet_q <= 1'b0;
     end else begin
-      // an erase runs to its end after an abort, but reports nothing
+      // An erase runs to its end after an abort, but reports nothing. An
+      // erase cut short by a zeroize of every slot reports done, because the
+      // sweep erases its slot too and the sequencer's revoke of a slot runs
+      // with no abort that would clear its wait.
       if (take_cmd) quiet_q <= 1'b0;
       else if (abort_i && (state_q != KS_IDLE)) quiet_q <= 1'b1;
-      done_q <= !abort_i && !zeroize_all_q && !quiet_q &&
-                (((state_q == KS_STORE_SEED) && (state_d == KS_IDLE)) ||
-                 ((state_q == KS_STORE_S) && (state_d == KS_IDLE)) ||
-                 ((state_q == KS_READ) && read_done && !pk_seed_end) ||
-                 ((state_q == KS_ZERO) && (state_d == KS_IDLE)) ||
-                 (state_q == KS_COMMIT));
+      done_q <= !abort_i && !quiet_q &&
+                ((!zeroize_all_q &&
+                  (((state_q == KS_STORE_SEED) && (state_d == KS_IDLE)) ||
+                   ((state_q == KS_STORE_S) && (state_d == KS_IDLE)) ||
+                   ((state_q == KS_READ) && read_done && !pk_seed_end) ||
+                   ((state_q == KS_ZERO) && (state_d == KS_IDLE)) ||
+                   (state_q == KS_COMMIT))) ||
+                 (zeroize_all_q && (state_q == KS_ZERO)));
       // an unknown operation faults instead of completing
       fault_q <= (pending_q && (read_s_ram ? s_double : seed_double)) || (take_cmd && !cmd_built);
       sec_q <= pending_q && (read_s_ram ? s_single : seed_single);

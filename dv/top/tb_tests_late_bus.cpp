@@ -14,8 +14,10 @@ using cel::Key;
 using cel::ParamSet;
 using cel::Status;
 
-// cel_seq's job state JOB_RUN (D3 code 3)
+// cel_seq's job states JOB_RUN and JOB_SCRUB (D3 codes 3 and 7), and cel_keys' KS_ZERO
 constexpr uint32_t kSeqRun = 0x1E;
+constexpr uint32_t kSeqScrub = 0x34;
+constexpr uint32_t kKeysZero = 5;
 
 // BENCH
 
@@ -401,10 +403,52 @@ void late_stray_other_jobs(Env& env) {
   expect_no_alarm(env, "SIGN after the late strays");
 }
 
+// A lifecycle change while the revoke's KEY_ZEROIZE runs zeroizes every slot
+// and cuts that command short. The revoke still ends at once, so the engine
+// is idle again within a few hundred cycles with LC_CHANGE as the only
+// alarm cause, and an IMPORT_PK and a VERIFY then run as the model says.
+void late_stray_lifecycle(Env& env) {
+  Rig r(env);
+  Key imported = key_for(r.ps, env.seed * 100 + 67);
+  r.keygen(1, Status::kOk, "KEYGEN into slot 1");
+  ring_and_drain(env);
+  const std::string what = "lifecycle change in the zeroize of a revoked IMPORT_PK slot";
+
+  unsigned index = env.import_pk(0, 5, imported.pk, Status::kBusError, what + ": IMPORT_PK");
+  LateStray stray(env, true, Aim::kLast, index, 5);
+  fault::Signal seq_state(kDut + ".u_seq.state_q");
+  fault::Signal key_state(kDut + ".u_keys.state_q");
+  uint64_t changed = 0;
+  run_with(env, [&] {
+    stray.poll();
+    if (!changed && stray.arrived && seq_state.get()[0] == kSeqScrub && key_state.get()[0] == kKeysZero) {
+      changed = env.cycle;
+      env.lc_state = CEL_LC_PROD;
+      std::printf("[%" PRIu64 "] TEST to PROD during the revoke's KEY_ZEROIZE\n", env.cycle);
+    }
+  });
+  expect_aim(env, stray, Aim::kLast, what);
+  env.check(changed != 0, what + ": the revoke's KEY_ZEROIZE was never seen running");
+  env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_IDLE) != 0; }, 3000,
+                 what + ": STATUS.IDLE after the revoke");
+  uint32_t cause = env.read(CEL_REG_ALARM_CAUSE);
+  env.check(!(cause & ~(CEL_ALARM_LC_CHANGE)), what + ": ALARM_CAUSE " + hex32(cause) + " beyond LC_CHANGE");
+  expect_alarm(env, CEL_ALARM_LC_CHANGE, what);
+  expect_slots(env, 0, what);
+
+  env.import_pk(0, 5, imported.pk, Status::kOk, what + ": IMPORT_PK in PROD");
+  SignedMsg t = sign_for(r.ps, imported, env.seed * 100 + 87, 39);
+  env.verify_job(0, 5, t.msg, t.sig, Status::kOk, what + ": VERIFY in PROD");
+  ring_and_drain(env);
+  expect_no_alarm(env, what + ": jobs in PROD");
+  env.lc_state = CEL_LC_TEST;
+}
+
 Register r_keygen_b("fault_late_bus_keygen_b", [](Env& env) { late_stray_in_window(env, {Kind::kKeygen, false}); });
 Register r_keygen_r("fault_late_bus_keygen_r", [](Env& env) { late_stray_in_window(env, {Kind::kKeygen, true}); });
 Register r_import_b("fault_late_bus_import_b", [](Env& env) { late_stray_in_window(env, {Kind::kImport, false}); });
 Register r_import_r("fault_late_bus_import_r", [](Env& env) { late_stray_in_window(env, {Kind::kImport, true}); });
+Register r_lifecycle("fault_late_bus_lifecycle", late_stray_lifecycle);
 Register r_other("fault_late_bus_other", late_stray_other_jobs);
 Register r_keygen_after("fault_late_bus_keygen_after",
                         [](Env& env) { late_stray_after_window(env, {Kind::kKeygen, false}); });
