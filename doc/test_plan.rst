@@ -383,6 +383,11 @@ and raise SEC_COUNT.
        a KEYGEN into a full slot, an IMPORT_PK of a malformed key and a
        ZEROIZE_SLOT: BUS_ERROR with zero bytes, no alarm and the slots as the
        jobs left them, and the full slot then signs as the model does
+   * - ``fault_late_bus_lifecycle``
+     - TEST to PROD while the KEY_ZEROIZE of a revoked IMPORT_PK slot runs:
+       the engine is idle within 3,000 cycles with LC_CHANGE as the only
+       alarm cause, every slot is empty, and an IMPORT_PK and a VERIFY then
+       end OK
    * - ``fault_late_bus_keygen_after``, ``fault_late_bus_import_after``
      - a stray one cycle after the window (at the job queue one cycle after
        the record's first beat): RING_ERROR, the record OK as written, the
