@@ -146,9 +146,9 @@ module cel_seq_state
   // The job queue can end a job with BUS_ERROR after its program has ended,
   // until the first beat of its completion is handed over. A KEYGEN or
   // IMPORT_PK that committed its slot then has the slot zeroized by the
-  // revoke program before the next job is taken. The flag is kept from the
-  // program end until the next job starts or the job is aborted, which ends
-  // it with FAULT or ABORTED, and a record with either status keeps it.
+  // revoke program before the next job is taken. The committed flag lasts
+  // from the program end until the next job starts or the job enters the
+  // abort, whose FAULT or ABORTED the job queue keeps over a bus error.
   assign revoke_set   = committed && job_bus_error_i;
   assign revoke_take  = (state_i == JOB_IDLE) && !unit_reset && revoke;
   assign scrub_take   = (state_i == JOB_IDLE) && !unit_reset && !revoke && scrub;
