@@ -475,7 +475,10 @@ between, so cel_seq is already in JOB_SCRUB when that job is offered. The
 slot's valid flag clears six cycles after the first beat, two cycles before
 CPL_PROD counts the record when the write response comes one cycle after the
 last beat (``make test-fault_late_bus_keygen_b``). A scrub that has started
-before the revoke falls due runs to its end first.
+before the revoke falls due runs to its end first, so the slot then clears
+about 2,000 cycles after CPL_PROD counts the record on tiny-r-t128 (``make
+test-fault_late_bus_scrub``). Only an IMPORT_PK can meet this, because a
+KEYGEN discards the presign when it starts.
 
 cel_shake
 ---------

@@ -383,6 +383,12 @@ and raise SEC_COUNT.
        a KEYGEN into a full slot, an IMPORT_PK of a malformed key and a
        ZEROIZE_SLOT: BUS_ERROR with zero bytes, no alarm and the slots as the
        jobs left them, and the full slot then signs as the model does
+   * - ``fault_late_bus_scrub``
+     - a load of set 1 during an IMPORT_PK into set 0 discards a presign
+       parked on set 1, and a stray B response with the IMPORT_PK's first
+       record beat makes the revoke due while that scrub runs: the record
+       reads BUS_ERROR, the slot clears after the scrub, the IMPORT_PK into the
+       same slot behind it ends OK and its VERIFY passes, with no alarm
    * - ``fault_late_bus_lifecycle``
      - TEST to PROD while the KEY_ZEROIZE of a revoked IMPORT_PK slot runs:
        the engine is idle within 3,000 cycles with LC_CHANGE as the only

@@ -444,10 +444,75 @@ void late_stray_lifecycle(Env& env) {
   env.lc_state = CEL_LC_TEST;
 }
 
+// A set load discards a presign parked on another set while an IMPORT_PK
+// runs, so the scrub of its working memory starts when the IMPORT_PK's result
+// is taken. A stray with the record's first beat then makes the revoke due
+// while that scrub runs: the revoke follows the scrub, ends before the next
+// job starts, and that job (an IMPORT_PK into the same slot) ends OK.
+void late_stray_behind_scrub(Env& env) {
+  Rig r(env);
+  Key imported = key_for(r.ps, env.seed * 100 + 69);
+  env.check(env.load_set(1, r.ps) == cel::LoadResult::kOk, "load of set 1");
+  r.keygen(1, 3, Status::kOk, "KEYGEN into slot 3 of set 1");
+  env.post(plain_job(env, CEL_OP_PRESIGN, 1, 3), expect_status(Status::kOk, "PRESIGN on slot 3 of set 1"));
+  ring_and_drain(env);
+  env.check(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED, "no presign parked after the PRESIGN");
+  const std::string what = "stray B response with the record's first beat while a presign scrub runs";
+
+  unsigned index = env.import_pk(0, 5, imported.pk, Status::kBusError, what + ": IMPORT_PK");
+  env.import_pk(0, 5, imported.pk, Status::kOk, what + ": IMPORT_PK into the same slot");
+  SignedMsg t = sign_for(r.ps, imported, env.seed * 100 + 89, 43);
+  env.verify_job(0, 5, t.msg, t.sig, Status::kOk, what + ": VERIFY under the imported key");
+
+  LateStray stray(env, false, Aim::kLast, index, 5);
+  fault::Signal seq_state(kDut + ".u_seq.state_q");
+  fault::Signal revoke(kDut + ".u_seq.u_state.revoke_q");
+  std::function<bool()> held = running_job(index);
+  uint64_t due = 0, scrub_start = 0;
+  bool due_in_scrub = false;
+  env.hooks.push_back([&] {
+    stray.poll();
+    uint32_t state = seq_state.get()[0];
+    if (!scrub_start && stray.decided && state == kSeqScrub) scrub_start = env.cycle;
+    if (!due && revoke.get()[0] != 0) {
+      due = env.cycle;
+      due_in_scrub = state == kSeqScrub;
+      std::printf("[%" PRIu64 "] revoke due, sequencer %s\n", env.cycle,
+                  due_in_scrub ? "in a scrub" : "not in a scrub");
+    }
+  });
+  env.doorbell();
+  try {
+    env.wait_until([&] { return seq_state.get()[0] == kSeqRun && held(); }, 200000, what + ": the IMPORT_PK running");
+    env.check(env.load_set(1, r.ps) == cel::LoadResult::kOk, what + ": load of set 1 during the IMPORT_PK");
+    env.drain(600000);
+  } catch (...) {
+    env.hooks.pop_back();
+    throw;
+  }
+  env.hooks.pop_back();
+
+  expect_aim(env, stray, Aim::kLast, what);
+  env.check(scrub_start != 0 && scrub_start < stray.first_beat,
+            what + ": the scrub did not start before the record's first beat");
+  env.check(due != 0 && due_in_scrub, what + ": the revoke did not fall due while the scrub ran");
+  env.check(stray.cleared != 0, what + ": the slot's valid bit never cleared");
+  if (stray.cleared && stray.counted)
+    std::printf("%s: slot cleared %" PRId64 " cycles after CPL_PROD counts the record\n", what.c_str(),
+                static_cast<int64_t>(stray.cleared) - static_cast<int64_t>(stray.counted));
+  const Completion* cpl = completion_of(env, index);
+  env.check(cpl && cpl->status == CEL_ST_BUS_ERROR && cpl->out_bytes == 0,
+            what + ": the record does not read BUS_ERROR with zero bytes");
+  expect_not_parked(env, what);
+  expect_no_alarm(env, what);
+  expect_slots(env, 1u << 3 | 1u << 5, what);
+}
+
 Register r_keygen_b("fault_late_bus_keygen_b", [](Env& env) { late_stray_in_window(env, {Kind::kKeygen, false}); });
 Register r_keygen_r("fault_late_bus_keygen_r", [](Env& env) { late_stray_in_window(env, {Kind::kKeygen, true}); });
 Register r_import_b("fault_late_bus_import_b", [](Env& env) { late_stray_in_window(env, {Kind::kImport, false}); });
 Register r_import_r("fault_late_bus_import_r", [](Env& env) { late_stray_in_window(env, {Kind::kImport, true}); });
+Register r_scrub("fault_late_bus_scrub", late_stray_behind_scrub);
 Register r_lifecycle("fault_late_bus_lifecycle", late_stray_lifecycle);
 Register r_other("fault_late_bus_other", late_stray_other_jobs);
 Register r_keygen_after("fault_late_bus_keygen_after",
