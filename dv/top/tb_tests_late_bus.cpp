@@ -3,7 +3,6 @@
 
 #include <cinttypes>
 #include <cstdio>
-#include <memory>
 
 #include "tb_fault_util.h"
 
@@ -11,7 +10,6 @@ namespace tb {
 namespace {
 
 using cel::Key;
-using cel::ParamSet;
 using cel::Status;
 
 // cel_seq's job states JOB_RUN and JOB_SCRUB (D3 codes 3 and 7), and cel_keys' KS_ZERO
