@@ -86,6 +86,7 @@ module cel_mat
   logic idle_q;  // state_q == MatIdle
   logic take_on_q;  // MatWrite after its first cycle
   logic write_start_q;  // first MatWrite cycle
+  logic kill_q;  // abort_i one cycle late
   logic kill;
   logic cmd_take;
   logic cmd_held_q;  // a command was taken in the previous cycle
@@ -132,13 +133,22 @@ module cel_mat
     end
   end
 
-  assign kill = abort_i;
+  // The abort is registered at the port and everything inside runs a cycle behind it. Only
+  // the ready and done outputs and the command take see abort_i itself, so no work is taken or
+  // reported in the abort cycle, and the port reaches no data register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) kill_q <= 1'b0;
+    else kill_q <= abort_i;
+  end
+
+  assign kill = kill_q;
   assign rsdpg = (cfg_q.desc.variant == VARIANT_RSDPG);
 
   // A command runs in the cycle after it is taken, from a register that loads every cycle, so
   // the command port only reaches flops. The hold buffers that layout puts on these short
   // paths then stay off the decode.
-  assign cmd_ready_o = sweep_done_q && idle_q && !cmd_held_q && !est_sweep_busy && !kill;
+  assign cmd_ready_o = sweep_done_q && idle_q && !cmd_held_q && !est_sweep_busy && !kill &&
+      !abort_i;
   assign cmd_take = cmd_valid_i && cmd_ready_o;
   assign cmd_fire = cmd_held_q && !kill;
 
@@ -164,14 +174,38 @@ module cel_mat
   es_beat_t [2:0] in_beat;
   mat_src_e src_q;
   logic [2:0] src_on_q;  // one-hot source of the running write command
+  logic [2:0] port_valid_q;
+  es_beat_t [2:0] port_beat_q;
+  logic [2:0] port_open;
+  logic [2:0] port_in_valid;
+  es_beat_t [2:0] port_in_beat;
 
-  // Only the running command's source takes beats, so the other inputs stay empty and the
-  // row writer ORs the three instead of selecting one by the source.
-  assign in_valid = {s_valid_i, fz_valid_i, fp_valid_i} & src_on_q;
-  assign in_beat = {s_i, fz_i, fp_i};
-  assign fp_ready_o = in_ready[SrcP] && (src_on_q[SrcP] || kill);
-  assign fz_ready_o = in_ready[SrcZ] && (src_on_q[SrcZ] || kill);
-  assign s_ready_o = in_ready[SrcS] && (src_on_q[SrcS] || kill);
+  // ELEMENT PORTS
+  // Each beat is registered at its port and passed on to its element buffer from there. The
+  // buffer's room depends on its held count alone, so the port opens from flops and its data
+  // register loads whenever it is open. Only the running command's source opens, so the other
+  // buffers stay empty and the row writer ORs the three instead of selecting one by the source.
+  assign port_in_valid = {s_valid_i, fz_valid_i, fp_valid_i};
+  assign port_in_beat = {s_i, fz_i, fp_i};
+  assign port_open = src_on_q & (~port_valid_q | in_ready);
+  assign fp_ready_o = port_open[SrcP] || abort_i;
+  assign fz_ready_o = port_open[SrcZ] || abort_i;
+  assign s_ready_o = port_open[SrcS] || abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) port_valid_q <= '0;
+    else if (kill) port_valid_q <= '0;
+    else port_valid_q <= (port_in_valid & port_open) | (port_valid_q & ~(in_ready & src_on_q));
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (port_open[i]) port_beat_q[i] <= port_in_beat[i];
+    end
+  end
+
+  assign in_valid = port_valid_q & src_on_q;
+  assign in_beat  = port_beat_q;
 
   for (genvar i = 0; i < 3; i++) begin : g_in
     cel_arith_elem_in u_in (
@@ -476,10 +510,22 @@ module cel_mat
   // E FLOPS
   // ---------------------------------------------------------------------------
   elem_t [MAX_N-1:0] e_q;
+  logic e_we_q;
+  e_write_t e_write_q;
+
+  // the write is registered at the port ahead of its index decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) e_we_q <= 1'b0;
+    else e_we_q <= e_we_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    e_write_q <= e_write_i;
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < 2; i++) begin
-      if (e_we_i && e_write_i.valid[i]) e_q[8'(32'(e_write_i.index)+i)] <= e_write_i.elem[i];
+      if (e_we_q && e_write_q.valid[i]) e_q[8'(32'(e_write_q.index)+i)] <= e_write_q.elem[i];
     end
     if (!sweep_done_q || (cmd_fire && (cmd_q.op == MAT_CLEAR))) e_q <= '0;
   end
@@ -502,6 +548,29 @@ module cel_mat
   logic [N_W-1:0] e_offset;
   logic [N_W-1:0] e_index_q;  // e_offset + ep_pos_q
 
+  // E' PORT
+  // The start and the write beats are registered at the port, and the store and the v
+  // difference work from these registers only.
+  logic ep_start_q;
+  ep_start_t ep_start_cfg_q;
+  logic ep_wr_valid_q;
+  es_beat_t ep_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ep_start_q <= 1'b0;
+      ep_wr_valid_q <= 1'b0;
+    end else begin
+      ep_start_q <= ep_start_i;
+      ep_wr_valid_q <= ep_wr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ep_start_cfg_q <= ep_start_cfg_i;
+    ep_wr_q <= ep_wr_i;
+  end
+
   assign ep_clear = cmd_fire && (cmd_q.op == MAT_CLEAR);
   assign e_offset = rsdpg ? cfg_q.n_minus_m : '0;
 
@@ -512,13 +581,13 @@ module cel_mat
       .count_i       (cfg_q.v_count),
       .clear_i       (ep_clear),
       .sweep_busy_o  (est_sweep_busy),
-      .start_i       (ep_start_i),
-      .start_read_i  (ep_start_cfg_i.read),
-      .round_i       (ep_start_cfg_i.round),
-      .round_parity_i(ep_start_cfg_i.round_parity),
-      .wr_valid_i    (ep_wr_valid_i),
-      .wr_count_i    (ep_wr_i.count),
-      .wr_elem_i     (ep_wr_i.elem),
+      .start_i       (ep_start_q),
+      .start_read_i  (ep_start_cfg_q.read),
+      .round_i       (ep_start_cfg_q.round),
+      .round_parity_i(ep_start_cfg_q.round_parity),
+      .wr_valid_i    (ep_wr_valid_q),
+      .wr_count_i    (ep_wr_q.count),
+      .wr_elem_i     (ep_wr_q.elem),
       .rd_valid_o    (ep_rd_valid_o),
       .rd_ready_i    (ep_rd_ready_i),
       .rd_o          (ep_rd_o),
@@ -528,9 +597,9 @@ module cel_mat
   );
 
   // e' elements entering or leaving the store, in vector order
-  assign ep_beat = ep_wr_valid_i || (ep_rd_valid_o && ep_rd_ready_i);
-  assign ep_beat_count = ep_wr_valid_i ? ep_wr_i.count : ep_rd_o.count;
-  assign ep_beat_elem = ep_wr_valid_i ? ep_wr_i.elem : ep_rd_o.elem;
+  assign ep_beat = ep_wr_valid_q || (ep_rd_valid_o && ep_rd_ready_i);
+  assign ep_beat_count = ep_wr_valid_q ? ep_wr_q.count : ep_rd_o.count;
+  assign ep_beat_elem = ep_wr_valid_q ? ep_wr_q.elem : ep_rd_o.elem;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -541,8 +610,8 @@ module cel_mat
       ep_v_valid_q <= 1'b0;
     end else begin
       ep_v_valid_q <= ep_beat && !kill;
-      if (ep_start_i) begin
-        ep_buffer_q <= ep_start_cfg_i.buffer;
+      if (ep_start_q) begin
+        ep_buffer_q <= ep_start_cfg_q.buffer;
         ep_pos_q    <= '0;
         e_index_q   <= e_offset;
         v_written_q <= '0;
@@ -561,15 +630,14 @@ module cel_mat
     end
   end
 
-  // operands registered, then v = e - e' mod z into the buffer
+  // Operands are registered in every cycle and ep_v_valid_q says which hold a beat, so the
+  // read ready of cel_arith reaches no data enable. Then v = e - e' mod z into the buffer.
   always_ff @(posedge clk_i) begin
-    if (ep_beat) begin
-      ep_v_count_q <= ep_beat_count;
-      ep_v_pos_q   <= ep_pos_q;
-      for (int unsigned i = 0; i < EST_ELEMS; i++) begin
-        ep_v_minuend_q[i] <= pick_e(32'(e_index_q) + i);
-        ep_v_subtrahend_q[i] <= ep_beat_elem[i];
-      end
+    ep_v_count_q <= ep_beat_count;
+    ep_v_pos_q   <= ep_pos_q;
+    for (int unsigned i = 0; i < EST_ELEMS; i++) begin
+      ep_v_minuend_q[i] <= pick_e(32'(e_index_q) + i);
+      ep_v_subtrahend_q[i] <= ep_beat_elem[i];
     end
   end
 
@@ -598,45 +666,49 @@ module cel_mat
   elem_t [1:0][MAX_N-1:0] vbuf_q;
   logic v_sel_q;
   logic v_buffer_q;
-  logic [N_W-1:0] v_pos_q;  // elements taken at the port
+  logic [N_W-1:0] v_pos_q;  // elements written from the port
+  logic v_open_q;  // MatLoadV and the last beat not yet taken
   logic v_take;
-  logic v_take_last;
   logic v_port_valid_q;
-  logic v_port_last_q;
   logic v_port_end_q;  // the last beat was taken, the port stays closed
+  logic v_port_end_d;
   elem_t [ELEMS_PER_BEAT-1:0] v_port_elem_q;
   logic [EPB_W-1:0] v_port_count_q;
-  logic [N_W-1:0] v_port_pos_q;
+  logic v_port_last_q;
   logic v_last;
   logic v_loaded_q;
 
   // V PORT
-  // A v beat is registered at the port and written to its buffer in the next cycle, so the
-  // port reaches only flops and not the buffer's write decode. The port closes once the beat
-  // that completes the buffer is taken, a cycle before the state leaves MatLoadV.
-  assign v_ready_o = ((state_q == MatLoadV) && !v_port_end_q) || kill;
-  assign v_take = (state_q == MatLoadV) && !v_port_end_q && v_valid_i && !kill;
-  assign v_take_last = v_take && (v_pos_q + N_W'(v_i.count) >= cfg_q.v_count);
+  // A v beat is registered at the port and written to its buffer in the next cycle at the
+  // position that the written beats have reached. The port opens from a flop, its data
+  // registers load whenever it is open, and the beat's last flag closes it at once, a cycle
+  // before the state leaves MatLoadV.
+  assign v_ready_o = v_open_q || abort_i;
+  assign v_take = v_open_q && v_valid_i;
   assign v_last = (state_q == MatLoadV) && v_port_valid_q && v_port_last_q;
+
+  always_comb begin
+    v_port_end_d = v_port_end_q || (v_take && v_i.last);
+    if (kill || cmd_fire) v_port_end_d = 1'b0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      v_open_q <= 1'b0;
       v_port_valid_q <= 1'b0;
-      v_port_last_q  <= 1'b0;
-      v_port_end_q   <= 1'b0;
+      v_port_end_q <= 1'b0;
     end else begin
-      v_port_valid_q <= v_take;
-      v_port_last_q  <= v_take_last;
-      if (kill || cmd_fire) v_port_end_q <= 1'b0;
-      else if (v_take_last) v_port_end_q <= 1'b1;
+      v_open_q <= (state_d == MatLoadV) && !v_port_end_d;
+      v_port_valid_q <= v_take && !kill;
+      v_port_end_q <= v_port_end_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (v_take) begin
+    if (v_open_q) begin
       v_port_elem_q  <= v_i.elem;
       v_port_count_q <= v_i.count;
-      v_port_pos_q   <= v_pos_q;
+      v_port_last_q  <= v_i.last;
     end
   end
 
@@ -702,7 +774,7 @@ module cel_mat
           default: ;
         endcase
       end
-      if (v_take) v_pos_q <= v_pos_q + N_W'(v_i.count);
+      if (v_port_valid_q && !kill) v_pos_q <= v_pos_q + N_W'(v_port_count_q);
       if (v_last && !kill) begin
         v_sel_q <= v_buffer_q;
         v_loaded_q <= 1'b1;
@@ -714,9 +786,8 @@ module cel_mat
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < MAX_N; c++) begin
-      if (v_port_valid_q && !kill && (c >= 32'(v_port_pos_q)) &&
-          (c < 32'(v_port_pos_q) + 32'(v_port_count_q))) begin
-        vbuf_q[v_buffer_q][c] <= v_port_elem_q[BEAT_INDEX_W'(c-32'(v_port_pos_q))];
+      if (v_port_valid_q && (c >= 32'(v_pos_q)) && (c < 32'(v_pos_q) + 32'(v_port_count_q))) begin
+        vbuf_q[v_buffer_q][c] <= v_port_elem_q[BEAT_INDEX_W'(c-32'(v_pos_q))];
       end
     end
     for (int unsigned i = 0; i < EST_ELEMS; i++) begin
@@ -731,7 +802,8 @@ module cel_mat
   assign v_buf_o = vbuf_q;
   assign v_loaded_o = v_loaded_q;
   assign tag_hit_o = tag_hit_q;
-  assign done_o = ((state_q == MatReply) || (state_q == MatWriteEnd) || v_loaded_q) && !kill;
+  assign done_o = ((state_q == MatReply) || (state_q == MatWriteEnd) || v_loaded_q) && !kill &&
+      !abort_i;
   assign sweep_done_o = sweep_done_q;
 
   // ---------------------------------------------------------------------------
@@ -747,16 +819,16 @@ module cel_mat
   `CEL_ASSERT(MatStartEmpty, write_start_q |-> (src_avail == '0))
   `CEL_ASSERT(MatOneSourceFull, $onehot0({avail[2] != '0, avail[1] != '0, avail[0] != '0}))
   `CEL_ASSERT(MatSourceOn, (src_on_q != '0) |-> (src_on_q == (3'b001 << src_q)))
-  `CEL_ASSERT(MatOneEpSource, !(ep_wr_valid_i && ep_rd_valid_o && ep_rd_ready_i))
-  `CEL_ASSERT(MatNoEpDuringClear, (ep_start_i || ep_wr_valid_i) |-> (state_q != MatClear))
+  `CEL_ASSERT(MatOneEpSource, !(ep_wr_valid_q && ep_rd_valid_o && ep_rd_ready_i))
+  `CEL_ASSERT(MatNoEpDuringClear, (ep_start_q || ep_wr_valid_q) |-> (state_q != MatClear))
   `CEL_ASSERT_DIS(MatEIndex, ep_beat |-> (e_index_q == e_offset + ep_pos_q), kill)
   `CEL_ASSERT_DIS(MatWriteRoom, (state_q == MatWrite) |-> (room_q == beat_room(pos_q, left_q)),
                   kill)
   `CEL_ASSERT(MatEBelowZ, (e_we_i && e_write_i.valid[0]) |-> (e_write_i.elem[0] < cfg_q.desc.z))
   `CEL_ASSERT_DIS(
       MatEpLast,
-      ep_wr_valid_i |-> (ep_wr_i.last == (ep_pos_q + N_W'(ep_wr_i.count) == cfg_q.v_count)), kill)
-  `CEL_ASSERT_DIS(MatEpBelowZ, ep_wr_valid_i |-> (ep_wr_i.elem[0] < cfg_q.desc.z), kill)
+      ep_wr_valid_q |-> (ep_wr_q.last == (ep_pos_q + N_W'(ep_wr_q.count) == cfg_q.v_count)), kill)
+  `CEL_ASSERT_DIS(MatEpBelowZ, ep_wr_valid_q |-> (ep_wr_q.elem[0] < cfg_q.desc.z), kill)
   `CEL_ASSERT(MatNoReadDuringWrite, !(row_req_i && wr_valid_q))
   `CEL_ASSERT(MatNoReadBeforeSweep, row_req_i |-> sweep_done_q)
   `CEL_ASSERT(MatReadInBank, row_req_i |-> (32'(rd_addr[0]) < DEPTH) && (32'(rd_addr[1]) < DEPTH))
@@ -772,10 +844,12 @@ module cel_mat
       kill)
   `CEL_ASSERT_DIS(
       MatVBeatFits,
-      v_take |-> ((v_pos_q + N_W'(v_i.count) <= cfg_q.v_count) && (v_i.last == (v_pos_q + N_W'(v_i.count) == cfg_q.v_count))),
+      v_port_valid_q |-> ((v_pos_q + N_W'(v_port_count_q) <= cfg_q.v_count) && (v_port_last_q == (v_pos_q + N_W'(v_port_count_q) == cfg_q.v_count))),
       kill)
   `CEL_ASSERT_DIS(MatVPortInLoad, v_port_valid_q |-> (state_q == MatLoadV), kill)
   `CEL_ASSERT_DIS(MatVClosedAtLast, v_last |-> v_port_end_q && !v_take, kill)
+  `CEL_ASSERT(MatVOpenFlag, v_open_q == ((state_q == MatLoadV) && !v_port_end_q))
+  `CEL_ASSERT(MatPortOnlyRunning, (port_valid_q & ~src_on_q) == '0)
   `CEL_ASSERT(MatChunks, cmd_fire |-> (32'(chunks_v) <= acc_slots(LANES
                          )) && (!rsdpg || (32'(chunks_w) <= acc_slots(LANES))))
 endmodule
