@@ -119,9 +119,42 @@ module cel_mat_estore
   // so a round changed in cel_arith's command register is caught as it starts.
   assign start_error = start_i && ((^round_i) != round_parity_i);
 
+  // VECTOR IN USE
+  // The round register and the read word index hold data from a vector's start until its
+  // last word is written or its last read is issued, and their parity is compared only then.
+  // An upset between vectors is overwritten by the next start and is no fault. The flag that
+  // enables the compare is held as a complementary pair, checked in every cycle.
+  logic [N_W-1:0] rd_word_q;
+  logic rd_issue;
+  logic use_q, use_n_q, use_d;
+  logic use_error;
+  logic vector_end;
+
+  assign vector_end = (word_full && (pos_q + N_W'(wr_count_i) == count_i)) ||
+      (rd_issue && (rd_word_q + 1'b1 == words));
+
+  always_comb begin
+    use_d = use_q;
+    if (start_i) use_d = 1'b1;
+    else if (vector_end) use_d = 1'b0;
+    if (kill_i) use_d = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_q   <= 1'b0;
+      use_n_q <= 1'b1;
+    end else begin
+      use_q   <= use_d;
+      use_n_q <= !use_d;
+    end
+  end
+
+  assign use_error = (use_q == use_n_q);
+
   // The round register gives both the macro address and the address stored
   // with each word, so an upset in it would read or write another round's
-  // words with matching addresses. Its parity is compared in every cycle.
+  // words with matching addresses.
   (* keep_hierarchy = "yes" *)
   cel_par_check #(
       .WIDTH  (ROUND_W),
@@ -131,7 +164,7 @@ module cel_mat_estore
       .rst_ni (rst_ni),
       .d_i    (round_d),
       .q_i    (round_q),
-      .check_i(1'b1),
+      .check_i(use_q),
       .error_o(round_error)
   );
 
@@ -172,11 +205,9 @@ module cel_mat_estore
   // ---------------------------------------------------------------------------
   // READ ISSUE
   // ---------------------------------------------------------------------------
-  logic [N_W-1:0] rd_word_q;
   logic [N_W-1:0] rd_word_d;
   logic rd_word_error;
   logic rd_active_q;
-  logic rd_issue;
   logic [1:0] rd_stage_q;
   logic [1:0][EST_ADDR_W-1:0] rd_addr_q;
   (* keep *)
@@ -223,7 +254,7 @@ module cel_mat_estore
       .rst_ni (rst_ni),
       .d_i    (rd_word_d),
       .q_i    (rd_word_q),
-      .check_i(1'b1),
+      .check_i(use_q),
       .error_o(rd_word_error)
   );
 
@@ -326,8 +357,9 @@ module cel_mat_estore
       sec_q   <= 1'b0;
       fault_q <= 1'b0;
     end else begin
-      sec_q   <= rd_stage_q[1] && single && !word_fault;
-      fault_q <= (rd_stage_q[1] && word_fault) || round_error || rd_word_error || start_error;
+      sec_q <= rd_stage_q[1] && single && !word_fault;
+      fault_q <= (rd_stage_q[1] && word_fault) || round_error || rd_word_error || start_error ||
+          use_error;
     end
   end
 
@@ -372,4 +404,6 @@ module cel_mat_estore
       EstoreWriteInWord,
       wr_valid_i |-> (32'(pos_q[1:0]) + 32'(wr_count_i) <= EST_ELEMS) && (pos_q + N_W'(wr_count_i) <= count_i) && (wr_count_i != '0))
   `CEL_ASSERT(EstoreNoClearInUse, clear_i |-> !busy_o)
+  `CEL_ASSERT(EstoreInUseWhileReading, rd_active_q |-> use_q)
+  `CEL_ASSERT(EstoreInUseWhileWriting, wr_valid_i |-> use_q)
 endmodule
