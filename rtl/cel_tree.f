@@ -13,6 +13,7 @@ ${CEL_ROOT}/rtl/cel_tree_ref.sv
 ${CEL_ROOT}/rtl/cel_tree_verify_data.sv
 ${CEL_ROOT}/rtl/cel_tree_verify.sv
 ${CEL_ROOT}/rtl/cel_tree_mem.sv
+${CEL_ROOT}/rtl/cel_tree_port.sv
 ${CEL_ROOT}/rtl/cel_tree_build.sv
 ${CEL_ROOT}/rtl/cel_tree_sign.sv
 ${CEL_ROOT}/rtl/cel_tree.sv

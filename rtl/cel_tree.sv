@@ -52,6 +52,17 @@ module cel_tree
 
   localparam int unsigned CMD_DEPTH = 2;
 
+  // ABORT
+  // The abort is registered at the port, and both sides run a cycle behind it. Only the
+  // ready, valid and done outputs see abort_i itself, so nothing is offered or reported in
+  // the abort cycle.
+  logic kill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) kill_q <= 1'b0;
+    else kill_q <= abort_i;
+  end
+
   // COMMAND QUEUE
   logic queue_valid;
   logic queue_ready;
@@ -64,8 +75,8 @@ module cel_tree
   ) u_cmd_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (abort_i),
-      .in_valid_i (cmd_valid_i && !abort_i),
+      .clear_i    (kill_q),
+      .in_valid_i (cmd_valid_i),
       .in_ready_o (queue_in_ready),
       .in_data_i  (cmd_i),
       .out_valid_o(queue_valid),
@@ -126,9 +137,65 @@ module cel_tree
   logic verify_pack_ready;
   bs_beat_t verify_pack;
 
+  // STREAM PORTS
+  // Each byte stream in is registered at the port, and the sides take it from there.
+  logic pack_port_valid;
+  bs_beat_t pack_port;
+  logic rng_port_valid;
+  logic rng_port_ready;
+  bs_beat_t rng_port;
+  logic sqz_port_valid;
+  logic sqz_port_ready;
+  bs_beat_t sqz_port;
+
+  cel_tree_port #(
+      .WIDTH($bits(bs_beat_t))
+  ) u_pack_port (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .abort_i    (abort_i),
+      .kill_i     (kill_q),
+      .in_valid_i (pack_valid_i),
+      .in_ready_o (pack_ready_o),
+      .in_i       (pack_i),
+      .out_valid_o(pack_port_valid),
+      .out_ready_i(verify_pack_ready && !path_valid),
+      .out_o      (pack_port)
+  );
+
+  cel_tree_port #(
+      .WIDTH($bits(bs_beat_t))
+  ) u_rng_port (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .abort_i    (abort_i),
+      .kill_i     (kill_q),
+      .in_valid_i (rng_valid_i),
+      .in_ready_o (rng_ready_o),
+      .in_i       (rng_i),
+      .out_valid_o(rng_port_valid),
+      .out_ready_i(rng_port_ready),
+      .out_o      (rng_port)
+  );
+
+  cel_tree_port #(
+      .WIDTH($bits(bs_beat_t))
+  ) u_sqz_port (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .abort_i    (abort_i),
+      .kill_i     (kill_q),
+      .in_valid_i (sqz_valid_i),
+      .in_ready_o (sqz_ready_o),
+      .in_i       (sqz_i),
+      .out_valid_o(sqz_port_valid),
+      .out_ready_i(sqz_port_ready),
+      .out_o      (sqz_port)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) path_q <= 1'b0;
-    else if (abort_i) path_q <= 1'b0;
+    else if (kill_q) path_q <= 1'b0;
     else if (sign_valid && sign_ready) path_q <= queue_cmd.to_path;
   end
 
@@ -138,7 +205,7 @@ module cel_tree
   ) u_path (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (abort_i),
+      .clear_i    (kill_q),
       .in_valid_i (path_in_valid),
       .in_ready_o (path_in_ready),
       .in_data_i  (sign_out),
@@ -148,13 +215,12 @@ module cel_tree
       .level_o    ()
   );
 
-  assign path_in_valid = sign_out_valid && path_q && !abort_i;
-  assign verify_pack_valid = path_valid || pack_valid_i;
+  assign path_in_valid = sign_out_valid && path_q;
+  assign verify_pack_valid = path_valid || pack_port_valid;
   assign path_ready = path_valid && verify_pack_ready;
-  assign pack_ready_o = abort_i || (verify_pack_ready && !path_valid);
 
   always_comb begin
-    verify_pack = pack_i;
+    verify_pack = pack_port;
     if (path_valid) begin
       verify_pack = path_beat;
       verify_pack.last = 1'b0;
@@ -167,7 +233,7 @@ module cel_tree
   cel_tree_verify u_verify (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .abort_i          (abort_i),
+      .abort_i          (kill_q),
       .cfg_i            (cfg_i),
       .cmd_valid_i      (verify_valid),
       .cmd_ready_o      (verify_ready),
@@ -181,9 +247,9 @@ module cel_tree
       .pack_valid_i     (verify_pack_valid),
       .pack_ready_o     (verify_pack_ready),
       .pack_i           (verify_pack),
-      .sqz_valid_i      (sqz_valid_i),
+      .sqz_valid_i      (sqz_port_valid),
       .sqz_ready_o      (verify_sqz_ready),
-      .sqz_i            (sqz_i),
+      .sqz_i            (sqz_port),
       .abs_valid_o      (verify_abs_valid),
       .abs_ready_i      (abs_ready_i),
       .abs_o            (verify_abs),
@@ -202,7 +268,7 @@ module cel_tree
   cel_tree_sign u_sign (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .abort_i          (abort_i),
+      .abort_i          (kill_q),
       .cfg_i            (cfg_i),
       .cmd_valid_i      (sign_valid),
       .cmd_ready_o      (sign_ready),
@@ -214,12 +280,12 @@ module cel_tree
       .shake_cmd_ready_i(shake_cmd_ready_i),
       .shake_cmd_o      (sign_shake_cmd),
       .shake_done_i     (shake_done_i),
-      .rng_valid_i      (rng_valid_i),
-      .rng_ready_o      (rng_ready_o),
-      .rng_i            (rng_i),
-      .sqz_valid_i      (sqz_valid_i),
+      .rng_valid_i      (rng_port_valid),
+      .rng_ready_o      (rng_port_ready),
+      .rng_i            (rng_port),
+      .sqz_valid_i      (sqz_port_valid),
       .sqz_ready_o      (sign_sqz_ready),
-      .sqz_i            (sqz_i),
+      .sqz_i            (sqz_port),
       .abs_valid_o      (sign_abs_valid),
       .abs_ready_i      (abs_ready_i),
       .abs_o            (sign_abs),
@@ -240,29 +306,30 @@ module cel_tree
   assign queue_ready = (verify_valid && verify_ready) || (sign_valid && sign_ready);
 
   // SHARED PORTS
-  assign shake_cmd_valid_o = verify_shake_valid || sign_shake_valid;
+  // The selects come from the sides' own flops, and abort_i only gates the valid bits.
+  assign shake_cmd_valid_o = (verify_shake_valid || sign_shake_valid) && !abort_i;
   assign shake_cmd_o = sign_shake_valid ? sign_shake_cmd : verify_shake_cmd;
-  assign sqz_ready_o = verify_sqz_ready || sign_sqz_ready;
-  assign abs_valid_o = verify_abs_valid || sign_abs_valid;
+  assign sqz_port_ready = verify_sqz_ready || sign_sqz_ready;
+  assign abs_valid_o = (verify_abs_valid || sign_abs_valid) && !abort_i;
   assign abs_o = sign_abs_valid ? sign_abs : verify_abs;
-  assign ff_valid_o = verify_ff_valid || sign_ff_valid;
+  assign ff_valid_o = (verify_ff_valid || sign_ff_valid) && !abort_i;
   assign ff_o = sign_ff_valid ? sign_ff : verify_ff;
-  assign out_valid_o = verify_out_valid || (sign_out_valid && !path_q);
+  assign out_valid_o = (verify_out_valid || (sign_out_valid && !path_q)) && !abort_i;
   assign out_o = sign_out_valid ? sign_out : verify_out;
 
   // RESULTS
-  assign done_o = verify_done || sign_done;
+  assign done_o = (verify_done || sign_done) && !abort_i;
   assign equal_o = (verify_done && verify_equal) || (sign_done && sign_equal);
   assign fault_o = verify_fault || sign_fault;
 
   // ASSERTIONS
-  `CEL_ASSERT_DIS(PathSeedOnly, path_in_valid |-> (sign_out.nbytes == 4'd8), abort_i)
+  `CEL_ASSERT_DIS(PathSeedOnly, path_in_valid |-> (sign_out.nbytes == 4'd8), kill_q)
   `CEL_ASSERT(DoneOnce, !(verify_done && sign_done))
-  `CEL_ASSERT_DIS(OneSideRuns, !(verify_valid && sign_valid), abort_i)
-  `CEL_ASSERT_DIS(SpongeOneOwner, !(verify_shake_valid && sign_shake_valid), abort_i)
+  `CEL_ASSERT_DIS(OneSideRuns, !(verify_valid && sign_valid), kill_q)
+  `CEL_ASSERT_DIS(SpongeOneOwner, !(verify_shake_valid && sign_shake_valid), kill_q)
   `CEL_ASSERT_DIS(
       StreamOneOwner,
       !(verify_abs_valid && sign_abs_valid) && !(verify_ff_valid && sign_ff_valid) && !(verify_out_valid && sign_out_valid),
-      abort_i)
+      kill_q)
   `CEL_ASSERT_HANDSHAKE(ShakeCmdHold, shake_cmd_valid_o, shake_cmd_ready_i, shake_cmd_o, abort_i)
 endmodule
