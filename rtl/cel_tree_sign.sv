@@ -556,9 +556,10 @@ module cel_tree_sign
   end
 
   // FAULTS
-  // Both flags stay until the next TR_CLEAR: memory check failures on ded_o,
-  // illegal commands, a refused secret emit or release and a revealed round
-  // taken as hidden on fault_o.
+  // Both flags stay until the next abort or TR_CLEAR: memory check failures on
+  // ded_o, illegal commands, a refused secret emit or release and a revealed
+  // round taken as hidden on fault_o. The abort that a raised flag causes
+  // clears it, also when no job runs, so an upset flag raises one fault only.
   logic mem_fault;
 
   assign mem_fault = seed_fault || merkle_fault;
@@ -567,7 +568,7 @@ module cel_tree_sign
     if (!rst_ni) begin
       fault_q     <= 1'b0;
       mem_fault_q <= 1'b0;
-    end else if (side_clear) begin
+    end else if (abort_i || side_clear) begin
       fault_q     <= 1'b0;
       mem_fault_q <= 1'b0;
     end else begin
