@@ -7,6 +7,7 @@ module cel_tree_ref
     input  logic                    rst_ni,
     input  logic                    abort_i,
     input  logic                    clear_i,
+    input  logic                    check_i,        // a command of the side runs
     input  logic                    fast_i,         // leaves in the linear layout, no walk
     input  logic [         T_W-1:0] t_i,
     input  logic [TREE_DEPTH_W-1:0] depth_i,
@@ -107,6 +108,7 @@ module cel_tree_ref
   logic [NODES-1:0] node_d;
   logic [GROUPS-1:0] parity_q;
   logic parity_valid_q;
+  logic parity_valid_n_q;  // complement of parity_valid_q
   logic [GROUPS-1:0] group_parity;
   logic [GROUPS-1:0] next_parity;
   logic node_wipe;
@@ -160,22 +162,19 @@ module cel_tree_ref
   // BUILD SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      build_state_q  <= B_IDLE;
-      build_round_q  <= '0;
-      build_pass_q   <= '0;
-      parity_valid_q <= 1'b0;
+      build_state_q <= B_IDLE;
+      build_round_q <= '0;
+      build_pass_q  <= '0;
     end else if (abort_i || clear_i) begin
-      build_state_q  <= B_IDLE;
-      build_round_q  <= '0;
-      build_pass_q   <= '0;
-      parity_valid_q <= 1'b0;
+      build_state_q <= B_IDLE;
+      build_round_q <= '0;
+      build_pass_q  <= '0;
     end else begin
       unique case (build_state_q)
         B_IDLE: begin
           if (build_i) begin
-            build_state_q  <= B_LEAVES;
-            build_round_q  <= '0;
-            parity_valid_q <= 1'b1;
+            build_state_q <= B_LEAVES;
+            build_round_q <= '0;
           end
         end
         B_LEAVES: begin
@@ -198,12 +197,39 @@ module cel_tree_ref
   assign build_done_o = (build_state_q == B_DONE);
 
   // PARITY CHECK
+  // The node bits are compared with their parity only while a command of the side runs. The
+  // parity follows writes alone, so an upset between commands stays visible to the next one,
+  // and an upset between jobs is wiped by the next build or clear and is no fault. The flag
+  // that says the tree holds a build is held with its complement, checked in every cycle. A
+  // fault stays until the next abort or clear.
   logic fault_q;
+  logic valid_error;
+  logic parity_valid_d;
+
+  always_comb begin
+    parity_valid_d = parity_valid_q;
+    if (abort_i || clear_i) parity_valid_d = 1'b0;
+    else if (build_i && (build_state_q == B_IDLE)) parity_valid_d = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_valid_q   <= 1'b0;
+      parity_valid_n_q <= 1'b1;
+    end else begin
+      parity_valid_q   <= parity_valid_d;
+      parity_valid_n_q <= !parity_valid_d;
+    end
+  end
+
+  assign valid_error = (parity_valid_q == parity_valid_n_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fault_q <= 1'b0;
     else if (abort_i || clear_i) fault_q <= 1'b0;
-    else fault_q <= parity_valid_q && (group_parity != parity_q);
+    else if (valid_error || (check_i && parity_valid_q && (group_parity != parity_q))) begin
+      fault_q <= 1'b1;
+    end
   end
 
   assign fault_o = fault_q;

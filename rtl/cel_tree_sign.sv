@@ -131,6 +131,7 @@ module cel_tree_sign
       .rst_ni       (rst_ni),
       .abort_i      (abort_i),
       .clear_i      (side_clear),
+      .check_i      (state_q != S_IDLE),
       .fast_i       (fast),
       .t_i          (cfg_i.desc.t),
       .depth_i      (cfg_i.depth),

@@ -147,6 +147,7 @@ module cel_tree_verify
       .rst_ni       (rst_ni),
       .abort_i      (abort_i),
       .clear_i      (side_clear),
+      .check_i      (state_q != S_IDLE),
       .fast_i       (1'b0),
       .t_i          (cfg_i.desc.t),
       .depth_i      (cfg_i.depth),

@@ -1379,6 +1379,20 @@ module tb;
     @(posedge clk_i);
     checks++;
     if (fault) fail("fault_o still high after TR_CLEAR");
+
+    // The same upset while the side is idle is no fault until a command uses the tree.
+    run(make_cmd(TR_REF_BUILD), eq);
+    @(negedge clk_i);
+    dut.u_verify.u_ref.node_q[node] = ~dut.u_verify.u_ref.node_q[node];
+    repeat (20) @(posedge clk_i);
+    checks++;
+    if (fault) fail($sformatf("node %0d flipped while idle raised fault_o", node));
+    run(make_cmd(TR_COVER_QUERY, TREG_SALT, 0), eq);
+    expect_fault("node flipped while idle, then a cover query", 1'b1);
+    run(make_cmd(TR_CLEAR), eq);
+    @(posedge clk_i);
+    checks++;
+    if (fault) fail("fault_o still high after TR_CLEAR");
     $display("parity case t=%0d node=%0d delay=%0d: %s", t, node, delay,
              errors == errors_before ? "ok" : "FAILED");
   endtask
