@@ -401,13 +401,6 @@ module cel_tree_build
     end else begin
       owed_q <= owed_q + BUDGET_W'(cmd_fire) - BUDGET_W'(shake_done_i && active_q && owed_q != '0);
       if (mem_write) wr_valid_q <= 1'b0;
-      if (cmd_fire) begin
-        cap_active_q <= 1'b1;
-        cap_addr_q   <= step_first;
-        cap_last_q   <= step_last;
-        cap_word_q   <= '0;
-        cap_chunk_q  <= step_chunk;
-      end
       if (sqz_fire) begin
         cap_word_q <= cap_chunk_end ? '0 : cap_word_q + 1'b1;
         if (cap_chunk_end) begin
@@ -416,6 +409,16 @@ module cel_tree_build
           cap_addr_q <= cap_addr_q + 1'b1;
           if (cap_addr_q == cap_last_q) cap_active_q <= 1'b0;
         end
+      end
+      // The last beat of a step reaches the capture through the unit's port register a cycle
+      // after the sponge hands it over, and the sponge may take the next command in that
+      // cycle. The next step's capture then starts as the last beat is written.
+      if (cmd_fire) begin
+        cap_active_q <= 1'b1;
+        cap_addr_q   <= step_first;
+        cap_last_q   <= step_last;
+        cap_word_q   <= '0;
+        cap_chunk_q  <= step_chunk;
       end
     end
   end
@@ -444,6 +447,10 @@ module cel_tree_build
   `CEL_ASSERT_DIS(BuildQueueBound, ({1'b0, fifo_count_q} + {1'b0, inflight_q}) <= 3'd2,
                   abort_i || !active_q)
   `CEL_ASSERT_DIS(BuildReadOrdered, mem_rvalid_i |-> (inflight_q != '0), abort_i || !active_q)
+  `CEL_ASSERT_DIS(
+      BuildCmdAtCaptureEnd,
+      (cmd_fire && cap_active_q) |-> (sqz_fire && cap_chunk_end && (cap_addr_q == cap_last_q)),
+      abort_i)
   `CEL_ASSERT_DIS(BuildSqzFullBeats, sqz_fire |-> (sqz_i.nbytes == 4'd8), abort_i)
   `CEL_ASSERT_DIS(BuildSqzLast,
                   sqz_fire |-> (sqz_i.last == (cap_chunk_end && cap_addr_q == cap_last_q)), abort_i)
