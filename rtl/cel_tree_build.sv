@@ -447,10 +447,11 @@ module cel_tree_build
   `CEL_ASSERT_DIS(BuildQueueBound, ({1'b0, fifo_count_q} + {1'b0, inflight_q}) <= 3'd2,
                   abort_i || !active_q)
   `CEL_ASSERT_DIS(BuildReadOrdered, mem_rvalid_i |-> (inflight_q != '0), abort_i || !active_q)
-  `CEL_ASSERT_DIS(
+  // a command taken during a capture meets its last beat, or is the unit's abort cycle, in
+  // which the sponge port shows ready and the unit is killed a cycle later
+  `CEL_ASSERT(
       BuildCmdAtCaptureEnd,
-      (cmd_fire && cap_active_q) |-> (sqz_fire && cap_chunk_end && (cap_addr_q == cap_last_q)),
-      abort_i)
+      (!abort_i && cmd_fire && cap_active_q && !(sqz_fire && cap_chunk_end && (cap_addr_q == cap_last_q))) |=> abort_i)
   `CEL_ASSERT_DIS(BuildSqzFullBeats, sqz_fire |-> (sqz_i.nbytes == 4'd8), abort_i)
   `CEL_ASSERT_DIS(BuildSqzLast,
                   sqz_fire |-> (sqz_i.last == (cap_chunk_end && cap_addr_q == cap_last_q)), abort_i)
