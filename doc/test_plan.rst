@@ -226,6 +226,11 @@ and raise SEC_COUNT.
        off the path (the nodes the model's trace gives); each SIGN ends in
        FAULT with nothing of the signature left, or with the model's
        signature, never with another one
+   * - ``fault_tree_flag_idle``, ``fault_tree_ded_flag_idle``
+     - the Sign-side tree's command fault flag or memory fault flag flipped
+       between jobs: exactly one abort with no job, PARITY or SRAM_DED with
+       ``alarm_o``, every slot zeroized and the flag cleared; a new KEYGEN and
+       the next SIGN then match the model byte for byte with no alarm
    * - ``fault_pattern_sign``
      - a SIGN over a buffer filled with a pattern and a signature with a zero
        tail: OK writes the model's bytes and nothing past sig_bytes; FAULT
@@ -329,8 +334,10 @@ Unit tests
 ``csr_*`` and ``prim_*`` exercise each unit with random stalls on every
 stream, aborts and resets in mid-command, and planted errors (shadow-state
 flips, SECDED single and double errors, unwritten and misaddressed memory
-words, reference-tree upsets, job queue register upsets). Each unit also
-runs in a Verilator build, which the coverage target reuses.
+words, reference-tree upsets, job queue register upsets). ``tree_parity``
+also flips a reference-tree node while its side is idle, which must raise no
+fault until the next cover query uses the tree. Each unit also runs in a
+Verilator build, which the coverage target reuses.
 ``formal_twin_*`` run the SVA twins of the proofs in ``formal/``.
 
 Cover points
