@@ -863,8 +863,11 @@ written flag, and its check bits also cover the word's address. A clear
 resets the flags. Reading a word that was not written since the last clear,
 or one whose address check fails, is a fault. A lost or misdirected write can
 therefore never leave a valid-looking zero seed behind. The e' store's round
-register and read word index carry parity, and a mismatch ends the job with
-FAULT and SRAM_DED like a double-bit error in the store.
+register and read word index carry parity, compared while an e' vector uses
+them, and a mismatch ends the job with FAULT and SRAM_DED like a double-bit
+error in the store. An upset of either while no vector uses them is no fault.
+The reference trees' parity is compared while a tree command runs, so an
+upset of a tree between jobs is no fault either.
 
 A lifecycle change (``lc_state_i`` moving between TEST and PROD, or to an
 invalid value) aborts the running job with FAULT, discards the presign and

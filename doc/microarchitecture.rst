@@ -172,12 +172,11 @@ start cycle. A fault that persists past the abort is raised again and
 starts another one.
 
 The Sign-side tree's own fault flags (an illegal or refused command, a bad
-release and the memory fault) are cleared only by a Sign-side TR_CLEAR, not
-by the abort. They are raised by commands and memory reads, so they rise
-only in a job, whose clean-up clears them. An upset of one of these flags
-between jobs is raised again after every abort with no job, until a job
-taken in the idle cycle after such an abort ends with FAULT and its clean-up
-clears the flag.
+release and the memory fault) are cleared by a Sign-side TR_CLEAR and by
+every abort, the abort with no job included. An upset of one of these flags
+between jobs therefore causes exactly one abort with no job, and the next job
+runs normally (``make test-fault_tree_flag_idle`` and ``make
+test-fault_tree_ded_flag_idle``).
 
 A held status that fails its check in JOB_RESULT has lost the decided status.
 cel_seq then withholds ``result_valid_o`` and sends the job through the abort
@@ -625,7 +624,11 @@ its own u'.
 Each element input of cel_arith and cel_mat holds up to two beats and is
 ready while it holds at most one, so its ready does not wait on what the unit
 takes in the same cycle. cel_mat takes beats only on the input of its running
-write command.
+write command. In cel_mat each beat first enters a port register, which opens
+when it is empty or when its buffer has room for one more beat. The buffer's
+room depends on its held count alone, so the port's ready comes from flops,
+the data register loads whenever the port is open, and the streams keep one
+beat per cycle with one cycle more of latency.
 
 Results are double-buffered, so ``done_o`` pulses when a result is complete
 in its buffer and the next command may start while cel_pack drains it.
@@ -661,9 +664,13 @@ of an unwritten word, or of a word written at any other address, is a fault.
 One round register gives both the macro address and the address stored with
 each word, so a flip there would read or write another round's words with
 matching addresses. The read word index does the same within a round. Both
-carry a parity bit compared in every cycle, and a mismatch raises the store's
-fault (SRAM_DED) at the next edge, before the first wrong word leaves the
-read pipeline.
+carry a parity bit compared while a vector uses them, from its start until
+its last word is written or its last read is issued, and a mismatch raises
+the store's fault (SRAM_DED) at the next edge, before the first wrong word
+leaves the read pipeline. Between vectors neither register holds data, and
+the next start loads both, so an upset there is no fault. The flag that
+enables the compare is held with its complement, and the pair is checked in
+every cycle.
 
 The round reaches the store from cel_arith's command register. cel_arith
 takes the round's parity from the command as it is accepted, while the
@@ -681,7 +688,11 @@ equal the word bits of the read address, which has just been compared with
 the stored address, and a mismatch is the same fault.
 
 A command runs in the cycle after cel_mat takes it, from a command register
-that loads every cycle, so the command port reaches only flops. The bank
+that loads every cycle, so the command port reaches only flops. The abort is
+registered as well, and the unit runs one cycle behind it. Only the command
+take, the ready outputs and ``done_o`` see ``abort_i`` itself, so no data
+register has the abort in its enable. The e-bar writes, the e' start and the
+e' write beats are registered at their ports before any decode. The bank
 takes every request, read, write or sweep, through one register stage. Each lane of each half has its own copy of the address, request and
 write enable, so the placer can keep them near the lane's macros. The macros
 make a large die on which the clock reaches them late, and an address built
@@ -694,11 +705,12 @@ then, because it is switched on only at the command. No command port and no
 state decode reach the row base.
 
 The v port (``v_i``) takes a beat only into a port register, and the beat is
-written to its v buffer in the next cycle from that register, so the port
-reaches no part of the buffer's write decode. The port counts the elements it
-takes, and it is closed in the cycle after it takes the beat that completes
-the buffer, while that beat is written and MAT_LOAD_V ends, so no beat of a
-later command is taken.
+written to its v buffer in the next cycle from that register, at the position
+that the written beats have reached, so the port reaches no part of the
+buffer's write decode. The port opens from a flop and its data registers load
+whenever it is open. The last flag of a beat closes the port at its
+handshake, so it is closed while that beat is written and MAT_LOAD_V ends,
+and no beat of a later command is taken.
 ``v_loaded_o`` and ``done_o`` pulse two cycles after the handshake of the
 last beat. cel_arith waits for ``v_loaded_o`` before it reads the buffer, and
 cel_pack packs a v buffer (section MAT_V) only after the round's s from
@@ -747,7 +759,22 @@ and the four middle digests of the fast tree.
 The two sides run one command at a time between them, so done pulses stay in
 command order and each shared stream has one owner. The reference trees of
 both sides keep one parity bit per 32 nodes, updated with every write, so an
-upset during TR_REF_BUILD is seen as well as one after it.
+upset during TR_REF_BUILD is seen as well as one after it. The parity is
+compared while a command of the tree's side runs, and a mismatch holds
+``fault_o`` until the next abort or clear. A tree keeps the last job's nodes
+until its next build or clear, so an upset between jobs is wiped before the
+tree is used again and is no fault. An upset between two commands of a job is
+seen by the next one. The flag that says a tree holds a build is held with its
+complement, and the pair is checked in every cycle.
+
+cel_tree registers ``abort_i``, and both sides run one cycle behind it. The
+ready, valid and done outputs are gated by ``abort_i`` itself, and the select
+of each shared output comes from the sides' flops. The squeeze, TRNG and
+parser streams each enter a one-entry port register, which opens when it is
+empty or when its consumer is ready, and every consumer's ready comes from
+flops. A stream therefore keeps one beat per cycle, with one cycle more of
+latency, and its valid reaches only the port's valid flop. A beat offered in
+the abort cycle is taken and dropped.
 
 The Sign side holds its own registers, its own reference tree (built for the
 fast tree too, with leaf i at node 5 + i), the seed-tree memory and the Merkle
@@ -781,7 +808,9 @@ Sign-side commands:
   Both issue their own sponge commands with ``secret`` set. Operands are read
   into a two-node queue ahead of use, and the next command is presented as
   soon as the previous one's data has been absorbed, so it is taken as soon as
-  the previous output has been captured.
+  the sponge has handed over the previous output. The last beat of that output
+  reaches the capture through the squeeze port register in the cycle in which
+  the next command's capture starts.
 * TR_ROUND_SEED(i): seed[i] from the seed memory, then TR_EMIT_SEED_SALT
   gives ``seed[i] || salt`` on ``ff_o``. TR_LEAF(i): cmt_0[i] from the squeeze
   stream into the Merkle leaf of round i.
