@@ -389,7 +389,9 @@ task automatic expect_live_round_flip(tset_t s, int set, int round, arith_op_e o
     begin
       do @(posedge clk); while (!u_arith.u_front.ch1_read_o);
       #1;
-      if ((op == AR_RESPONSE_STORED) && !u_mat.u_estore.rd_active_q) begin
+      // cel_mat registers the start at its port, so the store may take it in this cycle
+      if ((op == AR_RESPONSE_STORED) &&
+          !(u_mat.u_estore.rd_active_q || (u_mat.ep_start_q && u_mat.ep_start_cfg_q.read))) begin
         $error("%s: the e' read had not started at the flip", what);
         errors++;
       end
