@@ -52,15 +52,26 @@ module cel_tree
 
   localparam int unsigned CMD_DEPTH = 2;
 
-  // ABORT
+  // ABORT, SET AND SPONGE DONE
   // The abort is registered at the port, and both sides run a cycle behind it. Only the
   // ready, valid and done outputs see abort_i itself, so nothing is offered or reported in
-  // the abort cycle.
+  // the abort cycle. The set, which changes only between jobs, and the sponge's done pulse are
+  // registered too, so neither reaches the sides' wide registers from the port. The done
+  // pulse then also follows the last squeezed beat through its port register.
   logic kill_q;
+  set_cfg_t cfg_q;
+  logic shake_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) kill_q <= 1'b0;
-    else kill_q <= abort_i;
+    if (!rst_ni) begin
+      kill_q <= 1'b0;
+      cfg_q <= '0;
+      shake_done_q <= 1'b0;
+    end else begin
+      kill_q <= abort_i;
+      cfg_q <= cfg_i;
+      shake_done_q <= shake_done_i;
+    end
   end
 
   // COMMAND QUEUE
@@ -234,7 +245,7 @@ module cel_tree
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .abort_i          (kill_q),
-      .cfg_i            (cfg_i),
+      .cfg_i            (cfg_q),
       .cmd_valid_i      (verify_valid),
       .cmd_ready_o      (verify_ready),
       .cmd_i            (queue_cmd),
@@ -243,7 +254,7 @@ module cel_tree
       .shake_cmd_valid_o(verify_shake_valid),
       .shake_cmd_ready_i(shake_cmd_ready_i),
       .shake_cmd_o      (verify_shake_cmd),
-      .shake_done_i     (shake_done_i),
+      .shake_done_i     (shake_done_q),
       .pack_valid_i     (verify_pack_valid),
       .pack_ready_o     (verify_pack_ready),
       .pack_i           (verify_pack),
@@ -269,7 +280,7 @@ module cel_tree
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .abort_i          (kill_q),
-      .cfg_i            (cfg_i),
+      .cfg_i            (cfg_q),
       .cmd_valid_i      (sign_valid),
       .cmd_ready_o      (sign_ready),
       .idle_o           (sign_idle),
@@ -279,7 +290,7 @@ module cel_tree
       .shake_cmd_valid_o(sign_shake_valid),
       .shake_cmd_ready_i(shake_cmd_ready_i),
       .shake_cmd_o      (sign_shake_cmd),
-      .shake_done_i     (shake_done_i),
+      .shake_done_i     (shake_done_q),
       .rng_valid_i      (rng_port_valid),
       .rng_ready_o      (rng_port_ready),
       .rng_i            (rng_port),

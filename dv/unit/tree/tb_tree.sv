@@ -430,7 +430,22 @@ module tb;
     return c;
   endfunction
 
+  // The set changes only between jobs, so a command waits until it has been steady for a few
+  // cycles, as the sequencer's job start gives.
+  set_cfg_t cfg_seen;
+  int cfg_age = 0;
+
+  always @(posedge clk_i) begin
+    if (cfg !== cfg_seen) begin
+      cfg_seen <= cfg;
+      cfg_age  <= 0;
+    end else if (cfg_age < 8) begin
+      cfg_age <= cfg_age + 1;
+    end
+  end
+
   task automatic issue(input tree_cmd_t c);
+    while ((cfg_age < 4) || (cfg !== cfg_seen)) @(posedge clk_i);
     cmd <= c;
     cmd_valid <= 1'b1;
     @(posedge clk_i);
