@@ -92,6 +92,8 @@ module cel_tree_build
   logic [1:0] inflight_q;
   logic [1:0] fifo_count_q;
   logic [DIGEST_W-1:0] fifo_q[2];
+  logic fifo_head_q;  // entry of the oldest node
+  logic [DIGEST_W-1:0] fifo_first, fifo_second;
   logic cap_active_q;
   logic [NODE_IDX_W-1:0] cap_addr_q;
   logic [NODE_IDX_W-1:0] cap_last_q;
@@ -193,10 +195,10 @@ module cel_tree_build
   always_comb begin
     ff_o = '0;
     if (merkle_q) begin
-      ff_o.data   = join_digests(fifo_q[0], fifo_q[1], lb_i);
+      ff_o.data   = join_digests(fifo_first, fifo_second, lb_i);
       ff_o.nbytes = lb8 << 2;
     end else begin
-      ff_o.data   = join_seed_salt(fifo_q[0][SEED_W-1:0], salt_i, lb_i);
+      ff_o.data   = join_seed_salt(fifo_first[SEED_W-1:0], salt_i, lb_i);
       ff_o.nbytes = (lb8 << 1) + lb8;
     end
   end
@@ -209,7 +211,7 @@ module cel_tree_build
 
   always_comb begin
     abs_o = '0;
-    abs_o.data = fifo_q[0][iss_word_q[2:0]*WORD_W+:WORD_W];
+    abs_o.data = fifo_first[iss_word_q[2:0]*WORD_W+:WORD_W];
     abs_o.nbytes = 4'd8;
     abs_o.last = step_end;
   end
@@ -345,22 +347,28 @@ module cel_tree_build
 
   assign fifo_after_pop = fifo_count_q - (pop_two ? 2'd2 : 2'(pop_one));
 
+  // The two entries stay in place and a pop moves the head, so the stream readies reach
+  // only the count and head and no node register. A node read back goes behind the held
+  // ones, whatever leaves in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fifo_count_q <= '0;
-    else if (abort_i || start_i) fifo_count_q <= '0;
-    else fifo_count_q <= fifo_after_pop + 2'(mem_rvalid_i && active_q);
+    if (!rst_ni) begin
+      fifo_count_q <= '0;
+      fifo_head_q  <= 1'b0;
+    end else if (abort_i || start_i) begin
+      fifo_count_q <= '0;
+      fifo_head_q  <= 1'b0;
+    end else begin
+      fifo_count_q <= fifo_after_pop + 2'(mem_rvalid_i && active_q);
+      fifo_head_q  <= fifo_head_q ^ pop_one;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pop_two) begin
-      fifo_q[0] <= mem_rdata_i;
-    end else if (pop_one) begin
-      fifo_q[0] <= (fifo_count_q == 2'd2) ? fifo_q[1] : mem_rdata_i;
-      fifo_q[1] <= mem_rdata_i;
-    end else if (mem_rvalid_i) begin
-      fifo_q[fifo_count_q[0]] <= mem_rdata_i;
-    end
+    if (mem_rvalid_i) fifo_q[fifo_head_q^fifo_count_q[0]] <= mem_rdata_i;
   end
+
+  assign fifo_first  = fifo_q[fifo_head_q];
+  assign fifo_second = fifo_q[!fifo_head_q];
 
   // CAPTURE
   logic [DIGEST_W-1:0] asm_word_in;
