@@ -769,7 +769,12 @@ complement, and the pair is checked in every cycle.
 
 cel_tree registers ``abort_i``, and both sides run one cycle behind it. The
 ready, valid and done outputs are gated by ``abort_i`` itself, and the select
-of each shared output comes from the sides' flops. The squeeze, TRNG and
+of each shared output comes from the sides' flops. ``cfg_i`` and
+``shake_done_i`` are registered as well, so a command must reach cel_tree at
+least three cycles after the set has changed (the sequencer's job start gives
+many more), and the sponge's done pulse follows the last squeezed beat through
+the port register. The builder's two operand nodes stay in their registers,
+and a pop moves only a head and a count. The squeeze, TRNG and
 parser streams each enter a one-entry port register, which opens when it is
 empty or when its consumer is ready, and every consumer's ready comes from
 flops. A stream therefore keeps one beat per cycle, with one cycle more of
