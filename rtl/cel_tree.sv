@@ -174,8 +174,11 @@ module cel_tree
       .out_o      (pack_port)
   );
 
+  // The TRNG port takes a beat only while the Sign side waits for one, because the
+  // sequencer's watchdog pauses while the tree is ready for random bytes that have not come.
   cel_tree_port #(
-      .WIDTH($bits(bs_beat_t))
+      .WIDTH($bits(bs_beat_t)),
+      .AHEAD(1'b0)
   ) u_rng_port (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -1,6 +1,7 @@
 // One-entry register at a stream input of cel_tree, with the ready of its consumer taken from flops.
 module cel_tree_port #(
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8,
+    parameter bit          AHEAD = 1'b1  // take a beat while empty, before the consumer is ready
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -21,9 +22,11 @@ module cel_tree_port #(
   logic             take;
 
   // The register is open when it is empty or its beat leaves, so the port reaches only its
-  // valid flop through one gate and the data register through none. A beat offered in the
-  // abort cycle is taken and then dropped with the register's contents.
-  assign open = !valid_q || out_ready_i;
+  // valid flop through one gate and the data register through none. Without AHEAD it opens
+  // only while the consumer is ready, so the port's ready still says that the consumer waits
+  // for a beat. A beat offered in the abort cycle is taken and then dropped with the
+  // register's contents.
+  assign open = AHEAD ? (!valid_q || out_ready_i) : out_ready_i;
   assign take = in_valid_i && open && !kill_i;
   assign in_ready_o = abort_i || (open && !kill_i);
 
