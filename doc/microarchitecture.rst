@@ -777,9 +777,10 @@ the port register. The builder's two operand nodes stay in their registers,
 and a pop moves only a head and a count. The squeeze, TRNG and
 parser streams each enter a one-entry port register, which opens when it is
 empty or when its consumer is ready, and every consumer's ready comes from
-flops. A stream therefore keeps one beat per cycle, with one cycle more of
-latency, and its valid reaches only the port's valid flop. A beat offered in
-the abort cycle is taken and dropped.
+flops. The TRNG port opens only while the Sign side waits for bytes, because
+its ready pauses the sequencer's watchdog. A stream therefore keeps one beat
+per cycle, with one cycle more of latency, and its valid reaches only the
+port's valid flop. A beat offered in the abort cycle is taken and dropped.
 
 The Sign side holds its own registers, its own reference tree (built for the
 fast tree too, with leaf i at node 5 + i), the seed-tree memory and the Merkle
