@@ -179,16 +179,39 @@ module cel_tree_build
   logic pop_one;
   logic pop_two;
 
+  // STEP REGISTERS
+  // The step's command, kind and token count are registered from the step counters, and the
+  // command is offered from the second cycle of IP_CMD, so the sponge command and the stream
+  // controls leave the unit from flops. The sponge is still busy with the previous step then.
+  shake_cmd_t cmd_q;
+  logic step_ff_q;
+  logic [NODE_IDX_W-1:0] tokens_q;
+  logic cmd_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cmd_loaded_q <= 1'b0;
+    else if (abort_i || start_i) cmd_loaded_q <= 1'b0;
+    else cmd_loaded_q <= active_q && (iss_phase_q == IP_CMD) && !cmd_fire;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!cmd_loaded_q) begin
+      cmd_q <= step_cmd;
+      step_ff_q <= step_ff;
+      tokens_q <= iss_tokens;
+    end
+  end
+
   assign need_two = merkle_q && !fast_q;
-  assign shake_cmd_valid_o = active_q && (iss_phase_q == IP_CMD) && !abort_i;
+  assign shake_cmd_valid_o = active_q && (iss_phase_q == IP_CMD) && cmd_loaded_q && !abort_i;
   // every Sign-side sponge call runs with the shadow state
   always_comb begin
-    shake_cmd_o = step_cmd;
+    shake_cmd_o = cmd_q;
     shake_cmd_o.secret = 1'b1;
   end
   assign cmd_fire = shake_cmd_valid_o && shake_cmd_ready_i;
 
-  assign ff_valid_o = active_q && (iss_phase_q == IP_DATA) && step_ff && !abort_i &&
+  assign ff_valid_o = active_q && (iss_phase_q == IP_DATA) && step_ff_q && !abort_i &&
       (fifo_count_q >= (need_two ? 2'd2 : 2'd1));
   assign ff_fire = ff_valid_o && ff_ready_i;
 
@@ -204,8 +227,8 @@ module cel_tree_build
   end
 
   assign node_end = (iss_word_q + 1'b1 == dig_words);
-  assign step_end = node_end && (iss_tok_q + 1'b1 == iss_tokens);
-  assign abs_valid_o = active_q && (iss_phase_q == IP_DATA) && !step_ff && !abort_i &&
+  assign step_end = node_end && (iss_tok_q + 1'b1 == tokens_q);
+  assign abs_valid_o = active_q && (iss_phase_q == IP_DATA) && !step_ff_q && !abort_i &&
       (fifo_count_q != '0);
   assign abs_fire = abs_valid_o && abs_ready_i;
 
@@ -449,6 +472,10 @@ module cel_tree_build
       !wr_valid_q && (owed_q == '0) && !shake_done_i;
 
   // ASSERTIONS
+  `CEL_ASSERT_DIS(
+      BuildStepSettled,
+      (iss_phase_q == IP_DATA) |-> (cmd_q == step_cmd) && (step_ff_q == step_ff) && (tokens_q == iss_tokens),
+      abort_i || !active_q)
   `CEL_ASSERT_HANDSHAKE(BuildCmdHold, shake_cmd_valid_o, shake_cmd_ready_i, shake_cmd_o, abort_i)
   `CEL_ASSERT_HANDSHAKE(BuildFfHold, ff_valid_o, ff_ready_i, ff_o, abort_i)
   `CEL_ASSERT_HANDSHAKE(BuildAbsHold, abs_valid_o, abs_ready_i, abs_o, abort_i)
