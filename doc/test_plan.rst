@@ -295,6 +295,11 @@ and raise SEC_COUNT.
        off the path (the nodes the model's trace gives); each SIGN ends in
        FAULT with nothing of the signature left, or with the model's
        signature, never with another one
+   * - ``fault_tree_flag_idle``, ``fault_tree_ded_flag_idle``
+     - the Sign-side tree's command fault flag or memory fault flag flipped
+       between jobs: exactly one abort with no job, PARITY or SRAM_DED with
+       ``alarm_o``, every slot zeroized and the flag cleared; a new KEYGEN and
+       the next SIGN then match the model byte for byte with no alarm
    * - ``fault_pattern_sign``
      - a SIGN over a buffer filled with a pattern and a signature with a zero
        tail: OK writes the model's bytes and nothing past sig_bytes; FAULT
@@ -436,8 +441,9 @@ words, reference-tree upsets, job queue register upsets). ``shake_empty``
 and ``sample_empty`` flip buffers, FIFO words and command registers that hold
 nothing, expect no flag and reference-exact output from the next commands,
 and in cel_shake flip the flags and levels that guard them, which must be
-flagged. Each unit also
-runs in a Verilator build, which the coverage target reuses.
+flagged. ``tree_parity`` also flips a reference-tree node while its side is
+idle, which must raise no fault until the next cover query uses the tree.
+Each unit also runs in a Verilator build, which the coverage target reuses.
 ``formal_twin_*`` run the SVA twins of the proofs in ``formal/``.
 
 The DMA tests run against an AXI subordinate model that checks the burst

@@ -92,6 +92,8 @@ module cel_tree_build
   logic [1:0] inflight_q;
   logic [1:0] fifo_count_q;
   logic [DIGEST_W-1:0] fifo_q[2];
+  logic fifo_head_q;  // entry of the oldest node
+  logic [DIGEST_W-1:0] fifo_first, fifo_second;
   logic cap_active_q;
   logic [NODE_IDX_W-1:0] cap_addr_q;
   logic [NODE_IDX_W-1:0] cap_last_q;
@@ -177,39 +179,62 @@ module cel_tree_build
   logic pop_one;
   logic pop_two;
 
+  // STEP REGISTERS
+  // The step's command, kind and token count are registered from the step counters, and the
+  // command is offered from the second cycle of IP_CMD, so the sponge command and the stream
+  // controls leave the unit from flops. The sponge is still busy with the previous step then.
+  shake_cmd_t cmd_q;
+  logic step_ff_q;
+  logic [NODE_IDX_W-1:0] tokens_q;
+  logic cmd_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cmd_loaded_q <= 1'b0;
+    else if (abort_i || start_i) cmd_loaded_q <= 1'b0;
+    else cmd_loaded_q <= active_q && (iss_phase_q == IP_CMD) && !cmd_fire;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!cmd_loaded_q) begin
+      cmd_q <= step_cmd;
+      step_ff_q <= step_ff;
+      tokens_q <= iss_tokens;
+    end
+  end
+
   assign need_two = merkle_q && !fast_q;
-  assign shake_cmd_valid_o = active_q && (iss_phase_q == IP_CMD) && !abort_i;
+  assign shake_cmd_valid_o = active_q && (iss_phase_q == IP_CMD) && cmd_loaded_q && !abort_i;
   // every Sign-side sponge call runs with the shadow state
   always_comb begin
-    shake_cmd_o = step_cmd;
+    shake_cmd_o = cmd_q;
     shake_cmd_o.secret = 1'b1;
   end
   assign cmd_fire = shake_cmd_valid_o && shake_cmd_ready_i;
 
-  assign ff_valid_o = active_q && (iss_phase_q == IP_DATA) && step_ff && !abort_i &&
+  assign ff_valid_o = active_q && (iss_phase_q == IP_DATA) && step_ff_q && !abort_i &&
       (fifo_count_q >= (need_two ? 2'd2 : 2'd1));
   assign ff_fire = ff_valid_o && ff_ready_i;
 
   always_comb begin
     ff_o = '0;
     if (merkle_q) begin
-      ff_o.data   = join_digests(fifo_q[0], fifo_q[1], lb_i);
+      ff_o.data   = join_digests(fifo_first, fifo_second, lb_i);
       ff_o.nbytes = lb8 << 2;
     end else begin
-      ff_o.data   = join_seed_salt(fifo_q[0][SEED_W-1:0], salt_i, lb_i);
+      ff_o.data   = join_seed_salt(fifo_first[SEED_W-1:0], salt_i, lb_i);
       ff_o.nbytes = (lb8 << 1) + lb8;
     end
   end
 
   assign node_end = (iss_word_q + 1'b1 == dig_words);
-  assign step_end = node_end && (iss_tok_q + 1'b1 == iss_tokens);
-  assign abs_valid_o = active_q && (iss_phase_q == IP_DATA) && !step_ff && !abort_i &&
+  assign step_end = node_end && (iss_tok_q + 1'b1 == tokens_q);
+  assign abs_valid_o = active_q && (iss_phase_q == IP_DATA) && !step_ff_q && !abort_i &&
       (fifo_count_q != '0);
   assign abs_fire = abs_valid_o && abs_ready_i;
 
   always_comb begin
     abs_o = '0;
-    abs_o.data = fifo_q[0][iss_word_q[2:0]*WORD_W+:WORD_W];
+    abs_o.data = fifo_first[iss_word_q[2:0]*WORD_W+:WORD_W];
     abs_o.nbytes = 4'd8;
     abs_o.last = step_end;
   end
@@ -345,22 +370,28 @@ module cel_tree_build
 
   assign fifo_after_pop = fifo_count_q - (pop_two ? 2'd2 : 2'(pop_one));
 
+  // The two entries stay in place and a pop moves the head, so the stream readies reach
+  // only the count and head and no node register. A node read back goes behind the held
+  // ones, whatever leaves in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fifo_count_q <= '0;
-    else if (abort_i || start_i) fifo_count_q <= '0;
-    else fifo_count_q <= fifo_after_pop + 2'(mem_rvalid_i && active_q);
+    if (!rst_ni) begin
+      fifo_count_q <= '0;
+      fifo_head_q  <= 1'b0;
+    end else if (abort_i || start_i) begin
+      fifo_count_q <= '0;
+      fifo_head_q  <= 1'b0;
+    end else begin
+      fifo_count_q <= fifo_after_pop + 2'(mem_rvalid_i && active_q);
+      fifo_head_q  <= fifo_head_q ^ pop_one;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pop_two) begin
-      fifo_q[0] <= mem_rdata_i;
-    end else if (pop_one) begin
-      fifo_q[0] <= (fifo_count_q == 2'd2) ? fifo_q[1] : mem_rdata_i;
-      fifo_q[1] <= mem_rdata_i;
-    end else if (mem_rvalid_i) begin
-      fifo_q[fifo_count_q[0]] <= mem_rdata_i;
-    end
+    if (mem_rvalid_i) fifo_q[fifo_head_q^fifo_count_q[0]] <= mem_rdata_i;
   end
+
+  assign fifo_first  = fifo_q[fifo_head_q];
+  assign fifo_second = fifo_q[!fifo_head_q];
 
   // CAPTURE
   logic [DIGEST_W-1:0] asm_word_in;
@@ -401,13 +432,6 @@ module cel_tree_build
     end else begin
       owed_q <= owed_q + BUDGET_W'(cmd_fire) - BUDGET_W'(shake_done_i && active_q && owed_q != '0);
       if (mem_write) wr_valid_q <= 1'b0;
-      if (cmd_fire) begin
-        cap_active_q <= 1'b1;
-        cap_addr_q   <= step_first;
-        cap_last_q   <= step_last;
-        cap_word_q   <= '0;
-        cap_chunk_q  <= step_chunk;
-      end
       if (sqz_fire) begin
         cap_word_q <= cap_chunk_end ? '0 : cap_word_q + 1'b1;
         if (cap_chunk_end) begin
@@ -416,6 +440,16 @@ module cel_tree_build
           cap_addr_q <= cap_addr_q + 1'b1;
           if (cap_addr_q == cap_last_q) cap_active_q <= 1'b0;
         end
+      end
+      // The last beat of a step reaches the capture through the unit's port register a cycle
+      // after the sponge hands it over, and the sponge may take the next command in that
+      // cycle. The next step's capture then starts as the last beat is written.
+      if (cmd_fire) begin
+        cap_active_q <= 1'b1;
+        cap_addr_q   <= step_first;
+        cap_last_q   <= step_last;
+        cap_word_q   <= '0;
+        cap_chunk_q  <= step_chunk;
       end
     end
   end
@@ -438,12 +472,21 @@ module cel_tree_build
       !wr_valid_q && (owed_q == '0) && !shake_done_i;
 
   // ASSERTIONS
+  `CEL_ASSERT_DIS(
+      BuildStepSettled,
+      (iss_phase_q == IP_DATA) |-> (cmd_q == step_cmd) && (step_ff_q == step_ff) && (tokens_q == iss_tokens),
+      abort_i || !active_q)
   `CEL_ASSERT_HANDSHAKE(BuildCmdHold, shake_cmd_valid_o, shake_cmd_ready_i, shake_cmd_o, abort_i)
   `CEL_ASSERT_HANDSHAKE(BuildFfHold, ff_valid_o, ff_ready_i, ff_o, abort_i)
   `CEL_ASSERT_HANDSHAKE(BuildAbsHold, abs_valid_o, abs_ready_i, abs_o, abort_i)
   `CEL_ASSERT_DIS(BuildQueueBound, ({1'b0, fifo_count_q} + {1'b0, inflight_q}) <= 3'd2,
                   abort_i || !active_q)
   `CEL_ASSERT_DIS(BuildReadOrdered, mem_rvalid_i |-> (inflight_q != '0), abort_i || !active_q)
+  // a command taken during a capture meets its last beat, or is the unit's abort cycle, in
+  // which the sponge port shows ready and the unit is killed a cycle later
+  `CEL_ASSERT(
+      BuildCmdAtCaptureEnd,
+      (!abort_i && cmd_fire && cap_active_q && !(sqz_fire && cap_chunk_end && (cap_addr_q == cap_last_q))) |=> abort_i)
   `CEL_ASSERT_DIS(BuildSqzFullBeats, sqz_fire |-> (sqz_i.nbytes == 4'd8), abort_i)
   `CEL_ASSERT_DIS(BuildSqzLast,
                   sqz_fire |-> (sqz_i.last == (cap_chunk_end && cap_addr_q == cap_last_q)), abort_i)

@@ -430,7 +430,22 @@ module tb;
     return c;
   endfunction
 
+  // The set changes only between jobs, so a command waits until it has been steady for a few
+  // cycles, as the sequencer's job start gives.
+  set_cfg_t cfg_seen;
+  int cfg_age = 0;
+
+  always @(posedge clk_i) begin
+    if (cfg !== cfg_seen) begin
+      cfg_seen <= cfg;
+      cfg_age  <= 0;
+    end else if (cfg_age < 8) begin
+      cfg_age <= cfg_age + 1;
+    end
+  end
+
   task automatic issue(input tree_cmd_t c);
+    while ((cfg_age < 4) || (cfg !== cfg_seen)) @(posedge clk_i);
     cmd <= c;
     cmd_valid <= 1'b1;
     @(posedge clk_i);
@@ -1375,6 +1390,20 @@ module tb;
     checks++;
     if (!fault)
       fail($sformatf("node %0d flipped %0d cycles into the build went unseen", node, delay));
+    run(make_cmd(TR_CLEAR), eq);
+    @(posedge clk_i);
+    checks++;
+    if (fault) fail("fault_o still high after TR_CLEAR");
+
+    // The same upset while the side is idle is no fault until a command uses the tree.
+    run(make_cmd(TR_REF_BUILD), eq);
+    @(negedge clk_i);
+    dut.u_verify.u_ref.node_q[node] = ~dut.u_verify.u_ref.node_q[node];
+    repeat (20) @(posedge clk_i);
+    checks++;
+    if (fault) fail($sformatf("node %0d flipped while idle raised fault_o", node));
+    run(make_cmd(TR_COVER_QUERY, TREG_SALT, 0), eq);
+    expect_fault("node flipped while idle, then a cover query", 1'b1);
     run(make_cmd(TR_CLEAR), eq);
     @(posedge clk_i);
     checks++;
