@@ -63,20 +63,69 @@ module cel_jobq
   localparam int unsigned CPL_OUT_W = 4;
   // cycles from the completion command to its first beat
   localparam logic [1:0] CPL_SETTLE = 2'd3;
+  localparam int unsigned JOB_STATES = 5;
+  localparam int unsigned JOB_PARITY_W = 9;
 
-  typedef enum logic [2:0] {
-    JOB_IDLE,
-    JOB_OFFER,
-    JOB_RUN,
-    JOB_CPL_WAIT,
-    JOB_CPL_SEND
+  typedef enum logic [D3_W-1:0] {
+    JOB_IDLE     = D3_CODE[1],
+    JOB_OFFER    = D3_CODE[2],
+    JOB_RUN      = D3_CODE[3],
+    JOB_CPL_WAIT = D3_CODE[4],
+    JOB_CPL_SEND = D3_CODE[5]
   } job_state_e;
 
+  // progress of the completion write
+  typedef struct packed {
+    logic       cmd_sent;
+    logic [1:0] beats;
+    logic [1:0] settle;
+    logic       first_fault;  // the first beat went out with FAULT
+  } send_t;
+
+  typedef struct packed {
+    logic stale;    // a ring reset dropped the held job
+    logic taken;    // cel_seq took the job that runs
+    logic skip;     // the newest completion write is written again and does not count
+    logic failed;   // a completion write failed
+    logic stopped;
+  } flags_t;
+
+  typedef struct packed {
+    logic [CPL_OUT_W-1:0] out;
+    logic [CPL_OUT_W-1:0] stale;
+  } cpl_count_t;
+
+  // A state one bit away from a code word is read as that word, and the
+  // register is written back with it.
+  function automatic job_state_e state_of(input logic [D3_W-1:0] code);
+    logic [D3_W-1:0] diff;
+    state_of = JOB_IDLE;
+    for (int unsigned i = 1; i <= JOB_STATES; i++) begin
+      diff = code ^ D3_CODE[i];
+      if ((diff & (diff - 1'b1)) == '0) state_of = job_state_e'(D3_CODE[i]);
+    end
+  endfunction
+
+  function automatic logic [JOB_PARITY_W-1:0] job_parity(input job_t job);
+    return {
+      ^{job.opcode, job.flags, job.set, job.slot},
+      ^job.tag,
+      ^job.ring_idx,
+      ^job.msg_addr,
+      ^job.msg_len,
+      ^job.sig_addr,
+      ^job.sig_len,
+      ^job.pk_addr,
+      ^job.pk_len
+    };
+  endfunction
+
   // RING CONFIGURATION
-  logic [AXI_ADDR_W-1:6] ring_base_q;
+  logic [AXI_ADDR_W-1:6] ring_base;
   logic [AXI_ADDR_W-1:4] cpl_base;
   logic [           5:0] ring_mask;
   logic [           5:0] size_mask;
+  logic                  ring_base_error;
   logic                  cpl_base_error;
   logic                  ring_mask_error;
 
@@ -90,16 +139,19 @@ module cel_jobq
     if (ring_size_i[6]) size_mask = 6'd63;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_base_q <= '0;
-    end else if (ring_reset_i) begin
-      ring_base_q <= ring_base_i[AXI_ADDR_W-1:6];
-    end
-  end
+  // The descriptor and completion addresses are built from these, so they
+  // are kept as checked copy pairs.
+  cel_jobq_hold #(
+      .WIDTH(AXI_ADDR_W - 6)
+  ) u_ring_base (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (ring_reset_i),
+      .d_i    (ring_base_i[AXI_ADDR_W-1:6]),
+      .q_o    (ring_base),
+      .error_o(ring_base_error)
+  );
 
-  // The completion address is built from these, so they are kept as checked
-  // copy pairs.
   cel_jobq_hold #(
       .WIDTH(AXI_ADDR_W - 4)
   ) u_cpl_base (
@@ -124,117 +176,152 @@ module cel_jobq
   );
 
   // PREFETCH
-  logic                  head_valid;
-  logic                  head_pop;
-  job_t                  head_job;
-  logic                  head_bad_addr;
-  logic                  head_bus_error;
-  logic                  fetch_idle;
-  logic                  stopped_q;
-  logic [RING_IDX_W-1:0] cons;
+  logic                    head_valid;
+  logic                    head_pop;
+  job_t                    head_job;
+  logic                    head_bad_addr;
+  logic                    head_bus_error;
+  logic                    head_parity_error;
+  logic                    head_tag_error;
+  logic                    fetch_error;
+  logic                    fetch_idle;
+  logic   [RING_IDX_W-1:0] cons;
+  flags_t                  flags;
 
   cel_jobq_fetch #(
       .DESC_PREFETCH(DESC_PREFETCH)
   ) u_fetch (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .enable_i        (enable_i),
-      .stopped_i       (stopped_q),
-      .ring_reset_i    (ring_reset_i),
-      .ring_base_i     (ring_base_q),
-      .ring_mask_i     (ring_mask),
-      .ring_prod_i     (ring_prod_i),
-      .cons_i          (cons),
-      .head_pop_i      (head_pop),
-      .head_valid_o    (head_valid),
-      .head_job_o      (head_job),
-      .head_bad_addr_o (head_bad_addr),
-      .head_bus_error_o(head_bus_error),
-      .desc_cmd_valid_o(desc_cmd_valid_o),
-      .desc_cmd_ready_i(desc_cmd_ready_i),
-      .desc_cmd_o      (desc_cmd_o),
-      .desc_valid_i    (desc_valid_i),
-      .desc_ready_o    (desc_ready_o),
-      .desc_i          (desc_i),
-      .desc_done_i     (desc_done_i),
-      .desc_error_i    (desc_error_i),
-      .idle_o          (fetch_idle)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .enable_i           (enable_i),
+      .stopped_i          (flags.stopped),
+      .ring_reset_i       (ring_reset_i),
+      .ring_base_i        (ring_base),
+      .ring_mask_i        (ring_mask),
+      .ring_prod_i        (ring_prod_i),
+      .cons_i             (cons),
+      .head_pop_i         (head_pop),
+      .head_valid_o       (head_valid),
+      .head_job_o         (head_job),
+      .head_bad_addr_o    (head_bad_addr),
+      .head_bus_error_o   (head_bus_error),
+      .head_parity_error_o(head_parity_error),
+      .head_tag_error_o   (head_tag_error),
+      .desc_cmd_valid_o   (desc_cmd_valid_o),
+      .desc_cmd_ready_i   (desc_cmd_ready_i),
+      .desc_cmd_o         (desc_cmd_o),
+      .desc_valid_i       (desc_valid_i),
+      .desc_ready_o       (desc_ready_o),
+      .desc_i             (desc_i),
+      .desc_done_i        (desc_done_i),
+      .desc_error_i       (desc_error_i),
+      .error_o            (fetch_error),
+      .idle_o             (fetch_idle)
   );
 
   // JOB HAND-OVER AND COMPLETION
-  job_state_e                   state_q;
-  logic                         stale_q;
-  logic        [RING_IDX_W-1:0] run_idx;
-  logic                         cmd_sent_q;
-  logic        [           1:0] beats_sent_q;
-  logic        [           1:0] settle_q;
-  logic        [RING_IDX_W-1:0] cpl_issued_q;
-  logic        [RING_IDX_W-1:0] cpl_prod;
-  logic        [ CPL_OUT_W-1:0] cpl_out_q;
-  logic        [ CPL_OUT_W-1:0] cpl_out_d;
-  logic        [ CPL_OUT_W-1:0] cpl_stale_q;
-  logic                         entry_free;
-  logic                         can_start;
-  logic                         job_take;
-  logic                         result_take;
-  logic                         cmd_take;
-  logic                         beat_take;
-  logic                         first_beat_take;
-  logic                         issued;
-  logic                         cpl_ok;
-  logic                         job_running;
-  logic                         job_stray;
-  logic                         job_bus_error;
-  logic                         job_taken_q;  // cel_seq took the job that runs
-  logic                         keep_status;
-  logic                         stray_ends_job;
-  job_status_e                  cpl_status;
-  logic        [     LEN_W-1:0] cpl_out_bytes;
-  logic        [          31:0] cpl_tag;
-  logic                         cons_error;
-  logic                         run_idx_error;
-  logic                         cpl_prod_error;
+  (* keep *)
+  logic        [        D3_W-1:0] state_q;
+  job_state_e                     state;
+  job_state_e                     state_d;
+  logic                           state_illegal;
+  send_t                          send;
+  send_t                          send_d;
+  logic                           send_error;
+  flags_t                         flags_d;
+  logic                           flags_error;
+  cpl_count_t                     cpl_count;
+  cpl_count_t                     cpl_count_d;
+  logic                           cpl_count_error;
+  logic        [  RING_IDX_W-1:0] run_idx;
+  logic        [  RING_IDX_W-1:0] cpl_issued_q;
+  logic        [  RING_IDX_W-1:0] cpl_prod;
+  logic                           entry_free;
+  logic                           can_start;
+  logic                           job_take;
+  logic                           result_take;
+  logic                           cmd_take;
+  logic                           beat_take;
+  logic                           first_beat_take;
+  logic                           issued;
+  logic                           rewrite;
+  logic                           cpl_ok;
+  logic                           cpl_stale_done;
+  logic                           cpl_skip_done;
+  logic                           cpl_failed_done;
+  logic                           cpl_sum_match;
+  logic                           job_running;
+  logic                           job_stray;
+  logic                           job_bus_error;
+  logic                           keep_status;
+  logic                           stray_ends_job;
+  logic                           record_fault;
+  job_status_e                    cpl_status;
+  logic        [       LEN_W-1:0] cpl_out_bytes;
+  logic        [            31:0] cpl_tag;
+  logic                           cons_error;
+  logic                           run_idx_error;
+  logic                           cpl_prod_error;
 
   // fields of the record and their checks, kept apart in synthesis
   (* keep *)
-  logic        [          31:0] tag_q;
+  logic        [            31:0] tag_q;
   (* keep *)
-  logic                         tag_parity_q;
+  logic                           tag_parity_q;
   (* keep *)
-  job_status_e                  status_q;
+  job_status_e                    status_q;
   (* keep *)
-  logic                         status_parity_q;
+  logic                           status_parity_q;
   (* keep *)
-  logic        [     LEN_W-1:0] out_bytes_q;
+  logic        [       LEN_W-1:0] out_bytes_q;
   (* keep *)
-  logic                         out_bytes_parity_q;
+  logic                           out_bytes_parity_q;
   (* keep *)
-  logic                         job_bus_error_q;
+  logic                           job_bus_error_q;
   (* keep *)
-  logic                         job_bus_error_copy_q;
+  logic                           job_bus_error_copy_q;
+  // parity of the offered job, groups as in job_parity
+  (* keep *)
+  logic        [JOB_PARITY_W-1:0] job_parity_q;
+
+  assign state = state_of(state_q);
+
+  cel_d3_check #(
+      .STATES(JOB_STATES + 1)
+  ) u_state_check (
+      .state_i  (state_q),
+      .illegal_o(state_illegal)
+  );
 
   assign entry_free = ((cons - cpl_cons_i) <= RING_IDX_W'(ring_mask));
-  assign can_start = (state_q == JOB_IDLE) && head_valid && enable_i && !stopped_q &&
+  assign can_start = (state == JOB_IDLE) && head_valid && enable_i && !flags.stopped &&
       entry_free && !ring_reset_i;
   assign head_pop = can_start;
-  assign job_valid_o = (state_q == JOB_OFFER);
+  assign job_valid_o = (state == JOB_OFFER);
   assign job_take = job_valid_o && job_ready_i;
-  assign result_ready_o = (state_q == JOB_RUN);
+  assign result_ready_o = (state == JOB_RUN);
   assign result_take = result_valid_i && result_ready_o;
-  assign cpl_cmd_valid_o = (state_q == JOB_CPL_SEND) && !cmd_sent_q;
-  assign cpl_valid_o = (state_q == JOB_CPL_SEND) && (beats_sent_q != 2'd2) &&
-      ((beats_sent_q != 2'd0) || (settle_q == CPL_SETTLE));
+  assign cpl_cmd_valid_o = (state == JOB_CPL_SEND) && !send.cmd_sent;
+  assign cpl_valid_o = (state == JOB_CPL_SEND) && (send.beats != 2'd2) &&
+      ((send.beats != 2'd0) || (send.settle == CPL_SETTLE));
   assign cmd_take = cpl_cmd_valid_o && cpl_cmd_ready_i;
   assign beat_take = cpl_valid_o && cpl_ready_i;
-  assign first_beat_take = beat_take && (beats_sent_q == 2'd0);
-  assign issued = (state_q == JOB_CPL_SEND) && (cmd_sent_q || cmd_take) &&
-      ((beats_sent_q == 2'd2) || (beats_sent_q == 2'd1 && beat_take));
+  assign first_beat_take = beat_take && (send.beats == 2'd0);
+  assign issued = (state == JOB_CPL_SEND) && (send.cmd_sent || cmd_take) &&
+      ((send.beats == 2'd2) || (send.beats == 2'd1 && beat_take));
+
+  // The record is written again when a check fails after its first beat went
+  // out without FAULT, because that beat holds the status. The write in
+  // flight is then not counted.
+  assign rewrite = issued && record_fault && !send.first_fault && !flags.stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_o <= '0;
+      job_o        <= '0;
+      job_parity_q <= '0;
     end else if (can_start) begin
-      job_o <= head_job;
+      job_o        <= head_job;
+      job_parity_q <= job_parity(head_job);
     end
   end
 
@@ -268,43 +355,74 @@ module cel_jobq
   // The record address is summed in three registered steps from the checked
   // copies (bits 9:4 with the masked index, then the carry into bits 24:10,
   // then into bits 39:25), so no carry chain is longer than 15 bits and none
-  // meets a parity tree. While no job is held the first step takes the
-  // consumer index, which is the index of the next job to start. The sum is
-  // held in u_cpl_addr in every cycle of JOB_CPL_WAIT, and a job that ends at
-  // once waits there until the sum is its own.
+  // meets a parity tree. The steps are built twice and u_cpl_addr takes the
+  // sum only while both agree, so an upset of a step register never moves
+  // the record. While no job is held the first step takes the consumer
+  // index, which is the index of the next job to start. The sum is held in
+  // u_cpl_addr in every cycle of JOB_CPL_WAIT, and a job that ends at once
+  // waits there until the sum is its own.
   localparam int unsigned CPL_LOW_W = 6;
   localparam int unsigned CPL_MID_W = 15;
   localparam int unsigned CPL_HIGH_W = AXI_ADDR_W - 4 - CPL_LOW_W - CPL_MID_W;
   localparam int unsigned CPL_MID_LSB = 4 + CPL_LOW_W;
   localparam int unsigned CPL_HIGH_LSB = CPL_MID_LSB + CPL_MID_W;
 
+  (* keep *)
   logic [   CPL_LOW_W:0] cpl_low_q;  // carry on top
+  (* keep *)
   logic [   CPL_MID_W:0] cpl_mid_q;  // carry on top
+  (* keep *)
   logic [CPL_HIGH_W-1:0] cpl_high_q;
+  (* keep *)
+  logic [   CPL_LOW_W:0] cpl_low_copy_q;
+  (* keep *)
+  logic [   CPL_MID_W:0] cpl_mid_copy_q;
+  (* keep *)
+  logic [CPL_HIGH_W-1:0] cpl_high_copy_q;
+  (* keep *)
+  logic [           1:0] cpl_sum_wait_q;  // steps still to go
+  (* keep *)
+  logic [           1:0] cpl_sum_wait_copy_q;
   logic [ CPL_LOW_W-1:0] cpl_slot;
   logic [AXI_ADDR_W-1:4] cpl_sum;
-  logic [           1:0] cpl_sum_wait_q;  // steps still to go
+  logic [AXI_ADDR_W-1:4] cpl_sum_copy;
   logic                  cpl_sum_done;
+  logic                  cpl_sum_wait_error;
   logic [AXI_ADDR_W-1:4] cpl_addr;
   logic                  cpl_addr_error;
 
-  assign cpl_slot = ((state_q == JOB_IDLE) ? cons[CPL_LOW_W-1:0] : run_idx[CPL_LOW_W-1:0]) &
+  assign cpl_slot = ((state == JOB_IDLE) ? cons[CPL_LOW_W-1:0] : run_idx[CPL_LOW_W-1:0]) &
       ring_mask;
-  assign cpl_sum_done = (cpl_sum_wait_q == '0);
+  assign cpl_sum_done = (cpl_sum_wait_q == '0) && (cpl_sum_wait_copy_q == '0);
+  assign cpl_sum_wait_error = cpl_sum_wait_q != cpl_sum_wait_copy_q;
   assign cpl_sum = {cpl_high_q, cpl_mid_q[CPL_MID_W-1:0], cpl_low_q[CPL_LOW_W-1:0]};
+  assign cpl_sum_copy = {
+    cpl_high_copy_q, cpl_mid_copy_q[CPL_MID_W-1:0], cpl_low_copy_q[CPL_LOW_W-1:0]
+  };
+  assign cpl_sum_match = cpl_sum == cpl_sum_copy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_low_q      <= '0;
-      cpl_mid_q      <= '0;
-      cpl_high_q     <= '0;
-      cpl_sum_wait_q <= '0;
+      cpl_low_q           <= '0;
+      cpl_mid_q           <= '0;
+      cpl_high_q          <= '0;
+      cpl_low_copy_q      <= '0;
+      cpl_mid_copy_q      <= '0;
+      cpl_high_copy_q     <= '0;
+      cpl_sum_wait_q      <= '0;
+      cpl_sum_wait_copy_q <= '0;
     end else begin
       cpl_low_q <= {1'b0, cpl_base[CPL_MID_LSB-1:4]} + {1'b0, cpl_slot};
       cpl_mid_q <= {1'b0, cpl_base[CPL_HIGH_LSB-1:CPL_MID_LSB]} +
           (CPL_MID_W + 1)'(cpl_low_q[CPL_LOW_W]);
       cpl_high_q <= cpl_base[AXI_ADDR_W-1:CPL_HIGH_LSB] + CPL_HIGH_W'(cpl_mid_q[CPL_MID_W]);
+      cpl_low_copy_q <= {1'b0, cpl_base[CPL_MID_LSB-1:4]} + {1'b0, cpl_slot};
+      cpl_mid_copy_q <= {1'b0, cpl_base[CPL_HIGH_LSB-1:CPL_MID_LSB]} +
+          (CPL_MID_W + 1)'(cpl_low_copy_q[CPL_LOW_W]);
+      cpl_high_copy_q <= cpl_base[AXI_ADDR_W-1:CPL_HIGH_LSB] +
+          CPL_HIGH_W'(cpl_mid_copy_q[CPL_MID_W]);
       cpl_sum_wait_q <= {cpl_sum_wait_q[0], can_start};
+      cpl_sum_wait_copy_q <= {cpl_sum_wait_copy_q[0], can_start};
     end
   end
 
@@ -313,92 +431,157 @@ module cel_jobq
   ) u_cpl_addr (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .load_i (state_q == JOB_CPL_WAIT),
+      .load_i (state == JOB_CPL_WAIT),
       .d_i    (cpl_sum),
       .q_o    (cpl_addr),
       .error_o(cpl_addr_error)
   );
 
+  // STATE AND FLAGS
+  always_comb begin
+    state_d = state;
+    send_d  = send;
+    flags_d = flags;
+    unique case (state)
+      JOB_IDLE: begin
+        if (can_start) begin
+          flags_d.stale = 1'b0;
+          flags_d.taken = 1'b0;
+          state_d = (head_parity_error || head_bus_error || head_bad_addr) ? JOB_CPL_WAIT :
+              JOB_OFFER;
+        end
+      end
+      JOB_OFFER: begin
+        if (job_take) begin
+          flags_d.taken = 1'b1;
+          state_d = JOB_RUN;
+        end
+      end
+      JOB_RUN: begin
+        if (result_take) state_d = (flags.stale || flags.stopped) ? JOB_IDLE : JOB_CPL_WAIT;
+      end
+      JOB_CPL_WAIT: begin
+        if (flags.stale || flags.stopped) begin
+          state_d = JOB_IDLE;
+        end else if (wr_idle_i && cpl_sum_done && cpl_sum_match && !flags.skip) begin
+          state_d = JOB_CPL_SEND;
+        end
+      end
+      JOB_CPL_SEND: begin
+        if (cmd_take) send_d.cmd_sent = 1'b1;
+        if ((cmd_take || send.cmd_sent) && send.settle != CPL_SETTLE) begin
+          send_d.settle = send.settle + 1'b1;
+        end
+        if (beat_take) send_d.beats = send.beats + 1'b1;
+        if (first_beat_take) send_d.first_fault = (cpl_status == ST_FAULT);
+        if (issued) begin
+          state_d = rewrite ? JOB_CPL_WAIT : JOB_IDLE;
+          send_d  = '0;
+        end
+      end
+      default: state_d = JOB_IDLE;
+    endcase
+
+    // A ring reset lets a hand-over or completion write in progress finish
+    // on its port, and drops the job's result.
+    if (ring_reset_i) begin
+      flags_d.stale = (state != JOB_IDLE);
+      if (state == JOB_CPL_WAIT) state_d = JOB_IDLE;
+    end
+
+    // completion responses
+    if (ring_reset_i) begin
+      flags_d.failed  = 1'b0;
+      flags_d.stopped = 1'b0;
+      flags_d.skip    = 1'b0;
+    end else begin
+      if (cpl_failed_done) begin
+        flags_d.failed  = 1'b1;
+        flags_d.stopped = 1'b1;
+      end
+      if (cpl_skip_done) flags_d.skip = 1'b0;
+      if (rewrite) flags_d.skip = 1'b1;
+    end
+    // a stray response that meets a ring reset still stops the new ring
+    if (bus_error_i && !job_running) flags_d.stopped = 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q            <= JOB_IDLE;
-      stale_q            <= 1'b0;
+      state_q <= JOB_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // The progress of the record, the flags and the completion counts are
+  // written every cycle, and the checked pairs repair an upset as they go.
+  cel_jobq_hold #(
+      .WIDTH($bits(send_t))
+  ) u_send (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (1'b1),
+      .d_i    (send_d),
+      .q_o    (send),
+      .error_o(send_error)
+  );
+
+  cel_jobq_hold #(
+      .WIDTH($bits(flags_t))
+  ) u_flags (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (1'b1),
+      .d_i    (flags_d),
+      .q_o    (flags),
+      .error_o(flags_error)
+  );
+
+  // RECORD FIELDS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       tag_q              <= '0;
       tag_parity_q       <= 1'b0;
       status_q           <= ST_OK;
       status_parity_q    <= 1'b0;
       out_bytes_q        <= '0;
       out_bytes_parity_q <= 1'b0;
-      cmd_sent_q         <= 1'b0;
-      beats_sent_q       <= '0;
-      settle_q           <= '0;
       cpl_issued_q       <= '0;
     end else begin
-      unique case (state_q)
-        JOB_IDLE: begin
-          if (can_start) begin
-            stale_q            <= 1'b0;
-            out_bytes_q        <= '0;
-            out_bytes_parity_q <= 1'b0;
-            if (head_bus_error) begin
-              tag_q           <= '0;
-              tag_parity_q    <= 1'b0;
-              status_q        <= ST_BUS_ERROR;
-              status_parity_q <= ^ST_BUS_ERROR;
-              state_q         <= JOB_CPL_WAIT;
-            end else if (head_bad_addr) begin
-              tag_q           <= head_job.tag;
-              tag_parity_q    <= ^head_job.tag;
-              status_q        <= ST_BAD_JOB;
-              status_parity_q <= ^ST_BAD_JOB;
-              state_q         <= JOB_CPL_WAIT;
-            end else begin
-              tag_q           <= head_job.tag;
-              tag_parity_q    <= ^head_job.tag;
-              status_q        <= ST_OK;
-              status_parity_q <= ^ST_OK;
-              state_q         <= JOB_OFFER;
-            end
-          end
+      if (can_start) begin
+        out_bytes_q        <= '0;
+        out_bytes_parity_q <= 1'b0;
+        if (head_parity_error) begin
+          tag_q           <= head_tag_error ? '0 : head_job.tag;
+          tag_parity_q    <= head_tag_error ? 1'b0 : ^head_job.tag;
+          status_q        <= ST_FAULT;
+          status_parity_q <= ^ST_FAULT;
+        end else if (head_bus_error) begin
+          tag_q           <= '0;
+          tag_parity_q    <= 1'b0;
+          status_q        <= ST_BUS_ERROR;
+          status_parity_q <= ^ST_BUS_ERROR;
+        end else if (head_bad_addr) begin
+          tag_q           <= head_job.tag;
+          tag_parity_q    <= ^head_job.tag;
+          status_q        <= ST_BAD_JOB;
+          status_parity_q <= ^ST_BAD_JOB;
+        end else begin
+          tag_q           <= head_job.tag;
+          tag_parity_q    <= ^head_job.tag;
+          status_q        <= ST_OK;
+          status_parity_q <= ^ST_OK;
         end
-        JOB_OFFER: begin
-          if (job_take) state_q <= JOB_RUN;
-        end
-        JOB_RUN: begin
-          if (result_take) begin
-            status_q           <= result_i.status;
-            status_parity_q    <= ^result_i.status;
-            out_bytes_q        <= result_i.out_bytes;
-            out_bytes_parity_q <= ^result_i.out_bytes;
-            state_q            <= (stale_q || stopped_q) ? JOB_IDLE : JOB_CPL_WAIT;
-          end
-        end
-        JOB_CPL_WAIT: begin
-          if (stale_q || stopped_q) state_q <= JOB_IDLE;
-          else if (wr_idle_i && cpl_sum_done) state_q <= JOB_CPL_SEND;
-        end
-        JOB_CPL_SEND: begin
-          if (cmd_take) cmd_sent_q <= 1'b1;
-          if ((cmd_take || cmd_sent_q) && settle_q != CPL_SETTLE) settle_q <= settle_q + 1'b1;
-          if (beat_take) beats_sent_q <= beats_sent_q + 1'b1;
-          if (issued) begin
-            state_q      <= JOB_IDLE;
-            cmd_sent_q   <= 1'b0;
-            settle_q     <= '0;
-            beats_sent_q <= '0;
-            if (!stale_q) cpl_issued_q <= cpl_issued_q + 1'b1;
-          end
-        end
-        default: state_q <= JOB_IDLE;
-      endcase
-
-      // A ring reset lets a hand-over or completion write in progress finish
-      // on its port, and drops the job's result.
-      if (ring_reset_i) begin
-        cpl_issued_q <= '0;
-        stale_q      <= (state_q != JOB_IDLE);
-        if (state_q == JOB_CPL_WAIT) state_q <= JOB_IDLE;
       end
+      if (result_take) begin
+        status_q           <= result_i.status;
+        status_parity_q    <= ^result_i.status;
+        out_bytes_q        <= result_i.out_bytes;
+        out_bytes_parity_q <= ^result_i.out_bytes;
+      end
+      if (issued && !rewrite && !flags.stale) cpl_issued_q <= cpl_issued_q + 1'b1;
+      if (ring_reset_i) cpl_issued_q <= '0;
     end
   end
 
@@ -411,9 +594,9 @@ module cel_jobq
   // stray reaches this point two cycles after it is on the bus, so the
   // first beat waits CPL_SETTLE cycles after the command is taken, and every
   // stray on the bus up to the cycle after the command still counts.
-  assign job_running = !stale_q &&
-      ((state_q == JOB_OFFER) || (state_q == JOB_RUN) || (state_q == JOB_CPL_WAIT) ||
-       ((state_q == JOB_CPL_SEND) && (beats_sent_q == 2'd0)));
+  assign job_running = !flags.stale &&
+      ((state == JOB_OFFER) || (state == JOB_RUN) || (state == JOB_CPL_WAIT) ||
+       ((state == JOB_CPL_SEND) && (send.beats == 2'd0)));
   assign job_stray = bus_error_i && job_running;
   assign job_bus_error = job_bus_error_q || job_stray;
   assign keep_status = (status_q == ST_FAULT) || (status_q == ST_ABORTED);
@@ -435,17 +618,7 @@ module cel_jobq
   // A job that ends before the hand-over (a failed descriptor read or a bad
   // address) never reaches cel_seq, which then still holds the previous job.
   // Its bus error is therefore not passed on.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_taken_q <= 1'b0;
-    end else if (can_start) begin
-      job_taken_q <= 1'b0;
-    end else if (job_take) begin
-      job_taken_q <= 1'b1;
-    end
-  end
-
-  assign job_bus_error_o = job_bus_error_q && job_taken_q;
+  assign job_bus_error_o = job_bus_error_q && flags.taken;
 
   // CHECKS OF THE HELD JOB
   // The fields of the record are checked in every cycle from the start of
@@ -453,8 +626,17 @@ module cel_jobq
   // record FAULT with zero output bytes. The copy pairs repair themselves in
   // the next cycle, so the fault is held in a flag until the job leaves. The
   // flag is itself a pair, and it counts as set when either copy is set.
+  // Storage that holds nothing is not checked: the record fields and the job's
+  // ring index while no job is held, the offered job outside JOB_OFFER, the
+  // record address outside JOB_CPL_SEND, the address steps outside
+  // JOB_CPL_WAIT and a prefetched descriptor until the job is taken.
   logic tag_bad;
   logic field_error;
+  logic control_error;
+  logic sum_error;
+  logic offer_error;
+  logic take_error;
+  logic held_check_error;
   logic check_error;
   (* keep *)
   logic job_fault_q;
@@ -463,25 +645,32 @@ module cel_jobq
   logic job_fault;
   logic job_fault_d;
   logic job_fault_error;
-  logic record_fault;
   logic fault_d;
   logic fault_q;
 
   assign tag_bad = (^tag_q) != tag_parity_q;
-  assign field_error = (state_q != JOB_IDLE) &&
+  assign field_error = (state != JOB_IDLE) &&
       (tag_bad || ((^status_q) != status_parity_q) || ((^out_bytes_q) != out_bytes_parity_q) ||
-       (job_bus_error_q != job_bus_error_copy_q));
+       (job_bus_error_q != job_bus_error_copy_q) || run_idx_error);
+  assign control_error = ((state == JOB_CPL_SEND) && cpl_addr_error) || cpl_sum_wait_error ||
+      state_illegal || send_error || flags_error || cpl_count_error || fetch_error;
+  assign sum_error = (state == JOB_CPL_WAIT) && cpl_sum_done && !cpl_sum_match;
+  assign offer_error = (state == JOB_OFFER) && (job_parity(job_o) != job_parity_q);
+  assign take_error = can_start && head_parity_error;
   assign job_fault = job_fault_q || job_fault_copy_q;
   assign job_fault_error = job_fault_q != job_fault_copy_q;
-  assign check_error = field_error || cpl_base_error || ring_mask_error || cons_error ||
-      run_idx_error || cpl_prod_error || cpl_addr_error || job_fault_error;
-  assign record_fault = job_fault || check_error;
-  assign job_fault_d = (state_q != JOB_IDLE) && record_fault;
+  assign held_check_error = field_error || control_error || sum_error || offer_error ||
+      ring_base_error || cpl_base_error || ring_mask_error || cons_error || cpl_prod_error ||
+      job_fault_error;
+  assign check_error = held_check_error || take_error;
+  // The record is sent only from JOB_CPL_SEND, so the check at the take stays off its path.
+  assign record_fault = job_fault || held_check_error;
+  assign job_fault_d = (state_d != JOB_IDLE) && (job_fault || check_error);
 
   // A fault flagged while the job is offered stays on fault_o until the
   // hand-over, so cel_seq ends the job with FAULT as it takes it.
   assign fault_d = (check_error && !(job_fault_q && job_fault_copy_q)) ||
-      (job_fault && state_q == JOB_OFFER);
+      (job_fault && state == JOB_OFFER);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -509,7 +698,7 @@ module cel_jobq
   always_comb begin
     cpl_o = '0;
     cpl_o.nbytes = 4'd8;
-    if (beats_sent_q == 2'd0) begin
+    if (send.beats == 2'd0) begin
       cpl_o.data = {16'd0, run_idx[6], run_idx, cpl_status, cpl_tag};
     end else begin
       cpl_o.data = {32'd0, cpl_out_bytes};
@@ -518,35 +707,48 @@ module cel_jobq
   end
 
   // ABORT
-  assign abort_o = abort_valid_i && (state_q == JOB_RUN) && !stale_q && (abort_idx_i == run_idx);
+  assign abort_o = abort_valid_i && (state == JOB_RUN) && !flags.stale && (abort_idx_i == run_idx);
 
   // COMPLETION RESPONSES
   // A completion counts once its write response is in. An error, or a stray
   // response with no job running, stops the ring until the next ring reset,
-  // and the result of a job still running is then dropped.
-  logic cpl_stale_done;
-  logic cpl_failed_q;
+  // and the result of a job still running is then dropped. Once a completion
+  // write has failed, a later one that was already issued must not count
+  // until the ring reset, or CPL_PROD would pass the failed record. A record
+  // written again is the newest write, and no other completion command is
+  // issued before its first write's response is in.
   logic error_irq_q;
   logic ring_bus_error;
 
   assign ring_bus_error = bus_error_i && !job_running;
+  assign cpl_stale_done = cpl_done_i && (cpl_count.stale != '0);
+  assign cpl_skip_done = cpl_done_i && !cpl_stale_done && flags.skip &&
+      (cpl_count.out == CPL_OUT_W'(1));
+  assign cpl_failed_done = cpl_done_i && !cpl_stale_done && cpl_error_i;
+  assign cpl_ok = cpl_done_i && !cpl_stale_done && !cpl_skip_done && !cpl_error_i && !flags.failed;
 
-  assign cpl_stale_done = cpl_done_i && (cpl_stale_q != '0);
-  assign cpl_ok = cpl_done_i && !cpl_stale_done && !cpl_error_i && !cpl_failed_q;
-  assign cpl_out_d = cpl_out_q + CPL_OUT_W'(cmd_take) - CPL_OUT_W'(cpl_done_i);
-
-  // Once a completion write has failed, a later one that was already issued
-  // must not count until the ring reset, or CPL_PROD would pass the failed
-  // record.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_failed_q <= 1'b0;
-    end else if (ring_reset_i) begin
-      cpl_failed_q <= 1'b0;
-    end else if (cpl_done_i && !cpl_stale_done && cpl_error_i) begin
-      cpl_failed_q <= 1'b1;
+  always_comb begin
+    cpl_count_d.out   = cpl_count.out + CPL_OUT_W'(cmd_take) - CPL_OUT_W'(cpl_done_i);
+    cpl_count_d.stale = cpl_count.stale;
+    if (ring_reset_i) begin
+      cpl_count_d.stale = cpl_count_d.out;
+    end else if (cpl_stale_done) begin
+      cpl_count_d.stale = cpl_count.stale - 1'b1;
+    end else if (cmd_take && flags.stale) begin
+      cpl_count_d.stale = cpl_count.stale + 1'b1;
     end
   end
+
+  cel_jobq_hold #(
+      .WIDTH($bits(cpl_count_t))
+  ) u_cpl_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (1'b1),
+      .d_i    (cpl_count_d),
+      .q_o    (cpl_count),
+      .error_o(cpl_count_error)
+  );
 
   cel_jobq_hold #(
       .WIDTH(RING_IDX_W)
@@ -561,38 +763,21 @@ module cel_jobq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_out_q   <= '0;
-      cpl_stale_q <= '0;
-      stopped_q   <= 1'b0;
       error_irq_q <= 1'b0;
     end else begin
-      cpl_out_q   <= cpl_out_d;
-      error_irq_q <= 1'b0;
-      if (ring_reset_i) begin
-        cpl_stale_q <= cpl_out_d;
-        stopped_q   <= 1'b0;
-      end else begin
-        if (cpl_stale_done) cpl_stale_q <= cpl_stale_q - 1'b1;
-        else if (cmd_take && stale_q) cpl_stale_q <= cpl_stale_q + 1'b1;
-        if (cpl_done_i && !cpl_stale_done && cpl_error_i) begin
-          stopped_q   <= 1'b1;
-          error_irq_q <= !stopped_q;
-        end
-      end
-      // a stray response that meets a ring reset still stops the new ring
-      if (ring_bus_error) begin
-        stopped_q   <= 1'b1;
-        error_irq_q <= !stopped_q || ring_reset_i;
-      end
+      error_irq_q <= (!ring_reset_i && cpl_failed_done && !flags.stopped) ||
+          (ring_bus_error && (!flags.stopped || ring_reset_i));
     end
   end
 
   assign ring_cons_o = cons;
   assign cpl_prod_o  = cpl_prod;
-  assign stopped_o   = stopped_q;
+  assign stopped_o   = flags.stopped;
   assign error_irq_o = error_irq_q;
 
   // INTERRUPT COALESCING
+  // An upset here moves or adds one interrupt and touches no record, so
+  // these registers are not checked.
   logic [ 7:0] coal_q;
   logic [15:0] timer_q;
   logic        timing_q;
@@ -628,7 +813,8 @@ module cel_jobq
   assign cpl_irq_o = cpl_irq_q;
 
   // IDLE
-  assign idle_o = fetch_idle && (state_q == JOB_IDLE) && (cpl_out_q == '0) && (cpl_stale_q == '0);
+  assign idle_o = fetch_idle && (state == JOB_IDLE) && (cpl_count.out == '0) &&
+      (cpl_count.stale == '0);
 
   // ASSERTIONS
   logic [AXI_ADDR_W-1:4] cpl_addr_of_job;
@@ -640,34 +826,38 @@ module cel_jobq
   `CEL_ASSERT(StartAfterCompletion, can_start |-> (cpl_issued_q == cons))
   `CEL_ASSERT(
       CompletionOfRunningJob,
-      (state_q == JOB_CPL_SEND && !stale_q) |-> (cpl_issued_q == run_idx && cons == run_idx + 1'b1))
-  `CEL_ASSERT(OneJobAtATime, (state_q != JOB_IDLE && !stale_q) |-> (cons - cpl_issued_q == 7'd1))
-  `CEL_ASSERT(ProdBehindIssued, !stopped_q |-> ((cpl_issued_q - cpl_prod) <= 7'(cpl_out_q)))
+      (state == JOB_CPL_SEND && !flags.stale) |-> (cpl_issued_q == run_idx && cons == run_idx + 1'b1))
+  `CEL_ASSERT(OneJobAtATime, (state != JOB_IDLE && !flags.stale) |-> (cons - cpl_issued_q == 7'd1))
+  `CEL_ASSERT(ProdBehindIssued, !flags.stopped |-> ((cpl_issued_q - cpl_prod) <= 7'(cpl_count.out)))
   `CEL_ASSERT(EntryFreeAtStart, can_start |-> ((cons - cpl_cons_i) <= 7'(ring_mask)))
   `CEL_ASSERT(HandOverIndex, job_take |-> (job_o.ring_idx == run_idx))
-  `CEL_ASSERT(CplSumOfRunningJob,
-              (state_q != JOB_IDLE && cpl_sum_done && !stale_q) |-> (cpl_sum == cpl_addr_of_job))
+  `CEL_ASSERT(
+      CplSumOfRunningJob,
+      (state != JOB_IDLE && cpl_sum_done && cpl_sum_match && !flags.stale) |-> (cpl_sum == cpl_addr_of_job))
   `CEL_ASSERT(
       CplAddrOfRunningJob,
-      (state_q == JOB_CPL_SEND && !stale_q && !check_error) |-> (cpl_addr == cpl_addr_of_job))
-  `CEL_ASSERT(CplOutRange, cpl_out_q != '1)
+      (state == JOB_CPL_SEND && !flags.stale && !check_error) |-> (cpl_addr == cpl_addr_of_job))
+  `CEL_ASSERT(CplOutRange, cpl_count.out != '1)
+  `CEL_ASSERT(SkipIsNewest, flags.skip |-> (cpl_count.out != '0 || state == JOB_CPL_WAIT))
   `CEL_ASSERT_HANDSHAKE(JobHold, job_valid_o, job_ready_i, job_o, 1'b0)
   `CEL_ASSERT_HANDSHAKE(CplCmdHold, cpl_cmd_valid_o, cpl_cmd_ready_i, cpl_cmd_o, 1'b0)
   // a failed check or a stray of the job changes a waiting record beat
   `CEL_ASSERT_HANDSHAKE(CplBeatHold, cpl_valid_o, cpl_ready_i, cpl_o, check_error || job_stray)
-  `CEL_ASSERT(StrayStopsIdleRing, ring_bus_error |=> stopped_q)
-  `CEL_ASSERT(FirstBeatSettled, first_beat_take |-> (settle_q == CPL_SETTLE))
+  `CEL_ASSERT(StrayStopsIdleRing, ring_bus_error |=> flags.stopped)
+  `CEL_ASSERT(FirstBeatSettled, first_beat_take |-> (send.settle == CPL_SETTLE))
   `CEL_ASSERT(
       StrayRecordStatus,
       (first_beat_take && stray_ends_job && !record_fault) |-> (cpl_o.data[39:32] == ST_BUS_ERROR))
-  `CEL_ASSERT(ResultOnlyWhenRunning, result_valid_i |-> (state_q == JOB_RUN))
+  `CEL_ASSERT(ResultOnlyWhenRunning, result_valid_i |-> (state == JOB_RUN))
   `CEL_ASSERT(FaultStaysWithJob,
-              (job_fault && state_q != JOB_IDLE) |=> (job_fault || state_q == JOB_IDLE))
+              (job_fault && state != JOB_IDLE && !issued) |=> (job_fault || state == JOB_IDLE))
   `CEL_ASSERT(FaultRaised, (check_error && !job_fault) |=> fault_o)
   `CEL_ASSERT(FaultAtHandOver, (job_take && job_fault) |-> fault_o)
-  `CEL_ASSERT(
-      FaultRecordStatus,
-      (beat_take && beats_sent_q == 2'd0 && record_fault) |-> (cpl_o.data[39:32] == ST_FAULT))
+  `CEL_ASSERT(FaultRecordStatus,
+              (first_beat_take && record_fault) |-> (cpl_o.data[39:32] == ST_FAULT))
   `CEL_ASSERT(FaultRecordBytes,
-              (beat_take && beats_sent_q == 2'd1 && record_fault) |-> (cpl_o.data[31:0] == '0))
+              (beat_take && send.beats == 2'd1 && record_fault) |-> (cpl_o.data[31:0] == '0))
+  `CEL_ASSERT(
+      FaultRecordWrittenAgain,
+      (issued && record_fault && !send.first_fault && !flags.stale) |=> (state == JOB_CPL_WAIT && job_fault))
 endmodule

@@ -221,12 +221,13 @@ module tb #(
   } kind_e;
 
   typedef struct {
-    kind_e       kind;
-    logic [7:0]  bytes[64];
-    bit          answered;
-    bit          stray;      // a stray response arrived while the job ran
-    bit          upset;      // a checked bit of the job queue flipped while its completion waited
-    bit          tag_upset;  // that bit was part of the tag or its parity
+    kind_e kind;
+    logic [7:0] bytes[64];
+    bit answered;
+    bit stray;  // a stray response arrived while the job ran
+    bit upset;  // a checked bit of the job queue flipped while its completion waited
+    bit tag_upset;  // that bit was part of the tag or its parity
+    bit desc_upset;  // a bit of its prefetched descriptor flipped, so it is never handed over
     job_status_e status;
     logic [31:0] out_bytes;
   } slot_t;
@@ -276,6 +277,7 @@ module tb #(
     ring[idx].stray = 0;
     ring[idx].upset = 0;
     ring[idx].tag_upset = 0;
+    ring[idx].desc_upset = 0;
     for (int k = 0; k < 64; k++) ring[idx].bytes[k] = 8'(rnd());
     ring[idx].bytes[0] = 8'(rnd_range(1, 6));
     // address bits 63:40 clear, or one byte of them set for a bad address
@@ -329,13 +331,15 @@ module tb #(
     logic [6:0] i;
     i = j.ring_idx;
     // descriptors that fail before hand-over are completed by the queue itself
-    while (next_hand != fw_prod && ring[next_hand].kind != KIND_NORMAL)
+    while (next_hand != fw_prod && (ring[next_hand].kind != KIND_NORMAL || ring[next_hand].desc_upset))
       next_hand = next_hand + 1'b1;
     if (i != next_hand) fail($sformatf("job %0d handed, expected %0d", i, next_hand));
     if (ring[i].kind != KIND_NORMAL)
       fail($sformatf("job %0d of kind %0d handed over", i, ring[i].kind));
     if (7'(i - cpl_cons) >= 7'(size))
       fail($sformatf("job %0d handed with completion entry busy", i));
+    // a job flagged while offered is ended by the sequencer with FAULT
+    if (ring[i].upset) return;
     if (j.opcode != field(
             i, 0, 1
         ) || j.flags != field(
@@ -526,8 +530,8 @@ module tb #(
       irq_due = 0;
     end else begin
       if (cpl_irq) irq_pulses++;
-      if (7'(dut.u_fetch.fetch_q - ring_cons) > max_ahead)
-        max_ahead = 7'(dut.u_fetch.fetch_q - ring_cons);
+      if (7'(dut.u_fetch.count.fetch - ring_cons) > max_ahead)
+        max_ahead = 7'(dut.u_fetch.count.fetch - ring_cons);
       if (error_irq) error_irqs++;
       if (check_coalescing && cpl_irq != irq_due)
         fail($sformatf("cpl_irq %0b, reference %0b", cpl_irq, irq_due));
@@ -573,14 +577,15 @@ module tb #(
     keep = consume;
     consume = 0;
     size = entries;
-    ring_size = 7'(entries);
-    ring_base = 40'h20_0000_0000 + 40'(rnd_range(0, 4096) * 64);
-    cpl_base = 40'h30_0000_0000 + 40'(rnd_range(0, 4096) * 16);
+    // inputs of the queue change after the edge, so no register races them
+    ring_size <= 7'(entries);
+    ring_base <= 40'h20_0000_0000 + 40'(rnd_range(0, 4096) * 64);
+    cpl_base <= 40'h30_0000_0000 + 40'(rnd_range(0, 4096) * 16);
     fw_prod = 0;
     fw_cpl_cons = 0;
     next_hand = 0;
-    ring_prod = 0;
-    cpl_cons = 0;
+    ring_prod <= 0;
+    cpl_cons <= 0;
     @(posedge clk);
     ring_reset <= 1'b1;
     @(posedge clk);
@@ -875,8 +880,28 @@ module tb #(
     UP_ADDR,
     UP_ADDR_PARITY,
     UP_ADDR_COPY,
-    UP_COUNT
+    UP_STATE,
+    UP_SEND,
+    UP_SEND_COPY,
+    UP_FLAGS,
+    UP_FLAGS_PARITY,
+    UP_CPL_COUNT,
+    UP_CPL_COUNT_COPY,
+    UP_FETCH_COUNT,
+    UP_FETCH_COUNT_COPY,
+    UP_RING_BASE_COPY,
+    UP_SUM_WAIT_COPY,
+    UP_SUM_LOW,
+    UP_SUM_HIGH_COPY,
+    UP_COUNT,
+    UP_JOB
   } upset_e;
+
+  localparam int unsigned FETCH_COUNT_W = 2 * RING_IDX_W + 2 * $clog2(
+      PREFETCH
+  ) + 3 + 2 * $clog2(
+      PREFETCH + 1
+  ) + 4;
 
   // flip one bit; the register keeps the value after the release like a real upset
   logic        [63:0] flip_value;
@@ -890,6 +915,7 @@ module tb #(
     end
 
   task automatic flip(input upset_e which, input int unsigned b);
+    $display("%0t: upset %s bit %0d", $time, which.name(), b);
     case (which)
       UP_TAG: `TB_FLIP(dut.tag_q, 32, b)
       UP_TAG_PARITY: `TB_FLIP(dut.tag_parity_q, 1, b)
@@ -923,24 +949,57 @@ module tb #(
       UP_ADDR: `TB_FLIP(dut.u_cpl_addr.value_q, 36, b)
       UP_ADDR_PARITY: `TB_FLIP(dut.u_cpl_addr.parity_q, 1, b)
       UP_ADDR_COPY: `TB_FLIP(dut.u_cpl_addr.copy_q, 36, b)
+      UP_JOB: `TB_FLIP(dut.job_o.msg_addr, 40, b)
+      UP_STATE: `TB_FLIP(dut.state_q, 7, b)
+      UP_SEND: `TB_FLIP(dut.u_send.value_q, 6, b)
+      UP_SEND_COPY: `TB_FLIP(dut.u_send.copy_q, 6, b)
+      UP_FLAGS: `TB_FLIP(dut.u_flags.value_q, 5, b)
+      UP_FLAGS_PARITY: `TB_FLIP(dut.u_flags.parity_q, 1, b)
+      UP_CPL_COUNT: `TB_FLIP(dut.u_cpl_count.value_q, 8, b)
+      UP_CPL_COUNT_COPY: `TB_FLIP(dut.u_cpl_count.copy_q, 8, b)
+      UP_FETCH_COUNT: `TB_FLIP(dut.u_fetch.u_count.value_q, FETCH_COUNT_W, b)
+      UP_FETCH_COUNT_COPY: `TB_FLIP(dut.u_fetch.u_count.copy_q, FETCH_COUNT_W, b)
+      UP_RING_BASE_COPY: `TB_FLIP(dut.u_ring_base.copy_q, 34, b)
+      UP_SUM_WAIT_COPY: `TB_FLIP(dut.cpl_sum_wait_copy_q, 2, b)
+      // a sum bit, not the carry, which the sum only takes a cycle later
+      UP_SUM_LOW: begin
+        flip_value = 64'(dut.cpl_low_q ^ (7'd1 << (b % 6)));
+        force dut.cpl_low_q = flip_value[6:0];
+        #1 release dut.cpl_low_q;
+      end
+      UP_SUM_HIGH_COPY: `TB_FLIP(dut.cpl_high_copy_q, 15, b)
       default: fail("unknown upset");
     endcase
   endtask
 
-  // JOB_CPL_WAIT and JOB_CPL_SEND of the queue's state register
-  localparam logic [2:0] JQ_OFFER = 3'd1;
-  localparam logic [2:0] JQ_CPL_WAIT = 3'd3;
-  localparam logic [2:0] JQ_CPL_SEND = 3'd4;
+  // states of the queue's coded state register
+  localparam logic [D3_W-1:0] JQ_OFFER = D3_CODE[2];
+  localparam logic [D3_W-1:0] JQ_RUN = D3_CODE[3];
+  localparam logic [D3_W-1:0] JQ_CPL_WAIT = D3_CODE[4];
+  localparam logic [D3_W-1:0] JQ_CPL_SEND = D3_CODE[5];
 
-  // a completion waits: its result is decided and its first beat not yet taken
-  function automatic bit cpl_waits();
-    return !dut.stale_q && (dut.state_q == JQ_CPL_WAIT ||
-                            (dut.state_q == JQ_CPL_SEND && dut.beats_sent_q == 2'd0));
+  typedef enum int {
+    AT_WAIT,     // the first cycle in which the completion waits
+    AT_COMMAND,  // the completion command is offered and not yet taken
+    AT_BETWEEN   // the first record beat is taken and the last is not
+  } moment_e;
+
+  function automatic bit at_moment(input moment_e moment);
+    if (dut.flags.stale) return 0;
+    case (moment)
+      AT_WAIT:
+      return dut.state == JQ_CPL_WAIT || (dut.state == JQ_CPL_SEND && dut.send.beats == 2'd0);
+      AT_COMMAND: return dut.state == JQ_CPL_SEND && !dut.send.cmd_sent;
+      default: return dut.state == JQ_CPL_SEND && dut.send.beats == 2'd1;
+    endcase
   endfunction
 
-  // the completion command is offered and not yet taken
-  function automatic bit cpl_cmd_waits();
-    return !dut.stale_q && dut.state_q == JQ_CPL_SEND && !dut.cmd_sent_q;
+  // Storage that holds nothing is not checked: the record address outside
+  // JOB_CPL_SEND and the address steps outside JOB_CPL_WAIT.
+  function automatic bit checked_at(input upset_e which, input moment_e moment);
+    if (which inside {UP_ADDR, UP_ADDR_PARITY, UP_ADDR_COPY}) return moment != AT_WAIT;
+    if (which inside {UP_SUM_LOW, UP_SUM_HIGH_COPY}) return moment == AT_WAIT;
+    return 1;
   endfunction
 
   // Strays around the hand-over of a completion record, injected 0 to 5
@@ -969,7 +1028,7 @@ module tb #(
       doorbell();
       n = 0;
       @(negedge clk);
-      while (!(dut.cmd_take && !dut.stale_q) && n < 100000) begin
+      while (!(dut.cmd_take && !dut.flags.stale) && n < 100000) begin
         @(negedge clk);
         n++;
       end
@@ -1016,8 +1075,7 @@ module tb #(
              held, late);
   endtask
 
-  // late: flip while the completion command waits rather than at the first waiting cycle
-  task automatic upset_held(input upset_e which, input int unsigned b, input bit late);
+  task automatic upset_held(input upset_e which, input int unsigned b, input moment_e moment);
     int unsigned n;
     int unsigned pulses_before;
     logic [6:0] idx;
@@ -1025,11 +1083,13 @@ module tb #(
     doorbell();
     n = 0;
     @(negedge clk);
-    while (!(late ? cpl_cmd_waits() : cpl_waits())) begin
+    while (!at_moment(
+        moment
+    )) begin
       @(negedge clk);
       n++;
       if (n > 100000) begin
-        fail($sformatf("no completion waited for upset %s", which.name()));
+        fail($sformatf("no completion waited for upset %s at %s", which.name(), moment.name()));
         return;
       end
     end
@@ -1041,7 +1101,12 @@ module tb #(
     wait_all();
     if (fault_pulses != pulses_before + 1)
       fail($sformatf(
-           "upset %s bit %0d: %0d fault pulses", which.name(), b, fault_pulses - pulses_before));
+           "upset %s bit %0d at %s: %0d fault pulses",
+           which.name(),
+           b,
+           moment.name(),
+           fault_pulses - pulses_before
+           ));
   endtask
 
   // a tag bit flips while the job waits for the sequencer to take it
@@ -1054,7 +1119,7 @@ module tb #(
     doorbell();
     n = 0;
     @(negedge clk);
-    while (!(dut.state_q == JQ_OFFER && !job_ready)) begin
+    while (!(dut.state == JQ_OFFER && !job_ready)) begin
       @(negedge clk);
       n++;
       if (n > 100000) begin
@@ -1088,6 +1153,79 @@ module tb #(
            ));
   endtask
 
+  // A bit of the prefetched descriptor at slot 0 flips while it waits behind
+  // a running job: when the job is taken it ends with FAULT and zero bytes,
+  // is never handed over, and raises one fault.
+  typedef enum int {
+    DESC_MSG_ADDR,
+    DESC_SIG_ADDR,
+    DESC_PK_LEN,
+    DESC_TAG,
+    DESC_PARITY,
+    DESC_BAD_ADDR_COPY,
+    DESC_BUS_ERROR_COPY
+  } desc_field_e;
+
+  task automatic upset_desc(input desc_field_e which, input int unsigned b);
+    int unsigned n;
+    int unsigned pulses_before;
+    logic [6:0] idx;
+    for (int i = 0; i < 4; i++) post(KIND_NORMAL);
+    doorbell();
+    n = 0;
+    @(negedge clk);
+    while (!(dut.state == JQ_RUN && dut.u_fetch.count.head_slot == '0 &&
+             dut.u_fetch.count.fill != dut.cons && !dut.flags.stale)) begin
+      @(negedge clk);
+      n++;
+      if (n > 100000) begin
+        fail($sformatf("no descriptor waited in slot 0 for upset %s", which.name()));
+        return;
+      end
+    end
+    idx = dut.cons;
+    ring[idx].upset = 1;
+    ring[idx].desc_upset = 1;
+    ring[idx].answered = 1;
+    ring[idx].tag_upset = (which == DESC_TAG) || (which == DESC_PARITY && b % 8 == 6);
+    $display("%0t: descriptor upset %s bit %0d of job %0d", $time, which.name(), b, idx);
+    pulses_before = fault_pulses;
+    case (which)
+      DESC_MSG_ADDR: `TB_FLIP(dut.u_fetch.entry_q[0].desc.msg_addr, 40, b)
+      DESC_SIG_ADDR: `TB_FLIP(dut.u_fetch.entry_q[0].desc.sig_addr, 40, b)
+      DESC_PK_LEN: `TB_FLIP(dut.u_fetch.entry_q[0].desc.pk_len, 32, b)
+      DESC_TAG: `TB_FLIP(dut.u_fetch.entry_q[0].desc.tag, 32, b)
+      DESC_PARITY: `TB_FLIP(dut.u_fetch.entry_q[0].parity, 8, b)
+      DESC_BAD_ADDR_COPY: `TB_FLIP(dut.u_fetch.entry_q[0].bad_addr_copy, 1, b)
+      default: `TB_FLIP(dut.u_fetch.entry_q[0].bus_error_copy, 1, b)
+    endcase
+    wait_all();
+    if (fault_pulses != pulses_before + 1)
+      fail($sformatf(
+           "descriptor upset %s bit %0d: %0d fault pulses",
+           which.name(),
+           b,
+           fault_pulses - pulses_before
+           ));
+  endtask
+
+  // An upset of storage that holds nothing raises no fault and changes no record.
+  task automatic upset_quiet(input upset_e which, input int unsigned b);
+    int unsigned pulses_before;
+    wait_all();
+    @(negedge clk);
+    pulses_before = fault_pulses;
+    flip(which, b);
+    repeat (5) @(posedge clk);
+    if (fault_pulses != pulses_before)
+      fail($sformatf(
+           "idle upset %s bit %0d of empty storage: %0d fault pulses",
+           which.name(),
+           b,
+           fault_pulses - pulses_before
+           ));
+  endtask
+
   task automatic test_upset();
     int unsigned upsets;
     upsets = 0;
@@ -1096,35 +1234,57 @@ module tb #(
     u_mem.wr_latency = 20;
     ring_setup(8);
     for (int k = 0; k < int'(UP_COUNT); k++) begin
-      for (int b = 0; b < 2; b++) begin
-        upset_held(upset_e'(k), 32'(rnd_range(0, 63)), 0);
+      for (int m = 0; m < 3; m++) begin
+        if (!checked_at(upset_e'(k), moment_e'(m))) continue;
+        upset_held(upset_e'(k), 32'(rnd_range(0, 63)), moment_e'(m));
         upsets++;
       end
-      upset_held(upset_e'(k), 32'(rnd_range(0, 63)), 1);
+      if (checked_at(upset_e'(k), AT_WAIT)) begin
+        upset_held(upset_e'(k), 32'(rnd_range(0, 63)), AT_WAIT);
+        upsets++;
+      end
+    end
+    // pointers, counters, flags and the ring configuration also while nothing is held
+    for (int k = int'(UP_CONS); k < int'(UP_COUNT); k++) begin
+      if (upset_e'(k) inside {UP_ADDR, UP_ADDR_PARITY, UP_ADDR_COPY, UP_SUM_LOW, UP_SUM_HIGH_COPY})
+        continue;
+      upset_idle(upset_e'(k), 32'(rnd_range(0, 63)));
       upsets++;
     end
-    // the ring pointers and the completion base also while nothing is held
-    for (int k = int'(UP_CONS); k < int'(UP_COUNT); k++) begin
-      upset_idle(upset_e'(k), 32'(rnd_range(0, 63)));
+    // storage that holds nothing while no job is held
+    for (int k = 0; k < int'(UP_COUNT); k++) begin
+      if (!(upset_e'(k) inside {UP_TAG, UP_TAG_PARITY, UP_STATUS, UP_STATUS_PARITY, UP_BYTES,
+                                UP_BYTES_PARITY, UP_BUS_ERROR_COPY, UP_RUN_IDX_COPY, UP_ADDR,
+                                UP_ADDR_COPY, UP_SUM_LOW, UP_SUM_HIGH_COPY}))
+        continue;
+      upset_quiet(upset_e'(k), 32'(rnd_range(0, 63)));
+      upsets++;
+    end
+    // prefetched descriptors
+    for (int k = 0; k <= int'(DESC_BUS_ERROR_COPY); k++) begin
+      upset_desc(desc_field_e'(k), 32'(rnd_range(0, 63)));
       upsets++;
     end
     // a second ring size, and normal jobs afterwards
     ring_setup(32);
     for (int k = 0; k < int'(UP_COUNT); k++) begin
-      upset_held(upset_e'(k), 32'(rnd_range(0, 63)), 0);
+      upset_held(upset_e'(k), 32'(rnd_range(0, 63)), checked_at(upset_e'(k), AT_WAIT
+                 ) ? AT_WAIT : AT_BETWEEN);
       upsets++;
     end
+    upset_desc(DESC_PK_LEN, 32'(rnd_range(0, 31)));
     upset_offered(UP_TAG, 32'(rnd_range(0, 31)));
     upset_offered(UP_RUN_IDX, 32'(rnd_range(0, 6)));
     upset_offered(UP_BUS_ERROR_COPY, 0);
-    upset_offered(UP_ADDR_COPY, 32'(rnd_range(0, 35)));
+    upset_offered(UP_STATE, 32'(rnd_range(0, 6)));
+    upset_offered(UP_JOB, 32'(rnd_range(0, 39)));
     // no fault without an upset
     upsets = fault_pulses;
     run_jobs(40, 5);
     wait_all();
     if (fault_pulses != upsets)
       fail($sformatf("%0d fault pulses with no upset", fault_pulses - upsets));
-    if (offer_upsets != 4) fail($sformatf("%0d upsets while offered", offer_upsets));
+    if (offer_upsets != 5) fail($sformatf("%0d upsets while offered", offer_upsets));
   endtask
 
   // MAIN
