@@ -449,17 +449,17 @@ module cel_jobq_formal
   // They are proved with the properties and make them inductive.
   localparam int unsigned P = DESC_PREFETCH;
   localparam int unsigned PSLOT_W = $clog2(P);
-  localparam logic [2:0] JQ_IDLE = 3'd0;
-  localparam logic [2:0] JQ_OFFER = 3'd1;
-  localparam logic [2:0] JQ_RUN = 3'd2;
-  localparam logic [2:0] JQ_CPL_WAIT = 3'd3;
-  localparam logic [2:0] JQ_CPL_SEND = 3'd4;
+  localparam logic [D3_W-1:0] JQ_IDLE = D3_CODE[1];
+  localparam logic [D3_W-1:0] JQ_OFFER = D3_CODE[2];
+  localparam logic [D3_W-1:0] JQ_RUN = D3_CODE[3];
+  localparam logic [D3_W-1:0] JQ_CPL_WAIT = D3_CODE[4];
+  localparam logic [D3_W-1:0] JQ_CPL_SEND = D3_CODE[5];
 
   logic [RING_IDX_W-1:0] fetch_idx;
   logic [RING_IDX_W-1:0] fill_idx;
   logic [RING_IDX_W-1:0] ahead;
   logic [RING_IDX_W-1:0] filled;
-  logic [           2:0] jq_state;
+  logic [      D3_W-1:0] jq_state;
   logic                  lem_config;
   logic                  lem_no_stale;
   logic                  lem_reads;
@@ -474,36 +474,69 @@ module cel_jobq_formal
   logic                  lem_checks;
   logic                  lem_addr_steps;
 
-  assign fetch_idx = u_jobq.u_fetch.fetch_q;
-  assign fill_idx = u_jobq.u_fetch.fill_q;
+  assign fetch_idx = u_jobq.u_fetch.count.fetch;
+  assign fill_idx = u_jobq.u_fetch.count.fill;
   assign ahead = fetch_idx - ring_cons_o;
   assign filled = fill_idx - ring_cons_o;
-  assign jq_state = u_jobq.state_q;
+  assign jq_state = u_jobq.state;
 
   assign lem_config = (mask_q == 2'd1 || mask_q == 2'd3) && (u_jobq.ring_mask == 6'(mask_q)) &&
-      (u_jobq.ring_base_q == base_q) &&
+      (u_jobq.ring_base == base_q) &&
       ({u_jobq.cpl_base, 4'd0} == cpl_base_q);
 
-  assign lem_no_stale = !u_jobq.stale_q && (u_jobq.cpl_stale_q == '0) &&
-      (u_jobq.u_fetch.stale_q == '0) && !(u_jobq.u_fetch.req_q && u_jobq.u_fetch.req_stale_q);
+  assign lem_no_stale = !u_jobq.flags.stale && (u_jobq.cpl_count.stale == '0) &&
+      (u_jobq.u_fetch.count.stale == '0) && !(u_jobq.u_fetch.count.req && u_jobq.u_fetch.count.req_stale);
 
-  assign lem_reads = (u_jobq.u_fetch.out_q == rd_count_q) && (u_jobq.u_fetch.beat_q == rd_beat_q) &&
+  assign lem_reads = (u_jobq.u_fetch.count.out == rd_count_q) && (u_jobq.u_fetch.count.beat == rd_beat_q) &&
       (rd_count_q != '0 || rd_beat_q == '0);
 
   assign lem_window = (ahead <= RING_IDX_W'(P)) && (filled <= ahead) &&
       (ahead <= ring_prod_i - ring_cons_o) &&
-      (fetch_idx - fill_idx == RING_IDX_W'(rd_count_q) + RING_IDX_W'(u_jobq.u_fetch.req_q));
+      (fetch_idx - fill_idx == RING_IDX_W'(rd_count_q) + RING_IDX_W'(u_jobq.u_fetch.count.req));
 
-  assign lem_buffer_slots = (32'(u_jobq.u_fetch.head_slot_q) == 32'(ring_cons_o) % P) &&
-      (32'(u_jobq.u_fetch.fill_slot_q) == 32'(fill_idx) % P);
+  assign lem_buffer_slots = (32'(u_jobq.u_fetch.count.head_slot) == 32'(ring_cons_o) % P) &&
+      (32'(u_jobq.u_fetch.count.fill_slot) == 32'(fill_idx) % P);
 
   always_comb begin
-    lem_read_slots = !u_jobq.u_fetch.req_q ||
+    lem_read_slots = !u_jobq.u_fetch.count.req ||
         (u_jobq.u_fetch.req_addr_q == {base_q + 34'(slot_of(fetch_idx - 1'b1)), 6'd0});
     for (int unsigned e = 0; e < RD_MAX; e++) begin
       if (3'(e) < rd_count_q && rd_slot_q[e] != slot_of(fill_idx + RING_IDX_W'(e))) begin
         lem_read_slots = 1'b0;
       end
+    end
+  end
+
+  // parity groups of a prefetch entry that the beats so far have written
+  function automatic logic [7:0] groups_written(input logic [2:0] beats);
+    groups_written = '0;
+    if (beats > 3'd0) groups_written = groups_written | 8'b0100_0001;
+    if (beats > 3'd1) groups_written = groups_written | 8'b0000_0010;
+    if (beats > 3'd2) groups_written = groups_written | 8'b0000_1100;
+    if (beats > 3'd3) groups_written = groups_written | 8'b0001_0000;
+    if (beats > 3'd4) groups_written = groups_written | 8'b0010_0000;
+    if (beats > 3'd5) groups_written = groups_written | 8'b1000_0000;
+  endfunction
+
+  logic [7:0] entry_parity_bad[P];
+
+  always_comb begin
+    for (int unsigned e = 0; e < P; e++) begin
+      entry_parity_bad[e] = u_jobq.u_fetch.entry_q[e].parity ^ {
+        ^u_jobq.u_fetch.entry_q[e].desc.pk_len,
+        ^u_jobq.u_fetch.entry_q[e].desc.tag,
+        ^u_jobq.u_fetch.entry_q[e].desc.pk_addr,
+        ^u_jobq.u_fetch.entry_q[e].desc.sig_addr,
+        ^u_jobq.u_fetch.entry_q[e].desc.sig_len,
+        ^u_jobq.u_fetch.entry_q[e].desc.msg_len,
+        ^u_jobq.u_fetch.entry_q[e].desc.msg_addr,
+        ^{
+          u_jobq.u_fetch.entry_q[e].desc.opcode,
+          u_jobq.u_fetch.entry_q[e].desc.flags,
+          u_jobq.u_fetch.entry_q[e].desc.set,
+          u_jobq.u_fetch.entry_q[e].desc.slot
+        }
+      };
     end
   end
 
@@ -514,17 +547,23 @@ module cel_jobq_formal
       automatic logic [1:0] slot = slot_of(idx);
       automatic int unsigned e = 32'(idx) % P;
       if (RING_IDX_W'(k) < filled) begin
-        if (u_jobq.u_fetch.entry_q[e].tag != 32'(mem_tag_q[slot]) ||
+        if (u_jobq.u_fetch.entry_q[e].desc.tag != 32'(mem_tag_q[slot]) ||
             u_jobq.u_fetch.entry_q[e].bus_error != mem_err_q[slot] ||
-            u_jobq.u_fetch.entry_q[e].bad_addr != |mem_bad_q[slot]) begin
+            u_jobq.u_fetch.entry_q[e].bad_addr != |mem_bad_q[slot] ||
+            u_jobq.u_fetch.entry_q[e].bus_error_copy != mem_err_q[slot] ||
+            (!mem_err_q[slot] && (u_jobq.u_fetch.entry_q[e].bad_addr_copy != |mem_bad_q[slot] ||
+                                  entry_parity_bad[e] != '0))) begin
           lem_entries = 1'b0;
         end
       end else if (RING_IDX_W'(k) == filled && rd_count_q != '0 && rd_beat_q != '0) begin
-        if (u_jobq.u_fetch.entry_q[e].tag != 32'(mem_tag_q[slot]) ||
-            u_jobq.u_fetch.entry_q[e].bus_error ||
-            u_jobq.u_fetch.entry_q[e].bad_addr != ((rd_beat_q > 3'd1 && mem_bad_q[slot][0]) ||
-                                                   (rd_beat_q > 3'd3 && mem_bad_q[slot][1]) ||
-                                                   (rd_beat_q > 3'd4 && mem_bad_q[slot][2]))) begin
+        if (u_jobq.u_fetch.entry_q[e].desc.tag != 32'(mem_tag_q[slot]) ||
+            u_jobq.u_fetch.entry_q[e].bus_error || u_jobq.u_fetch.entry_q[e].bus_error_copy ||
+            u_jobq.u_fetch.entry_q[e].bad_addr_copy != u_jobq.u_fetch.entry_q[e].bad_addr ||
+            (entry_parity_bad[e] & groups_written(
+                rd_beat_q
+            )) != '0 || u_jobq.u_fetch.entry_q[e].bad_addr !=
+                ((rd_beat_q > 3'd1 && mem_bad_q[slot][0]) || (rd_beat_q > 3'd3 && mem_bad_q[slot][1]
+                 ) || (rd_beat_q > 3'd4 && mem_bad_q[slot][2]))) begin
           lem_entries = 1'b0;
         end
       end
@@ -534,7 +573,7 @@ module cel_jobq_formal
   always_comb begin
     lem_fsm = 1'b1;
     unique case (jq_state)
-      JQ_IDLE: lem_fsm = !cur.valid || u_jobq.stopped_q;
+      JQ_IDLE: lem_fsm = !cur.valid || u_jobq.flags.stopped;
       JQ_OFFER:
       lem_fsm = cur.valid && !cur.handed && !self_cpl && !cur.result && !cur.idle && !cur.cmd &&
           cur.beats == '0 && job.ring_idx == cur.idx && job.tag == 32'(cur.tag);
@@ -543,8 +582,8 @@ module cel_jobq_formal
           cur.beats == '0 && !cur.idle;
       JQ_CPL_WAIT: lem_fsm = cpl_due && !cur.cmd && cur.beats == '0 && !cur.idle;
       JQ_CPL_SEND:
-      lem_fsm = cpl_due && cur.idle && (cur.cmd == u_jobq.cmd_sent_q) &&
-          (cur.beats == u_jobq.beats_sent_q) && (cur.beats != 2'd2 || !cur.cmd);
+      lem_fsm = cpl_due && cur.idle && (cur.cmd == u_jobq.send.cmd_sent) &&
+          (cur.beats == u_jobq.send.beats) && (cur.beats != 2'd2 || !cur.cmd);
       default: lem_fsm = 1'b0;
     endcase
     if (cur.valid && (u_jobq.run_idx != cur.idx || ring_cons_o != cur.idx + 1'b1)) lem_fsm = 1'b0;
@@ -554,18 +593,19 @@ module cel_jobq_formal
     end
     if (cur.valid && jq_state != JQ_IDLE && u_jobq.job_bus_error_q != cur.stray) lem_fsm = 1'b0;
     if (cur.valid && jq_state == JQ_CPL_SEND && {u_jobq.cpl_addr, 4'd0} != cpl_addr) lem_fsm = 1'b0;
-    if ((jq_state == JQ_CPL_SEND) ? (((u_jobq.settle_q != '0) != u_jobq.cmd_sent_q) ||
-                                     (u_jobq.beats_sent_q != '0 && u_jobq.settle_q != 2'd3)) :
-        (u_jobq.settle_q != '0)) begin
+    if ((jq_state == JQ_CPL_SEND) ? (((u_jobq.send.settle != '0) != u_jobq.send.cmd_sent) ||
+                                     (u_jobq.send.beats != '0 && u_jobq.send.settle != 2'd3)) :
+        (u_jobq.send.settle != '0)) begin
       lem_fsm = 1'b0;
     end
     if (seq_busy_q != (cur.valid && cur.handed && !cur.result)) lem_fsm = 1'b0;
     if (seq_busy_q && jq_state != JQ_RUN) lem_fsm = 1'b0;
     if (cur.idle && !cpl_due) lem_fsm = 1'b0;
     if (!cur.valid && cur != '0) lem_fsm = 1'b0;
-    if (jq_state != JQ_CPL_SEND && (u_jobq.cmd_sent_q || u_jobq.beats_sent_q != '0)) lem_fsm = 1'b0;
+    if (jq_state != JQ_CPL_SEND && (u_jobq.send.cmd_sent || u_jobq.send.beats != '0))
+      lem_fsm = 1'b0;
     if (jq_state != JQ_CPL_SEND && (cur.cmd || cur.beats != '0)) lem_fsm = 1'b0;
-    if (cur.beats == 2'd3 || u_jobq.beats_sent_q == 2'd3) lem_fsm = 1'b0;
+    if (cur.beats == 2'd3 || u_jobq.send.beats == 2'd3) lem_fsm = 1'b0;
     if (cur.valid && jq_state != JQ_IDLE && u_jobq.tag_q != (cur.err ? 32'd0 : 32'(cur.tag))) begin
       lem_fsm = 1'b0;
     end
@@ -576,10 +616,10 @@ module cel_jobq_formal
       (cons_prev_q + RING_IDX_W'(start_q) == ring_cons_o || reset_q) &&
       (!reset_q || (ring_cons_o == '0 && !cur.valid));
 
-  assign lem_cpl_client = (u_jobq.cpl_out_q == cmd_ahead_q) &&
+  assign lem_cpl_client = (u_jobq.cpl_count.out == cmd_ahead_q) &&
       (cmd_ahead_q <= 4'(CPL_OUT_MAX)) && (rec_ahead_q <= 4'(CPL_OUT_MAX)) &&
       (rec_ahead_q + 4'(cur.cmd) == cmd_ahead_q + 4'(cur.beats == 2'd2)) &&
-      (wbeat_q == (cur.beats == 2'd1)) && (u_jobq.cpl_failed_q == failed_q);
+      (wbeat_q == (cur.beats == 2'd1)) && (u_jobq.flags.failed == failed_q);
 
   // The address steps of the queue and of the prefetch match the running job
   // and the next read once their inputs have settled.
@@ -594,23 +634,25 @@ module cel_jobq_formal
   assign cpl_high_exp = cpl_base_q[AXI_ADDR_W-1:CPL_HIGH_LSB] + 15'(cpl_mid_exp[15]);
 
   always_comb begin
-    lem_addr_steps = (u_jobq.cpl_sum_wait_q[0] == start_q);
+    lem_addr_steps = (u_jobq.cpl_sum_wait_q[0] == start_q) &&
+        (u_jobq.cpl_low_copy_q == u_jobq.cpl_low_q) && (u_jobq.cpl_mid_copy_q == u_jobq.cpl_mid_q) &&
+        (u_jobq.cpl_high_copy_q == u_jobq.cpl_high_q);
     if (cur.valid && jq_state != JQ_IDLE) begin
       if (u_jobq.cpl_low_q != cpl_low_exp) lem_addr_steps = 1'b0;
       if (!u_jobq.cpl_sum_wait_q[0] && u_jobq.cpl_mid_q != cpl_mid_exp) lem_addr_steps = 1'b0;
       if (u_jobq.cpl_sum_done && u_jobq.cpl_high_q != cpl_high_exp) lem_addr_steps = 1'b0;
     end
-    if (u_jobq.u_fetch.fetch_moved_q == '0 && !u_jobq.u_fetch.req_q &&
+    if (u_jobq.u_fetch.count.moved == '0 && !u_jobq.u_fetch.count.req &&
         u_jobq.u_fetch.fetch_low_q != {1'b0, base_q[11:6]} + 7'(slot_of(
             fetch_idx
         ))) begin
       lem_addr_steps = 1'b0;
     end
-    if (!u_jobq.u_fetch.fetch_moved_q[0] &&
+    if (!u_jobq.u_fetch.count.moved[0] &&
         u_jobq.u_fetch.base_mid_next_q != {1'b0, base_q[25:12]} + 15'd1) begin
       lem_addr_steps = 1'b0;
     end
-    if (u_jobq.u_fetch.fetch_moved_q == '0 &&
+    if (u_jobq.u_fetch.count.moved == '0 &&
         u_jobq.u_fetch.base_high_next_q != base_q[AXI_ADDR_W-1:12] + 28'd1) begin
       lem_addr_steps = 1'b0;
     end
@@ -621,7 +663,8 @@ module cel_jobq_formal
   end
 
   // with no upset every check of the queue passes and no fault is pending
-  assign lem_checks = !u_jobq.check_error && !u_jobq.job_fault_q && !u_jobq.job_fault_copy_q;
+  assign lem_checks = !u_jobq.check_error && !u_jobq.job_fault_q && !u_jobq.job_fault_copy_q &&
+      !u_jobq.run_idx_error && !u_jobq.cpl_addr_error && !u_jobq.flags.skip;
 
   // with the environment always ready, the completion path runs without a stall
   logic [3:0] at_once_wait;
@@ -633,7 +676,8 @@ module cel_jobq_formal
     if (stopped) begin
       if (wait_q != '0) lem_progress = 1'b0;
     end else if (jq_state == JQ_CPL_SEND) begin
-      if (wait_q != 4'd1 + at_once_wait + 4'(u_jobq.settle_q) + 4'(cur.beats)) lem_progress = 1'b0;
+      if (wait_q != 4'd1 + at_once_wait + 4'(u_jobq.send.settle) + 4'(cur.beats))
+        lem_progress = 1'b0;
     end else if (jq_state == JQ_CPL_WAIT && self_cpl) begin
       // cycles waited so far for the address steps
       if (u_jobq.cpl_sum_wait_q[0]) lem_progress = lem_progress && (wait_q == 4'd0);

@@ -360,7 +360,9 @@ module cel_jobq
   // the record. While no job is held the first step takes the consumer
   // index, which is the index of the next job to start. The sum is held in
   // u_cpl_addr in every cycle of JOB_CPL_WAIT, and a job that ends at once
-  // waits there until the sum is its own.
+  // waits there until the sum is its own. The step count is kept twice, and
+  // a step still to go in either copy is taken by both, so an upset there
+  // can only make the wait longer.
   localparam int unsigned CPL_LOW_W = 6;
   localparam int unsigned CPL_MID_W = 15;
   localparam int unsigned CPL_HIGH_W = AXI_ADDR_W - 4 - CPL_LOW_W - CPL_MID_W;
@@ -421,8 +423,8 @@ module cel_jobq
           (CPL_MID_W + 1)'(cpl_low_copy_q[CPL_LOW_W]);
       cpl_high_copy_q <= cpl_base[AXI_ADDR_W-1:CPL_HIGH_LSB] +
           CPL_HIGH_W'(cpl_mid_copy_q[CPL_MID_W]);
-      cpl_sum_wait_q <= {cpl_sum_wait_q[0], can_start};
-      cpl_sum_wait_copy_q <= {cpl_sum_wait_copy_q[0], can_start};
+      cpl_sum_wait_q <= {cpl_sum_wait_q[0] | cpl_sum_wait_copy_q[0], can_start};
+      cpl_sum_wait_copy_q <= {cpl_sum_wait_q[0] | cpl_sum_wait_copy_q[0], can_start};
     end
   end
 

@@ -815,6 +815,11 @@ void Env::on_write(const WriteBurst& wb) {
     }
     Expect e = std::move(expects_.front());
     expects_.pop_front();
+    if (e.rewrites > 0) {
+      --e.rewrites;
+      expects_.push_front(std::move(e));
+      continue;
+    }
     std::string who = "job " + std::to_string(e.index) + " (" + e.what + ")";
     unsigned want_byte = (e.index & 0x7F) | (((e.index >> 6) & 1u) << 7);
     bool status_ok = false;

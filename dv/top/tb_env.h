@@ -183,6 +183,7 @@ struct Expect {
   uint32_t out_bytes = 0;
   bool tag_zero = false;  // descriptor read failed
   bool out_bytes_free = false;  // the test checks the output byte count itself
+  unsigned rewrites = 0;  // writes of the record before its last one, logged here and checked by the test
   std::string what;
   std::function<void()> check;  // output bytes, run after the completion
 };

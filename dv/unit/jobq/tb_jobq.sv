@@ -580,12 +580,12 @@ module tb #(
     // inputs of the queue change after the edge, so no register races them
     ring_size <= 7'(entries);
     ring_base <= 40'h20_0000_0000 + 40'(rnd_range(0, 4096) * 64);
-    cpl_base <= 40'h30_0000_0000 + 40'(rnd_range(0, 4096) * 16);
+    cpl_base  <= 40'h30_0000_0000 + 40'(rnd_range(0, 4096) * 16);
     fw_prod = 0;
     fw_cpl_cons = 0;
     next_hand = 0;
     ring_prod <= 0;
-    cpl_cons <= 0;
+    cpl_cons  <= 0;
     @(posedge clk);
     ring_reset <= 1'b1;
     @(posedge clk);
@@ -973,8 +973,8 @@ module tb #(
   endtask
 
   // states of the queue's coded state register
+  localparam logic [D3_W-1:0] JQ_IDLE = D3_CODE[1];
   localparam logic [D3_W-1:0] JQ_OFFER = D3_CODE[2];
-  localparam logic [D3_W-1:0] JQ_RUN = D3_CODE[3];
   localparam logic [D3_W-1:0] JQ_CPL_WAIT = D3_CODE[4];
   localparam logic [D3_W-1:0] JQ_CPL_SEND = D3_CODE[5];
 
@@ -1153,8 +1153,8 @@ module tb #(
            ));
   endtask
 
-  // A bit of the prefetched descriptor at slot 0 flips while it waits behind
-  // a running job: when the job is taken it ends with FAULT and zero bytes,
+  // A bit of the prefetched descriptor at the head flips while it waits behind
+  // a held job: when the job is taken it ends with FAULT and zero bytes,
   // is never handed over, and raises one fault.
   typedef enum int {
     DESC_MSG_ADDR,
@@ -1166,22 +1166,61 @@ module tb #(
     DESC_BUS_ERROR_COPY
   } desc_field_e;
 
+  // the entry is picked by the slot, so each slot has a flipper of its own
+  event               desc_flip;
+  int unsigned        desc_flip_slot;
+  desc_field_e        desc_flip_field;
+  int unsigned        desc_flip_bit;
+  logic        [63:0] desc_flip_value;
+
+  `define TB_DESC_FLIP(path, width) \
+    begin \
+      desc_flip_value = 64'(path ^ ((width)'(1) << (desc_flip_bit % (width)))); \
+      force path = desc_flip_value[(width)-1:0]; \
+      #1 release path; \
+    end
+
+  for (genvar g = 0; g < PREFETCH; g++) begin : g_desc_flip
+    always @(desc_flip) begin
+      if (desc_flip_slot == g) begin
+        case (desc_flip_field)
+          DESC_MSG_ADDR: `TB_DESC_FLIP(dut.u_fetch.entry_q[g].desc.msg_addr, 40)
+          DESC_SIG_ADDR: `TB_DESC_FLIP(dut.u_fetch.entry_q[g].desc.sig_addr, 40)
+          DESC_PK_LEN: `TB_DESC_FLIP(dut.u_fetch.entry_q[g].desc.pk_len, 32)
+          DESC_TAG: `TB_DESC_FLIP(dut.u_fetch.entry_q[g].desc.tag, 32)
+          DESC_PARITY: `TB_DESC_FLIP(dut.u_fetch.entry_q[g].parity, 8)
+          DESC_BAD_ADDR_COPY: `TB_DESC_FLIP(dut.u_fetch.entry_q[g].bad_addr_copy, 1)
+          default: `TB_DESC_FLIP(dut.u_fetch.entry_q[g].bus_error_copy, 1)
+        endcase
+      end
+    end
+  end
+
   task automatic upset_desc(input desc_field_e which, input int unsigned b);
     int unsigned n;
+    bit found;
     int unsigned pulses_before;
     logic [6:0] idx;
-    for (int i = 0; i < 4; i++) post(KIND_NORMAL);
-    doorbell();
-    n = 0;
-    @(negedge clk);
-    while (!(dut.state == JQ_RUN && dut.u_fetch.count.head_slot == '0 &&
-             dut.u_fetch.count.fill != dut.cons && !dut.flags.stale)) begin
+    // A job is held, so the next one is not taken at the coming edge. Jobs
+    // are posted again until a descriptor waits behind a held job.
+    found = 0;
+    for (int round = 0; round < 8 && !found; round++) begin
+      wait_all();
+      for (int i = 0; i < 6; i++) post(KIND_NORMAL);
+      doorbell();
+      n = 0;
       @(negedge clk);
-      n++;
-      if (n > 100000) begin
-        fail($sformatf("no descriptor waited in slot 0 for upset %s", which.name()));
-        return;
+      while (!found && n < 100000 && !(fw_cpl_cons == fw_prod && jobq_idle)) begin
+        found = dut.state != JQ_IDLE && dut.u_fetch.count.fill != dut.cons && !dut.flags.stale;
+        if (!found) begin
+          @(negedge clk);
+          n++;
+        end
       end
+    end
+    if (!found) begin
+      fail($sformatf("no descriptor waited for upset %s", which.name()));
+      return;
     end
     idx = dut.cons;
     ring[idx].upset = 1;
@@ -1189,16 +1228,12 @@ module tb #(
     ring[idx].answered = 1;
     ring[idx].tag_upset = (which == DESC_TAG) || (which == DESC_PARITY && b % 8 == 6);
     $display("%0t: descriptor upset %s bit %0d of job %0d", $time, which.name(), b, idx);
-    pulses_before = fault_pulses;
-    case (which)
-      DESC_MSG_ADDR: `TB_FLIP(dut.u_fetch.entry_q[0].desc.msg_addr, 40, b)
-      DESC_SIG_ADDR: `TB_FLIP(dut.u_fetch.entry_q[0].desc.sig_addr, 40, b)
-      DESC_PK_LEN: `TB_FLIP(dut.u_fetch.entry_q[0].desc.pk_len, 32, b)
-      DESC_TAG: `TB_FLIP(dut.u_fetch.entry_q[0].desc.tag, 32, b)
-      DESC_PARITY: `TB_FLIP(dut.u_fetch.entry_q[0].parity, 8, b)
-      DESC_BAD_ADDR_COPY: `TB_FLIP(dut.u_fetch.entry_q[0].bad_addr_copy, 1, b)
-      default: `TB_FLIP(dut.u_fetch.entry_q[0].bus_error_copy, 1, b)
-    endcase
+    pulses_before   = fault_pulses;
+    desc_flip_slot  = 32'(dut.u_fetch.count.head_slot);
+    desc_flip_field = which;
+    desc_flip_bit   = b;
+    ->desc_flip;
+    #2;
     wait_all();
     if (fault_pulses != pulses_before + 1)
       fail($sformatf(
