@@ -731,7 +731,8 @@ job at index x goes to entry x mod RING_SIZE.
   response, so firmware and the next job see the output. The next job may
   start once the completion write has been issued.
 * CPL_PROD counts a completion once the OKAY response of its write has
-  arrived.
+  arrived. A record that the engine writes again (see Faults and abort) is
+  counted once, after the OKAY response of its last write.
 * A bus error on a completion write stops the ring with RING_ERROR, and the
   engine fetches nothing more until RING_RESET. CPL_PROD then stays at the
   failed entry, even when the OKAY response of a later completion write
@@ -802,13 +803,30 @@ running job does, and its signature bytes are overwritten.
 
 The job queue holds a job from the cycle in which it starts the job (RING_CONS
 moves past it) until its completion write has been issued, and it checks in
-every cycle what it holds for the record. The tag, the status and the output byte count carry one
-parity bit each, and the job's bus error flag is held twice. The ring index
-of the job, RING_CONS, CPL_PROD, and CPL_BASE and RING_SIZE as sampled at
-RING_RESET are held twice with parity on one copy. The copy with good parity
-is used and the other is repaired, so one upset never sends a completion to
-another entry or out of ring order, and RING_CONS and CPL_PROD read correct
-values. A failed check sets ALARM_CAUSE.PARITY and has these further effects.
+every cycle what it holds for the record. The tag, the status and the output
+byte count carry one parity bit each, and the job's bus error flag is held
+twice. The ring index of the job, RING_CONS, CPL_PROD, and RING_BASE,
+CPL_BASE and RING_SIZE as sampled at RING_RESET are held twice with parity on
+one copy. So are the queue's counters and flags: the progress of the record
+write, the completion writes in flight, the stale, stopped and failed-write
+flags, and the prefetch positions (read and fill index, head and fill slot,
+reads in flight). The copy with good parity is used and the other is
+repaired, so one upset never sends a completion to another entry or out of
+ring order, and RING_CONS and CPL_PROD read correct values. The queue's state
+is coded at Hamming distance three, and a state one bit away from a code is
+read as that code and written back. The record address is summed twice from
+the checked copies and taken only while both sums agree.
+
+Every prefetched descriptor carries a parity bit on each field (the first
+word, the tag, each address and each length), and its bad-address and
+bus-error flags are held twice. It is checked when the job queue takes the
+job from the prefetch buffer. A descriptor that fails the check is never
+handed to the sequencer, so a flipped address or length bit never moves a
+read or write of the job: the job ends with FAULT and zero output bytes, and
+its tag reads zero when the tag's own parity failed. The offered job carries
+the same parity groups (and the ring index) until the sequencer takes it.
+
+A failed check sets ALARM_CAUSE.PARITY and has these further effects.
 
 .. list-table::
    :header-rows: 1
@@ -819,11 +837,14 @@ values. A failed check sets ALARM_CAUSE.PARITY and has these further effects.
    * - with no job held
      - no job is affected
      - a fault outside a job
+   * - when the job is taken from the prefetch buffer (descriptor parity)
+     - FAULT, zero output bytes
+     - a fault outside a job, and the job never reaches the sequencer
    * - before the sequencer takes the job
      - FAULT, zero output bytes
      - a fault outside a job, and the job ends with FAULT in its first start
        cycle as a running job does
-   * - while the job is running
+   * - in the cycle the sequencer takes the job, or while it is running
      - FAULT, zero output bytes
      - as for any fault of a running job
    * - after the status is decided
@@ -840,11 +861,24 @@ decided are in host memory with every write response and are not
 overwritten, so the output buffer of such a completion may still hold a
 signature or public key. Firmware must not use it.
 
-The record is written as two 8-byte beats. A check that fails after the first
-beat (tag, status and index) has been passed to the write channel leaves the
-status of that beat as it was, and the record reports zero output bytes. A
-record may therefore read OK with zero output bytes, and ALARM_CAUSE.PARITY is
-set in that case too.
+The record is written as two 8-byte beats, and the first (tag, status and
+index) holds the status. When a check fails after the first beat has been
+passed to the write channel without FAULT, up to and including the cycle in
+which the last beat is passed, the record goes out with zero output bytes and
+is then written again with FAULT and zero output bytes. The first write is
+not counted in CPL_PROD, and the next completion command waits for its
+response, so the record reads FAULT with zero output bytes once CPL_PROD
+passes it.
+
+Storage that holds nothing is not checked, so its upsets raise no fault: the
+record fields and the job's ring index while no job is held, the offered
+job's parity outside the offer, the record address outside the record write,
+the address sums outside the wait for the record write, and a prefetch entry
+until its job is taken. Every other register of the job queue (the state,
+the ring configuration, RING_CONS, CPL_PROD, the counters and flags, and the
+job fault flag) always holds a value and is checked in every cycle. The
+interrupt coalescing count and timer are not checked, because an upset there
+moves or adds one completion interrupt and touches no record.
 
 The DMA's read buffer is an SRAM like the others, so a double-bit error in a
 buffered read beat ends the job with FAULT (not BUS_ERROR), and its corrected

@@ -993,9 +993,12 @@ cycle while a job is held, from the cycle that starts it to the one that
 issues its completion. The record fields carry a parity bit each, and the
 values that place the record and order the ring sit in ``cel_jobq_hold``, a
 copy pair with parity on the first copy whose output is the copy with good
-parity. A pair that disagrees repairs itself in the next cycle. Every one of
-these registers carries ``keep``, because synthesis would otherwise join the
-equal copies and fold the compare to a constant.
+parity. A pair that disagrees repairs itself in the next cycle. The counters
+and flags of the queue and of the prefetch are packed into such pairs that
+load their next value in every cycle, so the next value is always computed
+from the repaired one. Every one of these registers carries ``keep``, because
+synthesis would otherwise join the equal copies and fold the compare to a
+constant.
 
 .. list-table::
    :header-rows: 1
@@ -1003,6 +1006,10 @@ equal copies and fold the compare to a constant.
    * - Registers in ``u_jobq``
      - Content
      - Check
+   * - ``state_q``
+     - JOB_IDLE, JOB_OFFER, JOB_RUN, JOB_CPL_WAIT, JOB_CPL_SEND as
+       ``D3_CODE[1]`` to ``D3_CODE[5]``
+     - ``cel_d3_check``, always; one bit off is read as the code
    * - ``tag_q``, ``tag_parity_q``
      - tag
      - parity, while held
@@ -1018,33 +1025,72 @@ equal copies and fold the compare to a constant.
    * - ``job_fault_q``, ``job_fault_copy_q``
      - a failed check of the held job
      - the two agree, always
-   * - ``u_run_idx``, ``u_cons``, ``u_cpl_prod``
-     - ring index of the job, RING_CONS, CPL_PROD
-     - copy pair (``value_q``, ``parity_q``, ``copy_q``), always
-   * - ``u_cpl_base``, ``u_ring_mask``
-     - CPL_BASE bits 39:4 and the ring mask from RING_SIZE
+   * - ``job_parity_q``
+     - parity groups of ``job_o``
+     - recomputed, in JOB_OFFER
+   * - ``u_run_idx``
+     - ring index of the job
+     - copy pair (``value_q``, ``parity_q``, ``copy_q``), while held
+   * - ``u_cons``, ``u_cpl_prod``
+     - RING_CONS, CPL_PROD
      - copy pair, always
+   * - ``u_ring_base``, ``u_cpl_base``, ``u_ring_mask``
+     - RING_BASE bits 39:6, CPL_BASE bits 39:4 and the ring mask
+     - copy pair, always
+   * - ``u_send``
+     - record command sent, beats sent, settle count, first beat was FAULT
+     - copy pair, always
+   * - ``u_flags``
+     - stale, taken by cel_seq, written again, failed write, stopped
+     - copy pair, always
+   * - ``u_cpl_count``
+     - completion writes in flight, stale ones among them
+     - copy pair, always
+   * - ``u_fetch.u_count``
+     - read and fill index, fill and head slot, beat, reads in flight and
+       stale, request and its stale flag, settle of a moved base
+     - copy pair, always
+   * - ``cpl_low_q`` to ``cpl_high_q`` and their ``_copy_q``
+     - the completion address steps, twice
+     - the two sums agree, in JOB_CPL_WAIT once summed
+   * - ``cpl_sum_wait_q``, ``cpl_sum_wait_copy_q``
+     - steps still to go
+     - the two agree, always
    * - ``u_cpl_addr``
      - address bits 39:4 of the completion record
-     - copy pair, always
+     - copy pair, in JOB_CPL_SEND
+   * - ``u_fetch.entry_q[]``
+     - prefetched descriptor with a parity bit per field and its two flags
+       held twice
+     - parity and copies, when the job is taken
 
 The completion address (CPL_BASE plus 16 times the ring index of the job
 masked by the ring mask) is summed from the checked copies in three registered
-steps of at most 15 bits each, starting in the cycle the job starts, and the
-sum is loaded into ``u_cpl_addr`` in every cycle of the wait for
-``wr_idle_i``. A job that ends at once (BAD_JOB or a failed descriptor read)
-therefore waits two cycles more before its completion is offered. The
-descriptor read address is split in the same way. In ``make synth-unit
-UNIT=cel_jobq`` the worst path between two registers of the unit then has
-7.8 ns of slack by ideal clocks and wires.
+steps of at most 15 bits each, starting in the cycle the job starts. The
+steps are built twice, and the sum is loaded into ``u_cpl_addr`` in every
+cycle of the wait for ``wr_idle_i`` but leaves JOB_CPL_WAIT only while both
+sums agree, so the record address never comes from a plain sum register. A
+job that ends at once (BAD_JOB, a failed descriptor read or a failed
+descriptor check) therefore waits two cycles more before its completion is
+offered. The step count is held twice and a step still to go in either copy
+is taken by both, so its upset can only lengthen the wait. The descriptor
+read address is split in the same way but is not checked.
 
 A failed check while a job is held sets the job fault pair, which stays set
 until the queue is idle again, and the record then goes out as FAULT with zero
-output bytes and, when the tag failed, a zero tag. ``fault_o`` is registered
-and pulses once for the first failed check of a job, or for each failed check
-with no job held. It stays high while a flagged job is offered, so cel_seq
-ends that job with FAULT once it takes it. cel_top ORs ``fault_o`` into the
-PARITY cause of the unit faults, so cel_seq decides as for any unit fault
-whether it ends a running job or is a fault outside a job. The descriptor
-fields in the prefetch buffer, the ring base, the state machine and the beat
-counters of the completion write have no check.
+output bytes and, when the tag failed, a zero tag. When the first beat went
+out without FAULT and a check fails before the last beat is taken, the queue
+returns from JOB_CPL_SEND to JOB_CPL_WAIT and writes the record again. The
+flag ``skip`` in ``u_flags`` keeps the first write's response out of CPL_PROD;
+it belongs to the newest completion write, so it is cleared by the response
+that arrives while that write is the only one in flight, and the second
+command waits for it. The check of a prefetched descriptor at the take is
+kept off the record output, because the record is sent only from
+JOB_CPL_SEND. ``fault_o`` is registered and pulses once for the first failed
+check of a job, or for each failed check with no job held. It stays high
+while a flagged job is offered, so cel_seq ends that job with FAULT once it
+takes it. cel_top ORs ``fault_o`` into the PARITY cause of the unit faults,
+so cel_seq decides as for any unit fault whether it ends a running job or is
+a fault outside a job. The descriptor read address registers
+(``req_addr_q`` and its sum steps) and the interrupt coalescing registers have
+no check.

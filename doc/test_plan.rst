@@ -272,6 +272,39 @@ and raise SEC_COUNT.
    * - ``fault_jobq_held_index_sign``
      - the same with a bit of the held ring index, and the record still goes
        to the SIGN's entry with its own index byte
+   * - ``fault_jobq_state_keygen``
+     - a bit of the job queue's coded state flipped in the first cycle a
+       KEYGEN's completion waits, and again for the next KEYGEN between its
+       record's two beats: each ends FAULT with zero output bytes in its own
+       entry, PARITY, every slot zeroized; the second record's first write
+       reads OK and it is written again with FAULT; then a KEYGEN and a VERIFY
+       end OK with no alarm
+   * - ``fault_jobq_send_keygen``, ``fault_jobq_flags_keygen``,
+       ``fault_jobq_cpl_count_keygen``, ``fault_jobq_fetch_count_keygen``,
+       ``fault_jobq_ring_base_keygen``, ``fault_jobq_sum_wait_keygen``
+     - the same with a bit of the record write progress, the flags, the
+       completion write counts, the prefetch positions, the ring base pair and
+       the address step count
+   * - ``fault_jobq_sum_copy_keygen``
+     - the same with a bit of the second completion address sum: FAULT while
+       the completion waits, and between the beats, where the sum holds
+       nothing, a record that is the model's and no alarm
+   * - ``fault_jobq_cpl_addr_keygen``
+     - the same with a bit of the record address pair: while the completion
+       waits, where it is still being loaded, no alarm and the model's record;
+       between the beats FAULT and a second write
+   * - ``fault_jobq_job_parity_keygen``
+     - the offered job's parity flipped at both moments, where it holds
+       nothing: no alarm and the model's records
+   * - ``fault_jobq_job_parity_offered_keygen``
+     - the offered job's parity flipped while the job is offered ends the
+       KEYGEN FAULT with zero output bytes and PARITY, its slot not written,
+       and the ring goes on
+   * - ``fault_jobq_desc_pk_addr_keygen``, ``fault_jobq_desc_pk_addr_high_keygen``
+     - bit 12 (or 33) of a KEYGEN's public key address flipped in the prefetch
+       buffer while the KEYGEN ahead runs: FAULT with zero output bytes and
+       its own tag, PARITY, every slot zeroized, neither that buffer nor the
+       one at the flipped address written, and the ring goes on
    * - ``fault_shake_level_lost_sign``
      - the SHAKE output queue's level flipped from one beat to none in round
        2 raises ``alarm_o`` within three cycles and ends the SIGN in FAULT
@@ -329,7 +362,12 @@ Unit tests
 ``csr_*`` and ``prim_*`` exercise each unit with random stalls on every
 stream, aborts and resets in mid-command, and planted errors (shadow-state
 flips, SECDED single and double errors, unwritten and misaddressed memory
-words, reference-tree upsets, job queue register upsets). Each unit also
+words, reference-tree upsets, job queue register upsets). ``jobq_*_upset``
+flips every checked register of the job queue at three moments of a waiting
+completion (its first waiting cycle, the offered command and between the
+record's beats), flips the empty storage while no job is held and expects no
+fault, and flips each field, parity bit and flag copy of the prefetched
+descriptor at the head. Each unit also
 runs in a Verilator build, which the coverage target reuses.
 ``formal_twin_*`` run the SVA twins of the proofs in ``formal/``.
 
