@@ -823,7 +823,10 @@ bus-error flags are held twice. It is checked when the job queue takes the
 job from the prefetch buffer. A descriptor that fails the check is never
 handed to the sequencer, so a flipped address or length bit never moves a
 read or write of the job: the job ends with FAULT and zero output bytes, and
-its tag reads zero when the tag's own parity failed. The offered job carries
+its tag reads zero when the tag's own parity failed. The descriptor read
+address is built twice, and a read whose two addresses disagree when it is
+issued fails the check of the descriptor it brings in the same way, with a
+zero tag. The offered job carries
 the same parity groups (and the ring index) until the sequencer takes it.
 
 A failed check sets ALARM_CAUSE.PARITY and has these further effects.

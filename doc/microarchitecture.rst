@@ -1059,10 +1059,13 @@ constant.
    * - ``u_cpl_addr``
      - address bits 39:4 of the completion record
      - copy pair, in JOB_CPL_SEND
+   * - ``u_fetch.req_addr_q``, ``u_fetch.req_addr_copy_q`` and their steps
+     - descriptor read address, twice
+     - the two agree when the request is taken, into ``bad_read`` of its entry
    * - ``u_fetch.entry_q[]``
-     - prefetched descriptor with a parity bit per field and its two flags
-       held twice
-     - parity and copies, when the job is taken
+     - prefetched descriptor with a parity bit per field, its two flags held
+       twice and ``bad_read``
+     - parity, copies and ``bad_read``, when the job is taken
 
 The completion address (CPL_BASE plus 16 times the ring index of the job
 masked by the ring mask) is summed from the checked copies in three registered
@@ -1074,7 +1077,10 @@ job that ends at once (BAD_JOB, a failed descriptor read or a failed
 descriptor check) therefore waits two cycles more before its completion is
 offered. The step count is held twice and a step still to go in either copy
 is taken by both, so its upset can only lengthen the wait. The descriptor
-read address is split in the same way but is not checked.
+read address is split in the same way and built twice as well. A read
+request whose two addresses disagree when the DMA takes it has already left
+with one of them, so it marks the prefetch entry that the read will fill
+(``bad_read``), and that job fails its descriptor check when it is taken.
 
 A failed check while a job is held sets the job fault pair, which stays set
 until the queue is idle again, and the record then goes out as FAULT with zero
@@ -1091,6 +1097,4 @@ check of a job, or for each failed check with no job held. It stays high
 while a flagged job is offered, so cel_seq ends that job with FAULT once it
 takes it. cel_top ORs ``fault_o`` into the PARITY cause of the unit faults,
 so cel_seq decides as for any unit fault whether it ends a running job or is
-a fault outside a job. The descriptor read address registers
-(``req_addr_q`` and its sum steps) and the interrupt coalescing registers have
-no check.
+a fault outside a job. The interrupt coalescing registers have no check.

@@ -546,6 +546,9 @@ module cel_jobq_formal
       automatic logic [RING_IDX_W-1:0] idx = ring_cons_o + RING_IDX_W'(k);
       automatic logic [1:0] slot = slot_of(idx);
       automatic int unsigned e = 32'(idx) % P;
+      if (RING_IDX_W'(k) < filled + RING_IDX_W'(rd_count_q) && u_jobq.u_fetch.entry_q[e].bad_read) begin
+        lem_entries = 1'b0;
+      end
       if (RING_IDX_W'(k) < filled) begin
         if (u_jobq.u_fetch.entry_q[e].desc.tag != 32'(mem_tag_q[slot]) ||
             u_jobq.u_fetch.entry_q[e].bus_error != mem_err_q[slot] ||
@@ -636,7 +639,11 @@ module cel_jobq_formal
   always_comb begin
     lem_addr_steps = (u_jobq.cpl_sum_wait_q[0] == start_q) &&
         (u_jobq.cpl_low_copy_q == u_jobq.cpl_low_q) && (u_jobq.cpl_mid_copy_q == u_jobq.cpl_mid_q) &&
-        (u_jobq.cpl_high_copy_q == u_jobq.cpl_high_q);
+        (u_jobq.cpl_high_copy_q == u_jobq.cpl_high_q) &&
+        (u_jobq.u_fetch.req_addr_copy_q == u_jobq.u_fetch.req_addr_q) &&
+        (u_jobq.u_fetch.fetch_low_copy_q == u_jobq.u_fetch.fetch_low_q) &&
+        (u_jobq.u_fetch.base_mid_next_copy_q == u_jobq.u_fetch.base_mid_next_q) &&
+        (u_jobq.u_fetch.base_high_next_copy_q == u_jobq.u_fetch.base_high_next_q);
     if (cur.valid && jq_state != JQ_IDLE) begin
       if (u_jobq.cpl_low_q != cpl_low_exp) lem_addr_steps = 1'b0;
       if (!u_jobq.cpl_sum_wait_q[0] && u_jobq.cpl_mid_q != cpl_mid_exp) lem_addr_steps = 1'b0;

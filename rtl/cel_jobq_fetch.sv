@@ -69,6 +69,7 @@ module cel_jobq_fetch
     logic                      bad_addr_copy;
     logic                      bus_error;
     logic                      bus_error_copy;
+    logic                      bad_read;        // the read address copies disagreed at the request
   } entry_t;
 
   // read and fill positions, held as a checked pair
@@ -103,11 +104,18 @@ module cel_jobq_fetch
     };
   endfunction
 
+  // flag copies and parity kept apart from the fields in synthesis
+  (* keep *)
   entry_t                             entry_q                          [DESC_PREFETCH];
   count_t                             count;
   count_t                             count_d;
   logic                               count_error;
+  (* keep *)
   logic   [           AXI_ADDR_W-1:0] req_addr_q;
+  (* keep *)
+  logic   [           AXI_ADDR_W-1:0] req_addr_copy_q;
+  logic                               req_addr_bad;
+  logic   [           SLOT_IDX_W-1:0] req_slot;
   logic   [           RING_IDX_W-1:0] ahead;
   logic                               req_take;
   logic                               want;
@@ -115,10 +123,19 @@ module cel_jobq_fetch
   logic                               stale_beat;
   logic                               beat_take;
 
-  // read address a cycle ahead
+  // read address a cycle ahead, built twice
+  (* keep *)
   logic   [            FETCH_LOW_W:0] fetch_low_q;  // carry on top
+  (* keep *)
   logic   [AXI_ADDR_W-1:BASE_MID_LSB] base_high_next_q;
+  (* keep *)
   logic   [             BASE_MID_W:0] base_mid_next_q;  // carry on top
+  (* keep *)
+  logic   [            FETCH_LOW_W:0] fetch_low_copy_q;
+  (* keep *)
+  logic   [AXI_ADDR_W-1:BASE_MID_LSB] base_high_next_copy_q;
+  (* keep *)
+  logic   [             BASE_MID_W:0] base_mid_next_copy_q;
 
   // READ REQUESTS
   // The low six bits of the read address with their carry are registered a
@@ -126,7 +143,9 @@ module cel_jobq_fetch
   // in two steps of 14 bits, so only a select feeds req_addr_q. A request
   // waits two cycles after a ring reset or a rewind moves the fetch index or
   // the base, and the reset values match the ring base's. Requests are two
-  // cycles apart otherwise.
+  // cycles apart otherwise. The address is built twice, and a request whose
+  // copies disagree when it is taken marks the entry it will fill, so the
+  // descriptor read from a wrong address fails its check at the take.
   assign ahead = count.fetch - cons_i;
   assign want = enable_i && !stopped_i && !ring_reset_i && (count.moved == '0) &&
       (count.fetch != ring_prod_i) && (ahead < RING_IDX_W'(DESC_PREFETCH)) && (count.stale == '0);
@@ -138,11 +157,18 @@ module cel_jobq_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_addr_q <= '0;
-    end else if (!req_take && !count.req && want) begin
+      req_addr_q      <= '0;
+      req_addr_copy_q <= '0;
+    end else if (!count.req && want) begin
       req_addr_q <= {
         fetch_low_q[FETCH_LOW_W] ? base_high_next_q : ring_base_i[AXI_ADDR_W-1:BASE_MID_LSB],
         fetch_low_q[FETCH_LOW_W-1:0],
+        6'd0
+      };
+      req_addr_copy_q <= {
+        fetch_low_copy_q[FETCH_LOW_W] ? base_high_next_copy_q :
+            ring_base_i[AXI_ADDR_W-1:BASE_MID_LSB],
+        fetch_low_copy_q[FETCH_LOW_W-1:0],
         6'd0
       };
     end
@@ -150,9 +176,12 @@ module cel_jobq_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_low_q      <= '0;
-      base_mid_next_q  <= (BASE_MID_W + 1)'(1);
-      base_high_next_q <= (AXI_ADDR_W - BASE_MID_LSB)'(1);
+      fetch_low_q           <= '0;
+      base_mid_next_q       <= (BASE_MID_W + 1)'(1);
+      base_high_next_q      <= (AXI_ADDR_W - BASE_MID_LSB)'(1);
+      fetch_low_copy_q      <= '0;
+      base_mid_next_copy_q  <= (BASE_MID_W + 1)'(1);
+      base_high_next_copy_q <= (AXI_ADDR_W - BASE_MID_LSB)'(1);
     end else begin
       fetch_low_q <= {1'b0, ring_base_i[FETCH_LOW_W+5:6]} + {1'b0, count.fetch[5:0] & ring_mask_i};
       base_mid_next_q <= {1'b0, ring_base_i[BASE_HIGH_LSB-1:BASE_MID_LSB]} + 1'b1;
@@ -160,8 +189,19 @@ module cel_jobq_fetch
         ring_base_i[AXI_ADDR_W-1:BASE_HIGH_LSB] + BASE_HIGH_W'(base_mid_next_q[BASE_MID_W]),
         base_mid_next_q[BASE_MID_W-1:0]
       };
+      fetch_low_copy_q <= {1'b0, ring_base_i[FETCH_LOW_W+5:6]} +
+          {1'b0, count.fetch[5:0] & ring_mask_i};
+      base_mid_next_copy_q <= {1'b0, ring_base_i[BASE_HIGH_LSB-1:BASE_MID_LSB]} + 1'b1;
+      base_high_next_copy_q <= {
+        ring_base_i[AXI_ADDR_W-1:BASE_HIGH_LSB] + BASE_HIGH_W'(base_mid_next_copy_q[BASE_MID_W]),
+        base_mid_next_copy_q[BASE_MID_W-1:0]
+      };
     end
   end
+
+  // Reads return in order, so the one taken now fills the slot after those in flight.
+  assign req_addr_bad = req_addr_q != req_addr_copy_q;
+  assign req_slot = count.fill_slot + SLOT_IDX_W'(count.out);
 
   assign desc_cmd_valid_o = count.req;
   assign desc_cmd_o = '{addr: req_addr_q, len: LEN_W'(JOB_DESC_BYTES), dst: RDST_SHAKE};
@@ -294,6 +334,7 @@ module cel_jobq_fetch
       entry_q[count.fill_slot].bus_error      <= 1'b1;
       entry_q[count.fill_slot].bus_error_copy <= 1'b1;
     end
+    if (req_take && !count.req_stale) entry_q[req_slot].bad_read <= req_addr_bad;
   end
 
   // HEAD ENTRY
@@ -308,9 +349,9 @@ module cel_jobq_fetch
   assign head_valid_o = (count.fill != cons_i) && !ring_reset_i;
   assign head_bad_addr_o = head.bad_addr;
   assign head_bus_error_o = head.bus_error;
-  assign head_parity_error_o = (head.bus_error != head.bus_error_copy) ||
+  assign head_parity_error_o = head.bad_read || (head.bus_error != head.bus_error_copy) ||
       (!head.bus_error && ((head.bad_addr != head.bad_addr_copy) || (head_parity_bad != '0)));
-  assign head_tag_error_o = head_parity_bad[PAR_TAG];
+  assign head_tag_error_o = head.bad_read || head_parity_bad[PAR_TAG];
   assign head_job_o = '{
           opcode: head.desc.opcode,
           flags: head.desc.flags,
@@ -342,6 +383,8 @@ module cel_jobq_fetch
   `CEL_ASSERT(DescBeatsWhole, (desc_valid_i && desc_i.last) |-> (count.beat == 3'(DESC_BEATS - 1)))
   `CEL_ASSERT(DescBeatsFull, desc_valid_i |-> (desc_i.nbytes == 4'd8))
   `CEL_ASSERT(HeadPopValid, head_pop_i |-> head_valid_o)
-  `CEL_ASSERT(FetchAddrOfIndex,
-              (count.req && !count.req_stale) |-> (req_addr_q == req_addr_of_index))
+  `CEL_ASSERT(PrefetchPowerOfTwo, (DESC_PREFETCH & (DESC_PREFETCH - 1)) == 0)
+  `CEL_ASSERT(
+      FetchAddrOfIndex,
+      (count.req && !count.req_stale && !req_addr_bad) |-> (req_addr_q == req_addr_of_index))
 endmodule

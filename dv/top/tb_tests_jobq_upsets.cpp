@@ -356,6 +356,51 @@ void descriptor_flip(Env& env, unsigned bit) {
 Register r_desc_low("fault_jobq_desc_pk_addr_keygen", [](Env& env) { descriptor_flip(env, 12); });
 Register r_desc_high("fault_jobq_desc_pk_addr_high_keygen", [](Env& env) { descriptor_flip(env, 33); });
 
+// The read address of a KEYGEN's descriptor flipped while its read request
+// waits: the descriptor is read from another address, and when the queue
+// takes the job it fails its check: FAULT, zero bytes, a zero tag, PARITY,
+// every slot zeroized, the public key buffer not written, and the ring runs on.
+void read_address_flip(Env& env, unsigned bit) {
+  Rig r(env);
+  std::string what = "KEYGEN with bit " + std::to_string(bit) + " of its descriptor read address flipped";
+  Job ahead = r.keygen_job(0);
+  env.post(ahead, r.keygen_ok(ahead, "KEYGEN ahead of the flipped read"));
+  Job job = plain_job(env, CEL_OP_KEYGEN, 0, 1);
+  job.pk_len = r.d.pk_bytes;
+  job.pk_addr = env.place(Bytes(r.d.pk_bytes, 0xEE), false);
+  Expect e = expect_status(Status::kFault, what);
+  e.tag_zero = true;
+  unsigned index = env.post(job, e) & CEL_RING_IDX_MASK;
+
+  // the fetch positions with DESC_PREFETCH 4, from bit 0: settle (2 bits),
+  // request stale, request, reads stale (3), reads in flight (3), beat (3),
+  // head slot (2), fill slot (2), fill index (7), fetch index (7)
+  fault::Signal count(kJobq + ".u_fetch.u_count.value_q");
+  fault::Signal target(kJobq + ".u_fetch.req_addr_q");
+  env.check(count.width() == 31, what + ": the fetch positions are " + std::to_string(count.width()) +
+                                     " bits wide, not those of DESC_PREFETCH 4");
+  uint64_t flipped = 0;
+  run_with(env, [&] {
+    if (flipped) return;
+    std::vector<uint32_t> v = count.get();
+    bool waiting = bits_of(v, 3, 1) && !bits_of(v, 2, 1);
+    if (!waiting || ((bits_of(v, 24, 7) - 1) & CEL_RING_IDX_MASK) != index) return;
+    std::string before = fault::hex(target.get());
+    target.flip(bit);
+    env.dut()->eval();
+    flipped = env.cycle;
+    std::printf("[%" PRIu64 "] flipped bit %u of %s (was %s)\n", env.cycle, bit, target.name().c_str(),
+                before.c_str());
+  });
+  env.check(flipped != 0, what + ": the read request never waited");
+  expect_alarm(env, CEL_ALARM_PARITY, what);
+  expect_slots(env, 0, what);
+  env.check(env.mem.read(job.pk_addr, r.d.pk_bytes) == Bytes(r.d.pk_bytes, 0xEE),
+            what + ": the public key buffer was written");
+  expect_next_jobs(r, 2, what);
+}
+Register r_read_addr("fault_jobq_desc_read_addr_keygen", [](Env& env) { read_address_flip(env, 20); });
+
 }  // namespace
 }  // namespace tb
 

@@ -1244,6 +1244,40 @@ module tb #(
            ));
   endtask
 
+  // A bit of a descriptor read's address flips while the request waits: the
+  // read goes elsewhere, and the job it fills ends with FAULT, zero bytes
+  // and a zero tag when it is taken.
+  task automatic upset_read_addr(input int unsigned b);
+    int unsigned n;
+    int unsigned pulses_before;
+    logic [6:0] idx;
+    wait_all();
+    for (int i = 0; i < 4; i++) post(KIND_NORMAL);
+    doorbell();
+    n = 0;
+    @(negedge clk);
+    while (!(dut.u_fetch.count.req && !dut.u_fetch.count.req_stale)) begin
+      @(negedge clk);
+      n++;
+      if (n > 100000) begin
+        fail("no descriptor read request waited");
+        return;
+      end
+    end
+    idx = dut.u_fetch.count.fetch - 1'b1;
+    ring[idx].upset = 1;
+    ring[idx].desc_upset = 1;
+    ring[idx].answered = 1;
+    ring[idx].tag_upset = 1;
+    $display("%0t: read address upset bit %0d of job %0d", $time, 6 + b % 34, idx);
+    pulses_before = fault_pulses;
+    `TB_FLIP(dut.u_fetch.req_addr_q, 40, 6 + b % 34)
+    wait_all();
+    if (fault_pulses != pulses_before + 1)
+      fail($sformatf("read address upset bit %0d: %0d fault pulses", b, fault_pulses - pulses_before
+           ));
+  endtask
+
   // An upset of storage that holds nothing raises no fault and changes no record.
   task automatic upset_quiet(input upset_e which, input int unsigned b);
     int unsigned pulses_before;
@@ -1298,6 +1332,10 @@ module tb #(
     // prefetched descriptors
     for (int k = 0; k <= int'(DESC_BUS_ERROR_COPY); k++) begin
       upset_desc(desc_field_e'(k), 32'(rnd_range(0, 63)));
+      upsets++;
+    end
+    for (int k = 0; k < 3; k++) begin
+      upset_read_addr(32'(rnd_range(0, 63)));
       upsets++;
     end
     // a second ring size, and normal jobs afterwards
