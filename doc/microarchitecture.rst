@@ -1059,13 +1059,15 @@ constant.
    * - ``u_cpl_addr``
      - address bits 39:4 of the completion record
      - copy pair, in JOB_CPL_SEND
-   * - ``u_fetch.req_addr_q``, ``u_fetch.req_addr_copy_q`` and their steps
+   * - ``u_fetch.req_addr_q``, ``req_addr_parity_q``, ``req_addr_copy_q``
+       and the two sets of steps
      - descriptor read address, twice
-     - the two agree when the request is taken, into ``bad_read`` of its entry
+     - the copies agree before the request is offered; copy pair while it
+       is offered
    * - ``u_fetch.entry_q[]``
-     - prefetched descriptor with a parity bit per field, its two flags held
-       twice and ``bad_read``
-     - parity, copies and ``bad_read``, when the job is taken
+     - prefetched descriptor with a parity bit per field and its two flags
+       held twice
+     - parity and copies, when the job is taken
 
 The completion address (CPL_BASE plus 16 times the ring index of the job
 masked by the ring mask) is summed from the checked copies in three registered
@@ -1078,9 +1080,12 @@ descriptor check) therefore waits two cycles more before its completion is
 offered. The step count is held twice and a step still to go in either copy
 is taken by both, so its upset can only lengthen the wait. The descriptor
 read address is split in the same way and built twice as well. A read
-request whose two addresses disagree when the DMA takes it has already left
-with one of them, so it marks the prefetch entry that the read will fill
-(``bad_read``), and that job fails its descriptor check when it is taken.
+request is offered to the DMA only while its two addresses agree. One whose
+copies disagree before it is offered is withdrawn, the fetch index steps
+back, and the request is made again once the steps have settled. Once it is
+offered, the first copy carries parity, so the copy with good parity drives
+the port and the other is repaired, and the read always goes to the ring
+entry.
 
 A failed check while a job is held sets the job fault pair, which stays set
 until the queue is idle again, and the record then goes out as FAULT with zero

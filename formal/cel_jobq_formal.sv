@@ -546,9 +546,6 @@ module cel_jobq_formal
       automatic logic [RING_IDX_W-1:0] idx = ring_cons_o + RING_IDX_W'(k);
       automatic logic [1:0] slot = slot_of(idx);
       automatic int unsigned e = 32'(idx) % P;
-      if (RING_IDX_W'(k) < filled + RING_IDX_W'(rd_count_q) && u_jobq.u_fetch.entry_q[e].bad_read) begin
-        lem_entries = 1'b0;
-      end
       if (RING_IDX_W'(k) < filled) begin
         if (u_jobq.u_fetch.entry_q[e].desc.tag != 32'(mem_tag_q[slot]) ||
             u_jobq.u_fetch.entry_q[e].bus_error != mem_err_q[slot] ||
@@ -641,6 +638,7 @@ module cel_jobq_formal
         (u_jobq.cpl_low_copy_q == u_jobq.cpl_low_q) && (u_jobq.cpl_mid_copy_q == u_jobq.cpl_mid_q) &&
         (u_jobq.cpl_high_copy_q == u_jobq.cpl_high_q) &&
         (u_jobq.u_fetch.req_addr_copy_q == u_jobq.u_fetch.req_addr_q) &&
+        (u_jobq.u_fetch.req_addr_parity_q == ^u_jobq.u_fetch.req_addr_q) &&
         (u_jobq.u_fetch.fetch_low_copy_q == u_jobq.u_fetch.fetch_low_q) &&
         (u_jobq.u_fetch.base_mid_next_copy_q == u_jobq.u_fetch.base_mid_next_q) &&
         (u_jobq.u_fetch.base_high_next_copy_q == u_jobq.u_fetch.base_high_next_q);

@@ -69,11 +69,11 @@ module cel_jobq_fetch
     logic                      bad_addr_copy;
     logic                      bus_error;
     logic                      bus_error_copy;
-    logic                      bad_read;        // the read address copies disagreed at the request
   } entry_t;
 
   // read and fill positions, held as a checked pair
   typedef struct packed {
+    logic shown;  // the request was offered to the DMA
     logic [RING_IDX_W-1:0] fetch;
     logic [RING_IDX_W-1:0] fill;
     logic [SLOT_IDX_W-1:0] fill_slot;
@@ -114,8 +114,15 @@ module cel_jobq_fetch
   logic   [           AXI_ADDR_W-1:0] req_addr_q;
   (* keep *)
   logic   [           AXI_ADDR_W-1:0] req_addr_copy_q;
-  logic                               req_addr_bad;
-  logic   [           SLOT_IDX_W-1:0] req_slot;
+  (* keep *)
+  logic                               req_addr_parity_q;
+  logic   [           AXI_ADDR_W-1:0] req_addr;
+  logic   [           AXI_ADDR_W-1:0] req_addr_next;
+  logic   [           AXI_ADDR_W-1:0] req_addr_next_copy;
+  logic                               req_addr_value_bad;
+  logic                               req_addr_agree;
+  logic                               req_addr_error;
+  logic                               withdraw;
   logic   [           RING_IDX_W-1:0] ahead;
   logic                               req_take;
   logic                               want;
@@ -143,9 +150,11 @@ module cel_jobq_fetch
   // in two steps of 14 bits, so only a select feeds req_addr_q. A request
   // waits two cycles after a ring reset or a rewind moves the fetch index or
   // the base, and the reset values match the ring base's. Requests are two
-  // cycles apart otherwise. The address is built twice, and a request whose
-  // copies disagree when it is taken marks the entry it will fill, so the
-  // descriptor read from a wrong address fails its check at the take.
+  // cycles apart otherwise. The address is built twice. A request is offered
+  // only while both copies agree, and one whose copies disagree before it is
+  // offered is withdrawn and made again once the steps have settled. Once
+  // offered, the first copy carries parity, so the copy with good parity
+  // drives the port and the other is repaired.
   assign ahead = count.fetch - cons_i;
   assign want = enable_i && !stopped_i && !ring_reset_i && (count.moved == '0) &&
       (count.fetch != ring_prod_i) && (ahead < RING_IDX_W'(DESC_PREFETCH)) && (count.stale == '0);
@@ -155,22 +164,35 @@ module cel_jobq_fetch
   // reaches idle. They are read again once the ring is enabled.
   assign rewind = !enable_i && !count.req && (count.out == '0) && (count.fetch != cons_i);
 
+  assign req_addr_next = {
+    fetch_low_q[FETCH_LOW_W] ? base_high_next_q : ring_base_i[AXI_ADDR_W-1:BASE_MID_LSB],
+    fetch_low_q[FETCH_LOW_W-1:0],
+    6'd0
+  };
+  assign req_addr_next_copy = {
+    fetch_low_copy_q[FETCH_LOW_W] ? base_high_next_copy_q : ring_base_i[AXI_ADDR_W-1:BASE_MID_LSB],
+    fetch_low_copy_q[FETCH_LOW_W-1:0],
+    6'd0
+  };
+  assign req_addr_value_bad = (^req_addr_q) != req_addr_parity_q;
+  assign req_addr_agree = req_addr_q == req_addr_copy_q;
+  assign req_addr = req_addr_value_bad ? req_addr_copy_q : req_addr_q;
+  assign req_addr_error = count.req && count.shown && (req_addr_value_bad || !req_addr_agree);
+  assign withdraw = count.req && !count.shown && !req_addr_agree;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_addr_q      <= '0;
-      req_addr_copy_q <= '0;
+      req_addr_q        <= '0;
+      req_addr_parity_q <= 1'b0;
+      req_addr_copy_q   <= '0;
     end else if (!count.req && want) begin
-      req_addr_q <= {
-        fetch_low_q[FETCH_LOW_W] ? base_high_next_q : ring_base_i[AXI_ADDR_W-1:BASE_MID_LSB],
-        fetch_low_q[FETCH_LOW_W-1:0],
-        6'd0
-      };
-      req_addr_copy_q <= {
-        fetch_low_copy_q[FETCH_LOW_W] ? base_high_next_copy_q :
-            ring_base_i[AXI_ADDR_W-1:BASE_MID_LSB],
-        fetch_low_copy_q[FETCH_LOW_W-1:0],
-        6'd0
-      };
+      req_addr_q        <= req_addr_next;
+      req_addr_parity_q <= ^req_addr_next;
+      req_addr_copy_q   <= req_addr_next_copy;
+    end else if (req_addr_error) begin
+      req_addr_q        <= req_addr;
+      req_addr_parity_q <= ^req_addr;
+      req_addr_copy_q   <= req_addr;
     end
   end
 
@@ -199,12 +221,8 @@ module cel_jobq_fetch
     end
   end
 
-  // Reads return in order, so the one taken now fills the slot after those in flight.
-  assign req_addr_bad = req_addr_q != req_addr_copy_q;
-  assign req_slot = count.fill_slot + SLOT_IDX_W'(count.out);
-
-  assign desc_cmd_valid_o = count.req;
-  assign desc_cmd_o = '{addr: req_addr_q, len: LEN_W'(JOB_DESC_BYTES), dst: RDST_SHAKE};
+  assign desc_cmd_valid_o = count.req && (count.shown || req_addr_agree);
+  assign desc_cmd_o = '{addr: req_addr, len: LEN_W'(JOB_DESC_BYTES), dst: RDST_SHAKE};
 
   // DESCRIPTOR DATA
   // Reads in flight at a ring reset still return; their beats are dropped.
@@ -217,20 +235,25 @@ module cel_jobq_fetch
     count_d = count;
 
     // requests
-    if (req_take) begin
-      count_d.req = 1'b0;
+    if (req_take || withdraw) begin
+      count_d.req   = 1'b0;
+      count_d.shown = 1'b0;
     end else if (!count.req && want) begin
       count_d.req = 1'b1;
       count_d.req_stale = 1'b0;
+      count_d.shown = 1'b0;
+    end else if (desc_cmd_valid_o) begin
+      count_d.shown = 1'b1;
     end
     if (!count.req && want) count_d.fetch = count.fetch + 1'b1;
+    if (withdraw) count_d.fetch = count.fetch - 1'b1;
     if (ring_reset_i) begin
       count_d.fetch     = '0;
-      count_d.req_stale = count.req && !req_take;
+      count_d.req_stale = count.req && !req_take && !withdraw;
     end else if (rewind) begin
       count_d.fetch = cons_i;
     end
-    count_d.moved = {count.moved[0], ring_reset_i || rewind};
+    count_d.moved = {count.moved[0], ring_reset_i || rewind || withdraw};
 
     // reads in flight
     count_d.out   = count.out + OUT_W'(req_take) - OUT_W'(desc_done_i);
@@ -274,7 +297,7 @@ module cel_jobq_fetch
       .error_o(count_error)
   );
 
-  assign error_o = count_error;
+  assign error_o = count_error || req_addr_error || withdraw;
 
   // fields of a beat, byte 8 k of the descriptor at bit 0, each group with its parity
   always_ff @(posedge clk_i) begin
@@ -334,7 +357,6 @@ module cel_jobq_fetch
       entry_q[count.fill_slot].bus_error      <= 1'b1;
       entry_q[count.fill_slot].bus_error_copy <= 1'b1;
     end
-    if (req_take && !count.req_stale) entry_q[req_slot].bad_read <= req_addr_bad;
   end
 
   // HEAD ENTRY
@@ -349,9 +371,9 @@ module cel_jobq_fetch
   assign head_valid_o = (count.fill != cons_i) && !ring_reset_i;
   assign head_bad_addr_o = head.bad_addr;
   assign head_bus_error_o = head.bus_error;
-  assign head_parity_error_o = head.bad_read || (head.bus_error != head.bus_error_copy) ||
+  assign head_parity_error_o = (head.bus_error != head.bus_error_copy) ||
       (!head.bus_error && ((head.bad_addr != head.bad_addr_copy) || (head_parity_bad != '0)));
-  assign head_tag_error_o = head.bad_read || head_parity_bad[PAR_TAG];
+  assign head_tag_error_o = head_parity_bad[PAR_TAG];
   assign head_job_o = '{
           opcode: head.desc.opcode,
           flags: head.desc.flags,
@@ -384,7 +406,6 @@ module cel_jobq_fetch
   `CEL_ASSERT(DescBeatsFull, desc_valid_i |-> (desc_i.nbytes == 4'd8))
   `CEL_ASSERT(HeadPopValid, head_pop_i |-> head_valid_o)
   `CEL_ASSERT(PrefetchPowerOfTwo, (DESC_PREFETCH & (DESC_PREFETCH - 1)) == 0)
-  `CEL_ASSERT(
-      FetchAddrOfIndex,
-      (count.req && !count.req_stale && !req_addr_bad) |-> (req_addr_q == req_addr_of_index))
+  `CEL_ASSERT(FetchAddrOfIndex,
+              (desc_cmd_valid_o && !count.req_stale) |-> (desc_cmd_o.addr == req_addr_of_index))
 endmodule

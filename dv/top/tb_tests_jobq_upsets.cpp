@@ -357,31 +357,29 @@ Register r_desc_low("fault_jobq_desc_pk_addr_keygen", [](Env& env) { descriptor_
 Register r_desc_high("fault_jobq_desc_pk_addr_high_keygen", [](Env& env) { descriptor_flip(env, 33); });
 
 // The read address of a KEYGEN's descriptor flipped while its read request
-// waits: the descriptor is read from another address, and when the queue
-// takes the job it fails its check: FAULT, zero bytes, a zero tag, PARITY,
-// every slot zeroized, the public key buffer not written, and the ring runs on.
+// is offered and no job is held: the read still goes to the ring entry, the
+// upset is a fault outside a job (PARITY, slot 0 zeroized), and the KEYGEN
+// then ends OK.
 void read_address_flip(Env& env, unsigned bit) {
   Rig r(env);
+  Job first = r.keygen_job(0);
+  env.post(first, r.keygen_ok(first, "KEYGEN into slot 0"));
+  ring_and_drain(env);
   std::string what = "KEYGEN with bit " + std::to_string(bit) + " of its descriptor read address flipped";
-  Job ahead = r.keygen_job(0);
-  env.post(ahead, r.keygen_ok(ahead, "KEYGEN ahead of the flipped read"));
-  Job job = plain_job(env, CEL_OP_KEYGEN, 0, 1);
-  job.pk_len = r.d.pk_bytes;
-  job.pk_addr = env.place(Bytes(r.d.pk_bytes, 0xEE), false);
-  Expect e = expect_status(Status::kFault, what);
-  e.tag_zero = true;
-  unsigned index = env.post(job, e) & CEL_RING_IDX_MASK;
+  Job job = r.keygen_job(1);
+  unsigned index = env.post(job, r.keygen_ok(job, what)) & CEL_RING_IDX_MASK;
 
   // the fetch positions with DESC_PREFETCH 4, from bit 0: settle (2 bits),
   // request stale, request, reads stale (3), reads in flight (3), beat (3),
-  // head slot (2), fill slot (2), fill index (7), fetch index (7)
+  // head slot (2), fill slot (2), fill index (7), fetch index (7), offered
   fault::Signal count(kJobq + ".u_fetch.u_count.value_q");
+  fault::Signal state(kJobq + ".state_q");
   fault::Signal target(kJobq + ".u_fetch.req_addr_q");
-  env.check(count.width() == 31, what + ": the fetch positions are " + std::to_string(count.width()) +
+  env.check(count.width() == 32, what + ": the fetch positions are " + std::to_string(count.width()) +
                                      " bits wide, not those of DESC_PREFETCH 4");
   uint64_t flipped = 0;
   run_with(env, [&] {
-    if (flipped) return;
+    if (flipped || state.get()[0] != kStateIdle) return;
     std::vector<uint32_t> v = count.get();
     bool waiting = bits_of(v, 3, 1) && !bits_of(v, 2, 1);
     if (!waiting || ((bits_of(v, 24, 7) - 1) & CEL_RING_IDX_MASK) != index) return;
@@ -394,9 +392,7 @@ void read_address_flip(Env& env, unsigned bit) {
   });
   env.check(flipped != 0, what + ": the read request never waited");
   expect_alarm(env, CEL_ALARM_PARITY, what);
-  expect_slots(env, 0, what);
-  env.check(env.mem.read(job.pk_addr, r.d.pk_bytes) == Bytes(r.d.pk_bytes, 0xEE),
-            what + ": the public key buffer was written");
+  expect_slots(env, 1u << 1, what);
   expect_next_jobs(r, 2, what);
 }
 Register r_read_addr("fault_jobq_desc_read_addr_keygen", [](Env& env) { read_address_flip(env, 20); });

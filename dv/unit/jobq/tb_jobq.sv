@@ -1244,34 +1244,36 @@ module tb #(
            ));
   endtask
 
-  // A bit of a descriptor read's address flips while the request waits: the
-  // read goes elsewhere, and the job it fills ends with FAULT, zero bytes
-  // and a zero tag when it is taken.
-  task automatic upset_read_addr(input int unsigned b);
+  // A bit of a descriptor read's address flips while the request is offered
+  // and a job is held: the copy with good parity still drives the port, so
+  // the read is the right one, and the held job ends with FAULT.
+  // copy: flip the second copy in the request's first cycle, before the DMA
+  // has seen it, so the request is withdrawn and made again
+  task automatic upset_read_addr(input int unsigned b, input bit copy);
     int unsigned n;
     int unsigned pulses_before;
-    logic [6:0] idx;
     wait_all();
-    for (int i = 0; i < 4; i++) post(KIND_NORMAL);
+    for (int i = 0; i < 6; i++) post(KIND_NORMAL);
     doorbell();
     n = 0;
     @(negedge clk);
-    while (!(dut.u_fetch.count.req && !dut.u_fetch.count.req_stale)) begin
+    while (!(dut.u_fetch.count.req && dut.u_fetch.count.shown == !copy &&
+             !dut.u_fetch.count.req_stale && dut.state != JQ_IDLE && !dut.flags.stale)) begin
       @(negedge clk);
       n++;
-      if (n > 100000) begin
-        fail("no descriptor read request waited");
+      if (n > 100000 || (fw_cpl_cons == fw_prod && jobq_idle)) begin
+        fail("no descriptor read request waited while a job was held");
         return;
       end
     end
-    idx = dut.u_fetch.count.fetch - 1'b1;
-    ring[idx].upset = 1;
-    ring[idx].desc_upset = 1;
-    ring[idx].answered = 1;
-    ring[idx].tag_upset = 1;
-    $display("%0t: read address upset bit %0d of job %0d", $time, 6 + b % 34, idx);
+    ring[dut.run_idx].upset = 1;
+    $display("%0t: read address upset bit %0d of copy %0b while job %0d is held", $time,
+             6 + b % 34, copy, dut.run_idx);
     pulses_before = fault_pulses;
-    `TB_FLIP(dut.u_fetch.req_addr_q, 40, 6 + b % 34)
+    if (copy) `TB_FLIP(dut.u_fetch.req_addr_copy_q, 40, 6 + b % 34)
+    else `TB_FLIP(dut.u_fetch.req_addr_q, 40, 6 + b % 34)
+    if (copy && dut.u_fetch.desc_cmd_valid_o)
+      fail("descriptor read still offered after its address copies disagreed");
     wait_all();
     if (fault_pulses != pulses_before + 1)
       fail($sformatf("read address upset bit %0d: %0d fault pulses", b, fault_pulses - pulses_before
@@ -1334,8 +1336,8 @@ module tb #(
       upset_desc(desc_field_e'(k), 32'(rnd_range(0, 63)));
       upsets++;
     end
-    for (int k = 0; k < 3; k++) begin
-      upset_read_addr(32'(rnd_range(0, 63)));
+    for (int k = 0; k < 4; k++) begin
+      upset_read_addr(32'(rnd_range(0, 63)), k % 2 == 1);
       upsets++;
     end
     // a second ring size, and normal jobs afterwards
