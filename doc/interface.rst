@@ -810,9 +810,10 @@ CPL_BASE and RING_SIZE as sampled at RING_RESET are held twice with parity on
 one copy. So are the queue's counters and flags: the progress of the record
 write, the completion writes in flight, the stale, stopped and failed-write
 flags, and the prefetch positions (read and fill index, head and fill slot,
-reads in flight, the offered read request). The copy with good parity is used and the other is
-repaired, so one upset never sends a completion to another entry or out of
-ring order, and RING_CONS and CPL_PROD read correct values. The queue's state
+reads in flight, the offered read request). The copy with good parity is
+used and the other is repaired, so one upset never sends a completion to
+another entry or out of ring order, and RING_CONS and CPL_PROD read correct
+values. The queue's state
 is coded at Hamming distance three, and a state one bit away from a code is
 read as that code and written back. The record address is summed twice from
 the checked copies and taken only while both sums agree.
@@ -826,8 +827,8 @@ read or write of the job: the job ends with FAULT and zero output bytes, and
 its tag reads zero when the tag's own parity failed. The descriptor read
 address is built twice and offered only while both copies agree, and held
 twice with parity while it is offered, so one upset never moves a descriptor
-read either. The offered job carries
-the same parity groups (and the ring index) until the sequencer takes it.
+read either. The offered job carries the same parity groups (and the ring
+index) until the sequencer takes it.
 
 A failed check sets ALARM_CAUSE.PARITY and has these further effects.
 
