@@ -158,7 +158,7 @@ module cel_jobq_fetch
   assign ahead = count.fetch - cons_i;
   assign want = enable_i && !stopped_i && !ring_reset_i && (count.moved == '0) &&
       (count.fetch != ring_prod_i) && (ahead < RING_IDX_W'(DESC_PREFETCH)) && (count.stale == '0);
-  assign req_take = count.req && desc_cmd_ready_i;
+  assign req_take = desc_cmd_valid_o && desc_cmd_ready_i;
 
   // A disabled ring drops its prefetched descriptors, so a quiesced engine
   // reaches idle. They are read again once the ring is enabled.

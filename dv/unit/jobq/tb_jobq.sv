@@ -1248,31 +1248,43 @@ module tb #(
   // and a job is held: the copy with good parity still drives the port, so
   // the read is the right one, and the held job ends with FAULT.
   // copy: flip the second copy in the request's first cycle, before the DMA
-  // has seen it, so the request is withdrawn and made again
+  // has seen it, so the request is withdrawn and made again. The first copy
+  // is flipped while the request waits, offered or not.
   task automatic upset_read_addr(input int unsigned b, input bit copy);
     int unsigned n;
     int unsigned pulses_before;
-    wait_all();
-    for (int i = 0; i < 6; i++) post(KIND_NORMAL);
-    doorbell();
-    n = 0;
-    @(negedge clk);
-    while (!(dut.u_fetch.count.req && dut.u_fetch.count.shown == !copy &&
-             !dut.u_fetch.count.req_stale && dut.state != JQ_IDLE && !dut.flags.stale)) begin
+    bit found;
+    // not while the job is offered to a ready sequencer, where a fault raised
+    // at the hand-over reaches it a cycle after it has taken the job
+    found = 0;
+    for (int round = 0; round < 8 && !found; round++) begin
+      wait_all();
+      for (int i = 0; i < 6; i++) post(KIND_NORMAL);
+      doorbell();
+      n = 0;
       @(negedge clk);
-      n++;
-      if (n > 100000 || (fw_cpl_cons == fw_prod && jobq_idle)) begin
-        fail("no descriptor read request waited while a job was held");
-        return;
+      while (!found && n < 100000 && !(fw_cpl_cons == fw_prod && jobq_idle)) begin
+        found = dut.u_fetch.count.req && (!copy || !dut.u_fetch.count.shown) &&
+            !dut.u_fetch.count.req_stale && dut.state != JQ_IDLE &&
+            !(dut.state == JQ_OFFER && job_ready) &&
+            !dut.flags.stale;
+        if (!found) begin
+          @(negedge clk);
+          n++;
+        end
       end
     end
+    if (!found) begin
+      fail("no descriptor read request waited while a job was held");
+      return;
+    end
     ring[dut.run_idx].upset = 1;
-    $display("%0t: read address upset bit %0d of copy %0b while job %0d is held", $time,
-             6 + b % 34, copy, dut.run_idx);
+    $display("%0t: read address upset bit %0d of copy %0b while job %0d is held, offered %0b",
+             $time, 6 + b % 34, copy, dut.run_idx, dut.u_fetch.count.shown);
     pulses_before = fault_pulses;
     if (copy) `TB_FLIP(dut.u_fetch.req_addr_copy_q, 40, 6 + b % 34)
     else `TB_FLIP(dut.u_fetch.req_addr_q, 40, 6 + b % 34)
-    if (copy && dut.u_fetch.desc_cmd_valid_o)
+    if (!dut.u_fetch.count.shown && dut.u_fetch.desc_cmd_valid_o)
       fail("descriptor read still offered after its address copies disagreed");
     wait_all();
     if (fault_pulses != pulses_before + 1)
