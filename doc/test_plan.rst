@@ -305,6 +305,11 @@ and raise SEC_COUNT.
        buffer while the KEYGEN ahead runs: FAULT with zero output bytes and
        its own tag, PARITY, every slot zeroized, neither that buffer nor the
        one at the flipped address written, and the ring goes on
+   * - ``fault_jobq_desc_read_addr_keygen``
+     - bit 20 of a KEYGEN's descriptor read address flipped while the read
+       request waits and no job is held: the read still goes to the ring
+       entry, PARITY is set as a fault outside a job (slot 0 zeroized), the
+       KEYGEN ends OK with the model's public key, and the ring goes on
    * - ``fault_shake_level_lost_sign``
      - the SHAKE output queue's level flipped from one beat to none in round
        2 raises ``alarm_o`` within three cycles and ends the SIGN in FAULT
