@@ -1085,7 +1085,11 @@ copies disagree before it is offered is withdrawn, the fetch index steps
 back, and the request is made again once the steps have settled. Once it is
 offered, the first copy carries parity, so the copy with good parity drives
 the port and the other is repaired, and the read always goes to the ring
-entry.
+entry. In ``make synth-unit UNIT=cel_jobq`` the unit has 11,122 cells, and
+the worst path, from the offered read address through its check and the
+record status to ``cpl_o``, has 2.14 ns of slack by ideal clocks and wires
+and 1.07 ns by the layout estimate, with a third of the period given to the
+logic outside each port.
 
 A failed check while a job is held sets the job fault pair, which stays set
 until the queue is idle again, and the record then goes out as FAULT with zero
