@@ -877,8 +877,9 @@ passes it.
 Storage that holds nothing is not checked, so its upsets raise no fault: the
 record fields and the job's ring index while no job is held, the offered
 job's parity outside the offer, the record address outside the record write,
-the address sums outside the wait for the record write, and a prefetch entry
-until its job is taken. Every other register of the job queue (the state,
+the address sums outside the wait for the record write, the descriptor read
+address while no read is requested, and a prefetch entry until its job is
+taken. Every other register of the job queue (the state,
 the ring configuration, RING_CONS, CPL_PROD, the counters and flags, and the
 job fault flag) always holds a value and is checked in every cycle. The
 interrupt coalescing count and timer are not checked, because an upset there

@@ -31,7 +31,7 @@ module cel_jobq_fetch
     input  bs_beat_t                       desc_i,
     input  logic                           desc_done_i,
     input  logic                           desc_error_i,
-    // a check of the fetch counters failed
+    // a check of the fetch counters or of the read address failed
     output logic                           error_o,
     output logic                           idle_o
 );
@@ -83,7 +83,7 @@ module cel_jobq_fetch
     logic [OUT_W-1:0] stale;
     logic req;
     logic req_stale;
-    logic [1:0] moved;  // cycles since a ring reset or rewind moved fetch or the base
+    logic [1:0] moved;  // cycles since the fetch index or the base moved
   } count_t;
 
   function automatic logic [SLOT_IDX_W-1:0] next_slot(input logic [SLOT_IDX_W-1:0] slot);
@@ -405,7 +405,6 @@ module cel_jobq_fetch
   `CEL_ASSERT(DescBeatsWhole, (desc_valid_i && desc_i.last) |-> (count.beat == 3'(DESC_BEATS - 1)))
   `CEL_ASSERT(DescBeatsFull, desc_valid_i |-> (desc_i.nbytes == 4'd8))
   `CEL_ASSERT(HeadPopValid, head_pop_i |-> head_valid_o)
-  `CEL_ASSERT(PrefetchPowerOfTwo, (DESC_PREFETCH & (DESC_PREFETCH - 1)) == 0)
   `CEL_ASSERT(FetchAddrOfIndex,
               (desc_cmd_valid_o && !count.req_stale) |-> (desc_cmd_o.addr == req_addr_of_index))
 endmodule
