@@ -99,7 +99,9 @@ AXI4 manager rules
 * A response other than OKAY on a completion write stops the ring and sets
   ``IRQ_STATUS.RING_ERROR``.
 * An R beat or B response with an ID that has nothing outstanding, or an RLAST
-  on the wrong beat, is a bus error. It counts for the job that the engine
+  on the wrong beat, is a bus error. A burst is outstanding from its AR or AW
+  handshake, so a response whose ID has bursts only waiting to be taken on AR
+  or AW is such a response. It counts for the job that the engine
   holds, from the cycle the engine takes the job from the ring until the
   cycle the first beat of its completion record is handed to the DMA, and
   that job then ends with ``BUS_ERROR`` unless it ends with ``FAULT`` or
@@ -782,10 +784,174 @@ parity as well, and a mismatch there is a parity error like the sequencer's
 clock edge, and no squeezed beat is offered to a unit from the cycle of the
 flip on.
 
-A sequencer command register's payload parity is checked only while the
-register holds a command, including the cycle in which a unit takes it, so an
-upset in the payload of an idle register is no fault. Its valid bit is held as
-a complementary pair, which is checked in every cycle.
+Storage that holds data is checked only while it does. An upset of a buffer
+word, queue entry, FIFO word or command register that holds nothing is no
+fault, because the storage is written again before it is read, so it neither
+raises an alarm nor zeroizes a slot. The flag or level that says whether the
+storage holds data is itself checked in every cycle, so an upset of it is a
+parity error. For example, a sequencer command register's payload parity is
+checked only while the register holds a command, including the cycle in which
+a unit takes it, and its valid bit is held as a complementary pair that is
+checked in every cycle. The table below lists the checked storage of each unit
+and whether it is checked while it holds nothing. A state register, a count or
+a level holds a value in every cycle, so it is always checked. A check that
+fires outside a job is a fault outside a job (see below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Unit
+     - Checked while empty
+     - Reason
+   * - squeeze buffer words
+     - cel_shake
+     - no
+     - a word is checked from its load until it is taken; the full flag and
+       read index of the part control say which words are live
+   * - squeeze full and active flags, read index, residue count
+     - cel_shake
+     - yes
+     - they say which buffer words and residue bytes hold data
+   * - squeeze part lengths, sinks and residue bytes
+     - cel_shake
+     - no
+     - written at every squeeze start and checked while the part is active
+   * - output queue entries
+     - cel_shake
+     - no
+     - an entry is checked while it is below the queue level
+   * - output queue level
+     - cel_shake
+     - yes
+     - the level says which entries hold beats
+   * - absorb buffer
+     - cel_shake
+     - no
+     - checked while the phase holds a command, from its second cycle; the
+       buffer reads as zero in the first cycle of every command
+   * - absorb position
+     - cel_shake
+     - no
+     - written at every accept and checked while the phase holds a command
+   * - command register
+     - cel_shake
+     - no
+     - written at every accept and checked while the phase holds a command
+   * - phase, handshake flags, permutation round and squeeze counters
+     - cel_shake
+     - yes
+     - state; the phase is the guard of the command register and absorb buffer
+   * - context valid bits
+     - cel_shake
+     - yes
+     - they say which contexts hold a suspended state
+   * - suspended contexts (state, position, rate)
+     - cel_shake
+     - no
+     - checked when the context is resumed
+   * - main and shadow Keccak state
+     - cel_shake
+     - no
+     - compared while a secret command runs in lockstep
+   * - command register payloads
+     - cel_seq
+     - no
+     - checked while the valid pair reads valid
+   * - command register valid pairs
+     - cel_seq
+     - yes
+     - they say which registers hold a command
+   * - cursor address steps
+     - cel_seq
+     - no
+     - refilled in every cycle and checked from the job's first start cycle
+       until its status is decided
+   * - cursor, its steps and moved flags, round register, job constants
+     - cel_seq
+     - no
+     - checked while the job runs
+   * - job copies
+     - cel_seq
+     - no
+     - checked in the start and run states
+   * - start-check status
+     - cel_seq
+     - no
+     - checked in the start state
+   * - watchdog count
+     - cel_seq
+     - no
+     - checked while the sequencer executes microcode
+   * - parked presign binding
+     - cel_seq
+     - no
+     - checked while its three valid copies read valid
+   * - scoreboard counts
+     - cel_seq
+     - yes
+     - counts of outstanding commands, zero between jobs
+   * - query results (complement copy)
+     - cel_seq
+     - yes
+     - state, held at the safe answer between jobs
+   * - job state, start and abort counts
+     - cel_seq
+     - yes
+     - state registers, coded at distance three or checked in their states
+   * - key slot RAMs (SECDED)
+     - cel_keys
+     - no
+     - checked when a word is read
+   * - round register
+     - cel_arith
+     - no
+     - checked while the take stage holds a command
+   * - G tables and chall1 memory (SECDED)
+     - cel_arith
+     - no
+     - checked when a word is read
+
+   * - held record fields (tag, status, output byte count, bus error flag)
+       and the ring index of the held job
+     - cel_jobq
+     - no
+     - checked from the cycle the job starts until its completion is issued
+   * - parity of the offered job
+     - cel_jobq
+     - no
+     - checked while the job is offered
+   * - completion address sums, built twice
+     - cel_jobq
+     - no
+     - compared in the wait for the record write, once summed
+   * - record address pair
+     - cel_jobq
+     - no
+     - checked while the record is written
+   * - descriptor read address, built twice
+     - cel_jobq
+     - no
+     - compared before the read is offered, a copy pair while it is offered
+   * - prefetch entries (parity per field, flags twice)
+     - cel_jobq
+     - no
+     - checked when the job is taken; the fill index and head slot say which
+       entries hold descriptors
+   * - state, ring configuration, RING_CONS, CPL_PROD, record write progress,
+       flags, completion write counts, prefetch positions, address step count,
+       job fault pair
+     - cel_jobq
+     - yes
+     - state and counts, and they say which storage holds data
+
+.. The rows of cel_mat, cel_tree and cel_dma are added here with their own
+   checks.
+
+The sampler's squeeze FIFOs, command FIFOs and bit buffers, the packing unit
+and the register block carry no check, so an upset of them is never flagged.
+An upset of a word that a sampler still has to read changes the sampled
+elements.
 
 A job is running from the cycle in which the engine takes it from the ring,
 which is the cycle before RUNNING first shows it, until its status is
@@ -874,16 +1040,10 @@ not counted in CPL_PROD, and the next completion command waits for its
 response, so the record reads FAULT with zero output bytes once CPL_PROD
 passes it.
 
-Storage that holds nothing is not checked, so its upsets raise no fault: the
-record fields and the job's ring index while no job is held, the offered
-job's parity outside the offer, the record address outside the record write,
-the address sums outside the wait for the record write, the descriptor read
-address while no read is requested, and a prefetch entry until its job is
-taken. Every other register of the job queue (the state,
-the ring configuration, RING_CONS, CPL_PROD, the counters and flags, and the
-job fault flag) always holds a value and is checked in every cycle. The
-interrupt coalescing count and timer are not checked, because an upset there
-moves or adds one completion interrupt and touches no record.
+The job queue checks its storage only while it holds data, as listed in the
+table of checked storage above. Its interrupt coalescing count and timer
+are not checked, because an upset there moves or adds one completion
+interrupt and touches no record.
 
 The DMA's read buffer is an SRAM like the others, so a double-bit error in a
 buffered read beat ends the job with FAULT (not BUS_ERROR), and its corrected

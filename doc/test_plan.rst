@@ -92,6 +92,60 @@ Top-level tests
        verify after sign reject: FAULT, no signature bytes left, the slot
        erased, ALARM_CAUSE.VERIFY_REJECT alone, and the next SIGN on another
        slot passes
+   * - ``top_stress_w_backpressure``
+     - nine rounds, each a ring of KEYGEN on two sets, SIGN with and
+       without verify after sign, VERIFY of a good and a changed signature
+       and a bad opcode, under one W and AW ready pattern: first or last beat
+       of every burst held off for up to 250 cycles, WREADY low in stretches
+       of up to 500 cycles, high in one cycle of six, toggling every one or
+       two cycles, random, and AWREADY held off with W ready; every output
+       byte against the model, no strobe outside an output buffer,
+       completions in ring order, and at least one completion record waiting
+       between its beats
+   * - ``top_stress_bus_a``, ``_b``, ``_c``
+     - a random ring on tiny-r-t128, tiny-g-f128 and small-r-f192 in four
+       phases of 16 jobs, each phase with its own ring size, test seeds, read
+       latency with a random part per burst, R and B gaps, R interleaved
+       across IDs, and W and AW ready patterns; KEYGEN, IMPORT_PK, SIGN with
+       and without verify after sign, PRESIGN with its SIGN, VERIFY, ZEROIZE_SLOT,
+       bad opcodes and NO_PRESIGN against a model of the slots and the presign,
+       byte for byte, with SLOT_INFO checked at the end (fixed seeds 11, 22
+       and 33)
+   * - ``top_stress_write_errors``
+     - SLVERR and DECERR on the first, a middle and the last signature beat
+       under W backpressure end BUS_ERROR with zero output bytes, every byte
+       the SIGN wrote zeroed (the failing beat's own bytes are not checked)
+       and the slot kept; SLVERR on a KEYGEN's public key leaves the slot
+       empty; aborts with W stopped before the first signature beat and
+       inside a burst end ABORTED with the bytes zeroed and the slot erased;
+       SLVERR on the second beat of a completion record that waited between
+       its beats stops the ring with CPL_PROD at the failed entry
+   * - ``top_stress_abort_record_wait``
+     - W stops after the first beat of a VERIFY's completion record, and the
+       SIGN or KEYGEN behind it is aborted while the second beat waits (the
+       KEYGEN once its public key address is out): the
+       record arrives whole with OK, the aborted job ends ABORTED with its
+       bytes zeroed and its slot erased, and the ring goes on
+   * - ``top_stress_abort_sweep``
+     - a SIGN with verify after sign or a VERIFY aborted at ten points from
+       8% to 85% of its reference run, under changing W and AW patterns,
+       each followed by a VERIFY, a SIGN on the other set and a VERIFY of a
+       changed signature that must match the model exactly; ABORTED with
+       zero bytes, the signing slot erased, the other slots kept, no alarm
+   * - ``top_stress_reset_w_stopped``
+     - reset of the engine and the memory model while W is stopped a few
+       beats into a SIGN's signature, then load, KEYGEN and SIGN with verify
+       after sign byte for byte
+   * - ``top_stress_stray_record_wait``
+     - a stray R beat and a stray B response of ID 1 while W holds the second
+       beat of a SIGN's completion record, with no other job in the ring:
+       RING_ERROR, the ring stopped, and the record as written (OK with
+       sig_bytes, the signature in place)
+   * - ``top_stress_stray_r_waiting``, ``top_stress_stray_b_waiting``
+     - an R beat or B response of ID 1 while the job's first ID 1 address
+       waits for its ready, with nothing of ID 1 outstanding on the bus, ends
+       the VERIFY, KEYGEN or SIGN with BUS_ERROR (the KEYGEN's slot empty,
+       the SIGN's bytes zeroed and its slot kept) and the ring goes on
    * - ``top_r1`` to ``top_r13`` rows
      - the design-review cases named in ``design_review.rst``
    * - ``top_sign``, ``top_r10_presign_parked``
@@ -207,6 +261,21 @@ and raise SEC_COUNT.
      - every command register's valid bit, and the complementary bit of the
        read register, flipped while idle: no AXI request in the next 400
        cycles, PARITY, every slot zeroized
+   * - ``fault_empty_squeeze_sign``, ``fault_empty_squeeze_run_sign``, ``fault_empty_absorb_sign``, ``fault_empty_shake_cmd_sign``, ``fault_empty_seq_cmd_sign``, ``fault_empty_seq_cursor_sign``, ``fault_empty_sample_fifo_sign``
+     - an upset of storage that holds nothing ends the SIGN with verify after
+       sign OK with the model's signature byte for byte, no alarm and both
+       slots kept: squeeze buffer word 18 bit 25 nine cycles after the
+       doorbell (the campaign's escape), a squeeze word already taken, an
+       absorb buffer word and the SHAKE command register between commands,
+       the sequencer's SHAKE command register while it holds no command, a
+       cursor address step before the take, and an F_p sampler FIFO word
+       behind its write pointer while the FIFO is empty
+   * - ``fault_empty_guard_squeeze_full_sign``, ``fault_empty_guard_shake_phase_sign``, ``fault_empty_guard_seq_cmd_sign``
+     - the flag that guards empty storage is still checked: the squeeze full
+       flag set before the take is a fault outside a job (PARITY, every slot
+       zeroized, the SIGN ends with KEY_POLICY), and the SHAKE phase moved
+       out of idle or an empty command register's valid bit set between
+       commands ends the SIGN in FAULT with PARITY and no signature byte
    * - ``fault_shake_queue_phantom_sign``, ``fault_shake_queue_lost_sign``
      - the SHAKE output queue's level flipped from empty to one beat and from
        one beat to empty ends OK with the model's signature or in FAULT
@@ -367,14 +436,47 @@ Unit tests
 ``csr_*`` and ``prim_*`` exercise each unit with random stalls on every
 stream, aborts and resets in mid-command, and planted errors (shadow-state
 flips, SECDED single and double errors, unwritten and misaddressed memory
-words, reference-tree upsets, job queue register upsets). ``jobq_*_upset``
-flips every checked register of the job queue at three moments of a waiting
-completion (its first waiting cycle, the offered command and between the
-record's beats), flips the empty storage while no job is held and expects no
-fault, and flips each field, parity bit and flag copy of the prefetched
-descriptor at the head. Each unit also
+words, reference-tree upsets, job queue register upsets). ``shake_empty``
+and ``sample_empty`` flip buffers, FIFO words and command registers that hold
+nothing, expect no flag and reference-exact output from the next commands,
+and in cel_shake flip the flags and levels that guard them, which must be
+flagged. ``jobq_*_upset`` flips every checked register of the job queue at
+three moments of a waiting completion (its first waiting cycle, the offered
+command and between the record's beats), flips the empty storage while no
+job is held and expects no fault, flips each field, parity bit and flag copy
+of the prefetched descriptor at the head, and flips either copy of an
+offered or waiting descriptor read address. Each unit also
 runs in a Verilator build, which the coverage target reuses.
 ``formal_twin_*`` run the SVA twins of the proofs in ``formal/``.
+
+The DMA tests run against an AXI subordinate model that checks the burst
+rules, WLAST and the hold of every presented payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``dma_random``, ``dma_outstanding``, ``dma_isolation``
+     - random reads and writes at any alignment with random stalls, eight
+       read bursts outstanding, a stalled descriptor consumer that does not
+       hold up data reads
+   * - ``dma_errors``, ``dma_protocol``
+     - SLVERR and DECERR on reads and writes, stray R and B responses with a
+       transfer running and with none, early and missing RLAST
+   * - ``dma_abort``, ``dma_reset``, ``dma_buffer``, ``dma_slice``
+     - aborts and resets with bursts outstanding, SECDED upsets in the read
+       buffer, the R slice at full rate and under early RLAST
+   * - ``dma_wready``
+     - 4 KiB writes at full rate (a run of 16 or more W beats back to back),
+       random and long WREADY stalls that hold the first and the last beat of
+       bursts, no cycle without a beat inside a burst, and aborts with a data
+       beat in the W slice's skid entry, which leaves with zero strobes
+   * - ``dma_stray_slice``
+     - a stray R and a stray B with the ID of a burst still in the AR or AW
+       slice: reported on ``bus_error_o`` with no data transfer running, or
+       failing the data transfer that runs, while the held burst completes
+       cleanly once the bus takes it
 
 Cover points
 ------------
@@ -614,7 +716,9 @@ chall2 ones clustered at either end of a non-power-of-two t
 (``sample_chall2``, ``top_sign_chall2_ends``); eight read bursts outstanding
 (``dma_outstanding``); an abort with bursts outstanding (``top_abort``,
 ``top_sign_abort``); SLVERR in mid-message (``top_slverr``,
-``top_sign_slverr``).
+``top_sign_slverr``); W held off on the first and the last beat of a burst
+and between the two beats of a completion record, which the test counts
+(``top_stress_w_backpressure``).
 
 Planned
 -------
