@@ -1,22 +1,18 @@
 // Only the fault build (simulator VPI on every variable) defines CEL_FAULT_BUILD.
 #ifdef CEL_FAULT_BUILD
 
-#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <memory>
 
-#include "cel_fault.h"
-#include "tb_util.h"
+#include "tb_fault_util.h"
 
 namespace tb {
 namespace {
 
-using cel::Key;
-using cel::ParamSet;
 using cel::Status;
 
-const std::string kJobq = "cel_top_tb.u_dut.u_jobq";
+const std::string kJobq = kDut + ".u_jobq";
 
 // codes of the job queue's state register (D3_CODE[1], [2], [4] and [5])
 const uint32_t kStateIdle = 0x07;
@@ -42,41 +38,10 @@ uint64_t bits_of(const std::vector<uint32_t>& value, unsigned lsb, unsigned widt
 }
 
 // BENCH
-// These helpers stand alone until the shared fault-test helpers are merged.
 
-void set_test_seeds(Env& env, const Bytes& seed, const Bytes& salt) {
-  for (unsigned j = 0; j < CEL_TEST_WORDS; ++j) {
-    uint32_t ws = 0, wt = 0;
-    for (unsigned b = 0; b < 4; ++b) {
-      ws |= static_cast<uint32_t>(seed[4 * j + b]) << (8 * b);
-      wt |= static_cast<uint32_t>(salt[4 * j + b]) << (8 * b);
-    }
-    env.check(!env.write(CEL_REG_TEST_SEED(j), ws), "TEST_SEED write in TEST");
-    env.check(!env.write(CEL_REG_TEST_SALT(j), wt), "TEST_SALT write in TEST");
-  }
-  env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) | CEL_CTRL_TEST_SEEDS);
-}
-
-// Boot, set 0 loaded, a ring of 16 and the test seeds, so every KEYGEN makes one key.
-struct Rig {
-  Env& env;
-  ParamSet ps;
-  cel::Derived d;
-  Bytes seed, salt;
-  Key key;
-
-  explicit Rig(Env& e) : env(e), ps(cel::test_set("tiny-r-t128")), d(cel::derive(ps)) {
-    // an upset breaks the invariants the design's assertions check, on purpose
-    env.dut()->contextp()->assertOn(false);
-    env.boot();
-    env.check(env.load_set(0, ps) == cel::LoadResult::kOk, "load of " + ps.name + " into set 0");
-    env.ring_setup(16);
-    env.write(CEL_REG_IRQ_ENABLE, CEL_IRQ_ALARM);
-    seed = cel::test_bytes(env.seed * 100 + 41, 64);
-    salt = cel::test_bytes(env.seed * 100 + 42, 64);
-    set_test_seeds(env, seed, salt);
-    key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
-  }
+// The fault bench on tiny-r-t128, so every KEYGEN from the test seeds makes one key.
+struct Rig : FaultBench {
+  explicit Rig(Env& e) : FaultBench(e, cel::test_set("tiny-r-t128"), 41) {}
 
   Job keygen_job(unsigned slot) {
     Job job = plain_job(env, CEL_OP_KEYGEN, 0, slot);
@@ -97,45 +62,11 @@ struct Rig {
   }
 };
 
-// CHECKS
-
-void expect_alarm(Env& env, uint32_t cause, const std::string& what) {
-  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
-  env.check((got & cause) == cause, what + ": ALARM_CAUSE " + hex32(got) + ", expected bit " + hex32(cause));
-  env.check(env.dut()->alarm_o, what + ": alarm_o low after the fault");
-  env.write(CEL_REG_ALARM_CAUSE, got);
-  env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
-  env.check(env.read(CEL_REG_ALARM_CAUSE) == 0 && !env.dut()->alarm_o, what + ": the alarm does not clear");
-}
-
-void expect_no_alarm(Env& env, const std::string& what) {
-  uint32_t got = env.read(CEL_REG_ALARM_CAUSE);
-  env.check(got == 0 && !env.dut()->alarm_o, what + ": ALARM_CAUSE " + hex32(got) + " without a fault");
-}
-
-void expect_slots(Env& env, uint32_t mask, const std::string& what) {
-  uint32_t valid = env.read(CEL_REG_SLOT_VALID);
-  env.check(valid == mask, what + ": SLOT_VALID " + hex32(valid) + ", expected " + hex32(mask));
-}
-
-// Rings the doorbell for the posted jobs and calls poll every cycle until they complete.
-void run_with(Env& env, const std::function<void()>& poll) {
-  env.hooks.push_back(poll);
-  env.doorbell();
-  try {
-    env.drain();
-  } catch (...) {
-    env.hooks.pop_back();
-    throw;
-  }
-  env.hooks.pop_back();
-}
-
 // the ring runs on: a KEYGEN and a VERIFY under its key, both against the model
 void expect_next_jobs(Rig& r, unsigned slot, const std::string& what) {
   Job job = r.keygen_job(slot);
   r.env.post(job, r.keygen_ok(job, what + ": next KEYGEN"));
-  SignedMsg s = sign_for(r.ps, r.key, r.env.seed * 10 + 7, 45);
+  SignedMsg s = r.message(r.env.seed * 10 + 7, 45);
   r.env.verify_job(0, slot, s.msg, s.sig, Status::kOk, what + ": next VERIFY");
   ring_and_drain(r.env);
   expect_no_alarm(r.env, what + ": next jobs");
