@@ -177,10 +177,19 @@ and raise SEC_COUNT.
    * - ``fault_result_status_sign``
      - the decided status flipped in that cycle ends the SIGN in FAULT with
        ILLEGAL_STATE, zero output bytes and the signature overwritten
-   * - ``fault_stale_read_sign``, ``fault_stale_write_verify``, ``fault_count_start_verify``
+   * - ``fault_stale_read_sign``, ``fault_stale_write_verify``
      - single upsets the campaign or its slices found mishandled, run again by
        name, bit and cycle; each must end OK with the model's result or in
        FAULT, with the jobs after it ending normally
+   * - ``fault_count_start_verify``
+     - the campaign's scoreboard count upset 8 cycles after a VERIFY's
+       doorbell, which lands before the sequencer takes the VERIFY: a fault
+       outside a job with PARITY, every slot zeroized, the VERIFY ends
+       KEY_POLICY and the jobs after it end normally
+   * - ``fault_count_taken_verify``
+     - the same count bit flipped 8 cycles after the sequencer takes the
+       VERIFY ends it in FAULT with PARITY and zero output bytes, the key slot
+       kept and working memory cleared
    * - ``fault_admit_take_sign``, ``fault_admit_start_sign``
      - the complement bit of an idle command register's valid pair flipped in
        the cycle the sequencer takes a SIGN, or in its last start cycle, ends

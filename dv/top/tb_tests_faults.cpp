@@ -1805,8 +1805,73 @@ Register r_stale_read("fault_stale_read_sign", [](Env& env) {
 Register r_stale_write("fault_stale_write_verify", [](Env& env) {
   escape_case(env, {"verify", "tiny-r-t128", "invalid", kDut + ".u_seq.u_issue.u_write_reg.valid_q", -1, 0, 2051});
 });
+
+// SCOREBOARD COUNT AROUND THE TAKE
+
+// The campaign's VERIFY of a mutated signature under the key imported into
+// slot 0, with bit 17 of the scoreboard count (a count bit of unit 4, which
+// is idle, so its parity fails) flipped when `when` first holds. Returns the
+// cycles of the flip and of the take.
+std::pair<uint64_t, uint64_t> count_verify(Bench& b, Status want, const std::function<bool(Env&)>& when,
+                                           const std::string& what) {
+  Env& env = b.env;
+  SignedMsg s = b.message(env.seed * 10 + 9, 97);
+  env.import_pk(0, 0, b.key.pk, Status::kOk, "IMPORT_PK before the VERIFY");
+  ring_and_drain(env);
+  expect_slots(env, 1, what + ": before the VERIFY");
+  for (const cel::Mutant& mutant : cel::mutants(b.ps, s.sig, env.seed))
+    if (mutant.sig.size() == s.sig.size() && mutant.name.find("y") != std::string::npos) {
+      s.sig = mutant.sig;
+      break;
+    }
+  env.check(cel::verify(b.ps, b.key.pk, s.msg, s.sig) == Status::kInvalid, what + ": the model accepts the mutant");
+  env.verify_job(0, 0, s.msg, s.sig, want, "VERIFY with " + what);
+
+  fault::Signal valid(kDut + ".u_seq.job_valid_i"), ready(kDut + ".u_seq.job_ready_o");
+  uint64_t taken = 0, flipped = 0;
+  FlopUpset upset(env, kDut + ".u_seq.u_board.count_q", fixed({17}), [&] {
+    if (!when(env)) return false;
+    flipped = env.cycle;
+    return true;
+  });
+  run_with(env, [&] {
+    if (!taken && valid.bit(0) && ready.bit(0)) taken = env.cycle;
+    upset.poll();
+  });
+  env.check(upset.fired(), what + ": the upset never happened");
+  env.check(taken != 0, what + ": the sequencer never took the VERIFY");
+  std::printf("%s: flipped in cycle %" PRIu64 ", VERIFY taken in cycle %" PRIu64 "\n", what.c_str(), flipped, taken);
+  return {flipped, taken};
+}
+
+// The campaign's aim, 8 cycles after the VERIFY's doorbell, lands while the
+// descriptor is still on its way to the sequencer. That is a fault outside a
+// job: every slot is zeroized, so the VERIFY ends KEY_POLICY.
 Register r_count_start("fault_count_start_verify", [](Env& env) {
-  escape_case(env, {"verify", "tiny-r-t128", "invalid", kDut + ".u_seq.u_board.count_q", -1, 17, 8});
+  const std::string what = "a scoreboard count bit flipped 8 cycles after the doorbell";
+  Bench b(env, "tiny-r-t128");
+  auto [flipped, taken] = count_verify(b, Status::kKeyPolicy, after(8), what);
+  env.check(flipped < taken, what + ": the upset came after the take");
+  expect_alarm(env, CEL_ALARM_PARITY, what);
+  expect_slots(env, 0, what);
+  expect_not_parked(env, what);
+  env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_IDLE) != 0; }, 20000, what + ": STATUS.IDLE");
+  expect_cleared(b, what);
+  expect_next_jobs(b, 1, what);
+});
+
+// The same count flipped 8 cycles after the sequencer takes the VERIFY: a
+// fault of the running job, which ends FAULT with zero output bytes. A VERIFY
+// holds no secret, so slot 0 keeps its key.
+Register r_count_taken("fault_count_taken_verify", [](Env& env) {
+  const std::string what = "a scoreboard count bit flipped 8 cycles after the take";
+  Bench b(env, "tiny-r-t128");
+  auto [flipped, taken] = count_verify(b, Status::kFault, after_take(8), what);
+  env.check(flipped == taken + 8, what + ": flipped " + std::to_string(flipped - taken) + " cycles after the take");
+  expect_alarm(env, CEL_ALARM_PARITY, what);
+  expect_slots(env, 1, what);
+  expect_cleared(b, what);
+  expect_next_jobs(b, 1, what);
 });
 
 // SHAKE OUTPUT QUEUE

@@ -44,7 +44,7 @@ FAULT_TESTS += fault_list fault_keccak_keygen fault_keccak_main_keygen fault_kec
                fault_parity_board_sign fault_watchdog_sign fault_budget_sign fault_lifecycle_sign \
                fault_keccak_presign_sign fault_ded_estore_presign_sign fault_lifecycle_presign_idle \
                fault_presign_discard_verify \
-               fault_stale_read_sign fault_stale_write_verify fault_count_start_verify \
+               fault_stale_read_sign fault_stale_write_verify fault_count_start_verify fault_count_taken_verify \
                fault_r14_seed_write_truncated fault_r14_seed_write_fast fault_pattern_sign \
                fault_admit_take_sign fault_admit_start_sign fault_admit_before_sign fault_start_count_sign \
                fault_watchdog_count_sign fault_cursor_moved_sign fault_cursor_clear_sign fault_abort_count_sign \
