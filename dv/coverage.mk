@@ -14,14 +14,18 @@ COV_KNOWN := $(shell sed -e '/^[[:space:]]*$$/d' -e '/^\#/d' -e 's/[[:space:]].*
 # runs every test in the fast harnesses and leaves no data, as the mutant
 # copies do.
 TEST_BUILD   ?= coverage
+# plusargs added to every top-level and fault test run (the mutant runs give
+# +stop_on_error and +max_cycles=N)
+TEST_ARGS    ?=
 COV_TOP      := $(COV_BUILD)/top/Vcel_top_tb
 COV_TOP_SKIP := top_r3_sign_large_r top_sign_large_g top_r4_shake_busy_large_r top_r5_shake_busy_large_g
 COV_TOP_ALL  := $(filter-out $(COV_TOP_SKIP),$(TOP_TESTS) $(TOP_SEEDED))
 COV_TOP_RUN  := $(filter-out $(COV_KNOWN),$(COV_TOP_ALL))
 COV_COVER_SV := $(TOP_DIR)/cel_cover.sv
 # split the generated C++ so the compile runs on every job slot
+COV_OPT       ?= OPT_FAST=-O1 OPT_SLOW=-O0
 COV_TOP_VFLAGS = --coverage-line --coverage-user --output-split 20000 --build-jobs $(JOBS) \
-                 -MAKEFLAGS "VM_PARALLEL_BUILDS=1 OPT_FAST=-O1 OPT_SLOW=-O0"
+                 -MAKEFLAGS "VM_PARALLEL_BUILDS=1 $(COV_OPT)"
 
 $(COV_TOP): $(TOP_DEPS) $(COV_COVER_SV)
 	@mkdir -p $(@D)
@@ -52,7 +56,7 @@ cov-build-top cov-build-fault: cov-build-%:
 # $(call cov_test_run,harness folder,test,seed,run name): old data goes first,
 # and only a passing run's data is kept
 cov_test_run = mkdir -p $(COV_DAT) && rm -f $(COV_DAT)/$(4).dat && cd $(1) && \
-  ./Vcel_top_tb +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) \
+  ./Vcel_top_tb +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) $(TEST_ARGS) \
   +verilator+coverage+file+$(COV_DAT)/$(4).dat.part && mv $(COV_DAT)/$(4).dat.part $(COV_DAT)/$(4).dat || \
   { rm -f $(COV_DAT)/$(4).dat.part; exit 1; }
 
@@ -66,7 +70,7 @@ test-$(1): cov-build-top
 	$$(call cov_test_run,$(COV_BUILD)/top,$(2),$(3),$(1))
 else
 test-$(1): top-build
-	$(TOP_SIM) +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3)
+	$(TOP_SIM) +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) $$(TEST_ARGS)
 endif
 $(COV_DAT)/$(1).dat: $(COV_TOP)
 	@mkdir -p $(COV_LOG)
@@ -74,7 +78,7 @@ $(COV_DAT)/$(1).dat: $(COV_TOP)
 	  { tail -20 $(COV_LOG)/$(1).log; exit 1; }
 else
 test-$(1): top-build
-	$(TOP_SIM) +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3)
+	$(TOP_SIM) +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) $$(TEST_ARGS)
 endif
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_test_rule,$(t),$(t),$$(TOP_SEED))))
@@ -89,7 +93,7 @@ test-$(1): cov-build-fault
 	$$(call cov_test_run,$(COV_BUILD)/fault,$(1),$$(TOP_SEED),$(1))
 else
 test-$(1): fault-build
-	$(FAULT_SIM) +test=$(1) $$(TOP_RUN_ARGS)
+	$(FAULT_SIM) +test=$(1) $$(TOP_RUN_ARGS) $$(TEST_ARGS)
 endif
 $(COV_DAT)/$(1).dat: $(COV_FAULT)
 	@mkdir -p $(COV_LOG)
@@ -97,7 +101,7 @@ $(COV_DAT)/$(1).dat: $(COV_FAULT)
 	  { tail -20 $(COV_LOG)/$(1).log; exit 1; }
 else
 test-$(1): fault-build
-	$(FAULT_SIM) +test=$(1) $$(TOP_RUN_ARGS)
+	$(FAULT_SIM) +test=$(1) $$(TOP_RUN_ARGS) $$(TEST_ARGS)
 endif
 endef
 $(foreach t,$(FAULT_TESTS),$(eval $(call fault_test_rule,$(t))))

@@ -143,18 +143,51 @@ def run_make(copy, target, log, timeout, *extra):
             return None
 
 
+# A top-level test stops at the clock edge after its first error and at a
+# cycle watchdog of this many times its cycles on the unmutated copy, so a
+# killed mutant ends early instead of running out its wall-clock limit.
+WATCHDOG_FACTOR = 2
+STOP_ARGS = "+stop_on_error"
+
+
+def base_file(work, test):
+    return work / f"base_{test}.result"
+
+
 # every test runs on one unmutated copy, so the top-level harness is built once for all of them
 def run_baseline(test, copy, work, timeout):
     log = work / f"base_{test}.log"
     log.write_text("")
-    return test, run_make(copy, f"test-{test}", log, timeout) == 0
+    extra = [f"TEST_ARGS={STOP_ARGS}"] if top_level(test) else []
+    passed = run_make(copy, f"test-{test}", log, timeout, *extra) == 0
+    # the harness's last line: "<test> seed <n>: <cycles> cycles, ..."
+    found = re.findall(r"seed \d+: (\d+) cycles", log.read_text())
+    cycles = int(found[-1]) if passed and found and top_level(test) else 0
+    base_file(work, test).write_text(f"{'pass' if passed else 'fail'} {cycles}\n")
+    return test, passed
+
+
+def read_baseline(work, test):
+    path = base_file(work, test)
+    if not path.exists():
+        return None, 0
+    state, cycles = path.read_text().split()
+    return state == "pass", int(cycles)
 
 
 def top_level(test):
     return test.startswith(("top_", "fault_", "param_"))
 
 
-def run_row(row, work, timeout):
+def harness_target(test):
+    if test.startswith("fault_"):
+        return "fault-build"
+    if test.startswith("top_"):
+        return "top-build"
+    return None
+
+
+def run_row(row, work, timeout, baseline=None):
     index, note = locate(row)
     if index is None:
         verdict = NO_VERDICT if "needs its line set" in note else GONE
@@ -169,60 +202,53 @@ def run_row(row, work, timeout):
     log.write_text("")
     if run_make(copy, "lint-unit", log, timeout, f"UNIT={row['unit']}") != 0:
         return row["id"], NOT_BUILT, note
-    status = run_make(copy, f"test-{row['test']}", log, timeout)
+    extra = []
+    if top_level(row["test"]):
+        # the harness builds before the baseline is known, so the two overlap
+        harness = harness_target(row["test"])
+        if harness and run_make(copy, harness, log, timeout) != 0:
+            return row["id"], NOT_BUILT, note
+        passed, cycles = baseline() if baseline else (None, 0)
+        args = STOP_ARGS + (f" +max_cycles={WATCHDOG_FACTOR * cycles}" if cycles else "")
+        extra = [f"TEST_ARGS={args}"]
+    status = run_make(copy, f"test-{row['test']}", log, timeout, *extra)
     if status is None:
         return row["id"], NO_VERDICT, ", ".join(filter(None, [note, "wall-clock limit reached"]))
     return row["id"], KILLED if status != 0 else SURVIVED, note
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", action="append", default=[])
-    parser.add_argument("--row", action="append", default=[], help="run only these row ids")
-    parser.add_argument("--proofs-only", action="store_true", help="run only the rows listed in proved.txt")
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--work", type=pathlib.Path, required=True)
-    parser.add_argument("--timeout", type=int, default=900)
-    args = parser.parse_args()
-    with TABLE.open() as handle:
-        table = list(csv.DictReader(handle))
-    proved = listed(PROVED_LIST)
-    rows = [r for r in table if r["unit"] in args.unit and (not args.row or r["id"] in args.row)]
-    if args.proofs_only:
-        rows = [r for r in rows if r["id"] in proved]
-    skipped = [r["id"] for r in table if r not in rows]
-    if not rows:
-        print("no mutants selected")
-        return 1
-    args.work.mkdir(parents=True, exist_ok=True)
+def result_file(work, ident):
+    return work / f"m{ident}.result"
+
+
+def write_result(work, ident, verdict, note):
+    result_file(work, ident).write_text(f"{verdict}\t{note}\n")
+
+
+def read_result(work, ident):
+    path = result_file(work, ident)
+    if not path.exists():
+        return NO_VERDICT, "the row was not run"
+    verdict, _, note = path.read_text().rstrip("\n").partition("\t")
+    return verdict, note
+
+
+def one_row(row, proved, work, timeout, baseline):
+    if row["id"] in proved:
+        return prove_row(row, work, timeout)
+    return run_row(row, work, timeout, baseline)
+
+
+# Every verdict, the waivers and known issues applied, and the run's status.
+def report(table, rows, results, skipped):
     waivers = listed(WAIVED)
+    proved = listed(PROVED_LIST)
     issues = listed(ROOT / "dv" / "known_issues.txt", "mutant-")
     unknown = [i for i in list(proved) + list(waivers) if i not in {r["id"] for r in table}]
-
-    # Rows listed as equivalent are proved instead of simulated. Each test also
-    # runs on an unmutated copy, since a test that fails there kills nothing.
-    # The proofs and the rows whose test needs the top-level harness start
-    # first, because they take longest (each such row builds the harness on
-    # its own copy).
-    simulated = [r for r in rows if r["id"] not in proved]
-    tests = sorted({r["test"] for r in simulated}, key=lambda t: (not top_level(t), t))
-    base = make_copy(args.work, "base") if tests else None
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {r["id"]: pool.submit(prove_row, r, args.work, args.timeout) for r in rows if r["id"] in proved}
-        futures.update({r["id"]: pool.submit(run_row, r, args.work, args.timeout)
-                        for r in simulated if top_level(r["test"])})
-        baselines = [pool.submit(run_baseline, t, base, args.work, args.timeout) for t in tests]
-        for r in simulated:
-            if r["id"] not in futures:
-                futures[r["id"]] = pool.submit(run_row, r, args.work, args.timeout)
-        clean = dict(f.result() for f in baselines)
-        results = {}
-        for row in rows:
-            ident, verdict, note = futures[row["id"]].result()
-            if verdict == KILLED and not clean[row["test"]]:
-                verdict, note = NO_VERDICT, ", ".join(filter(None, [note, f"{row['test']} fails without the mutant"]))
-            results[ident] = verdict
-            print(f"mutant {ident}: {verdict}" + (f" ({note})" if note else ""), flush=True)
+    for row in rows:
+        verdict, note = results[row["id"]]
+        print(f"mutant {row['id']}: {verdict}" + (f" ({note})" if note else ""), flush=True)
+    results = {i: v for i, (v, _) in results.items()}
 
     # a waiver or a known issue covers a survivor only, never a mutant without a verdict
     open_rows = [i for i, v in results.items() if v == SURVIVED and i not in waivers]
@@ -257,6 +283,107 @@ def main():
     if bad:
         print(f"mutants failing the run: {' '.join(bad)}")
     return 1 if bad else 0
+
+
+# a kill counts only where the test passes on the unmutated copy
+def judged(row, verdict, note, clean):
+    if verdict == KILLED and not clean:
+        return NO_VERDICT, ", ".join(filter(None, [note, f"{row['test']} fails without the mutant"]))
+    return verdict, note
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", action="append", default=[])
+    parser.add_argument("--row", action="append", default=[], help="run only these row ids")
+    parser.add_argument("--proofs-only", action="store_true", help="run only the rows listed in proved.txt")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--work", type=pathlib.Path, required=True)
+    parser.add_argument("--timeout", type=int, default=900)
+    # one step at a time, for a scheduler that packs them with other work
+    parser.add_argument("--list", action="store_true", help="print the selected rows as 'id kind test'")
+    parser.add_argument("--copy-base", action="store_true", help="make the unmutated copy")
+    parser.add_argument("--base", help="run this test on the unmutated copy")
+    parser.add_argument("--one", help="run this row, after its test's --base step")
+    parser.add_argument("--summary", action="store_true", help="report the verdicts the --one steps left")
+    args = parser.parse_args()
+    with TABLE.open() as handle:
+        table = list(csv.DictReader(handle))
+    proved = listed(PROVED_LIST)
+    rows = [r for r in table if r["unit"] in args.unit and (not args.row or r["id"] in args.row)]
+    if args.proofs_only:
+        rows = [r for r in rows if r["id"] in proved]
+    skipped = [r["id"] for r in table if r not in rows]
+    simulated = [r for r in rows if r["id"] not in proved]
+    tests = sorted({r["test"] for r in simulated}, key=lambda t: (not top_level(t), t))
+    args.work.mkdir(parents=True, exist_ok=True)
+
+    if args.list:
+        for r in rows:
+            kind = "proof" if r["id"] in proved else ("top" if top_level(r["test"]) else "unit")
+            print(r["id"], kind, r["test"])
+        for t in tests:
+            print(f"base_{t}", "base", t)
+        return 0
+    if args.copy_base:
+        make_copy(args.work, "base")
+        return 0
+    if args.base:
+        _, passed = run_baseline(args.base, args.work / "base", args.work, args.timeout)
+        print(f"{args.base} on the unmutated copy: {'passes' if passed else 'fails'}")
+        return 0
+    if args.one:
+        row = next((r for r in table if r["id"] == args.one), None)
+        if row is None:
+            print(f"no mutant {args.one} in table.csv")
+            return 1
+        ident, verdict, note = one_row(row, proved, args.work, args.timeout,
+                                       lambda: read_baseline(args.work, row["test"]))
+        write_result(args.work, ident, verdict, note)
+        print(f"mutant {ident}: {verdict}" + (f" ({note})" if note else ""))
+        return 0
+    if not rows:
+        print("no mutants selected")
+        return 1
+    if args.summary:
+        results = {}
+        for r in rows:
+            verdict, note = read_result(args.work, r["id"])
+            if r["id"] not in proved:
+                clean, _ = read_baseline(args.work, r["test"])
+                if clean is None:
+                    verdict, note = NO_VERDICT, f"{r['test']} was not run on the unmutated copy"
+                else:
+                    verdict, note = judged(r, verdict, note, clean)
+            results[r["id"]] = (verdict, note)
+        return report(table, rows, results, skipped)
+
+    # Rows listed as equivalent are proved instead of simulated. Each test also
+    # runs on an unmutated copy, since a test that fails there kills nothing,
+    # and a top-level row waits for that run's cycle count before its own test.
+    # The proofs and the rows whose test needs the top-level harness start
+    # first, because they take longest (each such row builds the harness on
+    # its own copy).
+    base = make_copy(args.work, "base") if tests else None
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = {t: pool.submit(run_baseline, t, base, args.work, args.timeout) for t in tests}
+
+        def waiter(test):
+            return lambda: (baselines[test].result(), read_baseline(args.work, test))[1]
+        futures = {r["id"]: pool.submit(prove_row, r, args.work, args.timeout) for r in rows if r["id"] in proved}
+        futures.update({r["id"]: pool.submit(run_row, r, args.work, args.timeout, waiter(r["test"]))
+                        for r in simulated if top_level(r["test"])})
+        for r in simulated:
+            if r["id"] not in futures:
+                futures[r["id"]] = pool.submit(run_row, r, args.work, args.timeout, waiter(r["test"]))
+        clean = {t: f.result()[1] for t, f in baselines.items()}
+        results = {}
+        for row in rows:
+            ident, verdict, note = futures[row["id"]].result()
+            if row["id"] not in proved:
+                verdict, note = judged(row, verdict, note, clean[row["test"]])
+            results[ident] = (verdict, note)
+    return report(table, rows, results, skipped)
 
 
 if __name__ == "__main__":

@@ -1,7 +1,10 @@
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 
 #include "Vcel_top_tb.h"
 #include "cel_regs.h"
@@ -453,6 +456,10 @@ Env::Env(const std::string& name, uint64_t s, int argc, char** argv)
   ctx_->randSeed(static_cast<int>(s));
   ctx_->fatalOnError(false);  // a failed assertion ends the test through finish()
   ctx_->commandArgs(argc, argv);
+  for (int j = 1; j < argc; ++j) {
+    if (!std::strncmp(argv[j], "+max_cycles=", 12)) cycle_cap = std::strtoull(argv[j] + 12, nullptr, 0);
+    if (!std::strcmp(argv[j], "+stop_on_error")) stop_on_error = true;
+  }
   dut_ = new Vcel_top_tb(ctx_.get());
   drive_idle_inputs();
   // reset falls after time zero so that asynchronous reset edges are seen
@@ -521,7 +528,12 @@ void Env::check_reset_outputs() {
 }
 
 void Env::tick() {
+  if (stop_on_error && errors && !stopped_) {
+    stopped_ = true;
+    throw Fatal("stopped at the first error");
+  }
   if (cycle >= cycle_limit) throw Fatal("watchdog: cycle limit of " + std::to_string(cycle_limit) + " reached");
+  if (cycle >= cycle_cap) throw Fatal("watchdog: cycle cap of " + std::to_string(cycle_cap) + " reached");
   if ((cycle & 4095) == 0 &&
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start_).count() > wall_limit)
     throw Fatal("watchdog: wall-clock limit of " + std::to_string(static_cast<int>(wall_limit)) + " s reached");
@@ -880,6 +892,8 @@ void Env::diagnose() {
   if (!busy_rise.empty()) std::printf("  last SHAKE busy rise: cycle %" PRIu64 "\n", busy_rise.back());
   if (in_reset_) return;
   cycle_limit = cycle + 2000;
+  cycle_cap = std::max(cycle_cap, cycle_limit);
+  stopped_ = true;
   wall_limit += 10;
   try {
     uint32_t status = read(CEL_REG_STATUS), running = read(CEL_REG_RUNNING), alarm = read(CEL_REG_ALARM_CAUSE);

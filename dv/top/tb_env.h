@@ -255,6 +255,10 @@ class Env {
   Trng trng;
   uint64_t cycle = 0;
   uint64_t cycle_limit = 2000000;
+  // +max_cycles=N and +stop_on_error, given to mutant runs: a cycle watchdog
+  // that no test raises, and an end at the first clock edge after an error
+  uint64_t cycle_cap = UINT64_MAX;
+  bool stop_on_error = false;
   double wall_limit = 110.0;  // seconds, keeps every test inside the suite's two minutes
   void restart_wall_clock() { start_ = std::chrono::steady_clock::now(); }  // a forked run counts its own time
   unsigned errors = 0;
@@ -324,6 +328,7 @@ class Env {
   std::chrono::steady_clock::time_point start_ = std::chrono::steady_clock::now();
   Vcel_top_tb* dut_ = nullptr;
   bool in_reset_ = false;
+  bool stopped_ = false;
   uint64_t release_cycle_ = 0;
   bool busy_last_ = false;
   uint64_t ring_base_ = 0, cpl_base_ = 0;
