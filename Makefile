@@ -59,6 +59,12 @@ elab-param_%:
 	  $(call ELAB_RUN,cel_top,$(SRAM_MODELS),$(TOP_F),$(PARAM_$*),$(BUILD)/elab/param_$*/elab.log)
 
 # TESTS
+# The two large-set SIGN tests with verify after sign take 18 and 22 minutes
+# each, longer than the rest of CI on eight cores, so they run in make
+# test-release on the release revision and not in CI or make test.
+RELEASE_TESTS := top_sign_large_g top_r3_sign_large_r
+CI_TESTS       = $(filter-out $(RELEASE_TESTS),$(TESTS))
+
 # The harnesses build first, side by side, so no test spends its wall-clock
 # limit waiting on a build. A harness that fails to build fails its tests.
 # The tests then start longest first, by the seconds of this build's last run,
@@ -68,7 +74,7 @@ elab-param_%:
 TEST_FIRST = $(COV_TOP_SKIP) $(COV_FAULT_SKIP) $(FAULT_SLICES)
 TEST_HARNESSES = $(if $(filter coverage,$(TEST_BUILD)),cov-build-top cov-build-fault) top-build fault-build \
                  $(addprefix param-build_,$(PARAM_BUILDS))
-.PHONY: test-harnesses
+.PHONY: test-harnesses test-release
 test-harnesses:
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_HARNESSES)
 
@@ -76,7 +82,11 @@ test: test-harnesses
 	@mkdir -p $(BUILD)/logs
 	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs \
 	  --times $(BUILD)/logs/times.txt --times-out $(BUILD)/logs/times.txt \
-	  $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TESTS))
+	  $(filter $(TEST_FIRST),$(CI_TESTS)) $(filter-out $(TEST_FIRST),$(CI_TESTS))
+
+test-release: top-build
+	@mkdir -p $(BUILD)/logs
+	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs $(RELEASE_TESTS)
 
 # COVERAGE AND PROOFS
 include $(CEL_ROOT)/dv/coverage.mk
@@ -89,11 +99,82 @@ include $(CEL_ROOT)/tools/pnr.mk
 
 # MUTANTS: each row of dv/mutants/table.csv on a copy of the tree
 MUTANT_UNITS ?= cel_shake cel_sample cel_arith cel_mat cel_tree cel_pack cel_seq cel_keys cel_dma cel_jobq cel_csr
-.PHONY: mutants lint-unit
+MUTANT_RUN    = python3 $(CEL_ROOT)/dv/mutants/run.py --work $(BUILD)/mutants $(addprefix --unit ,$(MUTANT_UNITS))
+.PHONY: mutants lint-unit mutant-copy mutant-report
 mutants:
-	python3 $(CEL_ROOT)/dv/mutants/run.py --jobs $(JOBS) --work $(BUILD)/mutants $(addprefix --unit ,$(MUTANT_UNITS))
+	$(MUTANT_RUN) --jobs $(JOBS)
+
+# the same run one step at a time, for make ci: the unmutated copy, each
+# test on it, each row, and the report
+mutant-copy:
+	$(MUTANT_RUN) --copy-base
+mutant-base_%:
+	$(MUTANT_RUN) --base $*
+mutant-row_%:
+	$(MUTANT_RUN) --one $*
+mutant-report:
+	$(MUTANT_RUN) --summary
 
 # lint of one unit in Verilator and the simulator, used to tell a mutant that does not build
 lint-unit:
 	$(VERILATOR) --lint-only -Wno-fatal $(CEL_ROOT)/rtl/lint.vlt -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top-module $(UNIT)
 	$(SIM_LINT) $(SIM_FLAGS) -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top $(UNIT)
+
+# CI
+# Every step of the per-landing run goes into one pool of $(JOBS) cores:
+# harness builds, tests, lint and elaboration, proofs, mutants and coverage.
+# dv/run_tests.py starts each step once the steps it needs have ended,
+# longest chain first, so no stage waits on the tail of another. A harness
+# build, a campaign slice and a top-level mutant take two or four cores.
+comma := ,
+empty :=
+space := $(empty) $(empty)
+# $(call ci_item,name,kind,cores,needed items,make target)
+ci_item = $(1) $(2) $(3) $(or $(subst $(space),$(comma),$(strip $(4))),-) $(5)
+
+CI_ITEMS   = $(BUILD)/logs/ci_items.txt
+CI_LONG   := $(COV_TOP_SKIP) $(COV_FAULT_SKIP) $(FAULT_SLICES)
+CI_COV    := $(filter coverage,$(TEST_BUILD))
+# the harness a test runs in
+ci_harness = $(strip \
+  $(if $(filter $(1),$(COV_TOP_ALL)),$(if $(CI_COV),build-cov-top,build-top),\
+  $(if $(filter $(1),$(COV_TOP_SKIP)),build-top,\
+  $(if $(filter $(1),$(COV_FAULT_ALL)),$(if $(CI_COV),build-cov-fault,build-fault),\
+  $(if $(filter $(1),$(COV_FAULT_SKIP) $(FAULT_SLICES)),build-fault,\
+  $(if $(filter param_%,$(1)),build-param_$(word 1,$(subst ., ,$(patsubst param_%,%,$(1))))))))))
+
+ci_test_line = $(call ci_item,$(1),$(if $(filter $(1),$(CI_LONG)),long,test),$(if $(filter $(1),$(FAULT_SLICES)),4,1),\
+  $(call ci_harness,$(1)),test-$(1))
+
+CI_COV_TESTS = $(if $(CI_COV),$(filter $(COV_TOP_RUN) $(COV_FAULT_RUN),$(CI_TESTS)))
+CI_COV_UNIT  = $(if $(CI_COV),$(COV_UNIT_DATS))
+
+.PHONY: ci ci-items
+ci-items:
+	@: $(shell mkdir -p $(BUILD)/logs)
+	$(file >$(CI_ITEMS),# name kind cores needs target)
+	$(foreach b,$(if $(CI_COV),cov-top cov-fault) top fault,\
+	  $(file >>$(CI_ITEMS),$(call ci_item,build-$(b),build,2,,$(if $(filter cov-%,$(b)),cov-build-$(patsubst cov-%,%,$(b)),$(b)-build))))
+	$(foreach b,$(PARAM_BUILDS),$(file >>$(CI_ITEMS),$(call ci_item,build-param_$(b),build,2,,param-build_$(b))))
+	$(foreach t,$(CI_TESTS),$(file >>$(CI_ITEMS),$(call ci_test_line,$(t))))
+	$(file >>$(CI_ITEMS),$(call ci_item,lint,lint,1,,lint))
+	$(file >>$(CI_ITEMS),$(call ci_item,elab,elab,1,,elab))
+	$(foreach b,$(PARAM_BUILDS),$(file >>$(CI_ITEMS),$(call ci_item,lint-param_$(b),lint,1,,lint-param_$(b)))\
+	  $(file >>$(CI_ITEMS),$(call ci_item,elab-param_$(b),elab,1,,elab-param_$(b))))
+	$(foreach r,$(FORMAL_RUNS),$(file >>$(CI_ITEMS),$(call ci_item,formal-$(r),proof,1,,formal-$(r))))
+	$(file >>$(CI_ITEMS),$(call ci_item,formal-report,report,1,$(addprefix formal-,$(FORMAL_RUNS)),formal-report))
+	$(file >>$(CI_ITEMS),$(call ci_item,mutant-copy,mutant,1,,mutant-copy))
+	$(foreach d,$(CI_COV_UNIT),$(file >>$(CI_ITEMS),$(call ci_item,cov-$(notdir $(basename $(d))),step,1,,$(d))))
+	$(if $(CI_COV),$(file >>$(CI_ITEMS),$(call ci_item,coverage,report,1,\
+	  $(CI_COV_TESTS) $(addprefix cov-,$(notdir $(basename $(CI_COV_UNIT)))),coverage)))
+	@$(MUTANT_RUN) --list > $(BUILD)/logs/mutant_rows.txt
+	@awk '$$2 == "base" { print "mutant-base_" $$3, "mutant", ($$3 ~ /^(top|fault)_/ ? 2 : 1), "mutant-copy", \
+	       "mutant-base_" $$3; next } \
+	     { print "mutant-row_" $$1, "mutant", ($$2 == "top" ? 2 : 1), ($$2 == "proof" ? "mutant-copy" : \
+	       "mutant-base_" $$3), "mutant-row_" $$1; rows = rows (rows ? "," : "") "mutant-row_" $$1 } \
+	     END { print "mutant-report report 1", (rows ? rows : "-"), "mutant-report" }' \
+	  $(BUILD)/logs/mutant_rows.txt >> $(CI_ITEMS)
+
+ci: ci-items
+	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs --items $(CI_ITEMS) \
+	  --times $(BUILD)/logs/times.txt --times-out $(BUILD)/logs/times.txt

@@ -26,6 +26,11 @@ formal:
 	@mkdir -p $(FORMAL_BUILD)
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(JOBS) \
 	  $(addprefix formal-,$(FORMAL_RUNS))
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-report
+
+# the summary alone, after the runs
+.PHONY: formal-report
+formal-report:
 	@fail=0; for r in $(FORMAL_RUNS); do \
 	  s=$$(cat $(FORMAL_BUILD)/$$r/status 2>/dev/null | head -n 1 | cut -d' ' -f1); \
 	  t=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$$r/logfile.txt 2>/dev/null); \
