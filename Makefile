@@ -143,15 +143,21 @@ ci_harness = $(strip \
   $(if $(filter $(1),$(COV_FAULT_SKIP) $(FAULT_SLICES)),build-fault,\
   $(if $(filter param_%,$(1)),build-param_$(word 1,$(subst ., ,$(patsubst param_%,%,$(1))))))))))
 
-ci_test_line = $(call ci_item,$(1),$(if $(filter $(1),$(CI_LONG)),long,test),$(if $(filter $(1),$(FAULT_SLICES)),4,1),\
-  $(call ci_harness,$(1)),test-$(1))
+ci_test_line = $(call ci_item,$(1),test,$(if $(filter $(1),$(FAULT_SLICES)),4,1),$(call ci_harness,$(1)),test-$(1))
+
+# Seconds of the steps known to take longest, for the order of a first run;
+# the seconds of the last run in the same build folder replace them.
+CI_HINTS = $(BUILD)/logs/ci_hints.txt
 
 CI_COV_TESTS = $(if $(CI_COV),$(filter $(COV_TOP_RUN) $(COV_FAULT_RUN),$(CI_TESTS)))
-CI_COV_UNIT  = $(if $(CI_COV),$(COV_UNIT_DATS))
+CI_COV_UNIT  = $(if $(CI_COV),$(COV_UNIT_RUNS))
 
 .PHONY: ci ci-items
 ci-items:
 	@: $(shell mkdir -p $(BUILD)/logs)
+	$(file >$(CI_HINTS),# seconds name)
+	$(foreach t,$(filter $(CI_LONG),$(CI_TESTS)),$(file >>$(CI_HINTS),600 $(t)))
+	$(foreach r,$(FORMAL_LONG),$(file >>$(CI_HINTS),300 formal-$(r)))
 	$(file >$(CI_ITEMS),# name kind cores needs target)
 	$(foreach b,$(if $(CI_COV),cov-top cov-fault) top fault,\
 	  $(file >>$(CI_ITEMS),$(call ci_item,build-$(b),build,2,,$(if $(filter cov-%,$(b)),cov-build-$(patsubst cov-%,%,$(b)),$(b)-build))))
@@ -164,9 +170,12 @@ ci-items:
 	$(foreach r,$(FORMAL_RUNS),$(file >>$(CI_ITEMS),$(call ci_item,formal-$(r),proof,1,,formal-$(r))))
 	$(file >>$(CI_ITEMS),$(call ci_item,formal-report,report,1,$(addprefix formal-,$(FORMAL_RUNS)),formal-report))
 	$(file >>$(CI_ITEMS),$(call ci_item,mutant-copy,mutant,1,,mutant-copy))
-	$(foreach d,$(CI_COV_UNIT),$(file >>$(CI_ITEMS),$(call ci_item,cov-$(notdir $(basename $(d))),step,1,,$(d))))
+	$(foreach b,$(sort $(foreach r,$(CI_COV_UNIT),$(word 1,$(subst :, ,$(r))))),\
+	  $(file >>$(CI_ITEMS),$(call ci_item,cov-build-$(b),build,1,,$(COV_BUILD)/$(b)/Vtb)))
+	$(foreach r,$(CI_COV_UNIT),$(file >>$(CI_ITEMS),$(call ci_item,cov-$(subst :,_,$(r)),step,1,\
+	  cov-build-$(word 1,$(subst :, ,$(r))),$(COV_DAT)/$(subst :,_,$(r)).dat)))
 	$(if $(CI_COV),$(file >>$(CI_ITEMS),$(call ci_item,coverage,report,1,\
-	  $(CI_COV_TESTS) $(addprefix cov-,$(notdir $(basename $(CI_COV_UNIT)))),coverage)))
+	  $(CI_COV_TESTS) $(addprefix cov-,$(subst :,_,$(CI_COV_UNIT))),coverage)))
 	@$(MUTANT_RUN) --list > $(BUILD)/logs/mutant_rows.txt
 	@awk '$$2 == "base" { print "mutant-base_" $$3, "mutant", ($$3 ~ /^(top|fault)_/ ? 2 : 1), "mutant-copy", \
 	       "mutant-base_" $$3; next } \
@@ -177,4 +186,4 @@ ci-items:
 
 ci: ci-items
 	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs --items $(CI_ITEMS) \
-	  --times $(BUILD)/logs/times.txt --times-out $(BUILD)/logs/times.txt
+	  --times $(CI_HINTS) --times $(BUILD)/logs/times.txt --times-out $(BUILD)/logs/times.txt

@@ -126,9 +126,11 @@ $(COV_DAT)/$(1)_$(2).dat: $(COV_BUILD)/$(1)/Vtb
 	  $(if $(4),&& grep -q "$(4)" $(COV_LOG)/$(1)_$(2).log) && mv $$@.part $$@ || \
 	  { tail -20 $(COV_LOG)/$(1)_$(2).log; rm -f $$@.part; exit 1; }
 COV_UNIT_DATS += $(COV_DAT)/$(1)_$(2).dat
+COV_UNIT_RUNS += $(1):$(2)
 endef
 
 COV_UNIT_DATS :=
+COV_UNIT_RUNS :=
 
 ifeq ($(filter arith_verilator,$(COV_KNOWN)),)
 $(eval $(call cov_unit_rule,arith,--timescale 1ns/1ps --top-module tb_arith -GLANES=8 $(ARITH_SRC),\

@@ -9,7 +9,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 # seconds an item of a kind is taken to need when no earlier run timed it
-GUESS = {"test": 30, "long": 600, "build": 240, "lint": 30, "elab": 60, "proof": 60, "mutant": 120, "report": 30,
+GUESS = {"test": 30, "build": 240, "lint": 30, "elab": 60, "proof": 60, "mutant": 120, "report": 30,
          "step": 30}
 
 
@@ -37,6 +37,10 @@ def read_times(paths):
     return times
 
 
+# seconds an item that needs more cores than are free may be passed over
+HOLD = 60
+
+
 class Item:
     def __init__(self, name, kind, weight, needs, target, listed=True):
         self.name, self.kind, self.weight, self.needs, self.target = name, kind, weight, needs, target
@@ -48,7 +52,7 @@ class Item:
 
     @property
     def counted_as_test(self):
-        return self.kind in ("test", "long")
+        return self.kind == "test"
 
 
 # Items of an --items file: "name kind weight needs target", needs a comma
@@ -100,6 +104,9 @@ class Scheduler:
                     raise SystemExit(f"{item.name} needs {need}, which is not an item")
                 self.items[need].users.append(item)
         self.jobs, self.logs, self.timeout, self.issues = jobs, logs, timeout, issues
+        # an item never takes more cores than the run has
+        for item in items:
+            item.weight = max(1, min(item.weight, jobs))
         self.guess = {i.name: times.get(i.name, GUESS.get(i.kind, 30)) for i in items}
         self.lock = threading.Condition()
         self.free = jobs
@@ -162,17 +169,23 @@ class Scheduler:
                 ready = sorted((i for i in waiting if self.ready(i) and not getattr(i, "started", False)),
                                key=lambda i: -i.rank)
                 started = False
+                now = time.monotonic()
                 for item in ready:
-                    # an item heavier than the machine runs alone
-                    if item.weight <= self.free or self.free == self.jobs:
-                        item.started = True
-                        self.free -= item.weight
-                        t = threading.Thread(target=self.worker, args=(item,))
-                        t.start()
-                        threads.append(t)
-                        started = True
+                    if item.weight > self.free:
+                        # Lighter items fill the cores an item does not fit in, until it
+                        # has waited a minute; then the cores are held for it as they free.
+                        item.waiting_since = getattr(item, "waiting_since", now)
+                        if now - item.waiting_since > HOLD:
+                            break
+                        continue
+                    item.started = True
+                    self.free -= item.weight
+                    t = threading.Thread(target=self.worker, args=(item,))
+                    t.start()
+                    threads.append(t)
+                    started = True
                 if not started:
-                    self.lock.wait()
+                    self.lock.wait(timeout=HOLD)
         for t in threads:
             t.join()
 
