@@ -22,8 +22,11 @@ COV_TOP_SKIP := top_r3_sign_large_r top_sign_large_g top_r4_shake_busy_large_r t
 COV_TOP_ALL  := $(filter-out $(COV_TOP_SKIP),$(TOP_TESTS) $(TOP_SEEDED))
 COV_TOP_RUN  := $(filter-out $(COV_KNOWN),$(COV_TOP_ALL))
 COV_COVER_SV := $(TOP_DIR)/cel_cover.sv
-# split the generated C++ so the compile runs on every job slot
+# -O2 (with -O1 for the slow path) ran the fault tests 1.5 times as fast, but
+# took the fault harness's build from 2 to 21 minutes on two cores, and every
+# instrumented test waits for that build, so the harness stays at -O1.
 COV_OPT       ?= OPT_FAST=-O1 OPT_SLOW=-O0
+# split the generated C++ so the compile runs on every job slot
 COV_TOP_VFLAGS = --coverage-line --coverage-user --output-split 20000 --build-jobs $(JOBS) \
                  -MAKEFLAGS "VM_PARALLEL_BUILDS=1 $(COV_OPT)"
 
