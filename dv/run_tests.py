@@ -45,6 +45,8 @@ class Item:
     def __init__(self, name, kind, weight, needs, target, listed=True):
         self.name, self.kind, self.weight, self.needs, self.target = name, kind, weight, needs, target
         self.listed = listed
+        self.started = False
+        self.waiting_since = None
         self.users = []
         self.rank = 0.0
         self.status = None
@@ -147,7 +149,11 @@ class Scheduler:
             print(f"{word:28s} {item.kind} {item.name} ({secs:.0f} s)", flush=True)
 
     def worker(self, item):
-        status, secs = run_one(item, self.logs, self.timeout)
+        try:
+            status, secs = run_one(item, self.logs, self.timeout)
+        except Exception as err:  # the item fails, and the run goes on
+            (self.logs / f"{item.name}.log").write_text(f"not run: {err}\n")
+            status, secs = -1, 0.0
         with self.lock:
             item.status, item.seconds = status, secs
             self.free += item.weight
@@ -158,7 +164,7 @@ class Scheduler:
         threads = []
         with self.lock:
             while True:
-                waiting = [i for i in self.items.values() if i.status is None and not getattr(i, "started", False)]
+                waiting = [i for i in self.items.values() if i.status is None and not i.started]
                 if not waiting:
                     break
                 for item in [i for i in waiting if self.ready(i) and self.blocked(i)]:
@@ -166,7 +172,7 @@ class Scheduler:
                     (self.logs / f"{item.name}.log").write_text(
                         f"not run: {', '.join(self.blocked(item))} did not build\n")
                     self.report(item)
-                ready = sorted((i for i in waiting if self.ready(i) and not getattr(i, "started", False)),
+                ready = sorted((i for i in waiting if self.ready(i) and not i.started),
                                key=lambda i: -i.rank)
                 started = False
                 now = time.monotonic()
@@ -174,7 +180,8 @@ class Scheduler:
                     if item.weight > self.free:
                         # Lighter items fill the cores an item does not fit in, until it
                         # has waited a minute; then the cores are held for it as they free.
-                        item.waiting_since = getattr(item, "waiting_since", now)
+                        if item.waiting_since is None:
+                            item.waiting_since = now
                         if now - item.waiting_since > HOLD:
                             break
                         continue
