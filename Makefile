@@ -71,7 +71,8 @@ CI_TESTS       = $(filter-out $(RELEASE_TESTS),$(TESTS))
 # which dv/run_tests.py writes to build/logs/times.txt. Without them the
 # large-set tests, the slow-bus test and the fault-campaign slices, which take
 # minutes each, start first.
-TEST_FIRST = $(COV_TOP_SKIP) $(COV_FAULT_SKIP) $(FAULT_SLICES)
+LONG_TESTS = $(filter %_large_r %_large_g,$(CI_TESTS)) $(COV_FAULT_SKIP) $(FAULT_SLICES)
+TEST_FIRST = $(LONG_TESTS)
 TEST_HARNESSES = $(if $(filter coverage,$(TEST_BUILD)),cov-build-top cov-build-fault) top-build fault-build \
                  $(addprefix param-build_,$(PARAM_BUILDS))
 .PHONY: test-harnesses test-release
@@ -133,7 +134,6 @@ space := $(empty) $(empty)
 ci_item = $(1) $(2) $(3) $(or $(subst $(space),$(comma),$(strip $(4))),-) $(5)
 
 CI_ITEMS   = $(BUILD)/logs/ci_items.txt
-CI_LONG   := $(COV_TOP_SKIP) $(COV_FAULT_SKIP) $(FAULT_SLICES)
 CI_COV    := $(filter coverage,$(TEST_BUILD))
 # the harness a test runs in
 ci_harness = $(strip \
@@ -156,8 +156,8 @@ CI_COV_UNIT  = $(if $(CI_COV),$(COV_UNIT_RUNS))
 ci-items:
 	@: $(shell mkdir -p $(BUILD)/logs)
 	$(file >$(CI_HINTS),# seconds name)
-	$(foreach t,$(filter $(CI_LONG),$(CI_TESTS)),$(file >>$(CI_HINTS),600 $(t)))
-	$(foreach r,$(FORMAL_LONG),$(file >>$(CI_HINTS),300 formal-$(r)))
+	$(foreach t,$(LONG_TESTS),$(file >>$(CI_HINTS),600 $(t)))
+	$(foreach r,$(FORMAL_LONG),$(file >>$(CI_HINTS),120 formal-$(r)))
 	$(file >$(CI_ITEMS),# name kind cores needs target)
 	$(foreach b,$(if $(CI_COV),cov-top cov-fault) top fault,\
 	  $(file >>$(CI_ITEMS),$(call ci_item,build-$(b),build,2,,$(if $(filter cov-%,$(b)),cov-build-$(patsubst cov-%,%,$(b)),$(b)-build))))

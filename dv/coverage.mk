@@ -8,17 +8,19 @@ COV_KNOWN := $(shell sed -e '/^[[:space:]]*$$/d' -e '/^\#/d' -e 's/[[:space:]].*
 # with line and branch points and the covergroups of cel_cover.sv, which binds
 # itself into cel_top_tb. Its exit status is the test's result, and a run that
 # passes leaves its data in $(COV_DAT) for make coverage to merge. A run that
-# fails leaves none, so make coverage runs it again and fails on it. The
-# large sets take ten minutes or more each in the instrumented harness and
-# run in the fast one; the small sets run the same programs. TEST_BUILD=fast
-# runs every test in the fast harnesses and leaves no data, as the mutant
-# copies do.
+# fails leaves none, so make coverage runs it again and fails on it. This
+# harness runs the top-level tests in about half the CPU time of the
+# simulator's build (top_r4_shake_busy_large_r took 103 s against 245 s), so
+# the SHAKE-busy tests of the large sets run here too. The large-set SIGN
+# tests of make test-release run in the simulator's build and leave no data.
+# TEST_BUILD=fast runs every test in the fast harnesses and leaves no data, as
+# the mutant copies do.
 TEST_BUILD   ?= coverage
 # plusargs added to every top-level and fault test run (the mutant runs give
 # +stop_on_error and +max_cycles=N)
 TEST_ARGS    ?=
 COV_TOP      := $(COV_BUILD)/top/Vcel_top_tb
-COV_TOP_SKIP := top_r3_sign_large_r top_sign_large_g top_r4_shake_busy_large_r top_r5_shake_busy_large_g
+COV_TOP_SKIP := $(RELEASE_TESTS)
 COV_TOP_ALL  := $(filter-out $(COV_TOP_SKIP),$(TOP_TESTS) $(TOP_SEEDED))
 COV_TOP_RUN  := $(filter-out $(COV_KNOWN),$(COV_TOP_ALL))
 COV_COVER_SV := $(TOP_DIR)/cel_cover.sv
