@@ -926,7 +926,6 @@ fires outside a job is a fault outside a job (see below).
      - cel_arith
      - no
      - checked when a word is read
-
    * - held record fields (tag, status, output byte count, bus error flag)
        and the ring index of the held job
      - cel_jobq
@@ -959,12 +958,39 @@ fires outside a job is a fault outside a job (see below).
      - cel_jobq
      - yes
      - state and counts, and they say which storage holds data
+   * - matrix bank and e' store words (SECDED, written flags)
+     - cel_mat
+     - no
+     - checked when a word is read
+   * - e' store round register and read word index
+     - cel_mat
+     - no
+     - checked while a vector uses them
+   * - e' store use flag (complementary pair)
+     - cel_mat
+     - yes
+     - it says whether the round register and read index hold a vector
+   * - seed tree and Merkle tree words (SECDED, written flags)
+     - cel_tree
+     - no
+     - checked when a word is read
+   * - Sign and Verify reference trees
+     - cel_tree
+     - no
+     - checked while a command of that side runs; a mismatch is held until
+       the next abort or clear
+   * - reference tree parity valid flags (complementary pairs)
+     - cel_tree
+     - yes
+     - they say whether a reference tree holds nodes
+   * - read buffer words (SECDED)
+     - cel_dma
+     - no
+     - checked when a word is read
 
-.. The rows of cel_mat, cel_tree and cel_dma are added here with their own
-   checks.
-
-The sampler's squeeze FIFOs, command FIFOs and bit buffers, the packing unit
-and the register block carry no check, so an upset of them is never flagged.
+The sampler's squeeze FIFOs, command FIFOs and bit buffers, the packing unit,
+the register block, the AXI register slices and the DMA read buffer's level
+and pointers carry no check, so an upset of them is never flagged.
 An upset of a word that a sampler still has to read changes the sampled
 elements.
 
