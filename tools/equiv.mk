@@ -3,6 +3,11 @@
 #   make equiv-unit UNIT=cel_dma                 one unit
 #   make equiv-top                               the whole design, once, within EQUIV_TOP_WALL seconds
 #   make equiv-routed UNIT=cel_jobq PNR_DIR=dir  the final netlist of one unit from layout
+#   make equiv-routed-chain UNIT=cel_arith PNR_DIR=dir
+#                                                the final netlist of one unit against its synthesized netlist,
+#                                                whose own proof against the RTL (make equiv-unit) must have passed
+#   make equiv-routed-chain-planted UNIT=cel_arith PNR_DIR=dir
+#                                                the final netlist with one gate changed must fail
 #   make equiv-planted                           a netlist with one gate changed must fail
 #   make equiv-glue                              cel_top with every unit a black box
 #   make equiv-glue-planted                      the glue netlist with one gate changed must fail
@@ -23,7 +28,7 @@ PNR_NETLIST ?= $(firstword $(wildcard $(PNR_DIR)/6_final.v $(PNR_DIR)/results/ih
                  $(PNR_DIR)/$(UNIT).v) $(PNR_DIR)/6_final.v)
 
 # $(call equiv_run,top,file list,netlist,stage folder or nothing,work folder,wall seconds,extra options)
-equiv_run = python3 $(CEL_ROOT)/tools/equiv.py --top $(1) --file-list $(2) --netlist $(3) \
+equiv_run = python3 $(CEL_ROOT)/tools/equiv.py --top $(1) $(if $(2),--file-list $(2)) --netlist $(3) \
             $(if $(4),--stages $(4)) --work $(5) --wall $(6) --threads $(EQUIV_THREADS) \
             --gatesyn $(SYNTH) --eqcheck $(EQUIV) \
             $(addprefix --lib ,$(EQUIV_LIBS)) $(7)
@@ -69,6 +74,43 @@ equiv-routed:
 	  $(call equiv_run,$(UNIT),$(CEL_ROOT)/rtl/$(UNIT).f,$(PNR_NETLIST),,$(EQUIV_DIR)/routed_$(UNIT),$(EQUIV_WALL),\
 	    $(addprefix --ignore-cells ,$(EQUIV_ROUTED_IGNORE))); \
 	fi
+
+# ROUTED NETLIST IN TWO STEPS
+# The routed netlist is proved against the synthesized netlist of make synth-unit, read as cells of the same
+# libraries, and that netlist against the RTL by make equiv-unit, which this target does not run. Layout keeps
+# the registers, so the first proof pairs them one to one (mode strict), and a changed gate then ends as a
+# difference rather than as no answer. Registers that nothing reads may go unpaired. The target checks the
+# result of make equiv-unit before the proof and both results after it, so it fails unless both passed on these
+# very files: the synthesized netlist by its checksum in both results, the routed netlist by its own, and the
+# RTL by the checksum of its sources.
+equiv_chain_check = python3 $(CEL_ROOT)/tools/equiv_chain.py --top $(UNIT) --file-list $(CEL_ROOT)/rtl/$(UNIT).f \
+                    --synth-netlist $(SYNTH_DIR)/$(UNIT)/$(UNIT).v --routed-netlist $(PNR_NETLIST) \
+                    --synth-result $(EQUIV_DIR)/$(UNIT)/result.json $(if $(PNR_INPUT),--layout-input $(PNR_INPUT)) $(1)
+
+.PHONY: equiv-routed-chain equiv-routed-chain-planted
+equiv-routed-chain:
+	@test -n "$(UNIT)" -a -n "$(PNR_DIR)" || { echo "usage: make equiv-routed-chain UNIT=<module> PNR_DIR=<folder>"; exit 1; }
+	@$(call equiv_chain_check)
+	$(call equiv_run,$(UNIT),,$(PNR_NETLIST),,$(EQUIV_DIR)/chain_$(UNIT),$(EQUIV_WALL),\
+	  --golden-netlist $(SYNTH_DIR)/$(UNIT)/$(UNIT).v --mode strict $(addprefix --ignore-cells ,$(EQUIV_ROUTED_IGNORE)))
+	@$(call equiv_chain_check,--routed-result $(EQUIV_DIR)/chain_$(UNIT)/result.json)
+
+# One AND gate of a copy of the routed netlist becomes an OR, a deliberate test bug, and the proof against the
+# synthesized netlist must fail.
+equiv-routed-chain-planted:
+	@test -n "$(UNIT)" -a -n "$(PNR_DIR)" || { echo "usage: make equiv-routed-chain-planted UNIT=<module> PNR_DIR=<folder>"; exit 1; }
+	@test -f $(SYNTH_DIR)/$(UNIT)/$(UNIT).v -a -f $(PNR_NETLIST) || { echo "no synthesized or routed netlist of $(UNIT)"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)/chain_planted_net
+	awk '!done && /^ *sg13g2_and2_1 / { sub(/sg13g2_and2_1/, "sg13g2_or2_1"); done = 1 } { print }' \
+	  $(PNR_NETLIST) > $(EQUIV_DIR)/chain_planted_net/$(UNIT).v
+	@! cmp -s $(PNR_NETLIST) $(EQUIV_DIR)/chain_planted_net/$(UNIT).v || { echo "no gate was changed"; exit 1; }
+	@diff $(PNR_NETLIST) $(EQUIV_DIR)/chain_planted_net/$(UNIT).v || true
+	@if $(call equiv_run,$(UNIT),,$(EQUIV_DIR)/chain_planted_net/$(UNIT).v,,$(EQUIV_DIR)/chain_planted_$(UNIT),$(EQUIV_WALL),\
+	  --golden-netlist $(SYNTH_DIR)/$(UNIT)/$(UNIT).v --mode strict $(addprefix --ignore-cells ,$(EQUIV_ROUTED_IGNORE))); \
+	then echo "equiv-routed-chain-planted: FAIL, the changed netlist passed"; exit 1; fi
+	@grep -q '"verdict": "NOT-EQUIVALENT"' $(EQUIV_DIR)/chain_planted_$(UNIT)/result.json || \
+	  { echo "equiv-routed-chain-planted: FAIL, the proof ended without finding the difference"; exit 1; }
+	@echo "equiv-routed-chain-planted: PASS, the changed netlist was found not equivalent"
 
 # GATE-LEVEL SIMULATION
 # cell models of the kit, with their timing paths and checks off

@@ -2,6 +2,7 @@
 import argparse
 import hashlib
 import json
+import os
 import pathlib
 import re
 import shutil
@@ -89,6 +90,26 @@ def check_boxes(units, boxes, designs):
     return problems
 
 
+def sha256(path):
+    return hashlib.sha256(path.read_bytes()).hexdigest()
+
+
+def sources_digest(file_list):
+    """One checksum over the file list, every file it names and the headers of its include folders."""
+    files = [file_list]
+    for line in file_list.read_text().splitlines():
+        line = os.path.expandvars(line.strip())
+        if line.startswith("+incdir+"):
+            for folder in line[len("+incdir+"):].split("+"):
+                files += sorted(pathlib.Path(folder).glob("*.svh"))
+        elif line and not line.startswith(("+", "-", "//")):
+            files.append(pathlib.Path(line))
+    digest = hashlib.sha256()
+    for path in (file.resolve() for file in files):
+        digest.update(f"{path}\n{sha256(path)}\n".encode())
+    return digest.hexdigest()
+
+
 def findings_summary(path):
     kinds = {}
     for line in path.read_text().splitlines():
@@ -101,7 +122,9 @@ def findings_summary(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
-    parser.add_argument("--file-list", type=pathlib.Path, required=True)
+    parser.add_argument("--file-list", type=pathlib.Path, help="RTL of the reference")
+    parser.add_argument("--golden-netlist", type=pathlib.Path,
+                        help="a netlist of cells taken as the reference instead of the RTL")
     parser.add_argument("--netlist", type=pathlib.Path, required=True)
     parser.add_argument("--stages", type=pathlib.Path, help="stage folder of the same synthesis run")
     parser.add_argument("--lib", action="append", default=[], help="Liberty file, standard cells first")
@@ -109,6 +132,8 @@ def main():
     parser.add_argument("--wall", type=int, required=True, help="budget_wall_s of the proof")
     parser.add_argument("--rss", type=int, help="budget_rss_gb of the proof")
     parser.add_argument("--threads", type=int, default=1)
+    parser.add_argument("--mode", choices=("replace", "strict"), default="replace",
+                        help="strict pairs the registers one to one, for netlists that keep them")
     parser.add_argument("--gatesyn", default="gatesyn")
     parser.add_argument("--eqcheck", default="eqcheck")
     parser.add_argument("--ignore-cells", action="append", default=[],
@@ -118,14 +143,19 @@ def main():
     parser.add_argument("--boxes-by-parameters", action="store_true",
                         help="boxes with parameters are named by their values, as synthesis named them")
     args = parser.parse_args()
+    if (args.file_list is None) == (args.golden_netlist is None):
+        parser.error("give exactly one of --file-list and --golden-netlist")
+    if args.golden_netlist and (args.stages or args.blackbox):
+        parser.error("--stages and --blackbox need the RTL as the reference")
 
-    for path in [args.file_list, args.netlist, *map(pathlib.Path, args.lib)]:
+    for path in [args.file_list or args.golden_netlist, args.netlist, *map(pathlib.Path, args.lib)]:
         if not path.is_file():
             print(f"{args.top}: FAIL, missing {path}")
             return 1
     if args.stages and not args.stages.is_dir():
         print(f"{args.top}: FAIL, missing stage folder {args.stages}")
         return 1
+    sources = sources_digest(args.file_list) if args.file_list else None
 
     # Inputs lie one folder below the working folder, on a path without links.
     work = args.work.resolve()
@@ -140,23 +170,28 @@ def main():
         hints = ["in/stages"]
 
     # REFERENCE
-    reference = [args.gatesyn, "ref", "--top", args.top, "-o", str(inputs / "ref.v"),
-                 "--findings", str(inputs / "findings.txt"), "--threads", str(args.threads)]
-    for lib in args.lib:
-        reference += ["--lib", lib]
-    for box in args.blackbox:
-        reference += ["--blackbox", box]
-    if args.boxes_by_parameters:
-        reference.append("--boxes-by-parameters")
-    reference += ["-f", str(args.file_list.resolve())]
-    status = run(reference, work / "ref.log", work)
-    if status != 0 or not (inputs / "ref.v").is_file():
-        print(f"{args.top}: FAIL, gatesyn ref exited with {status}, see {work / 'ref.log'}")
-        return 1
-    kinds = findings_summary(inputs / "findings.txt")
-    if "stop" in kinds:
-        print(f"{args.top}: FAIL, gatesyn ref wrote no reference")
-        return 1
+    # A netlist as the reference is read as cells of the libraries, so no word-level reference is written.
+    kinds = {}
+    if args.golden_netlist:
+        shutil.copyfile(args.golden_netlist, inputs / "gold.v")
+    else:
+        reference = [args.gatesyn, "ref", "--top", args.top, "-o", str(inputs / "ref.v"),
+                     "--findings", str(inputs / "findings.txt"), "--threads", str(args.threads)]
+        for lib in args.lib:
+            reference += ["--lib", lib]
+        for box in args.blackbox:
+            reference += ["--blackbox", box]
+        if args.boxes_by_parameters:
+            reference.append("--boxes-by-parameters")
+        reference += ["-f", str(args.file_list.resolve())]
+        status = run(reference, work / "ref.log", work)
+        if status != 0 or not (inputs / "ref.v").is_file():
+            print(f"{args.top}: FAIL, gatesyn ref exited with {status}, see {work / 'ref.log'}")
+            return 1
+        kinds = findings_summary(inputs / "findings.txt")
+        if "stop" in kinds:
+            print(f"{args.top}: FAIL, gatesyn ref wrote no reference")
+            return 1
 
     # BOXES
     # A unit that synthesis built instead of boxing, or a box that one side lacks, fails before the proof.
@@ -178,16 +213,21 @@ def main():
         (work / "boxes.txt").write_text("\n".join(sorted(boxes)) + "\n")
 
     # JOB
-    job = [
-        "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/net.v', 'in/ref.v.boxes']",
+    if args.golden_netlist:
+        job = ["input_paths: ['in/gold.v', 'in/net.v']"]
+    else:
+        job = [
+            "input_paths:",
+            "  - ['in/ref.v', 'in/ref.v.boxes']",
+            "  - ['in/net.v', 'in/ref.v.boxes']",
+        ]
+    job += [
         f"verilog_design1_top: '{args.top}'",
         f"verilog_design2_top: '{args.top}'",
         "liberty_files: [" + ", ".join(quoted(lib) for lib in args.lib) + "]",
-        "mode: replace",
+        f"mode: {args.mode}",
         "golden_x: free",
-        "coarse_cells: true",
+        f"coarse_cells: {'false' if args.golden_netlist else 'true'}",
         "clock: ['clk_i']",
         f"threads: {args.threads}",
         f"budget_wall_s: {args.wall}",
@@ -213,15 +253,21 @@ def main():
     result = {
         "top": args.top,
         "netlist": str(args.netlist),
-        "netlist_sha256": hashlib.sha256(args.netlist.read_bytes()).hexdigest(),
+        "netlist_sha256": sha256(inputs / "net.v"),
         "exit": status,
         "verdict": verdict,
+        "mode": args.mode,
         "seconds": round(seconds),
         "findings": kinds,
         "hints": bool(hints),
         "claim": verdicts[-1].group(3).strip(" :") if verdicts else "",
         "boxes": sorted(boxes),
     }
+    if args.golden_netlist:
+        result["golden_netlist"] = str(args.golden_netlist)
+        result["golden_sha256"] = sha256(inputs / "gold.v")
+    else:
+        result["sources_sha256"] = sources
     (work / "result.json").write_text(json.dumps(result, indent=1) + "\n")
     (work / "result.txt").write_text(f"{args.top} exit {status} {verdict} {round(seconds)} s\n")
 
