@@ -224,11 +224,12 @@ std::function<std::function<bool(uint64_t)>()> in_round(unsigned round) {
 }
 
 // the job queue holds the decided status while the completion waits for the
-// data writes (JOB_CPL_WAIT, state 3)
+// data writes
 std::function<std::function<bool(uint64_t)>()> completion_waits() {
   return [] {
-    auto state = std::make_shared<NetReg>("u_jobq.state_q", 3);
-    return [=](uint64_t) { return state->value() == 3; };
+    // JOB_CPL_WAIT, coded at distance three (D3_CODE[4])
+    auto state = std::make_shared<NetReg>("u_jobq.state_q", 7);
+    return [=](uint64_t) { return state->value() == 0x2a; };
   };
 }
 
