@@ -296,10 +296,17 @@ task automatic expect_round_flip(tset_t s, int set, int round, int bit_index, bi
       join
     end
     begin
-      if (write) while (!u_mat.u_estore.wr_valid_i) @(posedge clk);
-      else while (!u_mat.u_estore.rd_active_q) @(posedge clk);
-      @(posedge clk);
-      #1;
+      // A write flip lands in the first cycle in which the store holds the
+      // vector's round, before its first beat is taken: the round check stops
+      // after the vector's last beat, when the round is no longer used.
+      if (write) begin
+        while (!u_mat.u_estore.use_q) @(posedge clk);
+        #1;
+      end else begin
+        while (!u_mat.u_estore.rd_active_q) @(posedge clk);
+        @(posedge clk);
+        #1;
+      end
       if (flip_word) begin
         word_flipped = u_mat.u_estore.rd_word_q;
         word_flipped[bit_index] = !word_flipped[bit_index];
