@@ -140,15 +140,14 @@ Results
 Release revision
 ~~~~~~~~~~~~~~~~
 
-The tiny-r-t128 campaign ran all 2,000 upsets, with the forked runner and
-four parallel jobs, on the revision with every RTL change of this release but
-the last three: the job queue's window for stray responses and its registered
-record address, and the registered input sum of SEC_COUNT. Those touch no
-flop or word that the campaign draws from. On the release revision the SIGN
-is 2 cycles longer (8,417 against 8,415 cycles, from the record's wait for
-stray responses), and we ran the first 100 upsets of the same draw there
-again: every one ended in the same outcome. The other three sets were not run
-on this release, for lack of time.
+All four campaigns ran on the release revision with the forked runner, beside
+the release's layouts, synthesis and proofs on the same machine. The tiny sets
+ran first, together, with two parallel jobs each, after the first 50 upsets of
+tiny-g-f128 had run with three jobs to time the campaigns (the campaign resumed
+from them). Each lambda-256 set started when a tiny set ended, small-g-f256
+with three parallel jobs, and small-r-t256 with two for its first 150 upsets
+and three after it was resumed at that chunk boundary. Every set ran its whole
+draw of 2,000.
 
 .. list-table::
    :header-rows: 1
@@ -161,77 +160,94 @@ on this release, for lack of time.
      - Make target
    * - tiny-r-t128 (RSDP, truncated)
      - 2,000 of 2,000
-     - 8,415
-     - 1,999 (99.95%)
+     - 8,489
+     - 2,000 (100.00%)
      - 99.5%
      - ``make fault-campaign``
    * - tiny-g-f128 (RSDP(G), fast)
-     - not run
-     - 8,727
-     - not run
+     - 2,000 of 2,000
+     - 8,778
+     - 2,000 (100.00%)
      - 99.5%
      - ``make fault-campaign FAULT_SET=tiny-g-f128``
    * - small-r-t256 (RSDP, truncated)
-     - not run
-     - 13,576
-     - not run
+     - 2,000 of 2,000
+     - 13,634
+     - 2,000 (100.00%)
      - 99.5%
      - ``make fault-campaign FAULT_SET=small-r-t256``
    * - small-g-f256 (RSDP(G), fast)
-     - not run
-     - 13,834
-     - not run
+     - 2,000 of 2,000
+     - 13,971
+     - 2,000 (100.00%)
      - 99.5%
      - ``make fault-campaign FAULT_SET=small-g-f256``
 
-The SIGN cycles of the sets not run are those of the SIGN with verify after
-sign in ``make test-top_sign_<set>``, doorbell to completion write.
+The SIGN cycles are the length of the campaign's run without an upset, from
+the doorbell until the testbench has read the completion, and the upset cycles
+are drawn over them. They are longer than the doorbell-to-completion-write
+cycles of ``make test-top_sign_<set>``. The outcomes by group were:
 
 .. list-table::
    :header-rows: 1
 
    * - Group
-     - ok
-     - fault
-     - escape
+     - tiny-r-t128 ok / fault / escape
+     - tiny-g-f128 ok / fault / escape
+     - small-r-t256 ok / fault / escape
+     - small-g-f256 ok / fault / escape
    * - Keccak state
-     - 223
-     - 276
-     - 1
+     - 335 / 165 / 0
+     - 317 / 183 / 0
+     - 300 / 200 / 0
+     - 286 / 214 / 0
    * - matrix memories
-     - 500
-     - 0
-     - 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
    * - tree memories
-     - 500
-     - 0
-     - 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
    * - sequencer flops
-     - 247
-     - 253
-     - 0
+     - 229 / 271 / 0
+     - 237 / 263 / 0
+     - 231 / 269 / 0
+     - 223 / 277 / 0
 
-The one escape flips bit 25 of word 18 of the SHAKE squeeze buffer
-(``u_shake.u_squeeze.buffer_q``) 9 cycles after the doorbell, while the
-descriptor is still fetched and before the sequencer takes the job. The
-buffer's parity check flags it as a fault outside a job, which zeroizes every
-slot as the specification requires, so the SIGN then ends with KEY_POLICY and
-writes nothing. The campaign counts that as an escape, because the job ends in
-neither a signature nor FAULT. No signature was released and the key was
-erased. The squeeze buffer is checked in every cycle, also while it holds no
-data, unlike a sequencer command register, whose payload is checked only while
-it holds a command. ``make fault-one TARGET=cel_top_tb.u_dut.u_shake.u_squeeze.buffer_q
-WORD=18 BIT=25 CYCLE=9`` runs it again. No upset left the ring broken or hung.
-The squeeze buffer, the absorb buffer, the SHAKE command register and the
-sequencer's cursor address steps have since been checked only while they hold
-data (the specification's list of checked storage), and
-``fault_empty_squeeze_sign`` runs this upset and expects the model's
-signature with no alarm. The campaign has not been run again on that
-revision.
+No upset escaped, and none left the ring broken or hung.
+
+The escapes of the earlier campaigns were run again on the release revision
+with ``make fault-one``, and both end OK with the model's signature: the
+squeeze buffer upset of this release's earlier tiny-r-t128 campaign and the
+arithmetic command register upset of the tiny-g-f128 campaign before hardening
+(both below).
+
+We ran no full KEYGEN or VERIFY campaign on this release.
 
 Earlier revisions
 ~~~~~~~~~~~~~~~~~
 
+Earlier in this release, tiny-r-t128 ran all 2,000 upsets with four parallel
+jobs on the revision before the job queue's window for stray responses, its
+registered record address and the registered input sum of SEC_COUNT, whose
+SIGN was 8,415 cycles long. Of these, 1,999 were handled (99.95%). By group,
+as ok / fault / escape, they gave Keccak state 223 / 276 / 1, matrix memories
+500 / 0 / 0, tree memories 500 / 0 / 0 and sequencer flops 247 / 253 / 0.
+The one escape flipped bit 25 of word 18 of the SHAKE squeeze buffer
+(``u_shake.u_squeeze.buffer_q``) 9 cycles after the doorbell, while the
+descriptor was still fetched and before the sequencer took the job. The
+buffer's parity was then checked in every cycle, so the upset of the empty
+buffer was a fault outside a job: every slot was zeroized and the SIGN ended
+with KEY_POLICY and wrote nothing. No signature was released and the key was
+erased. The squeeze buffer is now checked only while it holds data (the
+specification's list of checked storage), ``fault_empty_squeeze_sign`` runs
+this upset and expects the model's signature with no alarm, and on the
+release revision ``make fault-one
+TARGET=cel_top_tb.u_dut.u_shake.u_squeeze.buffer_q WORD=18 BIT=25 CYCLE=9``
+ends OK with the model's signature.
 
 The campaigns below ran on the hardened design, with the sequencer's
 admission, count, micro-address and command-valid checks, the SHAKE output
@@ -387,10 +403,10 @@ an escape. The payload parity of a command register is now checked only while
 the register holds a command, so this upset raises nothing, and
 ``make fault-one FAULT_SET=tiny-g-f128
 TARGET=cel_top_tb.u_dut.u_seq.u_issue.u_arith_reg.parity_q WORD=-1 BIT=0
-CYCLE=13`` ends OK with the model's signature. The full campaign has not been
-run again under that rule. ``fault_admit_before_sign`` runs the case, and
-``fault_admit_take_sign`` and ``fault_admit_start_sign`` show that a flipped
-valid pair from the take on ends the job with FAULT.
+CYCLE=13`` ends OK with the model's signature on the release revision, whose
+tiny-g-f128 campaign ran under that rule. ``fault_admit_before_sign`` runs the
+case, and ``fault_admit_take_sign`` and ``fault_admit_start_sign`` show that a
+flipped valid pair from the take on ends the job with FAULT.
 
 We ran no full KEYGEN or VERIFY campaign. Their CI slices run the first 40
 upsets of their own draws and pass with no escape.
