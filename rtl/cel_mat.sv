@@ -757,7 +757,7 @@ module cel_mat
       write_start_q <= (state_q != MatWrite) && (state_d == MatWrite);
       v_loaded_q <= 1'b0;
       if (cmd_fire) begin
-        v_buffer_q <= cmd_q.buffer;
+        v_buffer_q <= cmd_q.buffer[0];
         v_pos_q <= '0;
         unique case (cmd_q.op)
           MAT_TAG_CHECK: begin

@@ -9,6 +9,8 @@ package cel_pkg;
   localparam int unsigned KEY_SLOTS_DEFAULT = 16;
   localparam int unsigned DESC_PREFETCH_DEFAULT = 4;
   localparam int unsigned PARAM_SETS = 4;
+  localparam int unsigned PATHS_DEFAULT = 1;  // CROSS-ID paths, 1 or 2
+  localparam int unsigned MAX_PATHS = 2;
 
   // ---------------------------------------------------------------------------
   // SCHEME LIMITS
@@ -34,6 +36,7 @@ package cel_pkg;
   localparam int unsigned GEN_W = 8;  // descriptor set generation
   localparam int unsigned SET_W = $clog2(PARAM_SETS);
   localparam int unsigned SLOT_W = 5;  // up to 32 slots
+  localparam int unsigned VBUF_W = 2;  // v buffer: round[0], or round[1:0] with two paths
 
   // ---------------------------------------------------------------------------
   // BUS WIDTHS
@@ -298,6 +301,7 @@ package cel_pkg;
   typedef struct packed {
     arith_op_e op;
     logic [SET_W-1:0] set;  // g^x table and constants to use
+    logic path;  // sampler of the round's e' and u'
     logic [ROUND_W-1:0] round;
   } arith_cmd_t;
 
@@ -317,7 +321,7 @@ package cel_pkg;
 
   typedef struct packed {
     mat_op_e op;
-    logic buffer;  // v buffer select
+    logic [VBUF_W-1:0] buffer;  // v buffer select
     logic [DIGEST_W-1:0] seed_pk;  // tag value, low bytes first
   } mat_cmd_t;
 
@@ -371,6 +375,7 @@ package cel_pkg;
     logic to_pack;  // emit towards cel_pack instead of cel_shake
     logic to_path;  // Sign-side seed towards the Verify side, for verify after sign
     logic hidden;  // Sign-side TR_COVER_QUERY of a round taken as unrevealed
+    logic core;  // core of the round's seeds, cmt_1 and leaf
     logic [ROUND_W-1:0] round;
   } tree_cmd_t;
 
@@ -415,6 +420,7 @@ package cel_pkg;
     logic [15:0] count;  // parse: bytes or elements
     logic to_dma;  // emit: to the DMA write stream (else to cel_shake)
     tree_side_e side;  // salt of this side
+    logic core;  // emit: core of the sponge
     section_t [2:0] sec;
   } pack_cmd_t;
 

@@ -272,9 +272,14 @@ module cel_seq_issue
         budget: len1
     };
 
-    arith_next = '{op: arith_op_e'(word_i.op[2:0]), set: job_i.set[SET_W-1:0], round: round};
+    arith_next = '{
+        op: arith_op_e'(word_i.op[2:0]),
+        set: job_i.set[SET_W-1:0],
+        path: 1'b0,
+        round: round
+    };
 
-    mat_next = '{op: mat_op_e'(word_i.op), buffer: round[0], seed_pk: seed_pk_i};
+    mat_next = '{op: mat_op_e'(word_i.op), buffer: VBUF_W'(round[0]), seed_pk: seed_pk_i};
 
     tree_next = '{
         op: tree_op_e'(word_i.op),
@@ -283,6 +288,7 @@ module cel_seq_issue
         to_pack: word_i.to_dma,
         to_path: word_i.to_path,
         hidden: word_i.hidden,
+        core: 1'b0,
         round: round
     };
 
