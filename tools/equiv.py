@@ -142,11 +142,17 @@ def main():
                         help="a unit kept as a black box, which reference and netlist must each hold once")
     parser.add_argument("--boxes-by-parameters", action="store_true",
                         help="boxes with parameters are named by their values, as synthesis named them")
+    parser.add_argument("--parameter", action="append", default=[], metavar="NAME=VALUE",
+                        help="a parameter of the top, as the netlist was synthesized with it")
     args = parser.parse_args()
     if (args.file_list is None) == (args.golden_netlist is None):
         parser.error("give exactly one of --file-list and --golden-netlist")
     if args.golden_netlist and (args.stages or args.blackbox):
         parser.error("--stages and --blackbox need the RTL as the reference")
+    parameters = sorted(args.parameter)
+    names = [parameter.split("=", 1)[0] for parameter in parameters]
+    if any(not re.fullmatch(r"[A-Za-z_]\w*=\w+", parameter) for parameter in parameters) or len(set(names)) != len(names):
+        parser.error("--parameter takes NAME=VALUE, each name once")
 
     for path in [args.file_list or args.golden_netlist, args.netlist, *map(pathlib.Path, args.lib)]:
         if not path.is_file():
@@ -179,6 +185,8 @@ def main():
                      "--findings", str(inputs / "findings.txt"), "--threads", str(args.threads)]
         for lib in args.lib:
             reference += ["--lib", lib]
+        for parameter in parameters:
+            reference += ["-G", parameter]
         for box in args.blackbox:
             reference += ["--blackbox", box]
         if args.boxes_by_parameters:
@@ -262,6 +270,7 @@ def main():
         "hints": bool(hints),
         "claim": verdicts[-1].group(3).strip(" :") if verdicts else "",
         "boxes": sorted(boxes),
+        "parameters": parameters,
     }
     if args.golden_netlist:
         result["golden_netlist"] = str(args.golden_netlist)

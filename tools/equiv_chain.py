@@ -39,7 +39,10 @@ def main():
     parser.add_argument("--routed-result", type=pathlib.Path,
                         help="result.json of the routed netlist against the synthesized one")
     parser.add_argument("--layout-input", type=pathlib.Path, help="the netlist that layout started from")
+    parser.add_argument("--parameter", action="append", default=[], metavar="NAME=VALUE",
+                        help="a parameter of the top in this configuration")
     args = parser.parse_args()
+    parameters = sorted(args.parameter)
 
     problems = []
     for path in (args.file_list, args.synth_netlist, args.routed_netlist):
@@ -61,6 +64,10 @@ def main():
             problems.append("the synthesized netlist is not the one its proof passed on")
         if synth.get("sources_sha256") != sources_digest(args.file_list):
             problems.append("the RTL is not the one the synthesized netlist was proved against")
+        # Results written before equiv.py took parameters hold no list and were all of the default configuration.
+        if synth.get("parameters", []) != parameters:
+            problems.append(f"the synthesized netlist was proved with parameters {synth.get('parameters', [])}, "
+                            f"not {parameters}")
 
     # ROUTED NETLIST AGAINST THE SYNTHESIZED ONE
     if args.routed_result:

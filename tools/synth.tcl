@@ -82,6 +82,20 @@ if {[info exists env(SYNTH_BLACKBOXES)] && [string trim $env(SYNTH_BLACKBOXES)] 
   }
   lappend read_args -boxes_by_parameters
 }
+# Parameters of the top, NAME=VALUE words; the tool refuses a name that the top lacks. parameters.txt records
+# them, one a line and empty for the default configuration.
+set parameters {}
+if {[info exists env(SYNTH_PARAMS)]} {
+  set parameters [lsort [string trim $env(SYNTH_PARAMS)]]
+}
+foreach parameter $parameters {
+  lappend read_args -parameter $parameter
+}
+set record [open $out_dir/parameters.txt w]
+foreach parameter $parameters {
+  puts $record $parameter
+}
+close $record
 read_rtl {*}$read_args {*}$sources
 set_memory_limit [setting SYNTH_MEMORY_MAX_BITS]
 set_reset_inputs rst_ni
