@@ -150,11 +150,16 @@ def read_run_time(path):
     return int(match.group(1))
 
 
+# A run of a parameter configuration lies in <unit>.<config>/, and the flow inside it names the module alone.
+def design_name(work):
+    return work.name.split(".", 1)[0]
+
+
 def unit_figures(work):
-    unit = work.name
+    unit = design_name(work)
     reports = work / "reports" / PLATFORM / unit / VARIANT
     logs = work / "logs" / PLATFORM / unit / VARIANT
-    figures = {"unit": unit}
+    figures = {"unit": work.name}
     figures.update(read_design(logs / "6_report.json"))
     figures.update(read_figures(reports / "6_figures.rpt"))
     figures.update(read_limits(reports / "6_finish.rpt"))
@@ -162,7 +167,7 @@ def unit_figures(work):
     drc_listed = read_drc(reports / "5_route_drc.rpt")
     drc_metric = read_route_drc_metric(logs / "5_2_route.json")
     if drc_listed != drc_metric:
-        raise ReportError(f"{unit}: the router reports {drc_metric} DRC violations but lists {drc_listed}")
+        raise ReportError(f"{work.name}: the router reports {drc_metric} DRC violations but lists {drc_listed}")
     figures["drc_violations"] = drc_metric
     figures["run_seconds"] = read_run_time(work / "run_time.txt")
     return figures
@@ -173,7 +178,7 @@ GRID_MISSES = ("missing_vias", "rails_without_via", "open_channels")
 
 def grid_figures(work):
     figures = {"unit": work.name}
-    figures.update(read_grid_warnings(work / "logs" / PLATFORM / work.name / VARIANT / "2_4_floorplan_pdn.log"))
+    figures.update(read_grid_warnings(work / "logs" / PLATFORM / design_name(work) / VARIANT / "2_4_floorplan_pdn.log"))
     return figures
 
 
@@ -219,7 +224,7 @@ def main():
         description="Print the figures of layout runs; exit 1 on a missing or unparsed report or a missed target.")
     parser.add_argument("--grid", action="store_true",
                         help="read only the power grid step of a run that stopped after the floorplan")
-    parser.add_argument("work", nargs="+", type=Path, help="work folder of a unit, build/pnr/<unit>")
+    parser.add_argument("work", nargs="+", type=Path, help="work folder of a unit, build/pnr/<unit> or build/pnr/<unit>.<config>")
     args = parser.parse_args()
 
     failed = False
