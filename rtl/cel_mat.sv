@@ -3,60 +3,61 @@ module cel_mat
   import cel_pkg::*;
   import cel_arith_pkg::*;
 #(
-    parameter int unsigned LANES = LANES_DEFAULT
+    parameter int unsigned LANES = LANES_DEFAULT,
+    parameter int unsigned PATHS = PATHS_DEFAULT
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            abort_i,
-    input  set_cfg_t                                        cfg_i,
-    input  logic      [SET_W-1:0]                           cfg_set_i,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              abort_i,
+    input  set_cfg_t                                          cfg_i,
+    input  logic      [  SET_W-1:0]                           cfg_set_i,
     // commands from cel_seq
-    input  logic                                            cmd_valid_i,
-    output logic                                            cmd_ready_o,
-    input  mat_cmd_t                                        cmd_i,
-    output logic                                            done_o,
-    output logic                                            tag_hit_o,
+    input  logic                                              cmd_valid_i,
+    output logic                                              cmd_ready_o,
+    input  mat_cmd_t                                          cmd_i,
+    output logic                                              done_o,
+    output logic                                              tag_hit_o,
     // element inputs
-    input  logic                                            fp_valid_i,
-    output logic                                            fp_ready_o,
-    input  es_beat_t                                        fp_i,
-    input  logic                                            fz_valid_i,
-    output logic                                            fz_ready_o,
-    input  es_beat_t                                        fz_i,
-    input  logic                                            s_valid_i,
-    output logic                                            s_ready_o,
-    input  es_beat_t                                        s_i,
-    input  logic                                            v_valid_i,
-    output logic                                            v_ready_o,
-    input  es_beat_t                                        v_i,
+    input  logic                                              fp_valid_i,
+    output logic                                              fp_ready_o,
+    input  es_beat_t                                          fp_i,
+    input  logic                                              fz_valid_i,
+    output logic                                              fz_ready_o,
+    input  es_beat_t                                          fz_i,
+    input  logic                                              s_valid_i,
+    output logic                                              s_ready_o,
+    input  es_beat_t                                          s_i,
+    input  logic                                              v_valid_i,
+    output logic                                              v_ready_o,
+    input  es_beat_t                                          v_i,
     // row reads for cel_arith, three cycles from request to data
-    input  logic                                            row_req_i,
-    input  logic      [      1:0][                     8:0] row_addr_i,
-    input  logic                                            row_s_i,
-    output logic                                            row_valid_o,
-    output elem_t     [      1:0][LANES*COLS_PER_GROUP-1:0] row_o,
+    input  logic                                              row_req_i,
+    input  logic      [        1:0][                     8:0] row_addr_i,
+    input  logic                                              row_s_i,
+    output logic                                              row_valid_o,
+    output elem_t     [        1:0][LANES*COLS_PER_GROUP-1:0] row_o,
     // v buffer selected by the last MAT_LOAD_V
-    output elem_t     [MAX_N-1:0]                           v_o,
-    output logic                                            v_loaded_o,
+    output elem_t     [  MAX_N-1:0]                           v_o,
+    output logic                                              v_loaded_o,
     // e-bar from cel_arith during AR_KEYGEN_SYN
-    input  logic                                            e_we_i,
-    input  e_write_t                                        e_write_i,
+    input  logic                                              e_we_i,
+    input  e_write_t                                          e_write_i,
     // e' vectors of cel_arith: stored with v = e - e' into a v buffer
-    input  logic                                            ep_start_i,
-    input  ep_start_t                                       ep_start_cfg_i,
-    input  logic                                            ep_wr_valid_i,
-    input  es_beat_t                                        ep_wr_i,
-    output logic                                            ep_rd_valid_o,
-    input  logic                                            ep_rd_ready_i,
-    output es_beat_t                                        ep_rd_o,
-    output logic      [  N_W-1:0]                           v_written_o,
+    input  logic                                              ep_start_i,
+    input  ep_start_t                                         ep_start_cfg_i,
+    input  logic                                              ep_wr_valid_i,
+    input  es_beat_t                                          ep_wr_i,
+    output logic                                              ep_rd_valid_o,
+    input  logic                                              ep_rd_ready_i,
+    output es_beat_t                                          ep_rd_o,
+    output logic      [    N_W-1:0]                           v_written_o,
     // v_o follows the result vector that cel_arith last started to send
-    input  logic                                            v_show_i,
-    input  logic                                            v_show_buffer_i,
-    output elem_t     [      1:0][               MAX_N-1:0] v_buf_o,
-    output logic                                            sweep_done_o,
-    output logic                                            fault_o,
-    output logic                                            sec_o
+    input  logic                                              v_show_i,
+    input  logic      [ VBUF_W-1:0]                           v_show_buffer_i,
+    output elem_t     [2*PATHS-1:0][               MAX_N-1:0] v_buf_o,
+    output logic                                              sweep_done_o,
+    output logic                                              fault_o,
+    output logic                                              sec_o
 );
   `include "cel_assert.svh"
 
@@ -66,6 +67,9 @@ module cel_mat
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned BEAT_INDEX_W = $clog2(ELEMS_PER_BEAT);
+  localparam int unsigned VBUFS = 2 * PATHS;  // double-buffered per path
+  localparam int unsigned VSEL_W = $clog2(VBUFS);
+  localparam int unsigned EP_BUFFER_W = $bits(ep_start_cfg_i.buffer);
 
   typedef enum logic [2:0] {
     MatIdle,
@@ -534,7 +538,8 @@ module cel_mat
   // E' STORE AND V = E - E'
   // ---------------------------------------------------------------------------
   logic ep_clear;
-  logic ep_buffer_q;
+  logic [VBUF_W-1:0] ep_start_buffer;
+  logic [VSEL_W-1:0] ep_buffer_q;
   logic [N_W-1:0] ep_pos_q;
   logic [N_W-1:0] v_written_q;
   logic ep_beat;
@@ -572,6 +577,7 @@ module cel_mat
   end
 
   assign ep_clear = cmd_fire && (cmd_q.op == MAT_CLEAR);
+  assign ep_start_buffer = VBUF_W'(ep_start_cfg_q.buffer);
   assign e_offset = rsdpg ? cfg_q.n_minus_m : '0;
 
   cel_mat_estore u_estore (
@@ -603,7 +609,7 @@ module cel_mat
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ep_buffer_q  <= 1'b0;
+      ep_buffer_q  <= '0;
       ep_pos_q     <= '0;
       e_index_q    <= '0;
       v_written_q  <= '0;
@@ -611,7 +617,7 @@ module cel_mat
     end else begin
       ep_v_valid_q <= ep_beat && !kill;
       if (ep_start_q) begin
-        ep_buffer_q <= ep_start_cfg_q.buffer;
+        ep_buffer_q <= ep_start_buffer[VSEL_W-1:0];
         ep_pos_q    <= '0;
         e_index_q   <= e_offset;
         v_written_q <= '0;
@@ -663,9 +669,9 @@ module cel_mat
   logic [SET_W-1:0] tag_set_q;
   logic [GEN_W-1:0] tag_gen_q;
   logic tag_hit_q;
-  elem_t [1:0][MAX_N-1:0] vbuf_q;
-  logic v_sel_q;
-  logic v_buffer_q;
+  elem_t [VBUFS-1:0][MAX_N-1:0] vbuf_q;
+  logic [VSEL_W-1:0] v_sel_q;
+  logic [VSEL_W-1:0] v_buffer_q;
   logic [N_W-1:0] v_pos_q;  // elements written from the port
   logic v_open_q;  // MatLoadV and the last beat not yet taken
   logic v_take;
@@ -746,8 +752,8 @@ module cel_mat
       tag_set_q <= '0;
       tag_gen_q <= '0;
       tag_hit_q <= 1'b0;
-      v_sel_q <= 1'b0;
-      v_buffer_q <= 1'b0;
+      v_sel_q <= '0;
+      v_buffer_q <= '0;
       v_pos_q <= '0;
       v_loaded_q <= 1'b0;
     end else begin
@@ -757,7 +763,7 @@ module cel_mat
       write_start_q <= (state_q != MatWrite) && (state_d == MatWrite);
       v_loaded_q <= 1'b0;
       if (cmd_fire) begin
-        v_buffer_q <= cmd_q.buffer[0];
+        v_buffer_q <= cmd_q.buffer[VSEL_W-1:0];
         v_pos_q <= '0;
         unique case (cmd_q.op)
           MAT_TAG_CHECK: begin
@@ -779,7 +785,7 @@ module cel_mat
         v_sel_q <= v_buffer_q;
         v_loaded_q <= 1'b1;
       end else if (v_show_i) begin
-        v_sel_q <= v_show_buffer_i;
+        v_sel_q <= v_show_buffer_i[VSEL_W-1:0];
       end
     end
   end
@@ -795,7 +801,9 @@ module cel_mat
         vbuf_q[ep_buffer_q][8'(32'(ep_v_pos_q)+i)] <= ep_v_elem[i];
       end
     end
-    if (!sweep_done_q || (cmd_fire && (cmd_q.op == MAT_CLEAR))) vbuf_q <= '0;
+    if (!sweep_done_q || (cmd_fire && (cmd_q.op == MAT_CLEAR))) begin
+      for (int unsigned b = 0; b < VBUFS; b++) vbuf_q[b] <= '0;
+    end
   end
 
   assign v_o = vbuf_q[v_sel_q];
@@ -805,6 +813,22 @@ module cel_mat
   assign done_o = ((state_q == MatReply) || (state_q == MatWriteEnd) || v_loaded_q) && !kill &&
       !abort_i;
   assign sweep_done_o = sweep_done_q;
+
+  // BUFFER INDEX WIDTH
+  // The e' start must name every buffer, or two paths would share one.
+  if (EP_BUFFER_W < VSEL_W) begin : g_ep_buffer_narrow
+    $error("cel_mat: the e' start names %0d v buffer bits, %0d needed", EP_BUFFER_W, VSEL_W);
+  end
+
+  // With one path the upper buffer bit is zero (the BufferInRange assertions).
+  if (VSEL_W < VBUF_W) begin : g_buffer_upper
+    logic unused_buffer_upper;
+    assign unused_buffer_upper = ^{
+        cmd_q.buffer[VBUF_W-1:VSEL_W],
+        v_show_buffer_i[VBUF_W-1:VSEL_W],
+        ep_start_buffer[VBUF_W-1:VSEL_W]
+    };
+  end
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -850,6 +874,10 @@ module cel_mat
   `CEL_ASSERT_DIS(MatVClosedAtLast, v_last |-> v_port_end_q && !v_take, kill)
   `CEL_ASSERT(MatVOpenFlag, v_open_q == ((state_q == MatLoadV) && !v_port_end_q))
   `CEL_ASSERT(MatPortOnlyRunning, (port_valid_q & ~src_on_q) == '0)
+  `CEL_ASSERT(MatLoadBufferInRange,
+              (cmd_fire && (cmd_q.op == MAT_LOAD_V)) |-> (32'(cmd_q.buffer) < VBUFS))
+  `CEL_ASSERT(MatShowBufferInRange, v_show_i |-> (32'(v_show_buffer_i) < VBUFS))
+  `CEL_ASSERT(MatEpBufferInRange, ep_start_q |-> (32'(ep_start_buffer) < VBUFS))
   `CEL_ASSERT(MatChunks, cmd_fire |-> (32'(chunks_v) <= acc_slots(LANES
                          )) && (!rsdpg || (32'(chunks_w) <= acc_slots(LANES))))
 endmodule
