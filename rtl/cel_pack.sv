@@ -1,7 +1,9 @@
 // Element packing into byte streams and the signature parser.
 module cel_pack
   import cel_pkg::*;
-(
+#(
+    parameter int unsigned PATHS = PATHS_DEFAULT
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     abort_i,
@@ -51,9 +53,9 @@ module cel_pack
     input  logic                     key_s_valid_i,
     output logic                     key_s_ready_o,
     input  es_beat_t                 key_s_i,
-    // packed output
-    output logic                     shake_valid_o,
-    input  logic                     shake_ready_i,
+    // packed output, towards the shake to core cmd.core
+    output logic      [   PATHS-1:0] shake_valid_o,
+    input  logic      [   PATHS-1:0] shake_ready_i,
     output bs_beat_t                 shake_o,
     output logic                     dma_valid_o,
     input  logic                     dma_ready_i,
@@ -145,7 +147,9 @@ module cel_pack
   // PACKER
   logic emit_done;
 
-  cel_pack_emit u_emit (
+  cel_pack_emit #(
+      .PATHS(PATHS)
+  ) u_emit (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .abort_i        (abort_i),

@@ -1,7 +1,9 @@
 // Section packer: elements and bytes into one byte-aligned output stream.
 module cel_pack_emit
   import cel_pkg::*;
-(
+#(
+    parameter int unsigned PATHS = PATHS_DEFAULT
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     abort_i,
@@ -31,9 +33,9 @@ module cel_pack_emit
     input  logic                     key_s_valid_i,
     output logic                     key_s_ready_o,
     input  es_beat_t                 key_s_i,
-    // packed output
-    output logic                     shake_valid_o,
-    input  logic                     shake_ready_i,
+    // packed output, towards the shake to core cmd.core
+    output logic      [   PATHS-1:0] shake_valid_o,
+    input  logic      [   PATHS-1:0] shake_ready_i,
     output bs_beat_t                 shake_o,
     output logic                     dma_valid_o,
     input  logic                     dma_ready_i,
@@ -82,8 +84,16 @@ module cel_pack_emit
   logic out_last;
   logic [3:0] out_bytes;
   bs_beat_t beat;
+  logic [PATHS-1:0] core_hot;  // the core that a shake stream goes to
 
-  assign out_ready = cmd_q.to_dma ? dma_ready_i : shake_ready_i;
+  // The core comes from the held command, so it stays fixed for a whole stream.
+  if (PATHS > 1) begin : g_core
+    assign core_hot = PATHS'(1) << cmd_q.core;
+  end else begin : g_one_core
+    assign core_hot = 1'b1;
+  end
+
+  assign out_ready = cmd_q.to_dma ? dma_ready_i : |(shake_ready_i & core_hot);
 
   // A full beat goes out while running only when more bits follow it, so the
   // final beat always carries last.
@@ -105,7 +115,7 @@ module cel_pack_emit
     beat.last = out_last;
     shake_o = beat;
     dma_o = beat;
-    shake_valid_o = out_offer && !cmd_q.to_dma && !abort_i;
+    shake_valid_o = {PATHS{out_offer && !cmd_q.to_dma && !abort_i}} & core_hot;
     dma_valid_o = out_offer && cmd_q.to_dma && !abort_i;
   end
 
@@ -323,7 +333,12 @@ module cel_pack_emit
   assign done_o = (state_q == E_DONE) && done_ready_i;
 
   // ASSERTIONS
-  `CEL_ASSERT_HANDSHAKE(ShakeHold, shake_valid_o, shake_ready_i, shake_o, abort_i)
+  for (genvar c = 0; c < PATHS; c++) begin : g_shake_hold
+    `CEL_ASSERT_HANDSHAKE(ShakeHold, shake_valid_o[c], shake_ready_i[c], shake_o, abort_i)
+  end
+  `CEL_ASSERT(OneShakeStream, $onehot0(shake_valid_o))
+  `CEL_ASSERT(CoreBuilt,
+              (cmd_valid_i && cmd_ready_o && !cmd_i.to_dma) |-> (32'(cmd_i.core) < PATHS))
   `CEL_ASSERT_HANDSHAKE(DmaHold, dma_valid_o, dma_ready_i, dma_o, abort_i)
   `CEL_ASSERT(AccRange, acc_bits_q <= ACNT_W'(ACC_W))
   `CEL_ASSERT_DIS(MatGroupAligned,
