@@ -5,7 +5,8 @@ module cel_top
     parameter int unsigned LANES = LANES_DEFAULT,
     parameter int unsigned KECCAK_ROUNDS = KECCAK_ROUNDS_DEFAULT,
     parameter int unsigned KEY_SLOTS = KEY_SLOTS_DEFAULT,
-    parameter int unsigned DESC_PREFETCH = DESC_PREFETCH_DEFAULT
+    parameter int unsigned DESC_PREFETCH = DESC_PREFETCH_DEFAULT,
+    parameter int unsigned PATHS = PATHS_DEFAULT
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -59,6 +60,7 @@ module cel_top
     output logic                  irq_o,
     output logic                  alarm_o
 );
+  `include "cel_assert.svh"
 
   // ---------------------------------------------------------------------------
   // SHARED STATE
@@ -149,20 +151,20 @@ module cel_top
   logic                                                                key_done;
   slot_info_t               [ KEY_SLOTS-1:0]                           slot_info;
   logic                     [  DIGEST_W-1:0]                           seed_pk;
-  logic                                                                shake_cmd_valid;
-  logic                                                                shake_cmd_ready;
-  shake_cmd_t                                                          shake_cmd;
-  logic                                                                shake_done;
-  logic                                                                tree_shake_cmd_valid;
-  logic                                                                tree_shake_cmd_ready;
+  logic                     [     PATHS-1:0]                           shake_cmd_valid;
+  logic                     [     PATHS-1:0]                           shake_cmd_ready;
+  shake_cmd_t               [     PATHS-1:0]                           shake_cmd;
+  logic                     [     PATHS-1:0]                           shake_done;
+  logic                     [     PATHS-1:0]                           tree_shake_cmd_valid;
+  logic                     [     PATHS-1:0]                           tree_shake_cmd_ready;
   shake_cmd_t                                                          tree_shake_cmd;
   shake_cmd_t                                                          tree_shake_cmd_shadowed;
   logic                                                                shadow_all;
-  logic                                                                tree_shake_done;
-  logic                                                                sample_cmd_valid;
-  logic                                                                sample_cmd_ready;
-  sample_cmd_t                                                         sample_cmd;
-  logic                                                                sample_done;
+  logic                     [     PATHS-1:0]                           tree_shake_done;
+  logic                     [     PATHS-1:0]                           sample_cmd_valid;
+  logic                     [     PATHS-1:0]                           sample_cmd_ready;
+  sample_cmd_t              [     PATHS-1:0]                           sample_cmd;
+  logic                     [     PATHS-1:0]                           sample_done;
   logic                                                                arith_cmd_valid;
   logic                                                                arith_cmd_ready;
   arith_cmd_t                                                          arith_cmd;
@@ -201,8 +203,8 @@ module cel_top
   logic                                                                rd_pack_valid;
   logic                                                                rd_pack_ready;
   bs_beat_t                                                            rd_pack;
-  logic                                                                pack_shake_valid;
-  logic                                                                pack_shake_ready;
+  logic                     [     PATHS-1:0]                           pack_shake_valid;
+  logic                     [     PATHS-1:0]                           pack_shake_ready;
   bs_beat_t                                                            pack_shake;
   logic                                                                pack_dma_valid;
   logic                                                                pack_dma_ready;
@@ -210,9 +212,9 @@ module cel_top
   logic                                                                tree_abs_valid;
   logic                                                                tree_abs_ready;
   bs_beat_t                                                            tree_abs;
-  logic                                                                tree_ff_valid;
-  logic                                                                tree_ff_ready;
-  ff_beat_t                                                            tree_ff;
+  logic                     [     PATHS-1:0]                           tree_ff_valid;
+  logic                     [     PATHS-1:0]                           tree_ff_ready;
+  ff_beat_t                 [     PATHS-1:0]                           tree_ff;
   logic                                                                tree_out_valid;
   logic                                                                tree_out_ready;
   bs_beat_t                                                            tree_out;
@@ -222,30 +224,30 @@ module cel_top
   logic                                                                key_public_valid;
   logic                                                                key_public_ready;
   bs_beat_t                                                            key_public;
-  logic                                                                fifo_p_valid;
-  logic                                                                fifo_p_ready;
-  bs_beat_t                                                            fifo_p;
-  logic                                                                fifo_z_valid;
-  logic                                                                fifo_z_ready;
-  bs_beat_t                                                            fifo_z;
-  logic                                                                fifo_c_valid;
-  logic                                                                fifo_c_ready;
-  bs_beat_t                                                            fifo_c;
-  logic                                                                tree_sqz_valid;
-  logic                                                                tree_sqz_ready;
-  bs_beat_t                                                            tree_sqz;
+  logic                     [     PATHS-1:0]                           fifo_p_valid;
+  logic                     [     PATHS-1:0]                           fifo_p_ready;
+  bs_beat_t                 [     PATHS-1:0]                           fifo_p;
+  logic                     [     PATHS-1:0]                           fifo_z_valid;
+  logic                     [     PATHS-1:0]                           fifo_z_ready;
+  bs_beat_t                 [     PATHS-1:0]                           fifo_z;
+  logic                     [     PATHS-1:0]                           fifo_c_valid;
+  logic                     [     PATHS-1:0]                           fifo_c_ready;
+  bs_beat_t                 [     PATHS-1:0]                           fifo_c;
+  logic                     [     PATHS-1:0]                           tree_sqz_valid;
+  logic                     [     PATHS-1:0]                           tree_sqz_ready;
+  bs_beat_t                 [     PATHS-1:0]                           tree_sqz;
   logic                                                                keys_sqz_valid;
   logic                                                                keys_sqz_ready;
   bs_beat_t                                                            keys_sqz;
-  logic                                                                fp_arith_valid;
-  logic                                                                fp_arith_ready;
-  es_beat_t                                                            fp_arith;
+  logic                     [     PATHS-1:0]                           fp_arith_valid;
+  logic                     [     PATHS-1:0]                           fp_arith_ready;
+  es_beat_t                 [     PATHS-1:0]                           fp_arith;
   logic                                                                fp_mat_valid;
   logic                                                                fp_mat_ready;
   es_beat_t                                                            fp_mat;
-  logic                                                                fz_arith_valid;
-  logic                                                                fz_arith_ready;
-  es_beat_t                                                            fz_arith;
+  logic                     [     PATHS-1:0]                           fz_arith_valid;
+  logic                     [     PATHS-1:0]                           fz_arith_ready;
+  es_beat_t                 [     PATHS-1:0]                           fz_arith;
   logic                                                                fz_mat_valid;
   logic                                                                fz_mat_ready;
   es_beat_t                                                            fz_mat;
@@ -304,10 +306,10 @@ module cel_top
   logic                                                                ep_rd_valid;
   logic                                                                ep_rd_ready;
   es_beat_t                                                            ep_rd;
-  elem_t                    [           1:0][               MAX_N-1:0] v_buf;
+  elem_t                    [   2*PATHS-1:0][               MAX_N-1:0] v_buf;
   logic                     [       N_W-1:0]                           v_written;
   logic                                                                v_show;
-  logic                                                                v_show_buffer;
+  logic                     [    VBUF_W-1:0]                           v_show_buffer;
   logic                                                                s_keygen;
   logic                                                                drop_syndrome;
   logic                                                                dma_bus_wait;
@@ -321,10 +323,10 @@ module cel_top
   // ---------------------------------------------------------------------------
   // STATUS
   // ---------------------------------------------------------------------------
-  logic                                                                shake_busy;
-  logic                                                                shake_fault;
-  logic                                                                shake_parity_fault;
-  logic                                                                sample_fault;
+  logic                     [     PATHS-1:0]                           shake_busy;
+  logic                     [     PATHS-1:0]                           shake_fault;
+  logic                     [     PATHS-1:0]                           shake_parity_fault;
+  logic                     [     PATHS-1:0]                           sample_fault;
   logic                                                                arith_fault;
   logic                                                                mat_fault;
   logic                                                                tree_fault;
@@ -342,16 +344,20 @@ module cel_top
   logic                                                                dma_sec;
   logic                                                                dma_fault;
   logic                                                                sweep_done;
+  // Core 1's busy flag for the testbench, which is its only reader.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                                shake1_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // no descriptor is fetched before every memory has been swept
   assign sweep_done = arith_sweep_done & mat_sweep_done & tree_sweep_done & keys_sweep_done;
 
   always_comb begin
     unit_fault = '0;
-    unit_fault.keccak_mismatch = shake_fault;
-    unit_fault.budget = sample_fault;
+    unit_fault.keccak_mismatch = |shake_fault;
+    unit_fault.budget = |sample_fault;
     unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault | tree_ded;
-    unit_fault.parity = tree_fault | shake_parity_fault | jobq_fault;  // tree, sponge and queue parity
+    unit_fault.parity = tree_fault | (|shake_parity_fault) | jobq_fault;  // tree, sponge and queue parity
   end
 
   // a request or a unit waiting for random bytes
@@ -429,7 +435,7 @@ module cel_top
       .sweep_done_i(sweep_done),
       .fault_i(seq_fault),
       .fault_valid_i(seq_fault_valid),
-      .shake_busy_i(shake_busy),
+      .shake_busy_i(shake_busy[0]),
       .sec_i({dma_sec, keys_sec, tree_sec, mat_sec, arith_sec}),
       .lc_change_o(lc_change),
       .zeroize_all_o(zeroize_all),
@@ -569,7 +575,8 @@ module cel_top
   );
 
   cel_seq #(
-      .KEY_SLOTS(KEY_SLOTS)
+      .KEY_SLOTS(KEY_SLOTS),
+      .PATHS    (PATHS)
   ) u_seq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -707,50 +714,50 @@ module cel_top
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .abort_i           (unit_abort),
-      .seq_cmd_valid_i   (shake_cmd_valid),
-      .seq_cmd_ready_o   (shake_cmd_ready),
-      .seq_cmd_i         (shake_cmd),
-      .seq_done_o        (shake_done),
-      .tree_cmd_valid_i  (tree_shake_cmd_valid),
-      .tree_cmd_ready_o  (tree_shake_cmd_ready),
+      .seq_cmd_valid_i   (shake_cmd_valid[0]),
+      .seq_cmd_ready_o   (shake_cmd_ready[0]),
+      .seq_cmd_i         (shake_cmd[0]),
+      .seq_done_o        (shake_done[0]),
+      .tree_cmd_valid_i  (tree_shake_cmd_valid[0]),
+      .tree_cmd_ready_o  (tree_shake_cmd_ready[0]),
       .tree_cmd_i        (tree_shake_cmd_shadowed),
-      .tree_done_o       (tree_shake_done),
+      .tree_done_o       (tree_shake_done[0]),
       .dma_valid_i       (rd_shake_valid),
       .dma_ready_o       (rd_shake_ready),
       .dma_i             (rd_shake),
-      .pack_valid_i      (pack_shake_valid),
-      .pack_ready_o      (pack_shake_ready),
+      .pack_valid_i      (pack_shake_valid[0]),
+      .pack_ready_o      (pack_shake_ready[0]),
       .pack_i            (pack_shake),
       .tree_valid_i      (tree_abs_valid),
       .tree_ready_o      (tree_abs_ready),
       .tree_i            (tree_abs),
-      .tree_ff_valid_i   (tree_ff_valid),
-      .tree_ff_ready_o   (tree_ff_ready),
-      .tree_ff_i         (tree_ff),
+      .tree_ff_valid_i   (tree_ff_valid[0]),
+      .tree_ff_ready_o   (tree_ff_ready[0]),
+      .tree_ff_i         (tree_ff[0]),
       .key_secret_valid_i(key_secret_valid),
       .key_secret_ready_o(key_secret_ready),
       .key_secret_i      (key_secret),
       .key_public_valid_i(key_public_valid),
       .key_public_ready_o(key_public_ready),
       .key_public_i      (key_public),
-      .fifo_p_valid_o    (fifo_p_valid),
-      .fifo_p_ready_i    (fifo_p_ready),
-      .fifo_p_o          (fifo_p),
-      .fifo_z_valid_o    (fifo_z_valid),
-      .fifo_z_ready_i    (fifo_z_ready),
-      .fifo_z_o          (fifo_z),
-      .fifo_c_valid_o    (fifo_c_valid),
-      .fifo_c_ready_i    (fifo_c_ready),
-      .fifo_c_o          (fifo_c),
-      .tree_sqz_valid_o  (tree_sqz_valid),
-      .tree_sqz_ready_i  (tree_sqz_ready),
-      .tree_sqz_o        (tree_sqz),
+      .fifo_p_valid_o    (fifo_p_valid[0]),
+      .fifo_p_ready_i    (fifo_p_ready[0]),
+      .fifo_p_o          (fifo_p[0]),
+      .fifo_z_valid_o    (fifo_z_valid[0]),
+      .fifo_z_ready_i    (fifo_z_ready[0]),
+      .fifo_z_o          (fifo_z[0]),
+      .fifo_c_valid_o    (fifo_c_valid[0]),
+      .fifo_c_ready_i    (fifo_c_ready[0]),
+      .fifo_c_o          (fifo_c[0]),
+      .tree_sqz_valid_o  (tree_sqz_valid[0]),
+      .tree_sqz_ready_i  (tree_sqz_ready[0]),
+      .tree_sqz_o        (tree_sqz[0]),
       .keys_sqz_valid_o  (keys_sqz_valid),
       .keys_sqz_ready_i  (keys_sqz_ready),
       .keys_sqz_o        (keys_sqz),
-      .busy_o            (shake_busy),
-      .fault_o           (shake_fault),
-      .parity_fault_o    (shake_parity_fault)
+      .busy_o            (shake_busy[0]),
+      .fault_o           (shake_fault[0]),
+      .parity_fault_o    (shake_parity_fault[0])
   );
 
   cel_sample u_sample (
@@ -758,37 +765,38 @@ module cel_top
       .rst_ni          (rst_ni),
       .abort_i         (unit_abort),
       .cfg_i           (cfg),
-      .cmd_valid_i     (sample_cmd_valid),
-      .cmd_ready_o     (sample_cmd_ready),
-      .cmd_i           (sample_cmd),
-      .done_o          (sample_done),
-      .fifo_p_valid_i  (fifo_p_valid),
-      .fifo_p_ready_o  (fifo_p_ready),
-      .fifo_p_i        (fifo_p),
-      .fifo_z_valid_i  (fifo_z_valid),
-      .fifo_z_ready_o  (fifo_z_ready),
-      .fifo_z_i        (fifo_z),
-      .fifo_c_valid_i  (fifo_c_valid),
-      .fifo_c_ready_o  (fifo_c_ready),
-      .fifo_c_i        (fifo_c),
-      .fp_arith_valid_o(fp_arith_valid),
-      .fp_arith_ready_i(fp_arith_ready),
-      .fp_arith_o      (fp_arith),
+      .cmd_valid_i     (sample_cmd_valid[0]),
+      .cmd_ready_o     (sample_cmd_ready[0]),
+      .cmd_i           (sample_cmd[0]),
+      .done_o          (sample_done[0]),
+      .fifo_p_valid_i  (fifo_p_valid[0]),
+      .fifo_p_ready_o  (fifo_p_ready[0]),
+      .fifo_p_i        (fifo_p[0]),
+      .fifo_z_valid_i  (fifo_z_valid[0]),
+      .fifo_z_ready_o  (fifo_z_ready[0]),
+      .fifo_z_i        (fifo_z[0]),
+      .fifo_c_valid_i  (fifo_c_valid[0]),
+      .fifo_c_ready_o  (fifo_c_ready[0]),
+      .fifo_c_i        (fifo_c[0]),
+      .fp_arith_valid_o(fp_arith_valid[0]),
+      .fp_arith_ready_i(fp_arith_ready[0]),
+      .fp_arith_o      (fp_arith[0]),
       .fp_mat_valid_o  (fp_mat_valid),
       .fp_mat_ready_i  (fp_mat_ready),
       .fp_mat_o        (fp_mat),
-      .fz_arith_valid_o(fz_arith_valid),
-      .fz_arith_ready_i(fz_arith_ready),
-      .fz_arith_o      (fz_arith),
+      .fz_arith_valid_o(fz_arith_valid[0]),
+      .fz_arith_ready_i(fz_arith_ready[0]),
+      .fz_arith_o      (fz_arith[0]),
       .fz_mat_valid_o  (fz_mat_valid),
       .fz_mat_ready_i  (fz_mat_ready),
       .fz_mat_o        (fz_mat),
       .chall2_o        (chall2),
-      .fault_o         (sample_fault)
+      .fault_o         (sample_fault[0])
   );
 
   cel_arith #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .PATHS(PATHS)
   ) u_arith (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -846,7 +854,8 @@ module cel_top
   );
 
   cel_mat #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .PATHS(PATHS)
   ) u_mat (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -895,7 +904,9 @@ module cel_top
       .sec_o          (mat_sec)
   );
 
-  cel_tree u_tree (
+  cel_tree #(
+      .PATHS(PATHS)
+  ) u_tree (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .abort_i          (unit_abort),
@@ -942,7 +953,9 @@ module cel_top
     tree_shake_cmd_shadowed.secret = tree_shake_cmd.secret || shadow_all;
   end
 
-  cel_pack u_pack (
+  cel_pack #(
+      .PATHS(PATHS)
+  ) u_pack (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .abort_i          (unit_abort),
@@ -995,5 +1008,134 @@ module cel_top
       .dma_ready_i      (pack_dma_ready),
       .dma_o            (pack_dma)
   );
+
+  // ---------------------------------------------------------------------------
+  // SECOND CROSS-ID PATH
+  // ---------------------------------------------------------------------------
+  if (PATHS > 1) begin : g_path1
+    logic spare_dma_ready;
+    logic spare_tree_ready;
+    logic spare_key_secret_ready;
+    logic spare_key_public_ready;
+    logic spare_keys_sqz_valid;
+    bs_beat_t spare_keys_sqz;
+    logic spare_fp_mat_valid;
+    es_beat_t spare_fp_mat;
+    logic spare_fz_mat_valid;
+    es_beat_t spare_fz_mat;
+    logic [MAX_T-1:0] spare_chall2;
+    logic unused_path1;
+
+    // Core 1 absorbs only from its sequencer and tree commands, the tree's fast-forward input
+    // and the packer. seed_sk, the DMA and the tree's byte stream reach core 0 alone.
+    cel_shake #(
+        .KECCAK_ROUNDS(KECCAK_ROUNDS)
+    ) u_shake1 (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .abort_i           (unit_abort),
+        .seq_cmd_valid_i   (shake_cmd_valid[1]),
+        .seq_cmd_ready_o   (shake_cmd_ready[1]),
+        .seq_cmd_i         (shake_cmd[1]),
+        .seq_done_o        (shake_done[1]),
+        .tree_cmd_valid_i  (tree_shake_cmd_valid[1]),
+        .tree_cmd_ready_o  (tree_shake_cmd_ready[1]),
+        .tree_cmd_i        (tree_shake_cmd_shadowed),
+        .tree_done_o       (tree_shake_done[1]),
+        .dma_valid_i       (1'b0),
+        .dma_ready_o       (spare_dma_ready),
+        .dma_i             ('0),
+        .pack_valid_i      (pack_shake_valid[1]),
+        .pack_ready_o      (pack_shake_ready[1]),
+        .pack_i            (pack_shake),
+        .tree_valid_i      (1'b0),
+        .tree_ready_o      (spare_tree_ready),
+        .tree_i            ('0),
+        .tree_ff_valid_i   (tree_ff_valid[1]),
+        .tree_ff_ready_o   (tree_ff_ready[1]),
+        .tree_ff_i         (tree_ff[1]),
+        .key_secret_valid_i(1'b0),
+        .key_secret_ready_o(spare_key_secret_ready),
+        .key_secret_i      ('0),
+        .key_public_valid_i(1'b0),
+        .key_public_ready_o(spare_key_public_ready),
+        .key_public_i      ('0),
+        .fifo_p_valid_o    (fifo_p_valid[1]),
+        .fifo_p_ready_i    (fifo_p_ready[1]),
+        .fifo_p_o          (fifo_p[1]),
+        .fifo_z_valid_o    (fifo_z_valid[1]),
+        .fifo_z_ready_i    (fifo_z_ready[1]),
+        .fifo_z_o          (fifo_z[1]),
+        .fifo_c_valid_o    (fifo_c_valid[1]),
+        .fifo_c_ready_i    (fifo_c_ready[1]),
+        .fifo_c_o          (fifo_c[1]),
+        .tree_sqz_valid_o  (tree_sqz_valid[1]),
+        .tree_sqz_ready_i  (tree_sqz_ready[1]),
+        .tree_sqz_o        (tree_sqz[1]),
+        .keys_sqz_valid_o  (spare_keys_sqz_valid),
+        .keys_sqz_ready_i  (1'b0),
+        .keys_sqz_o        (spare_keys_sqz),
+        .busy_o            (shake_busy[1]),
+        .fault_o           (shake_fault[1]),
+        .parity_fault_o    (shake_parity_fault[1])
+    );
+
+    // Sampler 1 feeds cel_arith alone. Its matrix outputs are never ready, so a path-1
+    // command that named the matrix bank would stall into the sequencer's watchdog.
+    cel_sample u_sample1 (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .abort_i         (unit_abort),
+        .cfg_i           (cfg),
+        .cmd_valid_i     (sample_cmd_valid[1]),
+        .cmd_ready_o     (sample_cmd_ready[1]),
+        .cmd_i           (sample_cmd[1]),
+        .done_o          (sample_done[1]),
+        .fifo_p_valid_i  (fifo_p_valid[1]),
+        .fifo_p_ready_o  (fifo_p_ready[1]),
+        .fifo_p_i        (fifo_p[1]),
+        .fifo_z_valid_i  (fifo_z_valid[1]),
+        .fifo_z_ready_o  (fifo_z_ready[1]),
+        .fifo_z_i        (fifo_z[1]),
+        .fifo_c_valid_i  (fifo_c_valid[1]),
+        .fifo_c_ready_o  (fifo_c_ready[1]),
+        .fifo_c_i        (fifo_c[1]),
+        .fp_arith_valid_o(fp_arith_valid[1]),
+        .fp_arith_ready_i(fp_arith_ready[1]),
+        .fp_arith_o      (fp_arith[1]),
+        .fp_mat_valid_o  (spare_fp_mat_valid),
+        .fp_mat_ready_i  (1'b0),
+        .fp_mat_o        (spare_fp_mat),
+        .fz_arith_valid_o(fz_arith_valid[1]),
+        .fz_arith_ready_i(fz_arith_ready[1]),
+        .fz_arith_o      (fz_arith[1]),
+        .fz_mat_valid_o  (spare_fz_mat_valid),
+        .fz_mat_ready_i  (1'b0),
+        .fz_mat_o        (spare_fz_mat),
+        .chall2_o        (spare_chall2),
+        .fault_o         (sample_fault[1])
+    );
+
+    assign shake1_busy = shake_busy[1];
+
+    assign unused_path1 = ^{
+        spare_dma_ready,
+        spare_tree_ready,
+        spare_key_secret_ready,
+        spare_key_public_ready,
+        spare_keys_sqz_valid,
+        spare_keys_sqz,
+        spare_fp_mat_valid,
+        spare_fp_mat,
+        spare_fz_mat_valid,
+        spare_fz_mat,
+        spare_chall2
+    };
+
+    `CEL_ASSERT(Path1NoKeySqueeze, !spare_keys_sqz_valid)
+    `CEL_ASSERT(Path1NoMatrixElements, !spare_fp_mat_valid && !spare_fz_mat_valid)
+  end else begin : g_one_path
+    assign shake1_busy = 1'b0;
+  end
 
 endmodule
