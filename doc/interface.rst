@@ -126,6 +126,43 @@ AXI4 manager rules
 * The engine never drives a secret seed, an unrevealed seed-tree node or an
   error-vector element on the write data channel.
 
+Build parameters
+----------------
+
+``cel_top`` takes the build parameters below. No parameter changes a port, and
+HWCFG reports every one but PATHS. The shipped build uses the defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+     - Effect
+   * - LANES
+     - 4, 8, 16
+     - 8
+     - multiply-accumulate lanes of the arithmetic, so the cycles of its products
+   * - KECCAK_ROUNDS
+     - 1, 2
+     - 2
+     - Keccak-f rounds per cycle of each SHAKE core
+   * - KEY_SLOTS
+     - 4 to 32
+     - 16
+     - number of key slots
+   * - DESC_PREFETCH
+     - 2 to 8
+     - 4
+     - descriptors fetched ahead of the running job
+   * - PATHS
+     - 1, 2
+     - 1
+     - CROSS-ID paths (a SHAKE core with its samplers each) that run rounds of
+       SIGN and VERIFY at the same time. Ports, registers, statuses and output
+       bytes are those of one path, and only the cycles change (see Timing
+       figures)
+
 Reset
 -----
 
@@ -1164,6 +1201,45 @@ completion write to the first absorb of the next job.
 In Sign's round loop on the largest test set, SHAKE is busy in at least 85% of
 cycles. A cycle is busy when the core permutes or moves a word into or out of
 the state.
+
+A PATHS = 2 build is measured on large-r and large-g against the PATHS = 1
+build of the same revision. Its targets, and the figures measured so far, are
+in the table below. Core 0 is the core that carries the ordered absorbs of
+both paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PATHS = 2 figure
+     - Target
+     - large-r
+     - large-g
+     - make target
+   * - Sign, first round loop, cycles against PATHS = 1
+     - at most 60%
+     - not measured yet
+     - not measured yet
+     - not measured yet
+   * - Sign, second round loop, cycles against PATHS = 1
+     - at most 75%
+     - not measured yet
+     - not measured yet
+     - not measured yet
+   * - VERIFY job, cycles against PATHS = 1
+     - at most 75%
+     - not measured yet
+     - not measured yet
+     - not measured yet
+   * - core 0 busy in each of Sign's round loops
+     - at least 85%
+     - not measured yet
+     - not measured yet
+     - not measured yet
+   * - core 1 busy in each of Sign's round loops
+     - reported
+     - not measured yet
+     - not measured yet
+     - not measured yet
 
 Test parameter sets
 -------------------

@@ -771,7 +771,26 @@ of cel_arith's command register between the take and the start of a read and
 of a write, the same round just after the chall1 read of AR_RESPONSE_STORED
 (once its e' read has started), AR_RESPONSE and AR_VERIFY_ZERO, and the
 carried index at both stages of the read pipeline. Each flip must raise the
-fault. MAT_CLEAR zeroes the store, e and both v buffers.
+fault. MAT_CLEAR zeroes the store, e and every v buffer.
+
+With PATHS = 2, cel_mat holds four v buffers, two for each path, and a buffer
+index has VBUF_W = 2 bits. MAT_LOAD_V writes the buffer named in its command,
+which the sequencer sets to ``round[1:0]`` (bit 0 is the path and bit 1 the
+parity of the round pair), and AR_COMMIT's v goes to the buffer that cel_arith
+names with the e' start. ``v_o`` shows the buffer last loaded, or the one named
+by ``v_show_buffer_i`` when cel_arith starts to send a result, as with one
+path, and ``v_buf_o`` shows all four. A path keeps its own double buffering:
+a buffer must have been packed before the fourth command after the one that
+wrote it starts to write again. With one path only bit 0 of an index is used,
+and assertions check that the upper bit is zero. Elaboration stops with an
+error when the e' start carries fewer buffer bits than the build needs, so a
+narrow field cannot fold two paths onto one buffer.
+
+The e' store, e and the matrix bank stay single. The products of a pair run
+one after the other, so the store keeps one write port and one read port, and
+the row read rate is the one-path rate. MAT_CLEAR and the sweep after reset
+clear all four buffers, so the clean-up that clears working memory after a job
+covers both paths.
 
 cel_tree
 --------
@@ -926,6 +945,19 @@ change while a command runs (assertion ``WidthHeld``). A v section starts at
 element 0 and steps by eight, so the element index selects a whole group of
 eight v elements with no adder ahead of the select (assertion
 ``MatGroupAligned``).
+
+With PATHS = 2 the packer has one shake output per core (``shake_valid_o[c]``
+and ``shake_ready_i[c]``) and one beat shared by both. A PK_EMIT towards the
+shake offers its stream only to core ``cmd.core`` and takes that core's ready,
+and the core is held with the command, so exactly one stream is offered at a
+time. Emit commands run in the order they were issued. An emit to a core that
+has no absorb running therefore holds back every later emit, and the program
+must issue the absorb of each stream before any command that waits for a later
+stream. The y of a path-1 round goes to core 0 (dig_chall2) and its cmt_0 input
+to core 1, each named in its own command. The parser does not change, because
+cel_arith, cel_mat and cel_tree take the round's path from their own commands.
+Assertions check each core's handshake (``ShakeHold``), one stream at a time
+(``OneShakeStream``) and that the named core is built (``CoreBuilt``).
 
 cel_keys
 --------
