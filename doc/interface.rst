@@ -161,7 +161,7 @@ HWCFG reports every one but PATHS. The shipped build uses the defaults.
      - CROSS-ID paths (a SHAKE core with its samplers each) that run rounds of
        SIGN and VERIFY at the same time. Ports, registers, statuses and output
        bytes are those of one path, and only the cycles change (see Timing
-       figures)
+       figures). SHAKE_BUSY counts the busy cycles of core 0
 
 Reset
 -----
