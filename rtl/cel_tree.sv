@@ -1,7 +1,9 @@
 // Seed and Merkle trees, reference trees, salt and digest registers.
 module cel_tree
   import cel_pkg::*;
-(
+#(
+    parameter int unsigned PATHS = PATHS_DEFAULT
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      abort_i,
@@ -13,10 +15,10 @@ module cel_tree
     output logic                      done_o,
     output logic                      equal_o,
     // own sponge commands
-    output logic                      shake_cmd_valid_o,
-    input  logic                      shake_cmd_ready_i,
+    output logic       [   PATHS-1:0] shake_cmd_valid_o,
+    input  logic       [   PATHS-1:0] shake_cmd_ready_i,
     output shake_cmd_t                shake_cmd_o,
-    input  logic                      shake_done_i,
+    input  logic       [   PATHS-1:0] shake_done_i,
     // bytes parsed from the signature
     input  logic                      pack_valid_i,
     output logic                      pack_ready_o,
@@ -26,16 +28,16 @@ module cel_tree
     output logic                      rng_ready_o,
     input  bs_beat_t                  rng_i,
     // squeezed bytes
-    input  logic                      sqz_valid_i,
-    output logic                      sqz_ready_o,
-    input  bs_beat_t                  sqz_i,
+    input  logic       [   PATHS-1:0] sqz_valid_i,
+    output logic       [   PATHS-1:0] sqz_ready_o,
+    input  bs_beat_t   [   PATHS-1:0] sqz_i,
     // absorb streams towards cel_shake
     output logic                      abs_valid_o,
     input  logic                      abs_ready_i,
     output bs_beat_t                  abs_o,
-    output logic                      ff_valid_o,
-    input  logic                      ff_ready_i,
-    output ff_beat_t                  ff_o,
+    output logic       [   PATHS-1:0] ff_valid_o,
+    input  logic       [   PATHS-1:0] ff_ready_i,
+    output ff_beat_t   [   PATHS-1:0] ff_o,
     // byte stream towards cel_pack
     output logic                      out_valid_o,
     input  logic                      out_ready_i,
@@ -60,13 +62,13 @@ module cel_tree
   // pulse then also follows the last squeezed beat through its port register.
   logic kill_q;
   set_cfg_t cfg_q;
-  logic shake_done_q;
+  logic [PATHS-1:0] shake_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kill_q <= 1'b0;
       cfg_q <= '0;
-      shake_done_q <= 1'b0;
+      shake_done_q <= '0;
     end else begin
       kill_q <= abort_i;
       cfg_q <= cfg_i;
@@ -107,6 +109,8 @@ module cel_tree
   logic verify_equal;
   logic verify_fault;
   logic verify_shake_valid;
+  logic verify_shake_ready;
+  logic verify_shake_done;
   shake_cmd_t verify_shake_cmd;
   logic verify_sqz_ready;
   logic verify_abs_valid;
@@ -122,6 +126,8 @@ module cel_tree
   logic sign_equal;
   logic sign_fault;
   logic sign_shake_valid;
+  logic sign_shake_ready;
+  logic sign_shake_done;
   shake_cmd_t sign_shake_cmd;
   logic sign_sqz_ready;
   logic sign_abs_valid;
@@ -131,6 +137,22 @@ module cel_tree
   logic sign_out_valid;
   bs_beat_t sign_out;
   logic to_sign;
+
+  // The cmt_1 registers of two paths take the TREG_CMT1 commands of both sides. With one path
+  // these are constants.
+  logic to_cmt1;
+  logic cmt1_valid;
+  logic cmt1_ready;
+  logic cmt1_idle;
+  logic cmt1_done;
+  logic cmt1_pack_ready;
+  logic cmt1_rng_ready;
+  logic cmt1_sqz_ready;
+  logic cmt1_abs_valid;
+  bs_beat_t cmt1_abs;
+  logic cmt1_out_valid;
+  bs_beat_t cmt1_out;
+  logic cores_fault;
 
   assign to_sign = (queue_cmd.side != TSIDE_VERIFY);
 
@@ -146,6 +168,7 @@ module cel_tree
   bs_beat_t path_beat;
   logic verify_pack_valid;
   logic verify_pack_ready;
+  logic pack_take;
   bs_beat_t verify_pack;
 
   // STREAM PORTS
@@ -154,10 +177,16 @@ module cel_tree
   bs_beat_t pack_port;
   logic rng_port_valid;
   logic rng_port_ready;
+  logic sign_rng_ready;
   bs_beat_t rng_port;
-  logic sqz_port_valid;
-  logic sqz_port_ready;
-  bs_beat_t sqz_port;
+  logic side_sqz_valid;
+  logic side_sqz_ready;
+  bs_beat_t side_sqz;
+  logic side_ff_ready;
+
+  assign pack_take = verify_pack_ready || cmt1_pack_ready;
+  assign rng_port_ready = sign_rng_ready || cmt1_rng_ready;
+  assign side_sqz_ready = verify_sqz_ready || sign_sqz_ready || cmt1_sqz_ready;
 
   cel_tree_port #(
       .WIDTH($bits(bs_beat_t))
@@ -170,7 +199,7 @@ module cel_tree
       .in_ready_o (pack_ready_o),
       .in_i       (pack_i),
       .out_valid_o(pack_port_valid),
-      .out_ready_i(verify_pack_ready && !path_valid),
+      .out_ready_i(pack_take && !path_valid),
       .out_o      (pack_port)
   );
 
@@ -190,21 +219,6 @@ module cel_tree
       .out_valid_o(rng_port_valid),
       .out_ready_i(rng_port_ready),
       .out_o      (rng_port)
-  );
-
-  cel_tree_port #(
-      .WIDTH($bits(bs_beat_t))
-  ) u_sqz_port (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .abort_i    (abort_i),
-      .kill_i     (kill_q),
-      .in_valid_i (sqz_valid_i),
-      .in_ready_o (sqz_ready_o),
-      .in_i       (sqz_i),
-      .out_valid_o(sqz_port_valid),
-      .out_ready_i(sqz_port_ready),
-      .out_o      (sqz_port)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,7 +245,7 @@ module cel_tree
 
   assign path_in_valid = sign_out_valid && path_q;
   assign verify_pack_valid = path_valid || pack_port_valid;
-  assign path_ready = path_valid && verify_pack_ready;
+  assign path_ready = path_valid && pack_take;
 
   always_comb begin
     verify_pack = pack_port;
@@ -240,8 +254,9 @@ module cel_tree
       verify_pack.last = 1'b0;
     end
   end
-  assign verify_valid = queue_valid && !to_sign && sign_idle;
-  assign sign_valid   = queue_valid && to_sign && verify_ready;
+  assign verify_valid = queue_valid && !to_sign && !to_cmt1 && sign_idle && cmt1_idle;
+  assign sign_valid   = queue_valid && to_sign && !to_cmt1 && verify_ready && cmt1_idle;
+  assign cmt1_valid   = queue_valid && to_cmt1 && sign_idle && verify_ready;
 
   // VERIFY SIDE
   cel_tree_verify u_verify (
@@ -255,20 +270,20 @@ module cel_tree
       .done_o           (verify_done),
       .equal_o          (verify_equal),
       .shake_cmd_valid_o(verify_shake_valid),
-      .shake_cmd_ready_i(shake_cmd_ready_i),
+      .shake_cmd_ready_i(verify_shake_ready),
       .shake_cmd_o      (verify_shake_cmd),
-      .shake_done_i     (shake_done_q),
+      .shake_done_i     (verify_shake_done),
       .pack_valid_i     (verify_pack_valid),
       .pack_ready_o     (verify_pack_ready),
       .pack_i           (verify_pack),
-      .sqz_valid_i      (sqz_port_valid),
+      .sqz_valid_i      (side_sqz_valid),
       .sqz_ready_o      (verify_sqz_ready),
-      .sqz_i            (sqz_port),
+      .sqz_i            (side_sqz),
       .abs_valid_o      (verify_abs_valid),
       .abs_ready_i      (abs_ready_i),
       .abs_o            (verify_abs),
       .ff_valid_o       (verify_ff_valid),
-      .ff_ready_i       (ff_ready_i),
+      .ff_ready_i       (side_ff_ready),
       .ff_o             (verify_ff),
       .out_valid_o      (verify_out_valid),
       .out_ready_i      (out_ready_i),
@@ -291,20 +306,20 @@ module cel_tree
       .done_o           (sign_done),
       .equal_o          (sign_equal),
       .shake_cmd_valid_o(sign_shake_valid),
-      .shake_cmd_ready_i(shake_cmd_ready_i),
+      .shake_cmd_ready_i(sign_shake_ready),
       .shake_cmd_o      (sign_shake_cmd),
-      .shake_done_i     (shake_done_q),
+      .shake_done_i     (sign_shake_done),
       .rng_valid_i      (rng_port_valid),
-      .rng_ready_o      (rng_port_ready),
+      .rng_ready_o      (sign_rng_ready),
       .rng_i            (rng_port),
-      .sqz_valid_i      (sqz_port_valid),
+      .sqz_valid_i      (side_sqz_valid),
       .sqz_ready_o      (sign_sqz_ready),
-      .sqz_i            (sqz_port),
+      .sqz_i            (side_sqz),
       .abs_valid_o      (sign_abs_valid),
       .abs_ready_i      (abs_ready_i),
       .abs_o            (sign_abs),
       .ff_valid_o       (sign_ff_valid),
-      .ff_ready_i       (ff_ready_i),
+      .ff_ready_i       (side_ff_ready),
       .ff_o             (sign_ff),
       .out_valid_o      (sign_out_valid),
       .out_ready_i      (path_q ? path_in_ready : out_ready_i),
@@ -317,33 +332,191 @@ module cel_tree
       .sec_o            (sec_o)
   );
 
-  assign queue_ready = (verify_valid && verify_ready) || (sign_valid && sign_ready);
+  assign queue_ready = (verify_valid && verify_ready) || (sign_valid && sign_ready) ||
+      (cmt1_valid && cmt1_ready);
+  assign shake_cmd_o = sign_shake_valid ? sign_shake_cmd : verify_shake_cmd;
+
+  if (PATHS == 1) begin : g_one_path
+    // ONE PATH
+    // The squeeze stream enters one port register, and the sponge and fast-forward ports are
+    // the sides' own.
+    cel_tree_port #(
+        .WIDTH($bits(bs_beat_t))
+    ) u_sqz_port (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .abort_i    (abort_i),
+        .kill_i     (kill_q),
+        .in_valid_i (sqz_valid_i[0]),
+        .in_ready_o (sqz_ready_o[0]),
+        .in_i       (sqz_i[0]),
+        .out_valid_o(side_sqz_valid),
+        .out_ready_i(side_sqz_ready),
+        .out_o      (side_sqz)
+    );
+
+    assign verify_shake_ready = shake_cmd_ready_i[0];
+    assign sign_shake_ready = shake_cmd_ready_i[0];
+    assign verify_shake_done = shake_done_q[0];
+    assign sign_shake_done = shake_done_q[0];
+    assign side_ff_ready = ff_ready_i[0];
+    assign shake_cmd_valid_o[0] = (verify_shake_valid || sign_shake_valid) && !abort_i;
+    assign ff_valid_o[0] = (verify_ff_valid || sign_ff_valid) && !abort_i;
+    assign ff_o[0] = sign_ff_valid ? sign_ff : verify_ff;
+
+    assign to_cmt1 = 1'b0;
+    assign cmt1_ready = 1'b0;
+    assign cmt1_idle = 1'b1;
+    assign cmt1_done = 1'b0;
+    assign cmt1_pack_ready = 1'b0;
+    assign cmt1_rng_ready = 1'b0;
+    assign cmt1_sqz_ready = 1'b0;
+    assign cmt1_abs_valid = 1'b0;
+    assign cmt1_abs = '0;
+    assign cmt1_out_valid = 1'b0;
+    assign cmt1_out = '0;
+    assign cores_fault = 1'b0;
+  end else begin : g_two_paths
+    // TWO PATHS
+    // Each core's squeeze stream enters a holding buffer that captures read in program order,
+    // and each core's fast-forward input leaves a one-beat register. The Verify side's
+    // fast-forward hashing runs on core 1 and its hashing from the absorb stream on core 0,
+    // where that stream goes. The Sign side hashes on core 0.
+    localparam logic VERIFY_CORE = 1'(PATHS - 1);
+
+    logic clear;
+    logic start;
+    logic start_ff_core;
+    logic side_shake_core;
+    logic side_shake_ready;
+    logic cores_error;
+    logic cmt1_error;
+    logic cores_fault_q;
+
+    assign to_cmt1 = (queue_cmd.reg_sel == TREG_CMT1) &&
+        (queue_cmd.op inside {TR_LOAD, TR_CAPTURE, TR_EMIT});
+    assign clear = ((verify_valid && verify_ready) || (sign_valid && sign_ready)) &&
+        (queue_cmd.op == TR_CLEAR);
+    assign start = queue_valid && queue_ready;
+    assign start_ff_core = (queue_cmd.op inside {TR_EMIT_SEED_SALT, TR_EMIT_CMT_IN}) ?
+        queue_cmd.core : (to_sign ? 1'b0 : VERIFY_CORE);
+    assign side_shake_core = sign_shake_valid ? 1'b0 :
+        ((verify_shake_cmd.src == ABS_TREE) ? 1'b0 : VERIFY_CORE);
+
+    cel_tree_cores #(
+        .PATHS(PATHS)
+    ) u_cores (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .abort_i             (abort_i),
+        .kill_i              (kill_q),
+        .clear_i             (clear),
+        .start_i             (start),
+        .start_core_i        (queue_cmd.core),
+        .start_ff_core_i     (start_ff_core),
+        .side_sqz_valid_o    (side_sqz_valid),
+        .side_sqz_ready_i    (side_sqz_ready),
+        .side_sqz_o          (side_sqz),
+        .side_ff_valid_i     (verify_ff_valid || sign_ff_valid),
+        .side_ff_ready_o     (side_ff_ready),
+        .side_ff_i           (sign_ff_valid ? sign_ff : verify_ff),
+        .side_shake_valid_i  (verify_shake_valid || sign_shake_valid),
+        .side_shake_core_i   (side_shake_core),
+        .side_shake_squeeze_i(shake_cmd_o.dst0 == SQZ_TREE),
+        .side_shake_ready_o  (side_shake_ready),
+        .sqz_valid_i         (sqz_valid_i),
+        .sqz_ready_o         (sqz_ready_o),
+        .sqz_i               (sqz_i),
+        .ff_valid_o          (ff_valid_o),
+        .ff_ready_i          (ff_ready_i),
+        .ff_o                (ff_o),
+        .shake_cmd_valid_o   (shake_cmd_valid_o),
+        .shake_cmd_ready_i   (shake_cmd_ready_i),
+        .error_o             (cores_error)
+    );
+
+    assign verify_shake_ready = side_shake_ready;
+    assign sign_shake_ready = side_shake_ready;
+    assign verify_shake_done = (shake_done_q != '0);
+    assign sign_shake_done = shake_done_q[0];
+
+    cel_tree_cmt1 #(
+        .PATHS(PATHS)
+    ) u_cmt1 (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .abort_i      (kill_q),
+        .clear_i      (clear),
+        .lb_i         (cfg_q.lambda_bytes),
+        .cmd_valid_i  (cmt1_valid),
+        .cmd_ready_o  (cmt1_ready),
+        .cmd_op_i     (queue_cmd.op),
+        .cmd_side_i   (queue_cmd.side),
+        .cmd_reg_i    (queue_cmd.reg_sel),
+        .cmd_core_i   (queue_cmd.core),
+        .cmd_to_pack_i(queue_cmd.to_pack),
+        .idle_o       (cmt1_idle),
+        .done_o       (cmt1_done),
+        .pack_valid_i (verify_pack_valid),
+        .pack_ready_o (cmt1_pack_ready),
+        .pack_i       (verify_pack),
+        .rng_valid_i  (rng_port_valid),
+        .rng_ready_o  (cmt1_rng_ready),
+        .rng_i        (rng_port),
+        .sqz_valid_i  (side_sqz_valid),
+        .sqz_ready_o  (cmt1_sqz_ready),
+        .sqz_i        (side_sqz),
+        .abs_valid_o  (cmt1_abs_valid),
+        .abs_ready_i  (abs_ready_i),
+        .abs_o        (cmt1_abs),
+        .out_valid_o  (cmt1_out_valid),
+        .out_ready_i  (out_ready_i),
+        .out_o        (cmt1_out),
+        .error_o      (cmt1_error)
+    );
+
+    // FAULT
+    // A failed check of the holding storage stays until the next abort or clear, which also
+    // empties the storage, so an upset raises one fault only.
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) cores_fault_q <= 1'b0;
+      else if (kill_q || clear) cores_fault_q <= 1'b0;
+      else if (cores_error || cmt1_error) cores_fault_q <= 1'b1;
+    end
+
+    assign cores_fault = cores_fault_q;
+
+    `CEL_ASSERT_DIS(Cmt1StreamOwner,
+                    !(cmt1_abs_valid && (verify_abs_valid || sign_abs_valid)) &&
+                    !(cmt1_out_valid && (verify_out_valid || sign_out_valid)),
+                    kill_q)
+    `CEL_ASSERT_DIS(SpongeToOneCore, $onehot0(shake_cmd_valid_o), abort_i)
+  end
 
   // SHARED PORTS
   // The selects come from the sides' own flops, and abort_i only gates the valid bits.
-  assign shake_cmd_valid_o = (verify_shake_valid || sign_shake_valid) && !abort_i;
-  assign shake_cmd_o = sign_shake_valid ? sign_shake_cmd : verify_shake_cmd;
-  assign sqz_port_ready = verify_sqz_ready || sign_sqz_ready;
-  assign abs_valid_o = (verify_abs_valid || sign_abs_valid) && !abort_i;
-  assign abs_o = sign_abs_valid ? sign_abs : verify_abs;
-  assign ff_valid_o = (verify_ff_valid || sign_ff_valid) && !abort_i;
-  assign ff_o = sign_ff_valid ? sign_ff : verify_ff;
-  assign out_valid_o = (verify_out_valid || (sign_out_valid && !path_q)) && !abort_i;
-  assign out_o = sign_out_valid ? sign_out : verify_out;
+  assign abs_valid_o = (verify_abs_valid || sign_abs_valid || cmt1_abs_valid) && !abort_i;
+  assign abs_o = cmt1_abs_valid ? cmt1_abs : sign_abs_valid ? sign_abs : verify_abs;
+  assign out_valid_o = (verify_out_valid || (sign_out_valid && !path_q) || cmt1_out_valid) &&
+      !abort_i;
+  assign out_o = cmt1_out_valid ? cmt1_out : sign_out_valid ? sign_out : verify_out;
 
   // RESULTS
-  assign done_o = (verify_done || sign_done) && !abort_i;
+  assign done_o = (verify_done || sign_done || cmt1_done) && !abort_i;
   assign equal_o = (verify_done && verify_equal) || (sign_done && sign_equal);
-  assign fault_o = verify_fault || sign_fault;
+  assign fault_o = verify_fault || sign_fault || cores_fault;
 
   // ASSERTIONS
   `CEL_ASSERT_DIS(PathSeedOnly, path_in_valid |-> (sign_out.nbytes == 4'd8), kill_q)
-  `CEL_ASSERT(DoneOnce, !(verify_done && sign_done))
-  `CEL_ASSERT_DIS(OneSideRuns, !(verify_valid && sign_valid), kill_q)
+  `CEL_ASSERT(DoneOnce, $onehot0({verify_done, sign_done, cmt1_done}))
+  `CEL_ASSERT_DIS(OneSideRuns, $onehot0({verify_valid, sign_valid, cmt1_valid}), kill_q)
   `CEL_ASSERT_DIS(SpongeOneOwner, !(verify_shake_valid && sign_shake_valid), kill_q)
   `CEL_ASSERT_DIS(
       StreamOneOwner,
       !(verify_abs_valid && sign_abs_valid) && !(verify_ff_valid && sign_ff_valid) && !(verify_out_valid && sign_out_valid),
       kill_q)
-  `CEL_ASSERT_HANDSHAKE(ShakeCmdHold, shake_cmd_valid_o, shake_cmd_ready_i, shake_cmd_o, abort_i)
+  `CEL_ASSERT_HANDSHAKE(ShakeCmdHold, shake_cmd_valid_o != '0,
+                        (shake_cmd_valid_o & shake_cmd_ready_i) != '0, {
+                        shake_cmd_o, shake_cmd_valid_o}, abort_i)
 endmodule
