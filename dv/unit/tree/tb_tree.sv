@@ -1,5 +1,7 @@
 // Unit testbench of cel_tree: Verify-side rebuild, Sign-side trees and path release.
-module tb;
+module tb #(
+    parameter int unsigned PATHS = 1
+);
   import cel_pkg::*;
 
   // REFERENCE AND SPONGE (C)
@@ -75,27 +77,27 @@ module tb;
   tree_cmd_t cmd;
   logic done;
   logic equal;
-  logic shake_cmd_valid;
-  logic shake_cmd_ready;
+  logic [PATHS-1:0] shake_cmd_valid;
+  logic [PATHS-1:0] shake_cmd_ready;
   shake_cmd_t shake_cmd;
-  logic shake_done;
+  logic [PATHS-1:0] shake_done;
   logic pack_valid;
   logic pack_ready;
   bs_beat_t pack_beat;
   logic rng_valid;
   logic rng_ready;
   bs_beat_t rng_beat;
-  logic sqz_valid;
-  logic sqz_ready;
-  bs_beat_t sqz_beat;
+  logic [PATHS-1:0] sqz_valid;
+  logic [PATHS-1:0] sqz_ready;
+  bs_beat_t [PATHS-1:0] sqz_beat;
   logic abs_valid;
   logic abs_ready;
   logic abs_ready_q;
   bs_beat_t abs_beat;
-  logic ff_valid;
-  logic ff_ready;
-  logic ff_ready_q;
-  ff_beat_t ff_beat;
+  logic [PATHS-1:0] ff_valid;
+  logic [PATHS-1:0] ff_ready;
+  logic [PATHS-1:0] ff_ready_q;
+  ff_beat_t [PATHS-1:0] ff_beat;
   logic out_valid;
   logic out_ready;
   bs_beat_t out_beat;
@@ -111,7 +113,9 @@ module tb;
   assign fault = tree_fault || tree_ded;
   logic sec;
 
-  cel_tree dut (
+  cel_tree #(
+      .PATHS(PATHS)
+  ) dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .abort_i          (abort),
@@ -177,8 +181,8 @@ module tb;
   // Transfers are queued byte by byte with a last flag on their final byte.
   byte unsigned pack_bytes[$];
   bit pack_last[$];
-  byte unsigned sqz_bytes[$];
-  bit sqz_last[$];
+  byte unsigned sqz_bytes[PATHS][$];  // per core
+  bit sqz_last[PATHS][$];
   byte unsigned rng_bytes[$];
   bit rng_last[$];
 
@@ -196,10 +200,24 @@ module tb;
     return beat;
   endfunction
 
+  function automatic bs_beat_t next_sqz_beat(input int c);
+    bs_beat_t beat;
+    beat = '0;
+    while (sqz_bytes[c].size() > 0 && beat.nbytes < 8) begin
+      beat.data[beat.nbytes*8+:8] = sqz_bytes[c].pop_front();
+      beat.nbytes++;
+      if (sqz_last[c].pop_front()) begin
+        beat.last = 1'b1;
+        break;
+      end
+    end
+    return beat;
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni || flush) begin
       pack_valid <= 1'b0;
-      sqz_valid  <= 1'b0;
+      sqz_valid  <= '0;
       rng_valid  <= 1'b0;
     end else begin
       if (!rng_valid || rng_ready) begin
@@ -218,12 +236,14 @@ module tb;
           pack_valid <= 1'b0;
         end
       end
-      if (!sqz_valid || sqz_ready) begin
-        if (sqz_bytes.size() > 0 && !stall()) begin
-          sqz_beat  <= next_beat(sqz_bytes, sqz_last);
-          sqz_valid <= 1'b1;
-        end else begin
-          sqz_valid <= 1'b0;
+      for (int c = 0; c < PATHS; c++) begin
+        if (!sqz_valid[c] || sqz_ready[c]) begin
+          if (sqz_bytes[c].size() > 0 && !stall()) begin
+            sqz_beat[c]  <= next_sqz_beat(c);
+            sqz_valid[c] <= 1'b1;
+          end else begin
+            sqz_valid[c] <= 1'b0;
+          end
         end
       end
     end
@@ -243,12 +263,18 @@ module tb;
     end
   endtask
 
-  task automatic push_sqz(input byte unsigned data[], input int n);
+  task automatic push_sqz(input byte unsigned data[], input int n, input int core = 0);
     for (int k = 0; k < n; k++) begin
-      sqz_bytes.push_back(data[k]);
-      sqz_last.push_back(k == n - 1);
+      sqz_bytes[core].push_back(data[k]);
+      sqz_last[core].push_back(k == n - 1);
     end
   endtask
+
+  function automatic int sqz_pending();
+    int n = 0;
+    for (int c = 0; c < PATHS; c++) n += sqz_bytes[c].size();
+    return n;
+  endfunction
 
   typedef enum logic [2:0] {
     RS_IDLE,
@@ -265,15 +291,25 @@ module tb;
   bit abs_last[$];
   byte unsigned out_bytes[$];
   bit out_last[$];
-  ff_beat_t ff_beats[$];
+  ff_beat_t ff_beats[PATHS][$];  // per core
   shake_cmd_t sponge_cmds[$];
+  int sponge_cores[$];
+  bit [PATHS-1:0] ff_hold = '0;  // a core that takes no fast-forward beat
+  bit sponge_hold = 1'b0;  // the sponge takes no command
+  int sponge_on_core[PATHS];
+
+  function automatic int ff_pending();
+    int n = 0;
+    for (int c = 0; c < PATHS; c++) n += ff_beats[c].size();
+    return n;
+  endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abs_ready_q <= 1'b0;
       out_ready <= 1'b0;
-      ff_ready_q <= 1'b0;
-      shake_cmd_ready <= 1'b0;
+      ff_ready_q <= '0;
+      shake_cmd_ready <= '0;
     end else begin
       if (abs_valid && abs_ready) begin
         for (int k = 0; k < abs_beat.nbytes; k++) begin
@@ -287,14 +323,25 @@ module tb;
           out_last.push_back(out_beat.last && (k == out_beat.nbytes - 1));
         end
       end
-      if (ff_valid && ff_ready) ff_beats.push_back(ff_beat);
-      if (shake_cmd_valid && shake_cmd_ready) sponge_cmds.push_back(shake_cmd);
+      for (int c = 0; c < PATHS; c++) begin
+        if (ff_valid[c] && ff_ready[c]) ff_beats[c].push_back(ff_beat[c]);
+        if (shake_cmd_valid[c] && shake_cmd_ready[c]) begin
+          sponge_cmds.push_back(shake_cmd);
+          sponge_cores.push_back(c);
+        end
+      end
       abs_ready_q <= !stall();
       out_ready <= !stall();
-      ff_ready_q <= !stall();
+      for (int c = 0; c < PATHS; c++) ff_ready_q[c] <= !stall();
       // like the sponge, take a command only once the last output has left
-      shake_cmd_ready <= !stall() && (rs_state == RS_IDLE) && (sponge_cmds.size() == 0) &&
-          (sqz_bytes.size() == 0) && !sqz_valid && !(shake_cmd_valid && shake_cmd_ready);
+      begin
+        bit take;
+        take = !stall() && !sponge_hold && (rs_state == RS_IDLE) && (sponge_cmds.size() == 0) &&
+            ((shake_cmd_valid & shake_cmd_ready) == '0);
+        for (int c = 0; c < PATHS; c++) begin
+          shake_cmd_ready[c] <= take && (sqz_bytes[c].size() == 0) && !sqz_valid[c];
+        end
+      end
     end
   end
 
@@ -313,7 +360,11 @@ module tb;
   assign meet_now = dut.u_sign.u_build.mem_rvalid_i && (dut.u_sign.u_build.fifo_count_q == 2'd1);
   assign build_ff = dut.u_sign.u_build.ff_valid_o && !dut.u_sign.u_build.need_two;
   assign build_abs_pop = dut.u_sign.u_build.abs_valid_o && dut.u_sign.u_build.node_end;
-  assign ff_ready = ff_ready_q && (!meet_mode || !build_ff || meet_now || (meet_wait >= MEET_PATIENCE));
+  assign ff_ready[0] = ff_ready_q[0] && !ff_hold[0] &&
+      (!meet_mode || !build_ff || meet_now || (meet_wait >= MEET_PATIENCE));
+  for (genvar c = 1; c < PATHS; c++) begin : g_ff_ready
+    assign ff_ready[c] = ff_ready_q[c] && !ff_hold[c];
+  end
   assign abs_ready = abs_ready_q &&
       (!meet_mode || !build_abs_pop || meet_now || (meet_wait >= MEET_PATIENCE));
 
@@ -329,24 +380,38 @@ module tb;
 
   // SPONGE RESPONDER
   // Runs the tree's own sponge commands with OpenSSL SHAKE, one at a time.
+  // With two paths the Verify side hashes fast-forward inputs on core 1, and every sponge
+  // command that absorbs the byte stream, and every Sign-side one, runs on core 0.
   shake_cmd_t rs_cmd;
+  int rs_core;
   int rs_delay;
   int sponge_calls = 0;
+
+  function automatic int sponge_core_wanted(input shake_cmd_t c);
+    if (PATHS == 1 || c.src == ABS_TREE || expect_secret) return 0;
+    return 1;
+  endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni || flush) begin
       rs_state   <= RS_IDLE;
-      shake_done <= 1'b0;
+      shake_done <= '0;
     end else begin
-      shake_done <= 1'b0;
+      shake_done <= '0;
       unique case (rs_state)
         RS_IDLE: begin
           if (sponge_cmds.size() > 0) begin
-            rs_cmd = sponge_cmds.pop_front();
+            rs_cmd  = sponge_cmds.pop_front();
+            rs_core = sponge_cores.pop_front();
             sponge_calls++;
+            sponge_on_core[rs_core]++;
             if (rs_cmd.secret != expect_secret) begin
               fail($sformatf(
                    "sponge command with secret %0b, want %0b", rs_cmd.secret, expect_secret));
+            end
+            if (rs_core != sponge_core_wanted(rs_cmd)) begin
+              fail($sformatf("sponge command with source %0d on core %0d, want core %0d",
+                             rs_cmd.src, rs_core, sponge_core_wanted(rs_cmd)));
             end
             tb_sp_begin(int'(rs_cmd.resume), int'(rs_cmd.ctx));
             rs_state <= RS_ABSORB;
@@ -354,9 +419,9 @@ module tb;
         end
         RS_ABSORB: begin
           if (rs_cmd.src == ABS_TREE_FF) begin
-            if (ff_beats.size() > 0) begin
+            if (ff_beats[rs_core].size() > 0) begin
               ff_beat_t b;
-              b = ff_beats.pop_front();
+              b = ff_beats[rs_core].pop_front();
               for (int k = 0; k < b.nbytes; k++) tb_sp_absorb(int'(b.data[k*8+:8]));
               rs_state <= RS_SQUEEZE;
             end
@@ -383,8 +448,8 @@ module tb;
                          int'(rs_cmd.len0));
             if (rs_cmd.dst0 == SQZ_TREE) begin
               for (int k = 0; k < int'(rs_cmd.len0); k++) begin
-                sqz_bytes.push_back(byte'(tb_sp_out(k)));
-                sqz_last.push_back(k == int'(rs_cmd.len0) - 1);
+                sqz_bytes[rs_core].push_back(byte'(tb_sp_out(k)));
+                sqz_last[rs_core].push_back(k == int'(rs_cmd.len0) - 1);
               end
             end
           end
@@ -392,13 +457,13 @@ module tb;
           rs_state <= RS_DRAIN;
         end
         RS_DRAIN: begin
-          if (sqz_bytes.size() == 0 && !sqz_valid) begin
+          if (sqz_bytes[rs_core].size() == 0 && !sqz_valid[rs_core]) begin
             if (rs_delay == 0) rs_state <= RS_DONE;
             else rs_delay <= rs_delay - 1;
           end
         end
         RS_DONE: begin
-          shake_done <= 1'b1;
+          shake_done[rs_core] <= 1'b1;
           rs_state   <= RS_IDLE;
         end
         default: rs_state <= RS_IDLE;
@@ -493,6 +558,64 @@ module tb;
     end
   endtask
 
+  // With two paths a fast-forward beat may still wait in the core's register when the
+  // command is done, so the beat is awaited.
+  localparam int unsigned FF_WAIT = 400;
+
+  task automatic get_ff(input int core, output ff_beat_t b, output bit got);
+    int cycles = 0;
+    while (ff_beats[core].size() == 0 && cycles < FF_WAIT) begin
+      @(posedge clk_i);
+      cycles++;
+    end
+    got = (ff_beats[core].size() == 1);
+    b   = '0;
+    if (got) b = ff_beats[core].pop_front();
+    for (int c = 0; c < PATHS; c++) begin
+      if (c != core && ff_beats[c].size() != 0) begin
+        fail($sformatf("fast-forward beat for core %0d reached core %0d", core, c));
+        ff_beats[c].delete();
+      end
+    end
+  endtask
+
+  // the core of a round with two paths, and a command that names it
+  function automatic int core_of(input int round);
+    return (PATHS > 1) ? round % 2 : 0;
+  endfunction
+
+  function automatic tree_cmd_t on_core(input tree_cmd_t c, input int core);
+    tree_cmd_t r;
+    r = c;
+    r.core = 1'(core);
+    return r;
+  endfunction
+
+  // an aborted command leaves no stream data behind in the testbench
+  task automatic flush_streams();
+    pack_bytes.delete();
+    pack_last.delete();
+    for (int c = 0; c < PATHS; c++) begin
+      sqz_bytes[c].delete();
+      sqz_last[c].delete();
+      ff_beats[c].delete();
+    end
+    rng_bytes.delete();
+    rng_last.delete();
+    out_bytes.delete();
+    out_last.delete();
+    abs_bytes.delete();
+    abs_last.delete();
+    sponge_cmds.delete();
+    sponge_cores.delete();
+  endtask
+
+  function automatic bit streams_idle();
+    return abs_bytes.size() == 0 && ff_pending() == 0 && sqz_pending() == 0 &&
+        pack_bytes.size() == 0 && rng_bytes.size() == 0 && out_bytes.size() == 0 &&
+        sponge_cmds.size() == 0;
+  endfunction
+
   function automatic bit ff_matches(input ff_beat_t b, input byte unsigned want[], input int n);
     if (int'(b.nbytes) != n) return 1'b0;
     for (int k = 0; k < n; k++) begin
@@ -500,6 +623,102 @@ module tb;
     end
     return 1'b1;
   endfunction
+
+  // TWO PATHS: VERIFY ROUNDS IN PAIRS
+  // Round i runs on core i % 2. When the odd round of a pair is unrevealed, core 1 hands over
+  // its cmt_0 before core 0 has squeezed that of the even round, so the digest waits in core
+  // 1's holding buffer while the even round's leaf is taken, sibling hashing on core 1
+  // included. When both rounds of a pair are revealed, core 1's cmt_1 comes first as well,
+  // and the two still reach context 0 in round order.
+  localparam int unsigned TAKE_WAIT = 200;
+  bit ahead_done;  // cmt_0 of the odd round went ahead
+
+  // a core hands over what it has squeezed without any command that reads it
+  task automatic wait_taken(input int core, input int keep, input string what);
+    int cycles = 0;
+    int left;
+    do begin
+      @(posedge clk_i);
+      cycles++;
+      left = sqz_bytes[core].size() + (sqz_valid[core] ? int'(sqz_beat[core].nbytes) : 0);
+    end while (left > keep && cycles < TAKE_WAIT);
+    checks++;
+    if (left > keep) fail($sformatf("core %0d still holds %0d bytes of %s", core, left, what));
+  endtask
+
+  function automatic void digest_of(input byte unsigned all[], input int r,
+                                    output byte unsigned d[]);
+    d = new[2 * lb];
+    foreach (d[k]) d[k] = all[r*2*lb+k];
+  endfunction
+
+  task automatic cmt1_pair(input int i);
+    logic eq;
+    int target;
+    byte unsigned a[], b[], got[], second[];
+    a = new[2 * lb];
+    b = new[2 * lb];
+    foreach (a[k]) begin
+      a[k] = 8'($urandom);
+      b[k] = 8'($urandom);
+    end
+    push_sqz(b, 2 * lb, 1);
+    target = done_count + 1;
+    issue(on_core(make_cmd(TR_CAPTURE, TREG_CMT1, i), 0));
+    wait_taken(1, 0, "cmt_1 of the later round");
+    repeat ($urandom_range(0, 30)) @(posedge clk_i);
+    push_sqz(a, 2 * lb, 0);
+    wait_dones(target);
+    run(on_core(make_cmd(TR_CAPTURE, TREG_CMT1, i + 1), 1), eq);
+    run(on_core(make_cmd(TR_EMIT, TREG_CMT1, i), 0), eq);
+    run(on_core(make_cmd(TR_EMIT, TREG_CMT1, i + 1), 1), eq);
+    pop_abs(2 * lb, got);
+    pop_abs(2 * lb, second);
+    got = {got, second};
+    checks++;
+    for (int k = 0; k < 4 * lb; k++) begin
+      if (got[k] != ((k < 2 * lb) ? a[k] : b[k-2*lb])) begin
+        fail($sformatf("rounds %0d and %0d: cmt_1 byte %0d absorbed out of order", i, i + 1, k));
+        break;
+      end
+    end
+  endtask
+
+  task automatic verify_leaf_paired(input int i, input int t, input int skip_leaf);
+    logic eq;
+    int target;
+    byte unsigned data[];
+    bit revealed;
+    int core;
+    revealed = tb_ref_chall2(i) != 0;
+    core = core_of(i);
+    data = new[2 * lb];
+    if (core == 0) begin
+      ahead_done = 1'b0;
+      if (i + 1 < t && tb_ref_chall2(i + 1) == 0 && i + 1 != skip_leaf) begin
+        for (int k = 0; k < 2 * lb; k++) data[k] = byte'(tb_ref_cmt0(i + 1, k));
+        push_sqz(data, 2 * lb, 1);
+        ahead_done = 1'b1;
+        wait_taken(1, 0, "cmt_0 of the later round");
+      end
+      if (i + 1 < t && revealed && tb_ref_chall2(i + 1) != 0) cmt1_pair(i);
+    end
+    if (i == skip_leaf) return;
+    if (!revealed && !(core == 1 && ahead_done)) begin
+      for (int k = 0; k < 2 * lb; k++) data[k] = byte'(tb_ref_cmt0(i, k));
+      if (core == 0 && ahead_done) begin
+        // core 0 comes late: the leaf command waits for it
+        target = done_count + 1;
+        issue(on_core(make_cmd(TR_LEAF, TREG_SALT, i), 0));
+        repeat ($urandom_range(5, 40)) @(posedge clk_i);
+        push_sqz(data, 2 * lb, 0);
+        wait_dones(target);
+        return;
+      end
+      push_sqz(data, 2 * lb, core);
+    end
+    run(on_core(make_cmd(TR_LEAF, TREG_SALT, i), core), eq);
+  endtask
 
   // ONE CASE
   // corrupt: 0 none, 1 Merkle value of a node pair, 2 seed of a node pair,
@@ -623,32 +842,43 @@ module tb;
           push_pack(data, 3 * lb);
         end
         run(make_cmd(TR_ROUND_SEED, TREG_SALT, i), eq);
-        run(make_cmd(TR_EMIT_SEED_SALT, TREG_SALT, i), eq);
+        run(on_core(make_cmd(TR_EMIT_SEED_SALT, TREG_SALT, i), core_of(i)), eq);
         want = new[3 * lb];
         for (int k = 0; k < lb; k++) want[k] = byte'(tb_ref_seed(i, k));
         for (int k = 0; k < 2 * lb; k++) want[lb+k] = salt[k];
         checks++;
-        if (ff_beats.size() != 1) begin
-          fail($sformatf("round %0d: %0d fast-forward beats for seed || salt", i, ff_beats.size()));
-        end else begin
-          b = ff_beats.pop_front();
-          if (!ff_matches(b, want, 3 * lb)) seed_mismatches++;
+        begin
+          bit got;
+          get_ff(core_of(i), b, got);
+          if (!got) begin
+            fail($sformatf("round %0d: no single fast-forward beat for seed || salt", i));
+          end else if (!ff_matches(b, want, 3 * lb)) begin
+            seed_mismatches++;
+          end
         end
         if (corrupt == 2 && tb_ref_cover(i) == corrupt_cover) expect_mismatches++;
-      end else if (i != skip_leaf) begin
-        data = new[2 * lb];
-        for (int k = 0; k < 2 * lb; k++) data[k] = byte'(tb_ref_cmt0(i, k));
-        push_sqz(data, 2 * lb);
       end
-      if (i != skip_leaf) run(make_cmd(TR_LEAF, TREG_SALT, i), eq);
+      if (PATHS > 1) begin
+        verify_leaf_paired(i, t, skip_leaf);
+      end else begin
+        if (!revealed && i != skip_leaf) begin
+          data = new[2 * lb];
+          for (int k = 0; k < 2 * lb; k++) data[k] = byte'(tb_ref_cmt0(i, k));
+          push_sqz(data, 2 * lb);
+        end
+        if (i != skip_leaf) run(make_cmd(TR_LEAF, TREG_SALT, i), eq);
+      end
 
       // register path towards the packer now and then
       if ($urandom_range(0, 15) == 0) begin
         data = new[2 * lb];
         for (int k = 0; k < 2 * lb; k++) data[k] = byte'($urandom);
         push_pack(data, 2 * lb);
-        run(make_cmd(TR_LOAD, TREG_CMT1), eq);
-        run(make_cmd(TR_EMIT, TREG_CMT1, 0, 1'b1), eq);
+        begin
+          int core = (PATHS > 1) ? $urandom_range(0, 1) : 0;
+          run(on_core(make_cmd(TR_LOAD, TREG_CMT1), core), eq);
+          run(on_core(make_cmd(TR_EMIT, TREG_CMT1, 0, 1'b1), core), eq);
+        end
         checks++;
         for (int k = 0; k < 2 * lb; k++) begin
           if (out_bytes.size() == 0) begin
@@ -695,8 +925,12 @@ module tb;
       want[2*lb+k] = dig_cmt1[k];
     end
     checks++;
-    if (ff_beats.size() != 1) fail("no dig_cmt input beat");
-    else if (!ff_matches(ff_beats.pop_front(), want, 4 * lb)) fail("dig_cmt input beat");
+    begin
+      bit got;
+      get_ff(0, b, got);
+      if (!got) fail("no dig_cmt input beat");
+      else if (!ff_matches(b, want, 4 * lb)) fail("dig_cmt input beat");
+    end
 
     calc_cmt = new[2 * lb];
     for (int k = 0; k < 4 * lb; k++) tb_scratch_set(k, int'(want[k]));
@@ -717,10 +951,7 @@ module tb;
     end
     if (fault) fail("reference tree parity fault without an upset");
 
-    if (abs_bytes.size() != 0 || ff_beats.size() != 0 || sqz_bytes.size() != 0 ||
-        pack_bytes.size() != 0 || out_bytes.size() != 0 || sponge_cmds.size() != 0) begin
-      fail("streams left with data at the end of a case");
-    end
+    if (!streams_idle()) fail("streams left with data at the end of a case");
     $display("case %s lb=%0d t=%0d w=%0d mode=%0d corrupt=%0d pairs=%0d sponge=%0d: %s",
              fast ? "fast" : "truncated", lb, t, w, mode, corrupt, pairs, sponge_calls,
              errors == errors_before ? "ok" : "FAILED");
@@ -765,18 +996,7 @@ module tb;
     repeat (4) @(posedge clk_i);
     abort <= 1'b0;
     flush <= 1'b0;
-    pack_bytes.delete();
-    pack_last.delete();
-    sqz_bytes.delete();
-    sqz_last.delete();
-    rng_bytes.delete();
-    rng_last.delete();
-    out_bytes.delete();
-    out_last.delete();
-    abs_bytes.delete();
-    abs_last.delete();
-    ff_beats.delete();
-    sponge_cmds.delete();
+    flush_streams();
     @(posedge clk_i);
     checks++;
     if (!cmd_ready) fail("tree not ready after an abort");
@@ -901,17 +1121,20 @@ module tb;
   task automatic check_round_seed(input sign_expect_t e, input int i, output bit same);
     logic eq;
     byte unsigned want[];
+    ff_beat_t b;
+    bit got;
     run(sign_cmd(TR_ROUND_SEED, TREG_SALT, i), eq);
-    run(sign_cmd(TR_EMIT_SEED_SALT, TREG_SALT, i), eq);
+    run(on_core(sign_cmd(TR_EMIT_SEED_SALT, TREG_SALT, i), core_of(i)), eq);
     want = new[3 * lb];
     for (int k = 0; k < lb; k++) want[k] = e.seeds[i*lb+k];
     for (int k = 0; k < 2 * lb; k++) want[lb+k] = e.salt[k];
     same = 1'b0;
-    if (ff_beats.size() != 1) begin
-      fail($sformatf("round %0d: %0d fast-forward beats for seed || salt", i, ff_beats.size()));
-      ff_beats.delete();
+    get_ff(core_of(i), b, got);
+    if (!got) begin
+      fail($sformatf("round %0d: no single fast-forward beat for seed || salt", i));
+      for (int c = 0; c < PATHS; c++) ff_beats[c].delete();
     end else begin
-      same = ff_matches(ff_beats.pop_front(), want, 3 * lb);
+      same = ff_matches(b, want, 3 * lb);
     end
   endtask
 
@@ -924,6 +1147,97 @@ module tb;
       for (int k = 0; k < 2 * lb; k++) data[k] = e.cmt0[i*2*lb+k];
       push_sqz(data, 2 * lb);
       run(sign_cmd(TR_LEAF, TREG_SALT, i), eq);
+    end
+  endtask
+
+  // TWO PATHS: SIGN FIRST LOOP
+  // Round 2j runs on core 0 and round 2j + 1 on core 1. Each pair hands over cmt_1 of both
+  // rounds, absorbed into context 0 in round order, and cmt_0 of the pair before. Core 1 hands
+  // over its two digests first, and now and then the next pair's cmt_1 as well, which waits
+  // at lambda 256 because the holding buffer takes two digests.
+  task automatic load_leaves_paired(input sign_expect_t e);
+    logic eq;
+    int t;
+    int pairs;
+    int target;
+    byte unsigned cmt1[], d[], got[];
+    bit sent[];
+    t = e.t;
+    pairs = (t + 1) / 2;
+    cmt1 = new[t * 2 * lb];
+    sent = new[t];
+    foreach (cmt1[k]) cmt1[k] = 8'($urandom);
+    for (int j = 0; j < pairs; j++) begin
+      int a = 2 * j;
+      int b = 2 * j + 1;
+      int keep = 0;
+      if (b < t && !sent[b]) begin
+        digest_of(cmt1, b, d);
+        push_sqz(d, 2 * lb, 1);
+      end
+      if (j > 0) begin
+        digest_of(e.cmt0, b - 2, d);
+        push_sqz(d, 2 * lb, 1);
+      end
+      if ((j % 3 == 1) && (b + 2 < t)) begin
+        digest_of(cmt1, b + 2, d);
+        push_sqz(d, 2 * lb, 1);
+        sent[b+2] = 1'b1;
+        keep = 2 * lb;
+      end
+      if (b < t || j > 0) begin
+        wait_taken(1, keep, "the digests of its round");
+        if (keep != 0 && lb == 32) begin
+          repeat (20) @(posedge clk_i);
+          checks++;
+          if (sqz_bytes[1].size() + (sqz_valid[1] ? int'(sqz_beat[1].nbytes) : 0) != keep) begin
+            fail("core 1's holding buffer took a third digest at lambda 256");
+          end
+        end
+      end
+      target = done_count + 1;
+      issue(on_core(sign_cmd(TR_CAPTURE, TREG_CMT1, a), 0));
+      repeat ($urandom_range(0, 30)) @(posedge clk_i);
+      digest_of(cmt1, a, d);
+      push_sqz(d, 2 * lb, 0);
+      if (j > 0) begin
+        digest_of(e.cmt0, a - 2, d);
+        push_sqz(d, 2 * lb, 0);
+      end
+      wait_dones(target);
+      run(on_core(sign_cmd(TR_EMIT, TREG_CMT1, a), 0), eq);
+      if (b < t) begin
+        run(on_core(sign_cmd(TR_CAPTURE, TREG_CMT1, b), 1), eq);
+        run(on_core(sign_cmd(TR_EMIT, TREG_CMT1, b), 1), eq);
+      end
+      pop_abs(2 * lb, got);
+      if (b < t) begin
+        pop_abs(2 * lb, d);
+        got = {got, d};
+      end
+      checks++;
+      foreach (got[k]) begin
+        if (got[k] != cmt1[a*2*lb+k]) begin
+          fail($sformatf("pair %0d: cmt_1 byte %0d absorbed out of round order", j, k));
+          break;
+        end
+      end
+      if (j > 0) begin
+        run(on_core(sign_cmd(TR_LEAF, TREG_SALT, a - 2), 0), eq);
+        run(on_core(sign_cmd(TR_LEAF, TREG_SALT, b - 2), 1), eq);
+      end
+    end
+    begin
+      int a = 2 * (pairs - 1);
+      int b = a + 1;
+      if (b < t) begin
+        digest_of(e.cmt0, b, d);
+        push_sqz(d, 2 * lb, 1);
+      end
+      digest_of(e.cmt0, a, d);
+      push_sqz(d, 2 * lb, 0);
+      run(on_core(sign_cmd(TR_LEAF, TREG_SALT, a), 0), eq);
+      if (b < t) run(on_core(sign_cmd(TR_LEAF, TREG_SALT, b), 1), eq);
     end
   endtask
 
@@ -1039,7 +1353,8 @@ module tb;
     if (seed_bad != 0) fail($sformatf("%0d round seeds differ from the reference", seed_bad));
 
     // MERKLE TREE
-    load_leaves(e);
+    if (PATHS > 1) load_leaves_paired(e);
+    else load_leaves(e);
     if (interleave != 0) begin
       verify_between(seed);
       sign_restore(e);
@@ -1110,10 +1425,7 @@ module tb;
     end
     checks++;
     if (fault) fail("fault_o high on a clean Sign case");
-    if (abs_bytes.size() != 0 || ff_beats.size() != 0 || sqz_bytes.size() != 0 ||
-        rng_bytes.size() != 0 || out_bytes.size() != 0 || sponge_cmds.size() != 0) begin
-      fail("streams left with data at the end of a Sign case");
-    end
+    if (!streams_idle()) fail("streams left with data at the end of a Sign case");
     check_hidden_query(e, t, 1'b1);
     $display("sign case %s lb=%0d t=%0d w=%0d mode=%0d interleave=%0d: %s",
              fast ? "fast" : "truncated", lb, t, w, mode, interleave,
@@ -1145,18 +1457,7 @@ module tb;
     repeat (4) @(posedge clk_i);
     abort <= 1'b0;
     flush <= 1'b0;
-    pack_bytes.delete();
-    pack_last.delete();
-    sqz_bytes.delete();
-    sqz_last.delete();
-    rng_bytes.delete();
-    rng_last.delete();
-    abs_bytes.delete();
-    abs_last.delete();
-    out_bytes.delete();
-    out_last.delete();
-    ff_beats.delete();
-    sponge_cmds.delete();
+    flush_streams();
     @(posedge clk_i);
     done_count = 0;
     run(sign_cmd(TR_CLEAR), eq);
@@ -1412,6 +1713,350 @@ module tb;
              errors == errors_before ? "ok" : "FAILED");
   endtask
 
+  // TWO PATHS: FAST-FORWARD REGISTERS AND HOLDING STORAGE
+  // These reach into the two-path structure, which a one-path build does not have, so they
+  // sit in a generate block and run when the main sequence asks for them.
+  bit hold_go = 1'b0;
+  bit hold_finished = 1'b0;
+  int own_past_held[PATHS];  // counted by the two-path block
+
+  task automatic pulse_abort();
+    abort <= 1'b1;
+    flush <= 1'b1;
+    repeat (4) @(posedge clk_i);
+    abort <= 1'b0;
+    flush <= 1'b0;
+    flush_streams();
+    @(posedge clk_i);
+  endtask
+
+  task automatic verify_setup(input int fast, input int lambda_bytes, input int t, input int w,
+                              input int seed);
+    logic eq;
+    byte unsigned salt[];
+    lb = lambda_bytes;
+    void'(tb_ref_build(fast, lb, t, w, 0, seed));
+    cfg = '0;
+    cfg.desc.tree = fast ? TREE_FAST : TREE_TRUNCATED;
+    cfg.desc.lambda = (lb == 16) ? LAMBDA_128 : (lb == 24) ? LAMBDA_192 : LAMBDA_256;
+    cfg.desc.t = T_W'(t);
+    cfg.desc.w = T_W'(w);
+    cfg.lambda_bytes = 6'(lb);
+    cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+    chall2 = '0;
+    for (int i = 0; i < t; i++) chall2[i] = (tb_ref_chall2(i) != 0);
+    expect_secret = 1'b0;
+    run(make_cmd(TR_CLEAR), eq);
+    salt = new[2 * lb];
+    foreach (salt[k]) salt[k] = byte'(tb_ref_salt(k));
+    push_pack(salt, 2 * lb);
+    run(make_cmd(TR_LOAD, TREG_SALT), eq);
+    run(make_cmd(TR_REF_BUILD), eq);
+  endtask
+
+  // cycles in which a core is offered a sponge command, over a stretch
+  task automatic count_offers(input int core, input int cycles, output int offers);
+    offers = 0;
+    repeat (cycles) begin
+      @(posedge clk_i);
+      if (shake_cmd_valid[core]) offers++;
+    end
+  endtask
+
+  if (PATHS > 1) begin : g_two_path_tests
+    // FAST-FORWARD REGISTERS
+    // TR_EMIT_SEED_SALT ends once the beat is in the core's register, whether or not the core
+    // takes it, and the tree's own sponge command for that core waits until it has.
+    task automatic run_ff_case(input int seed);
+      logic eq;
+      sign_expect_t e;
+      ff_beat_t b;
+      bit got;
+      bit same;
+      int i0, i1, r, target, offers;
+      int calls;
+      byte unsigned want[], data[];
+      int errors_before = errors;
+
+      // Sign side: core 1 holds its beat while core 0 goes on
+      lb = 24;
+      sign_expect(0, 16, 8, 0, seed, e);
+      sign_restore(e);
+      cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+      run(sign_cmd(TR_CLEAR), eq);
+      load_seed_salt(e);
+      run(sign_cmd(TR_SEED_LEAVES), eq);
+      i1 = $urandom_range(0, 15);
+      i0 = (i1 + 1 + $urandom_range(0, 14)) % 16;
+      ff_hold[1] <= 1'b1;
+      run(sign_cmd(TR_ROUND_SEED, TREG_SALT, i1), eq);
+      run(on_core(sign_cmd(TR_EMIT_SEED_SALT, TREG_SALT, i1), 1), eq);
+      repeat (8) @(posedge clk_i);
+      checks++;
+      if (!ff_valid[1] || ff_beats[1].size() != 0) begin
+        fail("TR_EMIT_SEED_SALT to core 1 did not end with its beat held for the core");
+      end
+      if (ff_valid[0]) fail("a beat for core 1 was offered to core 0");
+      check_round_seed(e, i0 - (i0 % 2), same);
+      checks++;
+      if (!same) fail("core 0's seed || salt wrong while core 1 holds its own");
+
+      // the builder's first sponge command waits for core 0's register
+      ff_hold[0] <= 1'b1;
+      run(on_core(sign_cmd(TR_EMIT_SEED_SALT, TREG_SALT, i0), 0), eq);
+      sponge_hold <= 1'b1;
+      calls = sponge_calls;
+      target = done_count + 1;
+      issue(sign_cmd(TR_SEED_LEAVES));
+      count_offers(0, 60, offers);
+      checks++;
+      if (offers != 0) fail("sponge command offered to core 0 while its register was full");
+      ff_hold[0] <= 1'b0;
+      get_ff(0, b, got);
+      want = new[3 * lb];
+      for (int k = 0; k < lb; k++) want[k] = e.seeds[(i0-(i0%2))*lb+k];
+      for (int k = 0; k < 2 * lb; k++) want[lb+k] = e.salt[k];
+      checks++;
+      if (!got || !ff_matches(b, want, 3 * lb)) fail("held seed || salt of core 0 wrong");
+      count_offers(0, 20, offers);
+      checks++;
+      if (offers == 0) fail("sponge command not offered once core 0's register emptied");
+      sponge_hold <= 1'b0;
+      wait_dones(target);
+      ff_hold[1] <= 1'b0;
+      get_ff(1, b, got);
+      for (int k = 0; k < lb; k++) want[k] = e.seeds[i1*lb+k];
+      checks++;
+      if (!got || !ff_matches(b, want, 3 * lb)) fail("held seed || salt of core 1 wrong");
+      check_round_seed(e, i1, same);
+      checks++;
+      if (!same) fail("round seed wrong after the held SeedLeaves");
+      if (sponge_calls - calls != 15) fail("SeedLeaves lost a sponge call behind the register");
+
+      // Verify side: seed expansion on core 1 waits for core 1's register
+      verify_setup(0, 16, 16, 15, seed + 1);
+      r = -1;
+      for (int i = 0; i < 16; i++) begin
+        if (r < 0 && tb_ref_chall2(i) != 0 && tb_ref_starts(i) != 0 &&
+            tb_ref_cover(i) != leaf_of(0, 16, i)) begin
+          r = i;
+        end
+      end
+      checks++;
+      if (r < 0) begin
+        fail("no cover node above a leaf");
+      end else begin
+        calls = sponge_on_core[1];
+        ff_hold[1] <= 1'b1;
+        run(on_core(make_cmd(TR_EMIT_SEED_SALT, TREG_SALT, r), 1), eq);
+        data = new[3 * lb];
+        for (int k = 0; k < 3 * lb; k++) data[k] = byte'(tb_ref_pair(r, k));
+        push_pack(data, 3 * lb);
+        target = done_count + 1;
+        issue(make_cmd(TR_ROUND_SEED, TREG_SALT, r));
+        count_offers(1, 60, offers);
+        checks++;
+        if (offers != 0) fail("sponge command offered to core 1 while its register was full");
+        ff_hold[1] <= 1'b0;
+        get_ff(1, b, got);
+        checks++;
+        if (!got || int'(b.nbytes) != 3 * lb) fail("held beat of core 1 lost");
+        wait_dones(target);
+        run(on_core(make_cmd(TR_EMIT_SEED_SALT, TREG_SALT, r), 0), eq);
+        get_ff(0, b, got);
+        want = new[3 * lb];
+        for (int k = 0; k < lb; k++) want[k] = byte'(tb_ref_seed(r, k));
+        for (int k = 0; k < 2 * lb; k++) want[lb+k] = byte'(tb_ref_salt(k));
+        checks++;
+        if (!got || !ff_matches(b, want, 3 * lb)) fail("seed expanded behind the register wrong");
+        if (sponge_on_core[1] == calls) fail("the seed expansion ran no sponge call on core 1");
+      end
+      checks++;
+      if (fault) fail("fault_o high in the fast-forward case");
+      if (!streams_idle()) fail("streams left with data after the fast-forward case");
+      $display("fast-forward register case: %s", errors == errors_before ? "ok" : "FAILED");
+    endtask
+
+    // HOLDING STORAGE UPSETS
+    function automatic int hold_level(input int core);
+      if (core == 0) return int'(dut.g_two_paths.u_cores.g_core[0].u_hold.level_q);
+      return int'(dut.g_two_paths.u_cores.g_core[1].u_hold.level_q);
+    endfunction
+
+    function automatic int hold_rd(input int core);
+      if (core == 0) return int'(dut.g_two_paths.u_cores.g_core[0].u_hold.rd_q);
+      return int'(dut.g_two_paths.u_cores.g_core[1].u_hold.rd_q);
+    endfunction
+
+    task automatic flip_hold_word(input int core, input int entry, input int bit_index);
+      $assertoff(0, dut.g_two_paths);
+      @(negedge clk_i);
+      if (core == 0) dut.g_two_paths.u_cores.g_core[0].u_hold.word_q[entry][bit_index] ^= 1'b1;
+      else dut.g_two_paths.u_cores.g_core[1].u_hold.word_q[entry][bit_index] ^= 1'b1;
+    endtask
+
+    task automatic flip_hold_level(input int core);
+      $assertoff(0, dut.g_two_paths);
+      @(negedge clk_i);
+      if (core == 0) dut.g_two_paths.u_cores.g_core[0].u_hold.level_q[0] ^= 1'b1;
+      else dut.g_two_paths.u_cores.g_core[1].u_hold.level_q[0] ^= 1'b1;
+    endtask
+
+    task automatic flip_ff(input int core, input int bit_index, input bit valid_pair);
+      $assertoff(0, dut.g_two_paths);
+      @(negedge clk_i);
+      if (core == 0) begin
+        if (valid_pair) dut.g_two_paths.u_cores.g_core[0].u_ff.valid_n_q ^= 1'b1;
+        else dut.g_two_paths.u_cores.g_core[0].u_ff.data_q[bit_index] ^= 1'b1;
+      end else begin
+        if (valid_pair) dut.g_two_paths.u_cores.g_core[1].u_ff.valid_n_q ^= 1'b1;
+        else dut.g_two_paths.u_cores.g_core[1].u_ff.data_q[bit_index] ^= 1'b1;
+      end
+    endtask
+
+    task automatic flip_cmt1(input int core, input int word, input int bit_index);
+      $assertoff(0, dut.g_two_paths);
+      @(negedge clk_i);
+      dut.g_two_paths.u_cmt1.reg_q[core][word][bit_index] ^= 1'b1;
+    endtask
+
+    task automatic flip_own(input int core);
+      $assertoff(0, dut.g_two_paths);
+      @(negedge clk_i);
+      dut.g_two_paths.u_cores.own_n_q[core] ^= 1'b1;
+    endtask
+
+    // An upset breaks the handshake and pointer assertions of the storage it hits, so they are
+    // off from the flip until the clear or abort that empties the storage.
+    task automatic clear_upset(input bit by_abort);
+      logic eq;
+      if (by_abort) pulse_abort();
+      else run(make_cmd(TR_CLEAR), eq);
+      $asserton(0, dut.g_two_paths);
+    endtask
+
+    task automatic run_hold_fault_case(input int seed);
+      logic eq;
+      byte unsigned data[], got[];
+      int errors_before = errors;
+      verify_setup(0, 32, 16, 8, seed);
+      expect_fault("two-path unit after a clear", 1'b0);
+      for (int c = 0; c < 2; c++) begin
+        string core = $sformatf("core %0d", c);
+        data = new[2 * lb];
+
+        // a digest waiting in the holding buffer, then after its capture
+        foreach (data[k]) data[k] = 8'($urandom);
+        push_sqz(data, 2 * lb, c);
+        wait_taken(c, 0, "a digest");
+        flip_hold_word(c, (hold_rd(c) + $urandom_range(0, hold_level(c) - 1)) % 16,
+                       $urandom_range(0, $bits(bs_beat_t) - 1));
+        expect_fault({"holding buffer word of ", core, " that holds a digest"}, 1'b1);
+        clear_upset(1'b0);
+        expect_fault({"clear after a holding buffer upset of ", core}, 1'b0);
+        checks++;
+        if (hold_level(c) != 0) fail({"clear left words in the holding buffer of ", core});
+        foreach (data[k]) data[k] = 8'($urandom);
+        push_sqz(data, 2 * lb, c);
+        run(on_core(make_cmd(TR_CAPTURE, TREG_DIG_MSG), c), eq);
+        flip_hold_word(c, $urandom_range(0, 15), $urandom_range(0, $bits(bs_beat_t) - 1));
+        expect_fault({"holding buffer word of ", core, " after its capture"}, 1'b0);
+
+        // the level, which says which words hold data
+        flip_hold_level(c);
+        expect_fault({"holding buffer level of ", core}, 1'b1);
+        clear_upset(1'b1);
+        expect_fault({"abort after a level upset of ", core}, 1'b0);
+
+        // fast-forward register, full and empty
+        ff_hold[c] <= 1'b1;
+        run(on_core(make_cmd(TR_EMIT_SEED_SALT), c), eq);
+        flip_ff(c, $urandom_range(0, $bits(ff_beat_t) - 1), 1'b0);
+        expect_fault({"fast-forward register of ", core, " that holds a beat"}, 1'b1);
+        clear_upset(1'b0);
+        expect_fault({"clear after a fast-forward upset of ", core}, 1'b0);
+        checks++;
+        if (ff_valid[c]) fail({"clear left a beat in the fast-forward register of ", core});
+        ff_hold[c] <= 1'b0;
+        flip_ff(c, $urandom_range(0, $bits(ff_beat_t) - 1), 1'b0);
+        expect_fault({"empty fast-forward register of ", core}, 1'b0);
+        flip_ff(c, 0, 1'b1);
+        expect_fault({"fast-forward valid pair of ", core}, 1'b1);
+        checks++;
+        if (ff_valid[c]) fail({"a split valid pair offered a beat to ", core});
+        clear_upset(1'b0);
+        expect_fault({"clear after a valid pair upset of ", core}, 1'b0);
+
+        // cmt_1 register, holding a value and cleared
+        foreach (data[k]) data[k] = 8'($urandom);
+        push_pack(data, 2 * lb);
+        run(on_core(make_cmd(TR_LOAD, TREG_CMT1), c), eq);
+        flip_cmt1(c, $urandom_range(0, 7), $urandom_range(0, 63));
+        expect_fault({"cmt_1 register of ", core, " that holds a value"}, 1'b1);
+        clear_upset(1'b0);
+        expect_fault({"clear after a cmt_1 upset of ", core}, 1'b0);
+        flip_cmt1(c, $urandom_range(0, 7), $urandom_range(0, 63));
+        expect_fault({"cleared cmt_1 register of ", core}, 1'b0);
+        clear_upset(1'b0);
+
+        // the flag that routes the core's own sponge output
+        flip_own(c);
+        expect_fault({"own-output flag of ", core}, 1'b1);
+        clear_upset(1'b1);
+        expect_fault({"abort after an own-output flag upset of ", core}, 1'b0);
+      end
+
+      // words above 2 LB bytes hold no data at lambda 128
+      verify_setup(0, 16, 16, 8, seed + 1);
+      data = new[2 * lb];
+      foreach (data[k]) data[k] = 8'($urandom);
+      push_pack(data, 2 * lb);
+      run(on_core(make_cmd(TR_LOAD, TREG_CMT1), 1), eq);
+      flip_cmt1(1, $urandom_range(4, 7), $urandom_range(0, 63));
+      expect_fault("cmt_1 register word above 2 LB bytes", 1'b0);
+      run(on_core(make_cmd(TR_EMIT, TREG_CMT1, 0, 1'b1), 1), eq);
+      pop_out(2 * lb, got);
+      checks++;
+      foreach (got[k]) begin
+        if (got[k] != data[k]) begin
+          fail("cmt_1 register of core 1 read back wrong at lambda 128");
+          break;
+        end
+      end
+      flip_cmt1(1, $urandom_range(0, 3), $urandom_range(0, 63));
+      expect_fault("cmt_1 register word at lambda 128", 1'b1);
+      clear_upset(1'b0);
+      expect_fault("clear after the last upset", 1'b0);
+      checks++;
+      if (!streams_idle()) fail("streams left with data after the holding storage case");
+      $display("holding storage upset case: %s", errors == errors_before ? "ok" : "FAILED");
+    endtask
+
+    // A core takes the tree's own sponge command while its holding buffer keeps a digest for a
+    // later command, so the command's output must pass the buffer.
+    for (genvar c = 0; c < PATHS; c++) begin : g_own_past_held
+      always @(posedge clk_i) begin
+        if (rst_ni && shake_cmd_valid[c] && shake_cmd_ready[c] &&
+            (dut.g_two_paths.u_cores.g_core[c].u_hold.level_q != 0)) begin
+          own_past_held[c]++;
+        end
+      end
+    end
+
+
+    initial begin
+      wait (hold_go);
+      stall_pct = 20;
+      run_ff_case(900);
+      run_ff_case(901);
+      stall_pct = 0;
+      run_hold_fault_case(910);
+      stall_pct = 30;
+      run_hold_fault_case(911);
+      hold_finished = 1'b1;
+    end
+  end
+
   // SUITES
   // Cases are queued first and run from one call site, which keeps the
   // compiled testbench small.
@@ -1639,6 +2284,7 @@ module tb;
         meet_mode = 1'b1;
         suite_sign_meet();
       end
+      "hold": ;
       default: fail($sformatf("unknown suite %s", suite));
     endcase
     foreach (cases[n]) begin
@@ -1669,6 +2315,22 @@ module tb;
         run_sign_parity_case(sign_cases[n].fast, sign_cases[n].lb, sign_cases[n].t,
                              sign_cases[n].seed);
       endcase
+    end
+    if (PATHS > 1 && suite == "small") begin
+      checks++;
+      $display("own sponge commands taken past a held digest: core 0 %0d, core 1 %0d",
+               own_past_held[0], own_past_held[PATHS-1]);
+      if (own_past_held[PATHS-1] == 0) begin
+        fail("no own sponge command of core 1 was taken past a held digest");
+      end
+    end
+    if (suite == "hold") begin
+      if (PATHS == 1) begin
+        fail("the hold suite needs two paths");
+      end else begin
+        hold_go = 1'b1;
+        wait (hold_finished);
+      end
     end
     if (!sweep_done) fail("sweep_done_o low after reset");
     if (meet_mode) begin

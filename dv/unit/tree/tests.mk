@@ -23,6 +23,25 @@ $(eval $(call TREE_SIM_RULE,sign_large,8))
 $(eval $(call TREE_SIM_RULE,sign_faults,9))
 $(eval $(call TREE_SIM_RULE,sign_meet,11))
 
+# The same testbench with two paths: rounds on the core of their path, core 1 ahead of core 0,
+# and the fast-forward registers and holding storage (suite hold)
+TREE_PATHS2_SUITES := small fast corrupt sign_small sign_faults hold
+
+TESTS += $(addprefix tree_paths2_,$(TREE_PATHS2_SUITES))
+
+define TREE_PATHS2_RULE
+.PHONY: test-tree_paths2_$(1)
+test-tree_paths2_$(1):
+	@mkdir -p $(TREE_BUILD)/paths2_$(1)
+	cd $(TREE_BUILD)/paths2_$(1) && $(SIM_RUN) $(SIM_FLAGS) $(call SIM_PARAM,PATHS=2) $(TREE_SRCS) $(call SIM_DPI_LIB,$(TREE_CRYPTO)) --top tb --seed $(2) +suite=$(1) +seed=$(2)
+endef
+$(eval $(call TREE_PATHS2_RULE,small,21))
+$(eval $(call TREE_PATHS2_RULE,fast,22))
+$(eval $(call TREE_PATHS2_RULE,corrupt,25))
+$(eval $(call TREE_PATHS2_RULE,sign_small,27))
+$(eval $(call TREE_PATHS2_RULE,sign_faults,29))
+$(eval $(call TREE_PATHS2_RULE,hold,30))
+
 .PHONY: test-tree_verilator
 test-tree_verilator:
 	@mkdir -p $(TREE_BUILD)/verilator
