@@ -889,6 +889,84 @@ t = 1024 and lambda = 256, SeedLeaves takes 24,561 cycles and TreeRoot 24,565
 for the truncated tree, and 4,201 and 8,364 for the fast tree. SHAKE is busy
 in 22 of the 24 cycles of each truncated-tree call.
 
+Two paths
+~~~~~~~~~
+
+With ``PATHS = 2`` the squeeze, fast-forward and sponge command ports come
+once per core. The absorb stream still goes to core 0 only, because contexts 0
+and 1 live there. With ``PATHS = 1`` the unit is the released one, cycle for
+cycle.
+
+* Each core's squeeze stream enters a holding buffer of 16 words, two digests
+  at lambda 256. Every beat that a core squeezes for a sequencer command goes
+  there, whatever command the tree is running, so a core hands over its cmt_1
+  and cmt_0 without waiting for the other path. TR_CAPTURE and TR_LEAF read
+  the buffer of core ``cmd.core`` in program order. The sequencer must
+  therefore issue the tree commands that read one core's squeezed bytes in the
+  order of that core's sponge commands, and name core 0 in every capture
+  other than a round's cmt_1 and leaf.
+* The tree's own sponge output passes the buffer. A core takes one of the
+  tree's sponge commands only once every earlier output has left it, so the
+  beats from that command up to the last beat of its output are the tree's
+  own, and they reach the waiting side through a port register while the
+  buffer keeps its digests for later commands.
+* Each core's fast-forward input leaves a one-beat register. TR_EMIT_SEED_SALT
+  and TR_EMIT_CMT_IN load the register of core ``cmd.core`` and end once the
+  beat is in it. The tree's own hashing inputs use the register of the core
+  that hashes. A sponge command of the tree waits while that core's register
+  is full, because the beat there belongs to a sequencer command that the core
+  has not taken yet, and the core would take the tree's command first.
+* The Verify side hashes its fast-forward inputs on core 1 (seed expansion in
+  TR_ROUND_SEED and Merkle siblings in TR_LEAF). Its sponge commands that
+  absorb the byte stream, the fast tree's leaves into context 2 and the fast
+  TR_ROOT, run on core 0 where that stream goes. The Sign side hashes on
+  core 0.
+* TR_LOAD, TR_CAPTURE and TR_EMIT of TREG_CMT1 use the cmt_1 register of core
+  ``cmd.core``, which both sides share. A Sign-side TR_LOAD takes TRNG bytes,
+  as for the side's other registers.
+
+The new storage is checked like the rest of the unit. A failed check holds
+``fault_o`` until the next abort or TR_CLEAR of either side, and both also
+empty the storage, so one upset raises one fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage (per core)
+     - Check
+     - Checked
+   * - holding buffer words
+     - parity per word
+     - while the word lies below the level
+   * - holding buffer pointers and level
+     - one parity bit
+     - every cycle
+   * - fast-forward register
+     - parity over the beat
+     - while it holds a beat
+   * - fast-forward valid bit
+     - complementary pair
+     - every cycle
+   * - cmt_1 register words
+     - parity per word
+     - while the register holds a value, for the words of 2 LB bytes
+   * - cmt_1 valid bit
+     - complementary pair
+     - every cycle
+   * - own-output flag
+     - complementary pair
+     - every cycle
+   * - cores of the running command (one copy)
+     - one parity bit
+     - every cycle
+
+The unit tests of the one-path build also run with two paths
+(``make test-tree_paths2_small`` and the other ``tree_paths2`` targets). There
+the rounds alternate between the cores, core 1 hands over its digests of a
+pair before core 0, and the results still match the testbench's reference.
+``make test-tree_paths2_hold`` holds each core's fast-forward beat and upsets
+every kind of new storage.
+
 cel_pack
 --------
 
