@@ -3,71 +3,74 @@ module cel_arith
   import cel_pkg::*;
   import cel_arith_pkg::*;
 #(
-    parameter int unsigned LANES = LANES_DEFAULT
+    parameter int unsigned LANES = LANES_DEFAULT,
+    parameter int unsigned PATHS = PATHS_DEFAULT,
+    localparam int unsigned SLOTS = 2 * PATHS,
+    localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS)
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic                                             abort_i,
-    input  set_cfg_t                                         cfg_i,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               abort_i,
+    input  set_cfg_t                                           cfg_i,
     // commands from cel_seq
-    input  logic                                             cmd_valid_i,
-    output logic                                             cmd_ready_o,
-    input  arith_cmd_t                                       cmd_i,
-    output logic                                             done_o,
+    input  logic                                               cmd_valid_i,
+    output logic                                               cmd_ready_o,
+    input  arith_cmd_t                                         cmd_i,
+    output logic                                               done_o,
     // descriptor load from cel_csr
-    input  logic                                             load_valid_i,
-    output logic                                             load_ready_o,
-    input  logic       [SET_W-1:0]                           load_set_i,
-    input  set_desc_t                                        load_desc_i,
-    output logic                                             load_done_o,
-    output logic                                             load_ok_o,
-    // element inputs
-    input  logic                                             fp_valid_i,
-    output logic                                             fp_ready_o,
-    input  es_beat_t                                         fp_i,
-    input  logic                                             fz_valid_i,
-    output logic                                             fz_ready_o,
-    input  es_beat_t                                         fz_i,
-    input  logic                                             y_valid_i,
-    output logic                                             y_ready_o,
-    input  es_beat_t                                         y_i,
+    input  logic                                               load_valid_i,
+    output logic                                               load_ready_o,
+    input  logic       [  SET_W-1:0]                           load_set_i,
+    input  set_desc_t                                          load_desc_i,
+    output logic                                               load_done_o,
+    output logic                                               load_ok_o,
+    // element inputs, F_p and F_z of each path's sampler
+    input  logic       [  PATHS-1:0]                           fp_valid_i,
+    output logic       [  PATHS-1:0]                           fp_ready_o,
+    input  es_beat_t   [  PATHS-1:0]                           fp_i,
+    input  logic       [  PATHS-1:0]                           fz_valid_i,
+    output logic       [  PATHS-1:0]                           fz_ready_o,
+    input  es_beat_t   [  PATHS-1:0]                           fz_i,
+    input  logic                                               y_valid_i,
+    output logic                                               y_ready_o,
+    input  es_beat_t                                           y_i,
     // matrix bank rows, three cycles from request to data
-    output logic                                             row_req_o,
-    output logic       [      1:0][                     8:0] row_addr_o,
-    output logic                                             row_s_o,
-    input  logic                                             row_valid_i,
-    input  elem_t      [      1:0][LANES*COLS_PER_GROUP-1:0] row_i,
+    output logic                                               row_req_o,
+    output logic       [        1:0][                     8:0] row_addr_o,
+    output logic                                               row_s_o,
+    input  logic                                               row_valid_i,
+    input  elem_t      [        1:0][LANES*COLS_PER_GROUP-1:0] row_i,
     // v buffer of cel_mat, complete after each v_loaded_i pulse
-    input  elem_t      [MAX_N-1:0]                           v_i,
-    input  logic                                             v_loaded_i,
+    input  elem_t      [  MAX_N-1:0]                           v_i,
+    input  logic                                               v_loaded_i,
     // results towards cel_pack
-    output logic                                             s_valid_o,
-    input  logic                                             s_ready_i,
-    output es_beat_t                                         s_o,
-    output logic                                             y_valid_o,
-    input  logic                                             y_ready_i,
-    output es_beat_t                                         y_o,
+    output logic                                               s_valid_o,
+    input  logic                                               s_ready_i,
+    output es_beat_t                                           s_o,
+    output logic                                               y_valid_o,
+    input  logic                                               y_ready_i,
+    output es_beat_t                                           y_o,
     // e-bar into the e flops of cel_mat during AR_KEYGEN_SYN
-    output logic                                             e_we_o,
-    output e_write_t                                         e_write_o,
+    output logic                                               e_we_o,
+    output e_write_t                                           e_write_o,
     // e' vectors to and from the e' store of cel_mat
-    output logic                                             ep_start_o,
-    output ep_start_t                                        ep_start_cfg_o,
-    output logic                                             ep_wr_valid_o,
-    output es_beat_t                                         ep_wr_o,
-    input  logic                                             ep_rd_valid_i,
-    output logic                                             ep_rd_ready_o,
-    input  es_beat_t                                         ep_rd_i,
+    output logic                                               ep_start_o,
+    output ep_start_t                                          ep_start_cfg_o,
+    output logic                                               ep_wr_valid_o,
+    output es_beat_t                                           ep_wr_o,
+    input  logic                                               ep_rd_valid_i,
+    output logic                                               ep_rd_ready_o,
+    input  es_beat_t                                           ep_rd_i,
     // v buffers of cel_mat, written by AR_COMMIT up to v_written_i elements
-    input  elem_t      [      1:0][               MAX_N-1:0] v_buf_i,
-    input  logic       [  N_W-1:0]                           v_written_i,
-    output logic                                             v_show_o,
-    output logic                                             v_show_buffer_o,
+    input  elem_t      [2*PATHS-1:0][               MAX_N-1:0] v_buf_i,
+    input  logic       [    N_W-1:0]                           v_written_i,
+    output logic                                               v_show_o,
+    output logic       [ VBUF_W-1:0]                           v_show_buffer_o,
     // the vector on s_o is the syndrome of AR_KEYGEN_SYN
-    output logic                                             s_keygen_o,
-    output logic                                             sweep_done_o,
-    output logic                                             fault_o,
-    output logic                                             sec_o
+    output logic                                               s_keygen_o,
+    output logic                                               sweep_done_o,
+    output logic                                               fault_o,
+    output logic                                               sec_o
 );
   `include "cel_assert.svh"
 
@@ -156,34 +159,64 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // ELEMENT INPUTS
   // ---------------------------------------------------------------------------
-  logic [EPB_W-1:0] fp_avail, fzin_avail, epin_avail;
-  elem_t [ELEMS_PER_BEAT-1:0] fp_elem, fzin_elem, epin_elem;
-  logic [EPB_W-1:0] fp_take, fzin_take, epin_take;
+  logic [PATHS-1:0][EPB_W-1:0] fp_avail, fz_avail, fp_take, fz_take;
+  elem_t [PATHS-1:0][ELEMS_PER_BEAT-1:0] fp_elem, fz_elem;
+  logic [EPB_W-1:0] take_fp_avail, issue_fp_avail, fzin_avail, epin_avail;
+  elem_t [ELEMS_PER_BEAT-1:0] take_fp_elem, issue_fp_elem, fzin_elem, epin_elem, u_in_elem;
+  logic [EPB_W-1:0] fzin_take, epin_take;
+  logic take_path, issue_path;
   logic ep_start;
 
-  cel_arith_elem_in u_fp_in (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (kill),
-      .in_valid_i(fp_valid_i),
-      .in_ready_o(fp_ready_o),
-      .in_i      (fp_i),
-      .avail_o   (fp_avail),
-      .elem_o    (fp_elem),
-      .take_i    (fp_take)
-  );
+  for (genvar p = 0; p < PATHS; p++) begin : g_in
+    cel_arith_elem_in u_fp_in (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .clear_i   (kill),
+        .in_valid_i(fp_valid_i[p]),
+        .in_ready_o(fp_ready_o[p]),
+        .in_i      (fp_i[p]),
+        .avail_o   (fp_avail[p]),
+        .elem_o    (fp_elem[p]),
+        .take_i    (fp_take[p])
+    );
 
-  cel_arith_elem_in u_fz_in (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (kill),
-      .in_valid_i(fz_valid_i),
-      .in_ready_o(fz_ready_o),
-      .in_i      (fz_i),
-      .avail_o   (fzin_avail),
-      .elem_o    (fzin_elem),
-      .take_i    (fzin_take)
-  );
+    cel_arith_elem_in u_fz_in (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .clear_i   (kill),
+        .in_valid_i(fz_valid_i[p]),
+        .in_ready_o(fz_ready_o[p]),
+        .in_i      (fz_i[p]),
+        .avail_o   (fz_avail[p]),
+        .elem_o    (fz_elem[p]),
+        .take_i    (fz_take[p])
+    );
+  end
+
+  // The take stage reads the F_z stream and its share of F_p from its command's path, and the
+  // issue stage reads F_p from its own. Commands other than round products use path 0.
+  if (PATHS > 1) begin : g_select
+    assign take_fp_avail = fp_avail[take_path];
+    assign take_fp_elem = fp_elem[take_path];
+    assign issue_fp_avail = fp_avail[issue_path];
+    assign issue_fp_elem = fp_elem[issue_path];
+    assign fzin_avail = fz_avail[take_path];
+    assign fzin_elem = fz_elem[take_path];
+    for (genvar p = 0; p < PATHS; p++) begin : g_take
+      assign fz_take[p] = (take_path == 1'(p)) ? fzin_take : '0;
+    end
+  end else begin : g_select
+    logic unused_paths;
+
+    assign take_fp_avail = fp_avail[0];
+    assign take_fp_elem = fp_elem[0];
+    assign issue_fp_avail = fp_avail[0];
+    assign issue_fp_elem = fp_elem[0];
+    assign fzin_avail = fz_avail[0];
+    assign fzin_elem = fz_elem[0];
+    assign fz_take[0] = fzin_take;
+    assign unused_paths = take_path ^ issue_path;
+  end
 
   // stored e' of AR_RESPONSE_STORED stands in for the F_z stream
   cel_arith_elem_in u_ep_in (
@@ -201,8 +234,8 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // FRONT END
   // ---------------------------------------------------------------------------
-  elem_t [1:0][MAX_N-1:0] ybank_q;
-  elem_t [1:0][MAX_N-1:0] sbank_q;
+  elem_t [SLOTS-1:0][MAX_N-1:0] ybank_q;
+  elem_t [SLOTS-1:0][MAX_N-1:0] sbank_q;
   elem_t [MAX_N-1:0] id_row_q;
   elem_t [1:0][MAX_N-1:0] zvec_q;
 
@@ -212,8 +245,11 @@ module cel_arith
   elem_t issue_chal;
   logic  op_built;
   logic  fe_done;
-  logic slot_free, slot_claim_ptr, slots_idle, slots_settled, slots_done;
-  logic claim, take_slot, issue_slot, fe_complete;
+  logic slot_free, slots_idle, slots_settled, slots_done;
+  logic [SLOT_INDEX_W-1:0] slot_claim_ptr, take_slot, issue_slot, u_slot;
+  logic [VBUF_W-1:0] claim_buffer, take_buffer;
+  logic claim, fe_complete;
+  logic buffer_error;
   logic ch1_start, ch1_load, ch1_load_end, ch1_read, ch1_capture, ch1_check;
   logic [EPB_W-1:0] ch1_take;
   logic [ROUND_W-1:0] ch1_round;
@@ -223,7 +259,6 @@ module cel_arith
   logic [CHALL1_ADDR_W-1:0] clear_addr;
   logic y_in;
   logic [N_W-1:0] y_in_pos, u_pos;
-  logic u_slot;
   logic [EPB_W-1:0] u_take, zin_take;
   logic [N_W-1:0] zin_index, zin_pos;
   elem_t [ELEMS_PER_BEAT-1:0] zin_elem;
@@ -250,6 +285,7 @@ module cel_arith
 
   cel_arith_front #(
       .LANES      (LANES),
+      .PATHS      (PATHS),
       .UFIFO_DEPTH(UFIFO_DEPTH)
   ) u_front (
       .clk_i           (clk_i),
@@ -275,6 +311,7 @@ module cel_arith
       .claim_o         (claim),
       .take_slot_o     (take_slot),
       .issue_slot_o    (issue_slot),
+      .claim_buffer_o  (claim_buffer),
       .fe_complete_o   (fe_complete),
       .ch1_start_o     (ch1_start),
       .ch1_load_o      (ch1_load),
@@ -289,8 +326,12 @@ module cel_arith
       .clear_o         (clear),
       .clear_addr_o    (clear_addr),
       .clear_vectors_o (clear_vectors),
-      .fp_avail_i      (fp_avail),
-      .fp_elem_i       (fp_elem),
+      .take_path_o     (take_path),
+      .issue_path_o    (issue_path),
+      .take_fp_avail_i (take_fp_avail),
+      .take_fp_elem_i  (take_fp_elem),
+      .issue_fp_avail_i(issue_fp_avail),
+      .issue_fp_elem_i (issue_fp_elem),
       .fp_take_o       (fp_take),
       .fzin_avail_i    (fzin_avail),
       .fzin_elem_i     (fzin_elem),
@@ -305,6 +346,7 @@ module cel_arith
       .v_loaded_i      (v_loaded_i),
       .v_buf_i         (v_buf_i),
       .v_written_i     (v_written_q),
+      .take_buffer_o   (take_buffer),
       .ybank_i         (ybank_q),
       .zvec_i          (zvec_q),
       .y_in_o          (y_in),
@@ -312,6 +354,7 @@ module cel_arith
       .u_take_o        (u_take),
       .u_pos_o         (u_pos),
       .u_slot_o        (u_slot),
+      .u_elem_o        (u_in_elem),
       .zin_take_o      (zin_take),
       .zin_index_o     (zin_index),
       .zin_pos_o       (zin_pos),
@@ -360,8 +403,8 @@ module cel_arith
       .clear_addr_i(clear_addr),
       .start_i     (ch1_start),
       .load_i      (ch1_load),
-      .avail_i     (fp_avail),
-      .elem_i      (fp_elem[1:0]),
+      .avail_i     (fp_avail[0]),
+      .elem_i      (fp_elem[0][1:0]),
       .take_o      (ch1_take),
       .load_end_o  (ch1_load_end),
       .read_i      (ch1_read),
@@ -424,7 +467,8 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // MATRIX PASSES
   // ---------------------------------------------------------------------------
-  logic a_slot_q, b_slot_q;
+  logic [SLOT_INDEX_W-1:0] a_slot_q, b_slot_q;
+  elem_t [MAX_N-1:0] a_v;
   elem_t b_s_elem_q;
   logic a_elem_valid, a_elem_take, b_elem_valid, b_elem_take;
   elem_t a_elem, b_elem;
@@ -434,17 +478,28 @@ module cel_arith
   logic [UFIFO_W-1:0] upair_q;
   logic upair_valid_q, upair_second_q;
 
+  // Pass A reads v of the take stage's command. With two paths that is the round's v buffer,
+  // which stays put while the take stage holds the command.
+  if (PATHS > 1) begin : g_pass_v
+    assign a_v = v_buf_i[take_buffer];
+  end else begin : g_pass_v
+    logic unused_buffer;
+
+    assign a_v = (op == AR_VERIFY_ZERO) ? v_i : v_buf_i[a_slot_q];
+    assign unused_buffer = ^take_buffer;
+  end
+
   // pass A: x_G of the take stage's command, x_G W into its zvec
   always_comb begin
     if (op == AR_VERIFY_ZERO) begin
       a_elem_valid = 1'b1;
-      a_elem = pick(v_i, 32'(a_row_index));
+      a_elem = pick(a_v, 32'(a_row_index));
     end else if (op == AR_COMMIT) begin
       a_elem_valid = (a_row_index < v_written_q);
-      a_elem = pick(v_buf_i[a_slot_q], 32'(a_row_index));
+      a_elem = pick(a_v, 32'(a_row_index));
     end else begin
       a_elem_valid = (a_row_index < zin_pos);
-      a_elem = pick(zvec_q[a_slot_q], 32'(n_minus_m) + 32'(a_row_index));
+      a_elem = pick(zvec_q[a_slot_q[0]], 32'(n_minus_m) + 32'(a_row_index));
     end
   end
 
@@ -462,8 +517,8 @@ module cel_arith
     if (!rst_ni) begin
       upair_valid_q <= 1'b0;
       upair_second_q <= 1'b0;
-      a_slot_q <= 1'b0;
-      b_slot_q <= 1'b0;
+      a_slot_q <= '0;
+      b_slot_q <= '0;
       b_s_elem_q <= '0;
     end else begin
       if (ufifo_pop) begin
@@ -542,18 +597,22 @@ module cel_arith
       end
 
       // W pass: the x_G part of x M, then the reduced x_G W columns
-      if (a_elem_take && (c == 32'(n_minus_m) + 32'(a_row_index))) zvec_q[a_slot_q][c] <= a_elem;
-      if (a_wb_en[c]) zvec_q[a_slot_q][c] <= a_wb_data[c];
+      if (a_elem_take && (c == 32'(n_minus_m) + 32'(a_row_index))) begin
+        zvec_q[a_slot_q[0]][c] <= a_elem;
+      end
+      if (a_wb_en[c]) zvec_q[a_slot_q[0]][c] <= a_wb_data[c];
       if (b_wb_en[c]) sbank_q[b_slot_q][c] <= b_wb_data[c];
     end
     // u' of a commit, and e or e' as it arrives, at most one beat a cycle
     for (int unsigned i = 0; i < ELEMS_PER_BEAT; i++) begin
-      if (i < 32'(u_take)) ybank_q[u_slot][8'(32'(u_pos)+i)] <= fp_elem[i];
-      if (i < 32'(zin_take)) zvec_q[take_slot][8'(32'(zin_index)+i)] <= zin_elem[i];
+      if (i < 32'(u_take)) ybank_q[u_slot][8'(32'(u_pos)+i)] <= u_in_elem[i];
+      if (i < 32'(zin_take)) zvec_q[take_slot[0]][8'(32'(zin_index)+i)] <= zin_elem[i];
     end
     if (clear_vectors) begin
-      ybank_q  <= '0;
-      sbank_q  <= '0;
+      for (int unsigned b = 0; b < SLOTS; b++) begin
+        ybank_q[b] <= '0;
+        sbank_q[b] <= '0;
+      end
       id_row_q <= '0;
       zvec_q   <= '0;
     end
@@ -562,7 +621,9 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // RESULT SLOTS
   // ---------------------------------------------------------------------------
-  cel_arith_slots u_slots (
+  cel_arith_slots #(
+      .PATHS(PATHS)
+  ) u_slots (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .kill_i         (kill),
@@ -570,6 +631,7 @@ module cel_arith
       .n_minus_k_i    (n_minus_k),
       .claim_i        (claim),
       .op_i           (op),
+      .claim_buffer_i (claim_buffer),
       .free_o         (slot_free),
       .claim_ptr_o    (slot_claim_ptr),
       .fe_complete_i  (fe_complete),
@@ -589,7 +651,8 @@ module cel_arith
       .y_o            (y_o),
       .s_keygen_o     (s_keygen_o),
       .v_show_o       (v_show_o),
-      .v_show_buffer_o(v_show_buffer_o)
+      .v_show_buffer_o(v_show_buffer_o),
+      .buffer_error_o (buffer_error)
   );
 
   // ---------------------------------------------------------------------------
@@ -606,7 +669,7 @@ module cel_arith
       fault_q <= 1'b0;
     end else begin
       sec_q   <= elem_sec || ch1_single;
-      fault_q <= elem_ded || ch1_double || bad_op || round_error;
+      fault_q <= elem_ded || ch1_double || bad_op || round_error || buffer_error;
     end
   end
 

@@ -3,8 +3,11 @@ module cel_arith_front
   import cel_pkg::*;
   import cel_arith_pkg::*;
 #(
-    parameter int unsigned LANES = LANES_DEFAULT,
-    parameter int unsigned UFIFO_DEPTH = 8
+    parameter  int unsigned LANES        = LANES_DEFAULT,
+    parameter  int unsigned PATHS        = PATHS_DEFAULT,
+    parameter  int unsigned UFIFO_DEPTH  = 8,
+    localparam int unsigned SLOTS        = 2 * PATHS,
+    localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS)
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -25,12 +28,13 @@ module cel_arith_front
     output logic                                              done_o,
     // result slots
     input  logic                                              slot_free_i,
-    input  logic                                              slot_claim_ptr_i,
+    input  logic       [         SLOT_INDEX_W-1:0]            slot_claim_ptr_i,
     input  logic                                              slots_idle_i,
     input  logic                                              slots_settled_i,
     output logic                                              claim_o,
-    output logic                                              take_slot_o,
-    output logic                                              issue_slot_o,
+    output logic       [         SLOT_INDEX_W-1:0]            take_slot_o,
+    output logic       [         SLOT_INDEX_W-1:0]            issue_slot_o,
+    output logic       [               VBUF_W-1:0]            claim_buffer_o,
     output logic                                              fe_complete_o,
     // chall1 memory
     output logic                                              ch1_start_o,
@@ -46,10 +50,14 @@ module cel_arith_front
     output logic                                              clear_o,
     output logic       [        CHALL1_ADDR_W-1:0]            clear_addr_o,
     output logic                                              clear_vectors_o,
-    // element inputs
-    input  logic       [                EPB_W-1:0]            fp_avail_i,
-    input  elem_t      [       ELEMS_PER_BEAT-1:0]            fp_elem_i,
-    output logic       [                EPB_W-1:0]            fp_take_o,
+    // element inputs, F_p as seen by the take and by the issue stage
+    output logic                                              take_path_o,
+    output logic                                              issue_path_o,
+    input  logic       [                EPB_W-1:0]            take_fp_avail_i,
+    input  elem_t      [       ELEMS_PER_BEAT-1:0]            take_fp_elem_i,
+    input  logic       [                EPB_W-1:0]            issue_fp_avail_i,
+    input  elem_t      [       ELEMS_PER_BEAT-1:0]            issue_fp_elem_i,
+    output logic       [                PATHS-1:0][EPB_W-1:0] fp_take_o,
     input  logic       [                EPB_W-1:0]            fzin_avail_i,
     input  elem_t      [       ELEMS_PER_BEAT-1:0]            fzin_elem_i,
     output logic       [                EPB_W-1:0]            fzin_take_o,
@@ -62,16 +70,18 @@ module cel_arith_front
     // v from cel_mat
     input  elem_t      [                MAX_N-1:0]            v_i,
     input  logic                                              v_loaded_i,
-    input  elem_t      [                      1:0][MAX_N-1:0] v_buf_i,
+    input  elem_t      [              2*PATHS-1:0][MAX_N-1:0] v_buf_i,
     input  logic       [                  N_W-1:0]            v_written_i,
+    output logic       [               VBUF_W-1:0]            take_buffer_o,
     // vector registers and their writes by the front end
-    input  elem_t      [                      1:0][MAX_N-1:0] ybank_i,
+    input  elem_t      [                SLOTS-1:0][MAX_N-1:0] ybank_i,
     input  elem_t      [                      1:0][MAX_N-1:0] zvec_i,
     output logic                                              y_in_o,
     output logic       [                  N_W-1:0]            y_in_pos_o,
     output logic       [                EPB_W-1:0]            u_take_o,
     output logic       [                  N_W-1:0]            u_pos_o,
-    output logic                                              u_slot_o,
+    output logic       [         SLOT_INDEX_W-1:0]            u_slot_o,
+    output elem_t      [       ELEMS_PER_BEAT-1:0]            u_elem_o,
     output logic       [                EPB_W-1:0]            zin_take_o,
     output logic       [                  N_W-1:0]            zin_index_o,
     output logic       [                  N_W-1:0]            zin_pos_o,
@@ -110,6 +120,7 @@ module cel_arith_front
   localparam int unsigned HALF_COLS = LANES * COLS_PER_GROUP;
   localparam int unsigned HALF_SHIFT = $clog2(HALF_COLS);
   localparam int unsigned INFLIGHT_W = 5;
+  localparam int unsigned VAVAIL_W = (PATHS > 1) ? 3 : 2;  // v buffers loaded and not yet read
 
   // The take stage claims a slot, reads chall1, takes y or e' and runs the W pass on half A.
   // It then hands the command to the issue stage, which sends the elements through the g^x
@@ -152,7 +163,7 @@ module cel_arith_front
   logic [ROUND_W-1:0] round_q;
   red_const_t cst_q, issue_const_q;
   elem_t issue_chal_q;
-  logic take_slot_q, issue_slot_q;
+  logic [SLOT_INDEX_W-1:0] take_slot_q, issue_slot_q;
   logic rsdpg;
   logic cmd_fire;
   logic hand;
@@ -239,8 +250,8 @@ module cel_arith_front
     if (intake_on && (op_q == AR_COMMIT)) begin
       ep_take = min_take((fzin_avail_i < room) ? fzin_avail_i : room, nv - ep_pos_q);
     end
-    if (u_on) u_take = min_take(fp_avail_i, n - u_pos_q);
-    if (issue_u_on) issue_u_take = min_take(fp_avail_i, n - issue_u_pos_q);
+    if (u_on) u_take = min_take(take_fp_avail_i, n - u_pos_q);
+    if (issue_u_on) issue_u_take = min_take(issue_fp_avail_i, n - issue_u_pos_q);
     if (zin_on) zin_take = min_take(fz_avail, nv - zin_pos_q);
     // the abort gates the takes last, which keeps it off the take arithmetic
     if (kill_i) begin
@@ -265,7 +276,7 @@ module cel_arith_front
   // ---------------------------------------------------------------------------
   // ELEMENT ISSUE
   // ---------------------------------------------------------------------------
-  logic [1:0] v_avail_q;
+  logic [VAVAIL_W-1:0] v_avail_q;
   logic v_consume, v_consume_issue;
   logic [N_W-1:0] low_q, high_q;
   logic [INFLIGHT_W-1:0] inflight_q, fifo_credit_q;
@@ -288,7 +299,7 @@ module cel_arith_front
   logic [1:0] elem_pair;
   logic [1:0] elem_dest;
   elem_t [1:0] elem_x, elem_b, elem_add;
-  logic [EPB_W-1:0] fp_take;
+  logic [EPB_W-1:0] fp_take, take_fp_take, issue_fp_take;
 
   // elements of the matrix product whose inputs have arrived
   always_comb begin
@@ -351,7 +362,7 @@ module cel_arith_front
     logic [EPB_W-1:0] avail;
     logic [  N_W-1:0] resp_limit;
     resp_limit = resp_limit_q;
-    avail = fp_avail_i;
+    avail = issue_fp_avail_i;
     if (avail > EPB_W'(2)) avail = EPB_W'(2);
     if (32'(avail) > 32'(resp_limit - low_q)) avail = EPB_W'(resp_limit - low_q);
     resp_count = 2'(avail);
@@ -365,7 +376,7 @@ module cel_arith_front
   localparam int unsigned INDEX_W = $clog2(MAX_N);
 
   logic [MAX_N-1:0] low_hot_q, high_hot_q;
-  elem_t [MAX_N-1:0] x_vector;
+  elem_t [MAX_N-1:0] x_vector, issue_v;
   elem_t [SPAN-1:0] x_low_span, x_high_span, b_low_span, b_high_span;
   elem_t [1:0] x_low_q, x_high_q, b_low_q, b_high_q;
   logic [STEP_W-1:0] low_step;
@@ -382,9 +393,8 @@ module cel_arith_front
   endfunction
 
   always_comb begin
-    if (!rsdpg && (issue_op_q == AR_COMMIT)) x_vector = v_buf_i[issue_slot_q];
-    else if (!rsdpg && (issue_op_q == AR_VERIFY_ZERO)) x_vector = v_i;
-    else x_vector = zvec_i[issue_slot_q];
+    if (!rsdpg && (issue_op_q inside {AR_COMMIT, AR_VERIFY_ZERO})) x_vector = issue_v;
+    else x_vector = zvec_i[issue_slot_q[0]];
     for (int unsigned e = 0; e < SPAN; e++) begin
       x_low_span[e]  = pick_hot(x_vector, low_hot_q, e);
       x_high_span[e] = pick_hot(x_vector, high_hot_q, e);
@@ -526,6 +536,7 @@ module cel_arith_front
     elem_b = '0;
     elem_add = '0;
     fp_take = '0;
+    issue_fp_take = '0;
     unique case (issue_q)
       IssueIdle: if (hand) issue_d = IssueStart;
       IssueStart: issue_d = IssueElem;
@@ -553,10 +564,11 @@ module cel_arith_front
           elem_index = low_q;
           elem_pair = {resp_count == 2'd2, 1'b1};
           fp_take = EPB_W'(resp_count);
+          issue_fp_take = EPB_W'(resp_count);
           for (int unsigned e = 0; e < 2; e++) begin
             elem_x[e]   = x_low_q[e];
             elem_b[e]   = issue_chal_q;
-            elem_add[e] = fp_elem_i[e];
+            elem_add[e] = issue_fp_elem_i[e];
           end
         end
         for (int unsigned e = 0; e < 2; e++) begin
@@ -591,9 +603,13 @@ module cel_arith_front
       b_cfg.cols = n_minus_k;
     end
 
-    if (issue_op_q == AR_COMMIT) fp_take = issue_u_take;
+    if (issue_op_q == AR_COMMIT) begin
+      fp_take = issue_u_take;
+      issue_fp_take = issue_u_take;
+    end
     if (u_take != '0) fp_take = u_take;
     if (take_q == TakeChall1) fp_take = ch1_take_i;
+    take_fp_take = (take_q == TakeChall1) ? ch1_take_i : u_take;
 
     if (kill_i) begin
       issue_d = IssueIdle;
@@ -602,6 +618,8 @@ module cel_arith_front
       b_start = 1'b0;
       elem_valid = 1'b0;
       fp_take = '0;
+      issue_fp_take = '0;
+      take_fp_take = '0;
     end
   end
 
@@ -632,8 +650,8 @@ module cel_arith_front
       inflight_q <= '0;
       fifo_credit_q <= '0;
       id_ready_q <= 1'b0;
-      take_slot_q <= 1'b0;
-      issue_slot_q <= 1'b0;
+      take_slot_q <= '0;
+      issue_slot_q <= '0;
       ep_pos_q <= '0;
       zin_pos_q <= '0;
       clear_q <= '0;
@@ -679,7 +697,8 @@ module cel_arith_front
       if ((take_q == TakeYIn) && y_valid_i) y_in_pos_q <= y_in_pos_q + N_W'(y_count_i);
 
       // v buffers loaded by cel_mat and not yet used
-      v_avail_q <= v_avail_q + 2'(v_loaded_i) - 2'(v_consume) - 2'(v_consume_issue);
+      v_avail_q <= v_avail_q + VAVAIL_W'(v_loaded_i) - VAVAIL_W'(v_consume) -
+          VAVAIL_W'(v_consume_issue);
 
       if (elem_valid) begin
         if (elem_dest == DEST_ID_ROW) begin
@@ -751,12 +770,12 @@ module cel_arith_front
   assign clear_addr_o = CHALL1_ADDR_W'(clear_q);
   assign clear_vectors_o = (take_q == TakeClear) && (clear_q == '0);
 
-  assign fp_take_o = fp_take;
   assign y_in_o = (take_q == TakeYIn) && y_valid_i;
   assign y_in_pos_o = y_in_pos_q;
   assign u_take_o = u_take | issue_u_take;
   assign u_pos_o = (u_take != '0) ? u_pos_q : issue_u_pos_q;
   assign u_slot_o = (u_take != '0) ? take_slot_q : issue_slot_q;
+  assign u_elem_o = (u_take != '0) ? take_fp_elem_i : issue_fp_elem_i;
   assign zin_take_o = zin_take;
   assign zin_index_o = zin_base + zin_pos_q;
   assign zin_pos_o = zin_pos_q;
@@ -787,15 +806,94 @@ module cel_arith_front
     else if (cmd_fire) round_parity_q <= ^cmd_i.round;
   end
 
-  assign round_error_o = (take_q != TakeIdle) && ((^round_q) != round_parity_q);
+  logic round_error;
+  logic ep_buffer;
+
+  assign round_error = (take_q != TakeIdle) && ((^round_q) != round_parity_q);
 
   assign ep_start_o = take_start && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
   assign ep_start_cfg_o = '{
           read: src_store,
           round: round_q,
           round_parity: round_parity_q,
-          buffer: slot_claim_ptr_i
+          buffer: ep_buffer
       };
+
+  // ---------------------------------------------------------------------------
+  // PATHS
+  // ---------------------------------------------------------------------------
+  if (PATHS > 1) begin : g_paths
+    // A round product takes e' and u' from the sampler of its path, and reads and shows the
+    // v buffer of its round (round[1:0]). The path of each stage is held with its complement
+    // and the issue stage's v buffer with a parity bit, all checked in every cycle, because a
+    // flip would take the elements or the v of another round.
+    logic path_q, path_n_q, issue_path_q, issue_path_n_q;
+    logic [VBUF_W-1:0] issue_buffer_q;
+    logic issue_buffer_parity_q;
+    logic cmd_path;
+    logic path_error;
+    logic unused_v;
+
+    assign cmd_path = cmd_i.path &&
+        (cmd_i.op inside {AR_VERIFY_ZERO, AR_RESPONSE, AR_COMMIT, AR_RESPONSE_STORED});
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        path_q <= 1'b0;
+        path_n_q <= 1'b1;
+        issue_path_q <= 1'b0;
+        issue_path_n_q <= 1'b1;
+        issue_buffer_q <= '0;
+        issue_buffer_parity_q <= 1'b0;
+      end else begin
+        if (cmd_fire) begin
+          path_q   <= cmd_path;
+          path_n_q <= !cmd_path;
+        end
+        if (hand) begin
+          issue_path_q <= path_q;
+          issue_path_n_q <= path_n_q;
+          issue_buffer_q <= round_q[VBUF_W-1:0];
+          issue_buffer_parity_q <= ^round_q[VBUF_W-1:0];
+        end
+      end
+    end
+
+    assign path_error = (path_q == path_n_q) || (issue_path_q == issue_path_n_q) ||
+        ((issue_q != IssueIdle) && ((^issue_buffer_q) != issue_buffer_parity_q));
+
+    // The two stages may take from different paths in one cycle. On one path they never do,
+    // since a commit takes u' in the take stage only once the issue stage has all of its own.
+    for (genvar p = 0; p < PATHS; p++) begin : g_take
+      assign fp_take_o[p] = ((path_q == 1'(p)) ? take_fp_take : '0) |
+          ((issue_path_q == 1'(p)) ? issue_fp_take : '0);
+    end
+
+    assign issue_v = v_buf_i[issue_buffer_q];
+    assign take_path_o = path_q;
+    assign issue_path_o = issue_path_q;
+    assign take_buffer_o = round_q[VBUF_W-1:0];
+    assign claim_buffer_o = round_q[VBUF_W-1:0];
+    assign ep_buffer = round_q[0];
+    assign round_error_o = round_error || path_error;
+    assign unused_v = ^{v_i, fp_take};
+
+    `CEL_ASSERT_DIS(FrontOnePathTaker,
+                    (path_q == issue_path_q) |-> ((take_fp_take == '0) || (issue_fp_take == '0)),
+                    kill_i)
+  end else begin : g_paths
+    logic unused_path;
+
+    assign unused_path = ^{cmd_i.path, take_fp_take, issue_fp_take};
+    assign fp_take_o[0] = fp_take;
+    assign issue_v = (issue_op_q == AR_COMMIT) ? v_buf_i[issue_slot_q] : v_i;
+    assign take_path_o = 1'b0;
+    assign issue_path_o = 1'b0;
+    assign take_buffer_o = VBUF_W'(take_slot_q);
+    assign claim_buffer_o = VBUF_W'(take_slot_q);
+    assign ep_buffer = slot_claim_ptr_i;
+    assign round_error_o = round_error;
+  end
   assign e_we_o = e_we_q && !kill_i;
   assign e_write_o = e_write_q;
 
@@ -806,7 +904,7 @@ module cel_arith_front
   `CEL_ASSERT_DIS(FrontZvecInRange, (zin_take != '0) |-> (zin_pos_q + N_W'(zin_take) <= nv), kill_i)
   `CEL_ASSERT_DIS(FrontTakeAvail, (fzin_take_o <= fzin_avail_i) && (epin_take_o <= epin_avail_i),
                   kill_i)
-  `CEL_ASSERT_DIS(FrontVAvailRange, !(v_loaded_i && (v_avail_q == 2'd3)), kill_i)
+  `CEL_ASSERT_DIS(FrontVAvailRange, !(v_loaded_i && (v_avail_q == '1)), kill_i)
   `CEL_ASSERT(FrontClaimFree, claim |-> slot_free_i)
   `CEL_ASSERT(FrontOneUTaker, !((u_take != '0) && (issue_u_take != '0)))
   `CEL_ASSERT_DIS(FrontPassBeforeFlush, ((issue_q == IssueFlush) && issue_mac) |-> b_started_q,

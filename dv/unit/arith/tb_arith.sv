@@ -4,6 +4,7 @@ module tb_arith;
   import cel_arith_pkg::*;
 
   parameter int unsigned LANES = 8;
+  parameter int unsigned PATHS = 1;
 
   // ---------------------------------------------------------------------------
   // CLOCK, RESET, DUT
@@ -40,7 +41,8 @@ module tb_arith;
   logic mat_sweep_done, mat_fault, mat_sec;
 
   // Sign side between the two units
-  logic e_we, ep_start, ep_wr_valid, ep_rd_valid, ep_rd_ready, v_show, v_show_buffer, s_keygen;
+  logic e_we, ep_start, ep_wr_valid, ep_rd_valid, ep_rd_ready, v_show, s_keygen;
+  logic [VBUF_W-1:0] v_show_buffer;
   e_write_t  e_write;
   ep_start_t ep_start_cfg;
   es_beat_t ep_wr, ep_rd;
@@ -48,7 +50,8 @@ module tb_arith;
   logic [N_W-1:0] v_written;
 
   cel_arith #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .PATHS(PATHS)
   ) u_arith (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -148,7 +151,7 @@ module tb_arith;
       .ep_rd_o        (ep_rd),
       .v_written_o    (v_written),
       .v_show_i       (v_show),
-      .v_show_buffer_i(v_show_buffer),
+      .v_show_buffer_i(v_show_buffer[0]),
       .v_buf_o        (v_buf),
       .sweep_done_o   (mat_sweep_done),
       .fault_o        (mat_fault),
