@@ -5,7 +5,8 @@ module cel_top_tb
     parameter int unsigned LANES = LANES_DEFAULT,
     parameter int unsigned KECCAK_ROUNDS = KECCAK_ROUNDS_DEFAULT,
     parameter int unsigned KEY_SLOTS = KEY_SLOTS_DEFAULT,
-    parameter int unsigned DESC_PREFETCH = DESC_PREFETCH_DEFAULT
+    parameter int unsigned DESC_PREFETCH = DESC_PREFETCH_DEFAULT,
+    parameter int unsigned PATHS = PATHS_DEFAULT
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -55,13 +56,19 @@ module cel_top_tb
     output logic                  irq_o,
     output logic                  alarm_o,
     output logic                  shake_busy_o,
+    output logic                  shake1_busy_o,
     output logic                  shake_perm_o,
     output logic                  seq_loop_o,
     output logic                  seq_shake_issue_o,
-    output logic                  seq_shake_done_o
+    output logic                  seq_shake_done_o,
+    output logic [           1:0] paths_o,
+    input  logic                  hold_path0_i
 );
 
   cel_top #(
+`ifndef CEL_NETLIST
+      .PATHS        (PATHS),
+`endif
       .LANES        (LANES),
       .KECCAK_ROUNDS(KECCAK_ROUNDS),
       .KEY_SLOTS    (KEY_SLOTS),
@@ -116,19 +123,61 @@ module cel_top_tb
       .alarm_o        (alarm_o)
   );
 
+  assign paths_o = 2'(PATHS);
+
   // the internal signals the testbench may observe, absent from a netlist
 `ifdef CEL_NETLIST
   assign shake_busy_o = 1'b0;
+  assign shake1_busy_o = 1'b0;
   assign shake_perm_o = 1'b0;
   assign seq_loop_o = 1'b0;
   assign seq_shake_issue_o = 1'b0;
   assign seq_shake_done_o = 1'b0;
 `else
   assign shake_busy_o = u_dut.u_shake.busy_o;
+  assign shake1_busy_o = u_dut.shake1_busy;
   assign shake_perm_o = u_dut.u_shake.core_step;
   assign seq_loop_o = (u_dut.u_seq.loop_q != cel_seq_pkg::LOOP_OFF);
   assign seq_shake_issue_o = u_dut.u_seq.issue && (u_dut.u_seq.word.unit == cel_seq_pkg::UNIT_SHAKE);
   assign seq_shake_done_o = u_dut.u_seq.done[cel_seq_pkg::UNIT_SHAKE];
+
+  // HOLD OF PATH 0
+  // The handshake of core 0's squeeze stream into the tree is forced idle
+  // while the harness asks, a stall that no port of the engine can cause:
+  // the tree sees no beat and core 0 sees no ready, so core 0 waits with its
+  // cmt_1 or cmt_0 while path 1 goes on. A hold starts only after a cycle in
+  // which core 0 offered nothing, so neither side sees a beat withdrawn.
+  logic hold_q;
+  logic path0_offer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_q <= 1'b0;
+    else hold_q <= hold_path0_i && (hold_q || !path0_offer);
+  end
+
+  if (PATHS > 1) begin : g_hold
+    assign path0_offer = u_dut.u_tree.sqz_valid_i[0];
+    always @(hold_q) begin
+      if (hold_q) begin
+        force u_dut.u_tree.sqz_valid_i[0] = 1'b0;
+        force u_dut.u_tree.sqz_ready_o[0] = 1'b0;
+      end else begin
+        release u_dut.u_tree.sqz_valid_i[0];
+        release u_dut.u_tree.sqz_ready_o[0];
+      end
+    end
+  end else begin : g_hold
+    assign path0_offer = u_dut.u_tree.sqz_valid_i;
+    always @(hold_q) begin
+      if (hold_q) begin
+        force u_dut.u_tree.sqz_valid_i = '0;
+        force u_dut.u_tree.sqz_ready_o = '0;
+      end else begin
+        release u_dut.u_tree.sqz_valid_i;
+        release u_dut.u_tree.sqz_ready_o;
+      end
+    end
+  end
 `endif
 
 endmodule

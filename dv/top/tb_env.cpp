@@ -527,6 +527,7 @@ void Env::drive_idle_inputs() {
   dut_->pstrb_i = 0;
   dut_->pprot_i = 0;
   dut_->lc_state_i = lc_state;
+  dut_->hold_path0_i = hold_path0;
 }
 
 void Env::error(const std::string& what) {
@@ -561,6 +562,7 @@ void Env::tick() {
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start_).count() > wall_limit)
     throw Fatal("watchdog: wall-clock limit of " + std::to_string(static_cast<int>(wall_limit)) + " s reached");
   dut_->lc_state_i = lc_state;
+  dut_->hold_path0_i = hold_path0;
   mem.drive(dut_, cycle, in_reset_);
   trng.drive(dut_, in_reset_);
   dut_->clk_i = 0;
@@ -575,6 +577,9 @@ void Env::tick() {
   bool busy = dut_->shake_busy_o;
   if (busy && !busy_last_) busy_rise.push_back(cycle);
   busy_last_ = busy;
+  bool busy1 = dut_->shake1_busy_o;
+  if (busy1 && !busy1_last_) busy1_rise.push_back(cycle);
+  busy1_last_ = busy1;
   apb_ready_ = dut_->pready_o;
   apb_rdata_ = dut_->prdata_o;
   apb_slverr_ = dut_->pslverr_o;
@@ -586,6 +591,17 @@ void Env::tick() {
   ++cycle;
   if (ctx_->gotError() || ctx_->gotFinish()) throw Fatal("design assertion failed or $finish/$stop called");
 }
+
+uint64_t Env::first_busy_rise(uint64_t after) const {
+  uint64_t first = UINT64_MAX;
+  for (const std::vector<uint64_t>* rises : {&busy_rise, &busy1_rise}) {
+    auto rise = std::upper_bound(rises->begin(), rises->end(), after);
+    if (rise != rises->end()) first = std::min(first, *rise);
+  }
+  return first;
+}
+
+unsigned Env::paths() const { return dut_->paths_o; }
 
 void Env::run(uint64_t cycles) {
   for (uint64_t j = 0; j < cycles; ++j) tick();

@@ -336,7 +336,12 @@ class Env {
   void listen_for_secrets(bool on);
 
   std::vector<Completion> completions;
-  std::vector<uint64_t> busy_rise;  // cycles where the SHAKE busy probe rose
+  std::vector<uint64_t> busy_rise;   // cycles where the SHAKE busy probe rose
+  std::vector<uint64_t> busy1_rise;  // the same for core 1, empty with one path
+  // the first busy rise of either core after `cycle`, or UINT64_MAX
+  uint64_t first_busy_rise(uint64_t after) const;
+  unsigned paths() const;  // CROSS-ID paths of the build
+  bool hold_path0 = false;  // the tree's ready towards core 0's squeeze stream forced low
   unsigned posted() const { return prod_; }
   unsigned consumed_count() const { return cons_; }
   uint64_t ring_base() const { return ring_base_; }
@@ -351,7 +356,7 @@ class Env {
   bool in_reset_ = false;
   bool stopped_ = false;
   uint64_t release_cycle_ = 0;
-  bool busy_last_ = false;
+  bool busy_last_ = false, busy1_last_ = false;
   uint64_t ring_base_ = 0, cpl_base_ = 0;
   unsigned ring_size_ = 0;
   unsigned prod_ = 0, cons_ = 0;  // free-running job and consumed counts
