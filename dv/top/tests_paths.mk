@@ -1,0 +1,8 @@
+# Review rows P1, P2 and P4 of the second CROSS-ID path: round pairs with two
+# unrevealed rounds, odd t, path 1 ahead of a held path 0, and a malformed
+# VERIFY followed by a valid one. They run in every build.
+TOP_TESTS += top_p1_unrevealed_pair top_p1_odd_t top_p2_path1_ahead top_p4_malformed_back_to_back
+# Upsets of path 1's core, sampler and tree holding register during a SIGN
+# with verify after sign. Only the paths2 build has them, and they run in its
+# fault harness (dv/params/params.mk).
+PATHS_FAULT_TESTS := fault_path1_keccak_main_sign fault_path1_keccak_shadow_sign fault_path1_sample_fifo_sign
