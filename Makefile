@@ -14,7 +14,8 @@ TOP_F     := $(CEL_ROOT)/rtl/cel_top.f
 SRAM_MODELS := $(CEL_ROOT)/dv/sram/cel_sram_models.sv
 
 # PARAMETER BUILDS: top-level parameters of each build other than the shipped one
-PARAM_BUILDS    := lanes4 lanes16 rounds1 slots4 slots32 prefetch2 prefetch8
+PARAM_BUILDS    := lanes4 lanes16 rounds1 slots4 slots32 prefetch2 prefetch8 \
+                   paths2 paths2_lanes4 paths2_lanes16
 PARAM_lanes4    := LANES=4
 PARAM_lanes16   := LANES=16
 PARAM_rounds1   := KECCAK_ROUNDS=1
@@ -22,6 +23,12 @@ PARAM_slots4    := KEY_SLOTS=4
 PARAM_slots32   := KEY_SLOTS=32
 PARAM_prefetch2 := DESC_PREFETCH=2
 PARAM_prefetch8 := DESC_PREFETCH=8
+PARAM_paths2    := PATHS=2
+PARAM_paths2_lanes4  := PATHS=2 LANES=4
+PARAM_paths2_lanes16 := PATHS=2 LANES=16
+# builds that pass lint and the elaboration checks only, with no harness
+PARAM_CHECK_ONLY := paths2_lanes4 paths2_lanes16
+PARAM_SIM_BUILDS  = $(filter-out $(PARAM_CHECK_ONLY),$(PARAM_BUILDS))
 
 TESTS :=
 include $(sort $(wildcard $(CEL_ROOT)/dv/*/tests.mk) $(wildcard $(CEL_ROOT)/dv/unit/*/tests.mk))
@@ -74,7 +81,7 @@ CI_TESTS       = $(filter-out $(RELEASE_TESTS),$(TESTS))
 LONG_TESTS = $(filter %_large_r %_large_g,$(CI_TESTS)) $(COV_FAULT_SKIP) $(FAULT_SLICES)
 TEST_FIRST = $(LONG_TESTS)
 TEST_HARNESSES = $(if $(filter coverage,$(TEST_BUILD)),cov-build-top cov-build-fault) top-build fault-build \
-                 $(addprefix param-build_,$(PARAM_BUILDS))
+                 $(addprefix param-build_,$(PARAM_SIM_BUILDS)) $(addprefix param-fault-build_,$(PARAM_FAULT_BUILDS))
 .PHONY: test-harnesses test-release
 test-harnesses:
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_HARNESSES)
@@ -135,13 +142,15 @@ ci_item = $(1) $(2) $(3) $(or $(subst $(space),$(comma),$(strip $(4))),-) $(5)
 
 CI_ITEMS   = $(BUILD)/logs/ci_items.txt
 CI_COV    := $(filter coverage,$(TEST_BUILD))
-# the harness a test runs in
+# the harness a test runs in; a parameter build's fault test runs in that build's fault harness
+ci_param_harness = build-param_$(word 1,$(subst ., ,$(patsubst param_%,%,$(1))))$(if \
+  $(call param_is_fault,$(word 2,$(subst ., ,$(1)))),_fault)
 ci_harness = $(strip \
   $(if $(filter $(1),$(COV_TOP_ALL)),$(if $(CI_COV),build-cov-top,build-top),\
   $(if $(filter $(1),$(COV_TOP_SKIP)),build-top,\
   $(if $(filter $(1),$(COV_FAULT_ALL)),$(if $(CI_COV),build-cov-fault,build-fault),\
   $(if $(filter $(1),$(COV_FAULT_SKIP) $(FAULT_SLICES)),build-fault,\
-  $(if $(filter param_%,$(1)),build-param_$(word 1,$(subst ., ,$(patsubst param_%,%,$(1))))))))))
+  $(if $(filter param_%,$(1)),$(call ci_param_harness,$(1))))))))
 
 ci_test_line = $(call ci_item,$(1),test,$(if $(filter $(1),$(FAULT_SLICES)),4,1),$(call ci_harness,$(1)),test-$(1))
 
@@ -161,7 +170,9 @@ ci-items:
 	$(file >$(CI_ITEMS),# name kind cores needs target)
 	$(foreach b,$(if $(CI_COV),cov-top cov-fault) top fault,\
 	  $(file >>$(CI_ITEMS),$(call ci_item,build-$(b),build,2,,$(if $(filter cov-%,$(b)),cov-build-$(patsubst cov-%,%,$(b)),$(b)-build))))
-	$(foreach b,$(PARAM_BUILDS),$(file >>$(CI_ITEMS),$(call ci_item,build-param_$(b),build,2,,param-build_$(b))))
+	$(foreach b,$(PARAM_SIM_BUILDS),$(file >>$(CI_ITEMS),$(call ci_item,build-param_$(b),build,2,,param-build_$(b))))
+	$(foreach b,$(PARAM_FAULT_BUILDS),\
+	  $(file >>$(CI_ITEMS),$(call ci_item,build-param_$(b)_fault,build,2,,param-fault-build_$(b))))
 	$(foreach t,$(CI_TESTS),$(file >>$(CI_ITEMS),$(call ci_test_line,$(t))))
 	$(file >>$(CI_ITEMS),$(call ci_item,lint,lint,1,,lint))
 	$(file >>$(CI_ITEMS),$(call ci_item,elab,elab,1,,elab))

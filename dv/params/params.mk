@@ -6,7 +6,28 @@ PARAM_TESTS := $(filter top_build_smoke,$(TOP_TESTS)) top_keygen top_verify_tiny
 # The small Verify test names slot 5 as an empty slot, which a four-slot build
 # rightly refuses with BAD_JOB, so that build leaves it to top_build_smoke.
 PARAM_SKIP_slots4 := top_verify_tiny_r_t128
-param_tests = $(filter-out $(PARAM_SKIP_$(1)),$(PARAM_TESTS))
+
+# TWO CROSS-ID PATHS
+# The paths2 build runs every top-level test of the shipped build, both seeded
+# runs of the random VERIFY test and the fault tests, against the same model,
+# and the upsets of path 1 that only it has. Its fault tests run in a fault
+# harness of the same parameters. The tests on the large sets take from
+# minutes to a quarter of an hour each, so they run in make test-paths2-large
+# and not in CI.
+PATHS2_LARGE := $(filter %_large_r %_large_g,$(TOP_TESTS))
+PATHS2_SKIP  :=
+PARAM_TESTS_paths2 = $(filter-out $(PATHS2_LARGE) $(PATHS2_SKIP),\
+                       $(TOP_TESTS) $(TOP_SEEDED) $(FAULT_TESTS) $(PATHS_FAULT_TESTS))
+
+# builds whose fault tests need a fault harness of their own
+PARAM_FAULT_BUILDS := paths2
+
+param_tests = $(filter-out $(PARAM_SKIP_$(1)),$(if $(filter $(1),$(PARAM_CHECK_ONLY)),,\
+                $(if $(PARAM_TESTS_$(1)),$(PARAM_TESTS_$(1)),$(PARAM_TESTS))))
+param_is_fault = $(filter $(1),$(FAULT_TESTS) $(PATHS_FAULT_TESTS))
+# a seeded run names its test and seed: top_verify_random_seed2 is top_verify_random with seed 2
+param_test_of = $(if $(filter $(1),$(TOP_SEEDED)),$(patsubst %_seed$(lastword $(subst _seed, ,$(1))),%,$(1)),$(1))
+param_seed_of = $(if $(filter $(1),$(TOP_SEEDED)),$(lastword $(subst _seed, ,$(1))),$(TOP_SEED))
 
 # the harness is told the sizes it cannot read from the design
 param_value = $(or $(patsubst $(1)=%,%,$(filter $(1)=%,$(PARAM_$(2)))),$(shell sed -n \
@@ -27,14 +48,40 @@ param-build_$(1):
 test-param_$(1): $(addprefix test-param_$(1).,$(call param_tests,$(1)))
 endef
 
-# $(call param_test_rule,build,test)
-define param_test_rule
-.PHONY: test-param_$(1).$(2)
-test-param_$(1).$(2): param-build_$(1)
-	$(PARAM_BUILD)/$(1)/Vcel_top_tb +test=$(2) $(TOP_RUN_ARGS) $(call param_args,$(1))
+# $(call param_fault_rule,build): the fault harness of a build, as in tests_faults.mk
+define param_fault_rule
+$(PARAM_BUILD)/$(1)_fault/Vcel_top_tb: $(FAULT_DEPS)
+	@mkdir -p $$(@D)
+	$(SIM_VERILATE) $(filter-out --assert,$(TOP_VFLAGS)) --vpi --public-flat-rw \
+	  -CFLAGS "-DCEL_FAULT_BUILD -I$(CEL_ROOT)/dv/fault" $(FAULT_CPP) $(addprefix -G,$(PARAM_$(1))) -Mdir $$(@D) \
+	  > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; exit 1; }
+
+.PHONY: param-fault-build_$(1)
+param-fault-build_$(1):
+	@mkdir -p $(PARAM_BUILD)
+	flock $(PARAM_BUILD)/$(1)_fault.lock $(MAKE) --no-print-directory -C $(CEL_ROOT) \
+	  $(PARAM_BUILD)/$(1)_fault/Vcel_top_tb
 endef
 
-$(foreach b,$(PARAM_BUILDS),$(eval $(call param_rule,$(b)))\
-  $(foreach t,$(call param_tests,$(b)),$(eval $(call param_test_rule,$(b),$(t)))))
+# $(call param_test_rule,build,run name)
+define param_test_rule
+.PHONY: test-param_$(1).$(2)
+test-param_$(1).$(2): $(if $(call param_is_fault,$(2)),param-fault-build_$(1),param-build_$(1))
+	$(PARAM_BUILD)/$(1)$(if $(call param_is_fault,$(2)),_fault)/Vcel_top_tb +test=$(call param_test_of,$(2)) \
+	  +seed=$(call param_seed_of,$(2)) +verilator+rand+reset+2 +verilator+seed+$(call param_seed_of,$(2)) \
+	  $(call param_args,$(1)) $$(TEST_ARGS)
+endef
 
-TESTS += $(foreach b,$(PARAM_BUILDS),$(addprefix param_$(b).,$(call param_tests,$(b))))
+$(foreach b,$(PARAM_SIM_BUILDS),$(eval $(call param_rule,$(b)))\
+  $(foreach t,$(call param_tests,$(b)),$(eval $(call param_test_rule,$(b),$(t)))))
+$(foreach b,$(PARAM_FAULT_BUILDS),$(eval $(call param_fault_rule,$(b))))
+$(foreach t,$(PATHS2_LARGE),$(eval $(call param_test_rule,paths2,$(t))))
+
+TESTS += $(foreach b,$(PARAM_SIM_BUILDS),$(addprefix param_$(b).,$(call param_tests,$(b))))
+
+# the large-set tests of the paths2 build, outside CI
+.PHONY: test-paths2-large
+test-paths2-large: param-build_paths2
+	@mkdir -p $(BUILD)/logs
+	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs --timeout 3600 \
+	  $(addprefix param_paths2.,$(PATHS2_LARGE))
