@@ -72,7 +72,8 @@ test-param_$(1).$(2): $(if $(call param_is_fault,$(2)),param-fault-build_$(1),pa
 	  $(call param_args,$(1)) $$(TEST_ARGS)
 endef
 
-$(foreach b,$(PARAM_SIM_BUILDS),$(eval $(call param_rule,$(b)))\
+# every build has its harness rule, and a build that CI only checks has no tests
+$(foreach b,$(PARAM_BUILDS),$(eval $(call param_rule,$(b)))\
   $(foreach t,$(call param_tests,$(b)),$(eval $(call param_test_rule,$(b),$(t)))))
 $(foreach b,$(PARAM_FAULT_BUILDS),$(eval $(call param_fault_rule,$(b))))
 $(foreach t,$(PATHS2_LARGE),$(eval $(call param_test_rule,paths2,$(t))))
