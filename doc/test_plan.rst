@@ -477,6 +477,87 @@ into another bin unnoticed. The watchdog tests raise the harness's
 wall-clock limit to 400 seconds, because the instrumented build needs more
 than the usual limit for the watchdog's cycles.
 
+Two CROSS-ID paths
+------------------
+
+The PATHS = 2 build is the parameter build ``paths2``, with a simulator
+harness and a fault harness of its own. It runs every top-level test of the
+shipped build, both seeded runs of ``top_verify_random`` and every fault
+test, against the same model and under the names ``param_paths2.<test>``
+(``make test-param_paths2.<test>`` runs one, ``make test-param_paths2`` all
+of them). ``make ci`` and ``make test`` run those on the tiny and small sets.
+The four tests on the large sets (``top_r3_sign_large_r``,
+``top_sign_large_g``, ``top_r4_shake_busy_large_r`` and
+``top_r5_shake_busy_large_g``) take from minutes to a quarter of an hour each
+and run in ``make test-paths2-large``. The builds ``paths2_lanes4`` and
+``paths2_lanes16`` pass lint and the elaboration checks in CI, and their
+harnesses are built only on demand (``make param-build_paths2_lanes16``).
+The testbench shell passes PATHS to ``cel_top``, and the harness reads core
+1's busy flag beside core 0's, so a hand-over ends at the first absorb of
+either core.
+
+The tests below cover the review rows of the second path. The top-level ones
+run in both builds, and the shipped build runs them in its coverage harness.
+The upsets of path 1 run in the paths2 fault harness only. Rows P3 and P5 are
+cycle figures, which these tests do not measure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Row
+     - What it shows
+   * - ``top_p1_unrevealed_pair``
+     - P1
+     - on tiny-r-t128, tiny-g-f128 and small-g-t192, messages chosen through
+       the model leave both rounds of the first pair, or of the last whole
+       pair, unrevealed: SIGN with verify after sign gives the model's
+       signature, VERIFY accepts it and rejects it with y of the pair's second
+       round changed
+   * - ``top_p1_odd_t``
+     - P1
+     - sets with t = 3, 7, 5 and 9 (both variants, both tree shapes), whose
+       last round runs alone, with that round revealed and unrevealed:
+       KEYGEN, SIGN with and without verify after sign, IMPORT_PK and VERIFY
+       of the signature, of a changed last response and of the model's
+       mutants, all against the model. The legal range has no t = 1, so a
+       load with t = 1, and one of a fast tree with t = 3, end RANGE as in
+       the model and leave set 3 as it was
+   * - ``top_p2_path1_ahead``
+     - P2
+     - SIGN with and without verify after sign on tiny-r-t128 and
+       small-g-t192, with the handshake of core 0's squeeze stream into the
+       tree held idle in windows of 150 to 400 cycles through the first loop:
+       the model's signature, more cycles than the same SIGN unheld, and in
+       the paths2 build core 1 busy while core 0 is held
+   * - ``top_p4_malformed_back_to_back``
+     - P4
+     - on tiny-r-t128 and small-g-t192, VERIFYs with a y entry equal to p in
+       round 0 (round 1 unrevealed, then revealed), a v entry equal to z in
+       round 1 and a set padding bit in round 0 or 1 where the set has one,
+       each followed in the same ring by a valid VERIFY under the same key:
+       INVALID, then OK, no alarm, the slot kept, and at most 300 cycles from
+       the malformed job's completion write to the next first absorb
+   * - ``fault_path1_keccak_main_sign``, ``fault_path1_keccak_shadow_sign``
+     - none
+     - a bit of core 1's main or shadow state flipped while core 1 runs in
+       lockstep, in a SIGN with verify after sign: FAULT with zero output
+       bytes, KECCAK alone, the slot erased, working memory cleared, and a
+       KEYGEN and a VERIFY after it match the model
+   * - ``fault_path1_sample_fifo_sign``
+     - none
+     - bit 0 of the first word written into sampler 1's F_p FIFO, the start
+       of u'[1], flipped before the sampler reads it: the FIFO has no check,
+       so the first loop's cmt_0[1] no longer matches the y[1] that the
+       second loop squeezes again, and verify after sign ends the SIGN in
+       FAULT with VERIFY_REJECT alone, as above
+
+The hold in ``top_p2_path1_ahead`` is a force in the testbench shell on the
+tree's ports, not an input of the engine. Nothing at the ports can slow path
+0 in the first loop, because the loop moves no byte over AXI. A hold starts
+only after a cycle in which core 0 offered no beat, so neither side sees a
+beat withdrawn.
+
 Unit tests
 ----------
 
