@@ -55,6 +55,18 @@ test-tree_verilator:
 	$(TREE_BUILD)/verilator/Vtb +suite=sign_faults_quick +seed=9
 	$(TREE_BUILD)/verilator/Vtb +suite=sign_meet +seed=11
 
+TESTS += tree_paths2_verilator
+
+.PHONY: test-tree_paths2_verilator
+test-tree_paths2_verilator:
+	@mkdir -p $(TREE_BUILD)/paths2_verilator
+	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	  --build-jobs 2 --Mdir $(TREE_BUILD)/paths2_verilator $(TREE_SRCS) -LDFLAGS -lcrypto --top-module tb \
+	  -GPATHS=2 -o Vtb
+	$(TREE_BUILD)/paths2_verilator/Vtb +suite=small +seed=21
+	$(TREE_BUILD)/paths2_verilator/Vtb +suite=sign_small +seed=27
+	$(TREE_BUILD)/paths2_verilator/Vtb +suite=hold +seed=30
+
 # Sign-side builds against the SHAKE core, with cycle counts
 TREE_SHAKE_SRCS := -f $(CEL_ROOT)/rtl/cel_tree.f $(CEL_ROOT)/dv/sram/cel_sram_models.sv \
   $(addprefix $(CEL_ROOT)/rtl/,prim/cel_par_check.sv cel_shake_pkg.sv cel_shake_round.sv \
