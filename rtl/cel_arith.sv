@@ -159,13 +159,16 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // ELEMENT INPUTS
   // ---------------------------------------------------------------------------
-  logic [PATHS-1:0][EPB_W-1:0] fp_avail, fz_avail, fp_take, fz_take;
-  elem_t [PATHS-1:0][ELEMS_PER_BEAT-1:0] fp_elem, fz_elem;
   logic [EPB_W-1:0] take_fp_avail, issue_fp_avail, fzin_avail, epin_avail;
   elem_t [ELEMS_PER_BEAT-1:0] take_fp_elem, issue_fp_elem, fzin_elem, epin_elem, u_in_elem;
-  logic [EPB_W-1:0] fzin_take, epin_take;
-  logic take_path, issue_path;
+  logic [EPB_W-1:0] fp_take_any, take_fp_take, issue_fp_take, fzin_take, epin_take;
+  logic cmd_fire, hand, issue_busy, path_error;
+  logic [VBUF_W-1:0] take_buffer, issue_buffer;
   logic ep_start;
+  logic [PATHS-1:0][EPB_W-1:0] fp_avail, fz_avail, fp_take, fz_take;
+  elem_t [PATHS-1:0][ELEMS_PER_BEAT-1:0] fp_elem, fz_elem;
+
+  assign cmd_fire = cmd_valid_i && cmd_ready_o;
 
   for (genvar p = 0; p < PATHS; p++) begin : g_in
     cel_arith_elem_in u_fp_in (
@@ -193,29 +196,83 @@ module cel_arith
     );
   end
 
-  // The take stage reads the F_z stream and its share of F_p from its command's path, and the
-  // issue stage reads F_p from its own. Commands other than round products use path 0.
-  if (PATHS > 1) begin : g_select
-    assign take_fp_avail = fp_avail[take_path];
-    assign take_fp_elem = fp_elem[take_path];
-    assign issue_fp_avail = fp_avail[issue_path];
-    assign issue_fp_elem = fp_elem[issue_path];
-    assign fzin_avail = fz_avail[take_path];
-    assign fzin_elem = fz_elem[take_path];
-    for (genvar p = 0; p < PATHS; p++) begin : g_take
-      assign fz_take[p] = (take_path == 1'(p)) ? fzin_take : '0;
+  // ---------------------------------------------------------------------------
+  // PATH OF EACH STAGE
+  // ---------------------------------------------------------------------------
+  if (PATHS > 1) begin : g_paths
+    // A round product takes its e' and u' from the sampler of its path, and the other
+    // commands from path 0. Each stage holds the path with its complement, and the issue
+    // stage holds its round's v buffer with a parity bit. All are checked in every cycle,
+    // because a flip would take the elements or the v of another round.
+    logic path_q, path_n_q, issue_path_q, issue_path_n_q;
+    logic [VBUF_W-1:0] issue_buffer_q;
+    logic issue_parity_q;
+    logic cmd_path;
+    logic unused_take;
+
+    assign cmd_path = cmd_i.path &&
+        (cmd_i.op inside {AR_VERIFY_ZERO, AR_RESPONSE, AR_COMMIT, AR_RESPONSE_STORED});
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        path_q <= 1'b0;
+        path_n_q <= 1'b1;
+        issue_path_q <= 1'b0;
+        issue_path_n_q <= 1'b1;
+        issue_buffer_q <= '0;
+        issue_parity_q <= 1'b0;
+      end else begin
+        if (cmd_fire) begin
+          path_q   <= cmd_path;
+          path_n_q <= !cmd_path;
+        end
+        if (hand) begin
+          issue_path_q   <= path_q;
+          issue_path_n_q <= path_n_q;
+          issue_buffer_q <= take_buffer;
+          issue_parity_q <= ^take_buffer;
+        end
+      end
     end
-  end else begin : g_select
+
+    assign path_error = (path_q == path_n_q) || (issue_path_q == issue_path_n_q) ||
+        (issue_busy && ((^issue_buffer_q) != issue_parity_q));
+    assign issue_buffer = issue_buffer_q;
+
+    assign take_fp_avail = fp_avail[path_q];
+    assign take_fp_elem = fp_elem[path_q];
+    assign issue_fp_avail = fp_avail[issue_path_q];
+    assign issue_fp_elem = fp_elem[issue_path_q];
+    assign fzin_avail = fz_avail[path_q];
+    assign fzin_elem = fz_elem[path_q];
+
+    // The two stages may take from different paths in one cycle. On one path they never do,
+    // since a commit takes u' in the take stage only once the issue stage has all of its own.
+    for (genvar p = 0; p < PATHS; p++) begin : g_take
+      assign fp_take[p] = ((path_q == 1'(p)) ? take_fp_take : '0) |
+          ((issue_path_q == 1'(p)) ? issue_fp_take : '0);
+      assign fz_take[p] = (path_q == 1'(p)) ? fzin_take : '0;
+    end
+    assign unused_take = ^fp_take_any;
+
+    `CEL_ASSERT_DIS(ArithOnePathTaker,
+                    (path_q == issue_path_q) |-> ((take_fp_take == '0) || (issue_fp_take == '0)),
+                    kill)
+  end else begin : g_paths
     logic unused_paths;
 
+    assign path_error = 1'b0;
+    assign issue_buffer = '0;
     assign take_fp_avail = fp_avail[0];
     assign take_fp_elem = fp_elem[0];
     assign issue_fp_avail = fp_avail[0];
     assign issue_fp_elem = fp_elem[0];
     assign fzin_avail = fz_avail[0];
     assign fzin_elem = fz_elem[0];
+    assign fp_take[0] = fp_take_any;
     assign fz_take[0] = fzin_take;
-    assign unused_paths = take_path ^ issue_path;
+    assign unused_paths = ^{cmd_fire, cmd_i, hand, take_buffer, issue_busy,
+                            take_fp_take, issue_fp_take};
   end
 
   // stored e' of AR_RESPONSE_STORED stands in for the F_z stream
@@ -247,7 +304,6 @@ module cel_arith
   logic  fe_done;
   logic slot_free, slots_idle, slots_settled, slots_done;
   logic [SLOT_INDEX_W-1:0] slot_claim_ptr, take_slot, issue_slot, u_slot;
-  logic [VBUF_W-1:0] claim_buffer, take_buffer;
   logic claim, fe_complete;
   logic buffer_error;
   logic ch1_start, ch1_load, ch1_load_end, ch1_read, ch1_capture, ch1_check;
@@ -311,7 +367,8 @@ module cel_arith
       .claim_o         (claim),
       .take_slot_o     (take_slot),
       .issue_slot_o    (issue_slot),
-      .claim_buffer_o  (claim_buffer),
+      .hand_o          (hand),
+      .issue_busy_o    (issue_busy),
       .fe_complete_o   (fe_complete),
       .ch1_start_o     (ch1_start),
       .ch1_load_o      (ch1_load),
@@ -326,13 +383,13 @@ module cel_arith
       .clear_o         (clear),
       .clear_addr_o    (clear_addr),
       .clear_vectors_o (clear_vectors),
-      .take_path_o     (take_path),
-      .issue_path_o    (issue_path),
       .take_fp_avail_i (take_fp_avail),
       .take_fp_elem_i  (take_fp_elem),
       .issue_fp_avail_i(issue_fp_avail),
       .issue_fp_elem_i (issue_fp_elem),
-      .fp_take_o       (fp_take),
+      .fp_take_o       (fp_take_any),
+      .take_fp_take_o  (take_fp_take),
+      .issue_fp_take_o (issue_fp_take),
       .fzin_avail_i    (fzin_avail),
       .fzin_elem_i     (fzin_elem),
       .fzin_take_o     (fzin_take),
@@ -347,6 +404,7 @@ module cel_arith
       .v_buf_i         (v_buf_i),
       .v_written_i     (v_written_q),
       .take_buffer_o   (take_buffer),
+      .issue_buffer_i  (issue_buffer),
       .ybank_i         (ybank_q),
       .zvec_i          (zvec_q),
       .y_in_o          (y_in),
@@ -403,8 +461,8 @@ module cel_arith
       .clear_addr_i(clear_addr),
       .start_i     (ch1_start),
       .load_i      (ch1_load),
-      .avail_i     (fp_avail[0]),
-      .elem_i      (fp_elem[0][1:0]),
+      .avail_i     (take_fp_avail),
+      .elem_i      (take_fp_elem[1:0]),
       .take_o      (ch1_take),
       .load_end_o  (ch1_load_end),
       .read_i      (ch1_read),
@@ -631,7 +689,7 @@ module cel_arith
       .n_minus_k_i    (n_minus_k),
       .claim_i        (claim),
       .op_i           (op),
-      .claim_buffer_i (claim_buffer),
+      .claim_buffer_i (take_buffer),
       .free_o         (slot_free),
       .claim_ptr_o    (slot_claim_ptr),
       .fe_complete_i  (fe_complete),
@@ -669,7 +727,7 @@ module cel_arith
       fault_q <= 1'b0;
     end else begin
       sec_q   <= elem_sec || ch1_single;
-      fault_q <= elem_ded || ch1_double || bad_op || round_error || buffer_error;
+      fault_q <= elem_ded || ch1_double || bad_op || round_error || path_error || buffer_error;
     end
   end
 

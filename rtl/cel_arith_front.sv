@@ -34,7 +34,8 @@ module cel_arith_front
     output logic                                              claim_o,
     output logic       [         SLOT_INDEX_W-1:0]            take_slot_o,
     output logic       [         SLOT_INDEX_W-1:0]            issue_slot_o,
-    output logic       [               VBUF_W-1:0]            claim_buffer_o,
+    output logic                                              hand_o,
+    output logic                                              issue_busy_o,
     output logic                                              fe_complete_o,
     // chall1 memory
     output logic                                              ch1_start_o,
@@ -51,13 +52,13 @@ module cel_arith_front
     output logic       [        CHALL1_ADDR_W-1:0]            clear_addr_o,
     output logic                                              clear_vectors_o,
     // element inputs, F_p as seen by the take and by the issue stage
-    output logic                                              take_path_o,
-    output logic                                              issue_path_o,
     input  logic       [                EPB_W-1:0]            take_fp_avail_i,
     input  elem_t      [       ELEMS_PER_BEAT-1:0]            take_fp_elem_i,
     input  logic       [                EPB_W-1:0]            issue_fp_avail_i,
     input  elem_t      [       ELEMS_PER_BEAT-1:0]            issue_fp_elem_i,
-    output logic       [                PATHS-1:0][EPB_W-1:0] fp_take_o,
+    output logic       [                EPB_W-1:0]            fp_take_o,
+    output logic       [                EPB_W-1:0]            take_fp_take_o,
+    output logic       [                EPB_W-1:0]            issue_fp_take_o,
     input  logic       [                EPB_W-1:0]            fzin_avail_i,
     input  elem_t      [       ELEMS_PER_BEAT-1:0]            fzin_elem_i,
     output logic       [                EPB_W-1:0]            fzin_take_o,
@@ -73,6 +74,7 @@ module cel_arith_front
     input  elem_t      [              2*PATHS-1:0][MAX_N-1:0] v_buf_i,
     input  logic       [                  N_W-1:0]            v_written_i,
     output logic       [               VBUF_W-1:0]            take_buffer_o,
+    input  logic       [               VBUF_W-1:0]            issue_buffer_i,
     // vector registers and their writes by the front end
     input  elem_t      [                SLOTS-1:0][MAX_N-1:0] ybank_i,
     input  elem_t      [                      1:0][MAX_N-1:0] zvec_i,
@@ -182,6 +184,11 @@ module cel_arith_front
       && (slot_free_i || (rsdpg && (cmd_i.op inside {AR_RESPONSE, AR_RESPONSE_STORED}))) &&
       !kill_i;
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
+
+  // the element inputs take the path
+  logic unused_path;
+  assign unused_path = cmd_i.path;
+
   assign op_built = cmd_i.op inside {AR_CHALL1_LOAD, AR_VERIFY_ZERO, AR_RESPONSE,
                                      AR_KEYGEN_SYN, AR_COMMIT, AR_CLEAR, AR_RESPONSE_STORED};
   assign issue_mac = issue_op_q inside {AR_VERIFY_ZERO, AR_KEYGEN_SYN, AR_COMMIT};
@@ -776,6 +783,11 @@ module cel_arith_front
   assign u_pos_o = (u_take != '0) ? u_pos_q : issue_u_pos_q;
   assign u_slot_o = (u_take != '0) ? take_slot_q : issue_slot_q;
   assign u_elem_o = (u_take != '0) ? take_fp_elem_i : issue_fp_elem_i;
+  assign fp_take_o = fp_take;
+  assign take_fp_take_o = take_fp_take;
+  assign issue_fp_take_o = issue_fp_take;
+  assign hand_o = hand;
+  assign issue_busy_o = (issue_q != IssueIdle);
   assign zin_take_o = zin_take;
   assign zin_index_o = zin_base + zin_pos_q;
   assign zin_pos_o = zin_pos_q;
@@ -806,10 +818,9 @@ module cel_arith_front
     else if (cmd_fire) round_parity_q <= ^cmd_i.round;
   end
 
-  logic round_error;
   logic ep_buffer;
 
-  assign round_error = (take_q != TakeIdle) && ((^round_q) != round_parity_q);
+  assign round_error_o = (take_q != TakeIdle) && ((^round_q) != round_parity_q);
 
   assign ep_start_o = take_start && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
   assign ep_start_cfg_o = '{
@@ -820,80 +831,26 @@ module cel_arith_front
       };
 
   // ---------------------------------------------------------------------------
-  // PATHS
+  // V BUFFERS
   // ---------------------------------------------------------------------------
-  if (PATHS > 1) begin : g_paths
-    // A round product takes e' and u' from the sampler of its path, and reads and shows the
-    // v buffer of its round (round[1:0]). The path of each stage is held with its complement
-    // and the issue stage's v buffer with a parity bit, all checked in every cycle, because a
-    // flip would take the elements or the v of another round.
-    logic path_q, path_n_q, issue_path_q, issue_path_n_q;
-    logic [VBUF_W-1:0] issue_buffer_q;
-    logic issue_buffer_parity_q;
-    logic cmd_path;
-    logic path_error;
+  // With two paths a product reads the v buffer of its round, and cel_mat writes the v of an
+  // e' vector into buffer round[1:0], of which the start carries bit 0.
+  if (PATHS > 1) begin : g_buffer
     logic unused_v;
 
-    assign cmd_path = cmd_i.path &&
-        (cmd_i.op inside {AR_VERIFY_ZERO, AR_RESPONSE, AR_COMMIT, AR_RESPONSE_STORED});
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        path_q <= 1'b0;
-        path_n_q <= 1'b1;
-        issue_path_q <= 1'b0;
-        issue_path_n_q <= 1'b1;
-        issue_buffer_q <= '0;
-        issue_buffer_parity_q <= 1'b0;
-      end else begin
-        if (cmd_fire) begin
-          path_q   <= cmd_path;
-          path_n_q <= !cmd_path;
-        end
-        if (hand) begin
-          issue_path_q <= path_q;
-          issue_path_n_q <= path_n_q;
-          issue_buffer_q <= round_q[VBUF_W-1:0];
-          issue_buffer_parity_q <= ^round_q[VBUF_W-1:0];
-        end
-      end
-    end
-
-    assign path_error = (path_q == path_n_q) || (issue_path_q == issue_path_n_q) ||
-        ((issue_q != IssueIdle) && ((^issue_buffer_q) != issue_buffer_parity_q));
-
-    // The two stages may take from different paths in one cycle. On one path they never do,
-    // since a commit takes u' in the take stage only once the issue stage has all of its own.
-    for (genvar p = 0; p < PATHS; p++) begin : g_take
-      assign fp_take_o[p] = ((path_q == 1'(p)) ? take_fp_take : '0) |
-          ((issue_path_q == 1'(p)) ? issue_fp_take : '0);
-    end
-
-    assign issue_v = v_buf_i[issue_buffer_q];
-    assign take_path_o = path_q;
-    assign issue_path_o = issue_path_q;
+    assign issue_v = v_buf_i[issue_buffer_i];
     assign take_buffer_o = round_q[VBUF_W-1:0];
-    assign claim_buffer_o = round_q[VBUF_W-1:0];
     assign ep_buffer = round_q[0];
-    assign round_error_o = round_error || path_error;
-    assign unused_v = ^{v_i, fp_take};
+    assign unused_v = ^v_i;
+  end else begin : g_buffer
+    logic unused_buffer;
 
-    `CEL_ASSERT_DIS(FrontOnePathTaker,
-                    (path_q == issue_path_q) |-> ((take_fp_take == '0) || (issue_fp_take == '0)),
-                    kill_i)
-  end else begin : g_paths
-    logic unused_path;
-
-    assign unused_path = ^{cmd_i.path, take_fp_take, issue_fp_take};
-    assign fp_take_o[0] = fp_take;
     assign issue_v = (issue_op_q == AR_COMMIT) ? v_buf_i[issue_slot_q] : v_i;
-    assign take_path_o = 1'b0;
-    assign issue_path_o = 1'b0;
     assign take_buffer_o = VBUF_W'(take_slot_q);
-    assign claim_buffer_o = VBUF_W'(take_slot_q);
     assign ep_buffer = slot_claim_ptr_i;
-    assign round_error_o = round_error;
+    assign unused_buffer = ^issue_buffer_i;
   end
+
   assign e_we_o = e_we_q && !kill_i;
   assign e_write_o = e_write_q;
 
