@@ -24,6 +24,11 @@ module tb_arith;
   set_desc_t load_desc;
   logic ar_fp_valid, ar_fp_ready, ar_fz_valid, ar_fz_ready, ar_y_valid, ar_y_ready;
   es_beat_t ar_fp, ar_fz, ar_y;
+  // the second path's sampler, connected with two paths
+  logic ar_fp1_valid, ar_fp1_ready, ar_fz1_valid, ar_fz1_ready;
+  es_beat_t ar_fp1, ar_fz1;
+  logic [PATHS-1:0] fp_valid_all, fp_ready_all, fz_valid_all, fz_ready_all;
+  es_beat_t [PATHS-1:0] fp_all, fz_all;
   logic row_req, row_s, row_valid;
   logic [1:0][8:0] row_addr;
   elem_t [1:0][LANES*COLS_PER_GROUP-1:0] row;
@@ -47,6 +52,10 @@ module tb_arith;
   ep_start_t ep_start_cfg;
   es_beat_t ep_wr, ep_rd;
   elem_t [1:0][MAX_N-1:0] v_buf;
+  elem_t [2*PATHS-1:0][MAX_N-1:0] v_buf_arith;
+  // the v buffers of a two-path cel_mat, and the one shown with the last v_show
+  elem_t [2*MAX_PATHS-1:0][MAX_N-1:0] model_v;
+  elem_t [MAX_N-1:0] model_shown;
   logic [N_W-1:0] v_written;
 
   cel_arith #(
@@ -67,12 +76,12 @@ module tb_arith;
       .load_desc_i    (load_desc),
       .load_done_o    (load_done),
       .load_ok_o      (load_ok),
-      .fp_valid_i     (ar_fp_valid),
-      .fp_ready_o     (ar_fp_ready),
-      .fp_i           (ar_fp),
-      .fz_valid_i     (ar_fz_valid),
-      .fz_ready_o     (ar_fz_ready),
-      .fz_i           (ar_fz),
+      .fp_valid_i     (fp_valid_all),
+      .fp_ready_o     (fp_ready_all),
+      .fp_i           (fp_all),
+      .fz_valid_i     (fz_valid_all),
+      .fz_ready_o     (fz_ready_all),
+      .fz_i           (fz_all),
       .y_valid_i      (ar_y_valid),
       .y_ready_o      (ar_y_ready),
       .y_i            (ar_y),
@@ -98,7 +107,7 @@ module tb_arith;
       .ep_rd_valid_i  (ep_rd_valid),
       .ep_rd_ready_o  (ep_rd_ready),
       .ep_rd_i        (ep_rd),
-      .v_buf_i        (v_buf),
+      .v_buf_i        (v_buf_arith),
       .v_written_i    (v_written),
       .v_show_o       (v_show),
       .v_show_buffer_o(v_show_buffer),
@@ -163,6 +172,7 @@ module tb_arith;
   `include "tb_arith_tests.svh"
   `include "tb_arith_sign.svh"
   `include "tb_arith_order.svh"
+  `include "tb_arith_paths.svh"
   // ---------------------------------------------------------------------------
   // PROGRESS WATCHDOG
   // ---------------------------------------------------------------------------
@@ -172,6 +182,7 @@ module tb_arith;
   always @(posedge clk) begin
     if (ar_done || mat_done || load_done || (ar_fp_valid && ar_fp_ready) ||
         (ar_fz_valid && ar_fz_ready) || (ar_y_valid && ar_y_ready) || (s_valid && s_ready) ||
+        (ar_fp1_valid && ar_fp1_ready) || (ar_fz1_valid && ar_fz1_ready) ||
         (y_valid && y_ready) || (mt_fp_valid && mt_fp_ready) || (mt_fz_valid && mt_fz_ready) ||
         (mt_s_valid && mt_s_ready) || (mt_v_valid && mt_v_ready) || !ar_sweep_done || !mat_sweep_done) begin
       idle_cycles <= 0;

@@ -11,6 +11,7 @@ int mat_done_count = 0;
 int sec_count = 0;
 int fault_count = 0;
 int y_vectors = 0;  // y vectors received
+int s_vectors = 0;  // s' vectors received
 int fp_elements = 0;  // elements taken on the F_p input
 int y_hold_from = -1;  // y held off from this vector on, while not negative
 
@@ -41,17 +42,20 @@ int y_hold_from = -1;  // y held off from this vector on, while not negative
 
 `TB_ELEM_DRIVER(drive_ar_fp, ar_fp_valid, ar_fp_ready, ar_fp)
 `TB_ELEM_DRIVER(drive_ar_fz, ar_fz_valid, ar_fz_ready, ar_fz)
+`TB_ELEM_DRIVER(drive_ar_fp1, ar_fp1_valid, ar_fp1_ready, ar_fp1)
+`TB_ELEM_DRIVER(drive_ar_fz1, ar_fz1_valid, ar_fz1_ready, ar_fz1)
 `TB_ELEM_DRIVER(drive_ar_y, ar_y_valid, ar_y_ready, ar_y)
 `TB_ELEM_DRIVER(drive_mt_fp, mt_fp_valid, mt_fp_ready, mt_fp)
 `TB_ELEM_DRIVER(drive_mt_fz, mt_fz_valid, mt_fz_ready, mt_fz)
 `TB_ELEM_DRIVER(drive_mt_s, mt_s_valid, mt_s_ready, mt_s)
 `TB_ELEM_DRIVER(drive_mt_v, mt_v_valid, mt_v_ready, mt_v)
 
-task automatic ar_command(arith_op_e op, int set, int round);
+task automatic ar_command(arith_op_e op, int set, int round, int path = 0);
   @(negedge clk);
   ar_cmd = '0;
   ar_cmd.op = op;
   ar_cmd.set = SET_W'(set);
+  ar_cmd.path = path[0];
   ar_cmd.round = ROUND_W'(round);
   ar_cmd_valid = 1'b1;
   do @(posedge clk); while (!ar_cmd_ready);
@@ -60,7 +64,8 @@ task automatic ar_command(arith_op_e op, int set, int round);
 endtask
 
 // issue a cel_mat command, return once it is done
-task automatic mat_command(mat_op_e op, bit buffer = 1'b0, logic [DIGEST_W-1:0] seed = '0);
+task automatic mat_command(mat_op_e op, logic [VBUF_W-1:0] buffer = '0,
+                          logic [DIGEST_W-1:0] seed = '0);
   int target;
   @(negedge clk);
   mat_cmd = '0;
@@ -167,7 +172,9 @@ always @(posedge clk) begin
   // the v buffer shown to cel_pack, one cycle after the vector that carries it
   if (v_check_due) begin
     automatic vec_t shown;
-    for (int i = 0; i < v_check_pending.size(); i++) shown.push_back(int'(u_mat.v_o[i]));
+    for (int i = 0; i < v_check_pending.size(); i++) begin
+      shown.push_back(int'((PATHS > 1) ? model_shown[i] : u_mat.v_o[i]));
+    end
     if (check_results && check_v) compare("v", v_check_tag, v_check_pending, shown);
     v_check_due = 1'b0;
   end
@@ -186,6 +193,7 @@ always @(posedge clk) begin
         automatic string tag = exp_s_tag.pop_front();
         automatic vec_t  v = exp_s_v_q.pop_front();
         void'(exp_s_keygen_q.pop_front());
+        s_vectors++;
         if (check_results) compare("s'", tag, expected, got_s);
         if (v.size() != 0) begin
           v_check_pending = v;

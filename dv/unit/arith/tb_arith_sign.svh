@@ -72,7 +72,8 @@ task automatic wait_outputs(string name, int target);
   repeat (3) @(posedge clk);
 endtask
 
-task automatic keygen_syn(tset_t s, int set);
+// path: the path named in the command, which AR_KEYGEN_SYN and AR_CHALL1_LOAD do not use
+task automatic keygen_syn(tset_t s, int set, int path = 0);
   vec_t e;
   vec_t no_v;
   int   target;
@@ -81,7 +82,7 @@ task automatic keygen_syn(tset_t s, int set);
   push_s(ref_syndrome(s, ref_ebar), $sformatf("%s keygen", s.name), no_v, 1'b1);
   target = ar_done_count + 1;
   fork
-    ar_command(AR_KEYGEN_SYN, set, 0);
+    ar_command(AR_KEYGEN_SYN, set, 0, path);
     drive_ar_fz(e);
   join
   wait_outputs($sformatf("%s keygen", s.name), target);
@@ -150,14 +151,14 @@ task automatic respond_stored(tset_t s, int set, int rounds[$]);
   $display("%s: %0d stored responses checked", s.name, rounds.size());
 endtask
 
-task automatic load_chall1(tset_t s, int set);
+task automatic load_chall1(tset_t s, int set, int path = 0);
   vec_t chall1;
   int   target;
   chall1 = random_vec(s.t, s.p, 1);
   foreach (chall1[i]) ref_chall1[i] = chall1[i];
   target = ar_done_count + 1;
   fork
-    ar_command(AR_CHALL1_LOAD, set, 0);
+    ar_command(AR_CHALL1_LOAD, set, 0, path);
     drive_ar_fp(chall1);
   join
   wait_outputs("chall1", target);

@@ -289,6 +289,8 @@ task automatic pulse_abort();
   mt_v_valid = 1'b0;
   ar_fp_valid = 1'b0;
   ar_fz_valid = 1'b0;
+  ar_fp1_valid = 1'b0;
+  ar_fz1_valid = 1'b0;
   repeat (4) @(negedge clk);
   abort = 1'b0;
   drop_expected();
@@ -432,9 +434,11 @@ endtask
 
 initial begin
   string test;
+  string paths_note;
   string parts[$];
   int seed;
   if (!$value$plusargs("test=%s", test)) test = "basic";
+  paths_note = (PATHS > 1) ? $sformatf(" PATHS=%0d", PATHS) : "";
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   void'($urandom(seed));
   abort = 1'b0;
@@ -442,6 +446,8 @@ initial begin
   load_valid = 1'b0;
   ar_fp_valid = 1'b0;
   ar_fz_valid = 1'b0;
+  ar_fp1_valid = 1'b0;
+  ar_fz1_valid = 1'b0;
   ar_y_valid = 1'b0;
   mat_cmd_valid = 1'b0;
   mt_fp_valid = 1'b0;
@@ -501,6 +507,8 @@ initial begin
       "sign": test_sign();
       "large_sign": test_sign_large();
       "ep_first": test_ep_first();
+      "pairs": g_two.test_pairs();
+      "large_pairs": g_two.test_large_pairs();
       default: begin
         $error("unknown test %s", parts[i]);
         errors++;
@@ -508,7 +516,7 @@ initial begin
     endcase
   end
   repeat (20) @(posedge clk);
-  if (errors == 0) $display("PASS tb_arith %s LANES=%0d", test, LANES);
-  else $error("FAIL tb_arith %s LANES=%0d: %0d errors", test, LANES, errors);
+  if (errors == 0) $display("PASS tb_arith %s LANES=%0d%s", test, LANES, paths_note);
+  else $error("FAIL tb_arith %s LANES=%0d%s: %0d errors", test, LANES, paths_note, errors);
   $finish;
 end

@@ -6,10 +6,10 @@ ARITH_SRC   := -f $(CEL_ROOT)/rtl/cel_arith.f -f $(CEL_ROOT)/rtl/cel_mat.f \
 ARITH_CASES := basic large edge r1 secded sign large_sign ep_first
 ARITH_LANES := 4 8 16
 
-# $(call arith_sim,test,lanes)
-arith_sim = mkdir -p $(ARITH_BUILD)/$(1)_l$(2) && cd $(ARITH_BUILD)/$(1)_l$(2) && \
-  $(SIM_RUN) $(SIM_FLAGS) $(ARITH_SRC) -G LANES=$(2) --top tb_arith --seed $(ARITH_SEED) \
-  +test=$(1) +seed=$(ARITH_SEED)
+# $(call arith_sim,test,lanes,paths if two)
+arith_sim = mkdir -p $(ARITH_BUILD)/$(1)_l$(2)$(if $(3),_p2) && cd $(ARITH_BUILD)/$(1)_l$(2)$(if $(3),_p2) && \
+  $(SIM_RUN) $(SIM_FLAGS) $(ARITH_SRC) -G LANES=$(2) $(addprefix -G ,$(3)) --top tb_arith \
+  --seed $(ARITH_SEED) +test=$(1) +seed=$(ARITH_SEED)
 
 ARITH_TESTS := $(foreach c,$(ARITH_CASES),$(foreach l,$(ARITH_LANES),arith_$(c)_l$(l)))
 TESTS += $(ARITH_TESTS) arith_unbuilt arith_verilator
@@ -36,3 +36,13 @@ $(ARITH_BUILD)/vl/Vtb_arith: $(ARITH_DV)/tb_arith.sv $(wildcard $(ARITH_DV)/*.sv
 
 test-arith_verilator: $(ARITH_BUILD)/vl/Vtb_arith
 	cd $(ARITH_BUILD)/vl && ./Vtb_arith +test=short +seed=$(ARITH_SEED)
+
+# Two CROSS-ID paths: round pairs on the small sets with the checks of the path state, and on
+# the large sets with the back-to-back pair cycles
+ARITH2_CASES := pairs large_pairs
+ARITH2_TESTS := $(foreach c,$(ARITH2_CASES),$(foreach l,$(ARITH_LANES),arith2_$(c)_l$(l)))
+TESTS += $(ARITH2_TESTS)
+
+.PHONY: $(addprefix test-,$(ARITH2_TESTS))
+$(addprefix test-,$(ARITH2_TESTS)): test-arith2_%:
+	$(call arith_sim,$(word 1,$(subst _l, ,$*)),$(word 2,$(subst _l, ,$*)),PATHS=2)
