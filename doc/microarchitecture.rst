@@ -774,17 +774,18 @@ carried index at both stages of the read pipeline. Each flip must raise the
 fault. MAT_CLEAR zeroes the store, e and every v buffer.
 
 With PATHS = 2, cel_mat holds four v buffers, two for each path, and a buffer
-index has VBUF_W = 2 bits. MAT_LOAD_V writes the buffer named in its command,
-which the sequencer sets to ``round[1:0]`` (bit 0 is the path and bit 1 the
-parity of the round pair), and AR_COMMIT's v goes to the buffer that cel_arith
-names with the e' start. ``v_o`` shows the buffer last loaded, or the one named
-by ``v_show_buffer_i`` when cel_arith starts to send a result, as with one
-path, and ``v_buf_o`` shows all four. A path keeps its own double buffering:
-a buffer must have been packed before the fourth command after the one that
+index has VBUF_W = 2 bits. The buffer of round i is ``i[1:0]``: bit 0 is the
+path and bit 1 the parity of the round pair. MAT_LOAD_V writes the buffer
+named in its command, which the sequencer sets to the round's, and AR_COMMIT's
+v goes to the buffer of the round in the e' start. That round carries a
+parity bit that the store compares at the start, and ``ep_start_t.buffer``
+must equal its bit 0 (assertion ``MatEpBufferRound``). ``v_o`` shows the
+buffer last loaded, or the one named by ``v_show_buffer_i`` when cel_arith
+starts to send a result, as with one path, and ``v_buf_o`` shows all four.
+A buffer must have been packed before the fourth command after the one that
 wrote it starts to write again. With one path only bit 0 of an index is used,
-and assertions check that the upper bit is zero. Elaboration stops with an
-error when the e' start carries fewer buffer bits than the build needs, so a
-narrow field cannot fold two paths onto one buffer.
+AR_COMMIT's v goes to the buffer of the result slot named in the e' start as
+before, and assertions check that the upper bit of every other index is zero.
 
 The e' store, e and the matrix bank stay single. The products of a pair run
 one after the other, so the store keeps one write port and one read port, and

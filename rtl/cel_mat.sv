@@ -69,7 +69,6 @@ module cel_mat
   localparam int unsigned BEAT_INDEX_W = $clog2(ELEMS_PER_BEAT);
   localparam int unsigned VBUFS = 2 * PATHS;  // double-buffered per path
   localparam int unsigned VSEL_W = $clog2(VBUFS);
-  localparam int unsigned EP_BUFFER_W = $bits(ep_start_cfg_i.buffer);
 
   typedef enum logic [2:0] {
     MatIdle,
@@ -538,7 +537,7 @@ module cel_mat
   // E' STORE AND V = E - E'
   // ---------------------------------------------------------------------------
   logic ep_clear;
-  logic [VBUF_W-1:0] ep_start_buffer;
+  logic [VSEL_W-1:0] ep_start_buffer;
   logic [VSEL_W-1:0] ep_buffer_q;
   logic [N_W-1:0] ep_pos_q;
   logic [N_W-1:0] v_written_q;
@@ -577,7 +576,15 @@ module cel_mat
   end
 
   assign ep_clear = cmd_fire && (cmd_q.op == MAT_CLEAR);
-  assign ep_start_buffer = VBUF_W'(ep_start_cfg_q.buffer);
+
+  // With two paths the v of an e' vector goes to buffer round[1:0] of its start, a round whose
+  // parity the store checks. With one path the start names the result slot's buffer.
+  if (PATHS > 1) begin : g_ep_buffer_round
+    assign ep_start_buffer = ep_start_cfg_q.round[VSEL_W-1:0];
+  end else begin : g_ep_buffer_slot
+    assign ep_start_buffer = ep_start_cfg_q.buffer;
+  end
+
   assign e_offset = rsdpg ? cfg_q.n_minus_m : '0;
 
   cel_mat_estore u_estore (
@@ -617,7 +624,7 @@ module cel_mat
     end else begin
       ep_v_valid_q <= ep_beat && !kill;
       if (ep_start_q) begin
-        ep_buffer_q <= ep_start_buffer[VSEL_W-1:0];
+        ep_buffer_q <= ep_start_buffer;
         ep_pos_q    <= '0;
         e_index_q   <= e_offset;
         v_written_q <= '0;
@@ -814,20 +821,10 @@ module cel_mat
       !abort_i;
   assign sweep_done_o = sweep_done_q;
 
-  // BUFFER INDEX WIDTH
-  // The e' start must name every buffer, or two paths would share one.
-  if (EP_BUFFER_W < VSEL_W) begin : g_ep_buffer_narrow
-    $error("cel_mat: the e' start names %0d v buffer bits, %0d needed", EP_BUFFER_W, VSEL_W);
-  end
-
   // With one path the upper buffer bit is zero (the BufferInRange assertions).
   if (VSEL_W < VBUF_W) begin : g_buffer_upper
     logic unused_buffer_upper;
-    assign unused_buffer_upper = ^{
-        cmd_q.buffer[VBUF_W-1:VSEL_W],
-        v_show_buffer_i[VBUF_W-1:VSEL_W],
-        ep_start_buffer[VBUF_W-1:VSEL_W]
-    };
+    assign unused_buffer_upper = ^{cmd_q.buffer[VBUF_W-1:VSEL_W], v_show_buffer_i[VBUF_W-1:VSEL_W]};
   end
 
   // ---------------------------------------------------------------------------
@@ -877,7 +874,9 @@ module cel_mat
   `CEL_ASSERT(MatLoadBufferInRange,
               (cmd_fire && (cmd_q.op == MAT_LOAD_V)) |-> (32'(cmd_q.buffer) < VBUFS))
   `CEL_ASSERT(MatShowBufferInRange, v_show_i |-> (32'(v_show_buffer_i) < VBUFS))
-  `CEL_ASSERT(MatEpBufferInRange, ep_start_q |-> (32'(ep_start_buffer) < VBUFS))
+  if (PATHS > 1) begin : g_ep_buffer_check
+    `CEL_ASSERT(MatEpBufferRound, ep_start_q |-> (ep_start_cfg_q.buffer == ep_start_cfg_q.round[0]))
+  end
   `CEL_ASSERT(MatChunks, cmd_fire |-> (32'(chunks_v) <= acc_slots(LANES
                          )) && (!rsdpg || (32'(chunks_w) <= acc_slots(LANES))))
 endmodule
