@@ -48,6 +48,10 @@ ${CEL_ROOT}/rtl/cel_tree_mem.sv
 ${CEL_ROOT}/rtl/cel_tree_port.sv
 ${CEL_ROOT}/rtl/cel_tree_build.sv
 ${CEL_ROOT}/rtl/cel_tree_sign.sv
+${CEL_ROOT}/rtl/cel_tree_sqz_hold.sv
+${CEL_ROOT}/rtl/cel_tree_ff_hold.sv
+${CEL_ROOT}/rtl/cel_tree_cores.sv
+${CEL_ROOT}/rtl/cel_tree_cmt1.sv
 ${CEL_ROOT}/rtl/cel_tree.sv
 ${CEL_ROOT}/rtl/cel_pack_parse.sv
 ${CEL_ROOT}/rtl/cel_pack_emit.sv
