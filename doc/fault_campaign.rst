@@ -72,6 +72,29 @@ length.
 Only the words a SIGN uses count in the memory groups. An upset in a word that
 no job touches would always count as handled and inflate the figure.
 
+Two-path build
+~~~~~~~~~~~~~~
+
+The build with a second CROSS-ID path (PATHS = 2) adds a second SHAKE core
+with its own shadow state, contexts and buffers (``g_path1.u_shake1``), so its
+campaign draws the Keccak group over both cores. The group holds every flop
+of core 0 in the table above and the same flop of core 1. Core 1's flops are
+found by name below its scope, one of the same width for each flop of core 0,
+and the campaign stops if one is missing. Every bit of the group is equally
+likely, and both cores have the same flops, so about half of the group's
+upsets land in each core. The campaign prints the group's outcomes per core.
+
+The other groups are drawn as in the one-path build. The matrix and tree
+memories serve both paths and are unchanged. The sequencer group takes every
+flop of cel_seq, which with two paths includes the scoreboard entries of
+core 1 and sampler 1 and the command registers of the path-1 units. Sampler
+1, like sampler 0, is in no group.
+
+The two-path campaign runs the same job on tiny-r-t128, 2,000 upsets in four
+groups of 500, with the same classes and the 99.5% target. The upset cycles
+are drawn over the two-path build's own SIGN, so its draw differs from the
+one-path draw of the same seed.
+
 Classes
 -------
 
@@ -123,8 +146,14 @@ Commands
        the first N upsets of the draw, ``FAULT_RESUME=1`` keeps the results
        an interrupted run of the same draw wrote, ``FAULT_FRESH=1`` runs
        every upset in a process of its own
+   * - ``make fault-campaign FAULT_PATHS=2``
+     - the same campaign in the fault harness of the two-path build, which it
+       builds in ``build/fault-paths2``; its results go to
+       ``campaign-sign-tiny-r-t128-paths2.csv``, apart from the one-path
+       campaign's, and ``FAULT_RESUME=1`` and ``FAULT_FIRST=N`` work as above
    * - ``make fault-one TARGET=<name> WORD=<word> BIT=<bit> CYCLE=<cycle>``
      - one upset again, with its log
+       (``FAULT_PATHS=2`` in the two-path build)
    * - ``make test-fault_slice_sign`` (and ``_keygen``, ``_verify``)
      - the first 40 upsets of the same draw, in CI; they pass only with no
        escape
@@ -136,6 +165,13 @@ invalid, since the shadow state does not run for public data.
 
 Results
 -------
+
+Two-path campaign
+~~~~~~~~~~~~~~~~~
+
+The campaign of the two-path build on tiny-r-t128
+(``make fault-campaign FAULT_PATHS=2``) has not been run yet, so the target
+is not shown for that build.
 
 Release revision
 ~~~~~~~~~~~~~~~~

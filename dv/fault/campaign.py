@@ -15,9 +15,16 @@ UPSET_RE = re.compile(r"^UPSET .* outcome=(\S+) class=(handled|escape)$", re.M)
 
 BASE = ["+seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"]
 
+# Keccak targets of each core; core 1 exists only in a two-path build
+CORE_SCOPES = ["cel_top_tb.u_dut.u_shake.", "cel_top_tb.u_dut.g_path1.u_shake1."]
+
 
 def run(sim, plusargs, timeout):
-    cmd = [sim, "+test=fault_upset"] + BASE + plusargs
+    return run_test(sim, "fault_upset", plusargs, timeout)
+
+
+def run_test(sim, test, plusargs, timeout):
+    cmd = [sim, f"+test={test}"] + BASE + plusargs
     try:
         proc = subprocess.run(cmd, capture_output=True, text=True, timeout=timeout)
         return proc.stdout + proc.stderr
@@ -40,6 +47,35 @@ def golden(sim, common, timeout):
         elif f and f[0] == "WORD":
             groups[f[1]].append((f[2], int(f[3]), int(f[4])))
     return int(m.group(1)), groups
+
+
+# Core 1's Keccak targets are core 0's, found again below core 1's scope in the
+# simulator's hierarchy, so both cores are drawn from the same kinds of flops.
+def second_core(sim, groups, timeout):
+    scope = CORE_SCOPES[1].rstrip(".")
+    text = run_test(sim, "fault_list", [f"+scope={scope}"], timeout)
+    if not re.search(r"0 errors: PASS", text):
+        sys.exit(f"no flops listed below {scope}:\n" + text[-2000:])
+    listed = {}
+    for m in re.finditer(r"^(\S+) words (\d+) width (\d+)$", text, re.M):
+        listed[m.group(1)] = (int(m.group(2)), int(m.group(3)))
+    core0 = groups["keccak"]
+    core1 = []
+    for name, word, width in core0:
+        if not name.startswith(CORE_SCOPES[0]):
+            sys.exit(f"Keccak target {name} is not below {CORE_SCOPES[0]}")
+        twin = CORE_SCOPES[1] + name[len(CORE_SCOPES[0]):]
+        words, twin_width = listed.get(twin, (None, None))
+        if twin_width != width or (word >= 0 and word >= words):
+            sys.exit(f"core 1 has no target {twin} of width {width} to match {name}")
+        core1.append((twin, word, width))
+    if not core1:
+        sys.exit("the Keccak group of core 0 is empty")
+    groups["keccak"] = core0 + core1
+
+
+def core_of(name):
+    return 1 if name.startswith(CORE_SCOPES[1]) else 0
 
 
 # The job's own ending decides; "+ring-..." marks a next job that failed after it.
@@ -118,15 +154,23 @@ def main():
     ap.add_argument("--fresh", action="store_true", help="one process per upset instead of forks of one run")
     ap.add_argument("--logs", type=pathlib.Path, help="folder for the logs of a batch's children")
     ap.add_argument("--chunk", type=int, default=50, help="upsets forked from one run")
+    ap.add_argument("--paths", type=int, choices=(1, 2), default=1,
+                    help="CROSS-ID paths of the harness; with 2 the Keccak group covers both cores")
     args = ap.parse_args()
 
     common = [f"+job={args.job}", f"+set={args.set}", f"+sig={args.sig}"]
     cycles, groups = golden(args.sim, common, args.timeout)
+    if args.paths == 2:
+        second_core(args.sim, groups, args.timeout)
     used, upsets = draw(groups, cycles, args.count, args.seed)
     if args.first:
         upsets = upsets[: args.first]
-    print(f"job {args.job} on {args.set}, {cycles} cycles; groups {', '.join(used)}; "
-          f"{len(upsets)} upsets of a draw of {args.count} from seed {args.seed}", flush=True)
+    print(f"job {args.job} on {args.set}, {args.paths} path{'s' if args.paths > 1 else ''}, {cycles} cycles; "
+          f"groups {', '.join(used)}; {len(upsets)} upsets of a draw of {args.count} from seed {args.seed}",
+          flush=True)
+    if args.paths == 2:
+        bits = [sum(w for n, _, w in groups["keccak"] if core_of(n) == c) for c in (0, 1)]
+        print(f"Keccak group: {bits[0]} bits of core 0, {bits[1]} bits of core 1", flush=True)
 
     def one(upset):
         group, name, word, bit, cycle = upset
@@ -177,6 +221,12 @@ def main():
     print(f"{'group':8s} {'outcome':32s} runs")
     for (group, outcome), n in sorted(table.items()):
         print(f"{group:8s} {outcome:32s} {n}")
+    if args.paths == 2:
+        for core in (0, 1):
+            mine = [r for u, r in results if u[0] == "keccak" and core_of(u[1]) == core]
+            by_class = collections.Counter(r[0].split("+")[0] if r[1] == "handled" else "escape" for r in mine)
+            print(f"keccak core {core}: {len(mine)} upsets, ok {by_class['ok']} / fault {by_class['fault']} / "
+                  f"escape {by_class['escape']}")
     escapes = [(u, r) for u, r in results if r[1] != "handled"]
     for (group, name, word, bit, cycle), (outcome, _) in escapes:
         where = name + (f"[{word}]" if word >= 0 else "")

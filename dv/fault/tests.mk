@@ -12,20 +12,46 @@ FAULT_SLICE ?= 40
 FAULT_RESUME ?=
 FAULT_FIRST  ?=
 FAULT_FRESH  ?=
-FAULT_CAMPAIGN = python3 $(CEL_ROOT)/dv/fault/campaign.py --sim $(FAULT_SIM) --jobs $(JOBS) --count $(FAULT_COUNT) \
-                 --seed $(FAULT_SEED)
+# FAULT_PATHS=2 runs the campaign in the fault harness of the two-path build,
+# with the Keccak group drawn over both cores
+FAULT_PATHS  ?= 1
+FAULT_DRAW     = python3 $(CEL_ROOT)/dv/fault/campaign.py --jobs $(JOBS) --count $(FAULT_COUNT) --seed $(FAULT_SEED)
+FAULT_CAMPAIGN = $(FAULT_DRAW) --sim $(FAULT_SIM)
+
+# TWO-PATH FAULT HARNESS
+# The fault harness built again in a folder of its own, with PATHS = 2 given
+# to the simulator's build.
+FAULT_PATHS2_BUILD = $(BUILD)/fault-paths2
+FAULT_PATHS2_SIM   = $(FAULT_PATHS2_BUILD)/fault/sim/Vcel_top_tb
+.PHONY: fault-build-paths2
+fault-build-paths2:
+	@mkdir -p $(FAULT_PATHS2_BUILD)
+	$(MAKE) --no-print-directory -C $(CEL_ROOT) BUILD=$(FAULT_PATHS2_BUILD) SIM_VERILATE='$(SIM_VERILATE) -GPATHS=2' \
+	  fault-build
+
+ifeq ($(FAULT_PATHS),2)
+FAULT_HARNESS   := fault-build-paths2
+FAULT_RUN_SIM    = $(FAULT_PATHS2_SIM)
+FAULT_RUN_SUFFIX := -paths2
+else ifeq ($(FAULT_PATHS),1)
+FAULT_HARNESS   := fault-build
+FAULT_RUN_SIM    = $(FAULT_SIM)
+FAULT_RUN_SUFFIX :=
+else
+$(error FAULT_PATHS is 1 or 2, not $(FAULT_PATHS))
+endif
 
 # the whole campaign, against the 99.5% target
 .PHONY: fault-campaign fault-one
-fault-campaign: fault-build
-	$(FAULT_CAMPAIGN) --job $(FAULT_JOB) --set $(FAULT_SET) --sig $(FAULT_SIG) \
-	  --out $(BUILD)/fault/campaign-$(FAULT_JOB)-$(FAULT_SET).csv $(if $(FAULT_RESUME),--resume) \
-	  $(if $(FAULT_FIRST),--first $(FAULT_FIRST)) $(if $(FAULT_FRESH),--fresh)
+fault-campaign: $(FAULT_HARNESS)
+	$(FAULT_DRAW) --sim $(FAULT_RUN_SIM) --paths $(FAULT_PATHS) --job $(FAULT_JOB) --set $(FAULT_SET) \
+	  --sig $(FAULT_SIG) --out $(BUILD)/fault/campaign-$(FAULT_JOB)-$(FAULT_SET)$(FAULT_RUN_SUFFIX).csv \
+	  $(if $(FAULT_RESUME),--resume) $(if $(FAULT_FIRST),--first $(FAULT_FIRST)) $(if $(FAULT_FRESH),--fresh)
 
 # one upset again: make fault-one TARGET=<name> WORD=<word or -1> BIT=<bit> CYCLE=<cycles after the doorbell>
 WORD ?= -1
-fault-one: fault-build
-	$(FAULT_SIM) +test=fault_upset +job=$(FAULT_JOB) +set=$(FAULT_SET) +sig=$(FAULT_SIG) +target=$(TARGET) \
+fault-one: $(FAULT_HARNESS)
+	$(FAULT_RUN_SIM) +test=fault_upset +job=$(FAULT_JOB) +set=$(FAULT_SET) +sig=$(FAULT_SIG) +target=$(TARGET) \
 	  +word=$(WORD) +bit=$(BIT) +cycle=$(CYCLE) +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 
 # CI runs the first upsets of each fixed draw; a slice passes with no escape
