@@ -25,6 +25,18 @@ template <typename T>
 struct HasCore1<T, std::void_t<decltype(std::declval<T&>().shake1_busy_o), decltype(std::declval<T&>().seq_shake1_issue_o),
                                decltype(std::declval<T&>().seq_shake1_done_o)>> : std::true_type {};
 
+template <typename T, typename = void>
+struct HasPathsOutput : std::false_type {};
+template <typename T>
+struct HasPathsOutput<T, std::void_t<decltype(std::declval<T&>().paths_o)>> : std::true_type {};
+
+// the testbench's own PATHS, 0 where it does not report it
+template <typename T>
+unsigned build_paths(T& dut) {
+  if constexpr (HasPathsOutput<T>::value) return dut.paths_o;
+  return 0;
+}
+
 struct Core1Sample {
   bool busy = false, issue = false, done = false;
 };
@@ -256,11 +268,12 @@ std::string field(const char* name, uint64_t value) { return std::string(" ") + 
 
 // Cycle figures of one set in whichever build runs it: Sign's two round
 // loops, the whole SIGN and a whole VERIFY of the engine's signature, with
-// the busy cycles of each core. The build's PATHS comes as +paths, and LANES
-// is read from HWCFG.
+// the busy cycles of each core. The build's PATHS comes as +paths, checked
+// against the testbench's paths_o where it has one, and LANES is read from
+// HWCFG.
 void paths_perf(Env& env, const ParamSet& ps) {
   env.cycle_limit = 5000000;
-  env.wall_limit = std::max(env.wall_limit, 2400.0);
+  env.wall_limit = std::max(env.wall_limit, 3600.0);
   Bench b(env, ps);
   bool given = false;
   b.paths = plusarg_value(env, "paths", &given);
@@ -268,6 +281,9 @@ void paths_perf(Env& env, const ParamSet& ps) {
   if (b.paths == 2 && !HasCore1<Vcel_top_tb>::value)
     throw Fatal("the testbench has no core 1 probes (shake1_busy_o, seq_shake1_issue_o, seq_shake1_done_o)");
   setup(b);
+  unsigned reported = build_paths(*env.dut());
+  if (reported && reported != b.paths)
+    throw Fatal("+paths=" + std::to_string(b.paths) + " in a build with PATHS = " + std::to_string(reported));
   b.lanes = env.read(CEL_REG_HWCFG) >> CEL_HWCFG_LANES_SHIFT & CEL_HWCFG_LANES_MASK;
   bool lanes_given = false;
   unsigned lanes = plusarg_value(env, "lanes", &lanes_given);
