@@ -19,9 +19,10 @@ $(addprefix test-param_paths2_lanes16.,$(PATHS_PERF_TESTS)): test-param_paths2_l
 	  $(TEST_ARGS)
 
 # The PATHS = 2 figures against the one-path build of the same revision, on
-# large-r and large-g, against the targets of the second path. Large-g runs
-# again with LANES = 16 only if it misses a target at LANES = 8 while the
-# arithmetic binds. A missing build, run or figure fails the step.
+# large-r and large-g, against the targets of the second path. If large-g
+# misses a target with LANES = 8, its LANES = 8 rows are printed and it runs
+# again with LANES = 16, whose figures then stand for the set and name their
+# LANES. A missing build, run or figure fails the step.
 PATHS_FIGURES_RUN = python3 $(TOP_DIR)/paths_figures.py --jobs $(JOBS) --logs $(BUILD)/paths-figures \
   --one '$(TOP_SIM) +paths=1 $(TOP_RUN_ARGS)' \
   --two '$(PARAM_BUILD)/paths2/Vcel_top_tb +paths=2 $(TOP_RUN_ARGS) $(call param_args,paths2)' \
