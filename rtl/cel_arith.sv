@@ -744,7 +744,7 @@ module cel_arith
   `CEL_ASSERT(ArithSetSettled, (cmd_valid_i && cmd_ready_o) |-> (cfg_q == cfg_i))
   `CEL_ASSERT(ArithVWrittenLagA, ep_start |=> !a_start [* 4])
   `CEL_ASSERT(ArithVWrittenLagB,
-              (ep_start && (cfg_q.desc.variant == VARIANT_RSDP)) |=> !b_start [* 4])
+              (ep_start && (cfg_q.desc.variant == VARIANT_RSDP) && !issue_busy) |=> !b_start [* 4])
   `CEL_ASSERT_DIS(ArithUFifoSpace, ufifo_push |-> ufifo_ready, kill)
   `CEL_ASSERT_DIS(ArithOneDone, !(slots_done && fe_done), kill)
   `CEL_ASSERT_DIS(ArithZvecOwner, ((a_wb_en != '0) || a_elem_take) |-> (a_slot_q == take_slot),

@@ -123,6 +123,7 @@ module cel_arith_front
   localparam int unsigned HALF_SHIFT = $clog2(HALF_COLS);
   localparam int unsigned INFLIGHT_W = 5;
   localparam int unsigned VAVAIL_W = (PATHS > 1) ? 3 : 2;  // v buffers loaded and not yet read
+  localparam bit RSDP_OVERLAP = (PATHS > 1);  // RSDP take stage beside the issue stage
 
   // The take stage claims a slot, reads chall1, takes y or e' and runs the W pass on half A.
   // It then hands the command to the issue stage, which sends the elements through the g^x
@@ -173,6 +174,7 @@ module cel_arith_front
   logic issue_mac, issue_resp;
   logic src_store;
   logic late_claim, take_start;
+  logic issue_owns_intake, issue_intake_done, rsdp_next;
 
   // Without a W pass the issue stage needs the take stage's intake counters, so RSDP commands
   // run one at a time.
@@ -180,9 +182,9 @@ module cel_arith_front
   // A command is taken only when its slot is free, so its e' is never held up by a claim. An
   // RSDP(G) response writes its slot only from the issue stage, so it claims the slot at the
   // hand and its W pass does not wait for the slot before it to drain.
-  assign cmd_ready_o = sweep_done_i && (take_q == TakeIdle) && (rsdpg || (issue_q == IssueIdle))
-      && (slot_free_i || (rsdpg && (cmd_i.op inside {AR_RESPONSE, AR_RESPONSE_STORED}))) &&
-      !kill_i;
+  assign cmd_ready_o = sweep_done_i && (take_q == TakeIdle) &&
+      (rsdpg || (issue_q == IssueIdle) || rsdp_next) &&
+      (slot_free_i || (rsdpg && (cmd_i.op inside {AR_RESPONSE, AR_RESPONSE_STORED}))) && !kill_i;
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
 
   // the element inputs take the path
@@ -230,7 +232,7 @@ module cel_arith_front
   // The whole e' vector is taken as fast as it arrives, whatever u' does, because the shake
   // squeezes every e' byte of a round before the first u' byte and FIFO Z cannot hold them all.
   assign intake_on = (take_q inside {TakeChallenge, TakeWPass, TakeWWait, TakeHand}) ||
-      (!rsdpg && (issue_q inside {IssueStart, IssueElem}));
+      (!rsdpg && issue_owns_intake && (issue_q inside {IssueStart, IssueElem}));
   assign zin_op = op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED};
   assign issue_zin_op = issue_op_q inside {AR_KEYGEN_SYN, AR_RESPONSE, AR_RESPONSE_STORED};
   assign zin_on = (intake_on || (take_q == TakeSlot)) && zin_op;
@@ -243,9 +245,25 @@ module cel_arith_front
   assign issue_u_on = (issue_q inside {IssueStart, IssueElem}) && (issue_op_q == AR_COMMIT);
   assign zin_base = rsdpg ? n_minus_m : '0;
 
+  // With two paths the take stage of an RSDP command runs beside the issue stage once the
+  // issue stage's command has all of its e' and, for a vector that writes v, cel_mat has
+  // written all of its v, so the next round's e' comes in while this round's product runs.
+  // The take stage's intake counters then belong to the new command.
+  assign issue_owns_intake = !RSDP_OVERLAP || (take_q == TakeIdle);
+  always_comb begin
+    unique case (issue_op_q)
+      AR_VERIFY_ZERO: issue_intake_done = 1'b1;
+      AR_RESPONSE: issue_intake_done = (zin_pos_q == nv);
+      AR_COMMIT: issue_intake_done = (ep_pos_q == nv) && (v_written_i == nv);
+      AR_RESPONSE_STORED: issue_intake_done = (zin_pos_q == nv) && (v_written_i == nv);
+      default: issue_intake_done = 1'b0;
+    endcase
+  end
+  assign rsdp_next = RSDP_OVERLAP && !rsdpg && (issue_q != IssueIdle) && issue_intake_done;
+
   // stored e' of AR_RESPONSE_STORED stands in for the F_z stream
-  assign fz_avail = src_store ? epin_avail_i : fzin_avail_i;
-  assign fz_elem = src_store ? epin_elem_i : fzin_elem_i;
+  assign fz_avail  = src_store ? epin_avail_i : fzin_avail_i;
+  assign fz_elem   = src_store ? epin_elem_i : fzin_elem_i;
 
   always_comb begin
     logic [EPB_W-1:0] room;
@@ -313,8 +331,8 @@ module cel_arith_front
     ready_limit = n;
     if (issue_op_q == AR_COMMIT) begin
       ready_limit = issue_u_pos_q;
-      if (!rsdpg && (v_written_i < ready_limit)) ready_limit = v_written_i;
-    end else if (!rsdpg && issue_zin_op) begin
+      if (!rsdpg && issue_owns_intake && (v_written_i < ready_limit)) ready_limit = v_written_i;
+    end else if (!rsdpg && issue_zin_op && issue_owns_intake) begin
       ready_limit = zin_pos_q;
     end
   end
@@ -327,7 +345,7 @@ module cel_arith_front
       resp_limit_q  <= '0;
     end else begin
       ready_limit_q <= ready_limit;
-      resp_limit_q  <= rsdpg ? n : zin_pos_q;
+      resp_limit_q  <= (rsdpg || !issue_owns_intake) ? n : zin_pos_q;
     end
   end
 
@@ -361,7 +379,8 @@ module cel_arith_front
   // The identity part waits for the pass of this command, since the previous pass reads it.
   assign pair_high_ok = high_flags_q.live && (high_flags_q.need <= ready_limit_q) && b_started_q;
   assign elem_done = issue_mac ? ((low_q >= k) && (high_q >= n) &&
-                                ((issue_op_q != AR_COMMIT) || rsdpg || (ep_pos_q == nv))) :
+                                ((issue_op_q != AR_COMMIT) || rsdpg || !issue_owns_intake ||
+                                 (ep_pos_q == nv))) :
       (low_q >= n);
 
   // response pairs: e' elements arrived, and u' as it comes
@@ -512,6 +531,8 @@ module cel_arith_front
         if (hand) begin
           claim  = late_claim;
           take_d = TakeIdle;
+          // with the overlap the next RSDP AR_VERIFY_ZERO waits on the count from here on
+          if (RSDP_OVERLAP && !rsdpg && (op_q == AR_VERIFY_ZERO)) v_consume = 1'b1;
         end
       end
       default: take_d = TakeIdle;
@@ -590,7 +611,7 @@ module cel_arith_front
       IssueFlush: begin
         if (inflight_q == '0) begin
           issue_d = IssueIdle;
-          if ((issue_op_q == AR_VERIFY_ZERO) && !rsdpg) v_consume_issue = 1'b1;
+          if ((issue_op_q == AR_VERIFY_ZERO) && !rsdpg && !RSDP_OVERLAP) v_consume_issue = 1'b1;
           if (issue_resp) fe_complete = 1'b1;
         end
       end
@@ -891,9 +912,12 @@ module cel_arith_front
   `CEL_ASSERT(FrontClaimSlot, claim |-> (slot_claim_ptr_i == take_slot_q))
   `CEL_ASSERT(FrontLateClaimAtHand, (claim && late_claim) |-> (take_q == TakeHand))
   `CEL_ASSERT(FrontEpBuffer, ep_start_o |-> (slot_claim_ptr_i == take_slot_q))
-  `CEL_ASSERT_DIS(FrontOverlapRsdpg,
-                  (take_q != TakeIdle && issue_q != IssueIdle) |-> (rsdpg || take_q == TakeHand),
-                  kill_i)
+  `CEL_ASSERT_DIS(
+      FrontOverlapRsdpg,
+      (take_q != TakeIdle && issue_q != IssueIdle) |-> (rsdpg || RSDP_OVERLAP || take_q == TakeHand),
+      kill_i)
+  `CEL_ASSERT_DIS(FrontOverlapRsdp,
+                  (cmd_fire && !rsdpg && (issue_q != IssueIdle)) |-> issue_intake_done, kill_i)
   `CEL_ASSERT_DIS(FrontEpWhole, hand |-> ((op_q != AR_COMMIT) || !rsdpg || (ep_pos_q == nv)),
                   kill_i)
   `CEL_ASSERT_DIS(FrontZinWhole, hand |-> (!zin_op || !rsdpg || (zin_pos_q == nv)), kill_i)
