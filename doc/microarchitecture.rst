@@ -694,13 +694,17 @@ F_p and F_z input (``fp_i[p]``, ``fz_i[p]``). A round product takes e' and
 u' from the path named in its command, and AR_CHALL1_LOAD and AR_KEYGEN_SYN
 take path 0 whatever the command names. Products still run one at a time in
 issue order, and the RSDP(G) take stage overlaps the issue stage whether or
-not the two commands share a path. A product never waits for an element of
-the other path. It waits only for the product issued before it, while the
-other path's beats wait in their element input. The two stages may take F_p
-elements from different paths in one cycle. We keep four result slots in a
-ring, claimed, completed and drained in issue order on the one ``s_o`` and
-``y_o``. zvec keeps two entries, picked by bit 0 of the slot, because only
-the take and issue stages use it.
+not the two commands share a path. An RSDP command is also taken while the
+issue stage runs, once the command there has all of its e' and cel_mat has
+written all of its v, so the next round's e' comes in while this round's
+product runs. An RSDP AR_VERIFY_ZERO then counts its v buffer as read at the
+hand. A product never waits for an element of the other path. It waits only
+for the product issued before it, while the other path's beats wait in their
+element input. The two stages may take F_p elements from different paths in
+one cycle. We keep four result slots in a ring, claimed, completed and
+drained in issue order on the one ``s_o`` and ``y_o``. zvec keeps two
+entries, picked by bit 0 of the slot, because only the take and issue stages
+use it.
 
 A product reads v from buffer round[1:0], AR_VERIFY_ZERO too, so the v of up
 to four rounds may be loaded ahead of their products. The start of an e'
@@ -720,14 +724,11 @@ next edge. With one path the v buffer is the slot's, as before.
    * - Back-to-back round pairs, PATHS = 2
      - cycles per pair, LANES = 8 / 16
      - make target
-   * - AR_COMMIT, large-r, e' and u' side by side
-     - 330 / 330
-     - ``make test-arith2_large_pairs_l8``, ``_l16``
-   * - AR_COMMIT, large-r, each e' before its u'
-     - 444 / 444
+   * - AR_COMMIT, large-r, either order
+     - 320 / 320
      - ``make test-arith2_large_pairs_l8``, ``_l16``
    * - AR_RESPONSE_STORED, large-r
-     - 296 / 296
+     - 282 / 282
      - ``make test-arith2_large_pairs_l8``, ``_l16``
    * - AR_COMMIT, large-g, either order
      - 328 / 328
@@ -736,13 +737,11 @@ next edge. With one path the v buffer is the slot's, as before.
      - 330 / 330
      - ``make test-arith2_large_pairs_l8``, ``_l16``
 
-Both paths deliver four elements a cycle. The figures do not change with
-LANES, because from eight lanes on a row takes one cycle and each product
-reads its rows at one a cycle. The test fails at eight lanes or more when a
-pair takes more than two SHAKE rounds (380 cycles) with e' and u' side by
-side. With each e' whole before its u', as the shake squeezes them, an RSDP
-commit takes its e' only after the product before it is done, so a large-r
-pair takes 444 cycles. That figure is printed and not checked.
+Both paths deliver four elements a cycle, with each round's e' and u' side
+by side or with each e' whole before its u', as the shake squeezes them. The
+figures do not change with LANES, because from eight lanes on a row takes one
+cycle and each product reads its rows at one a cycle. The test fails at eight
+lanes or more when a pair takes more than two SHAKE rounds (380 cycles).
 
 The row interface addresses one word per half and chunk: ``row_addr_o[h]``
 is the word address in half h and advances once per chunk of a row. With

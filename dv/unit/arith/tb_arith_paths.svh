@@ -297,12 +297,12 @@ if (PATHS > 1) begin : g_two
   // ---------------------------------------------------------------------------
   // Eight rounds back to back, both paths at four elements a cycle from the start and no
   // backpressure. The figure is the steady state: done pulses of rounds 1 to 7, per pair.
-  // Side by side, e' and u' of a round arrive together, as in the one-path figures, and two
-  // rounds must fit in two SHAKE rounds from eight lanes on. Ordered, each round's e' arrives
-  // whole before its u', as the shake squeezes them, and the figure is printed only.
+  // Side by side, e' and u' of a round arrive together, as in the one-path figures. Ordered,
+  // each round's e' arrives whole before its u', as the shake squeezes them. From eight lanes
+  // on, two rounds must fit in two SHAKE rounds either way.
   localparam int unsigned PAIR_ROUNDS = 8;
 
-  function automatic void per_pair(string name, tset_t s, bit check);
+  function automatic void per_pair(string name, tset_t s);
     int cycles;
     if (sign_done_cycles.size() < PAIR_ROUNDS) begin
       $error("%s %s: %0d done pulses, expected %0d", s.name, name, sign_done_cycles.size(),
@@ -313,7 +313,7 @@ if (PATHS > 1) begin : g_two
     cycles = (sign_done_cycles[PAIR_ROUNDS-1] - sign_done_cycles[1]) / ((PAIR_ROUNDS - 2) / 2);
     $display("CYCLES %s LANES=%0d PATHS=2: %s, %0d cycles per pair (two SHAKE rounds %0d)",
              s.name, LANES, name, cycles, 2 * SHAKE_ROUND_CYCLES);
-    if (check && (LANES >= 8) && (cycles > 2 * SHAKE_ROUND_CYCLES)) begin
+    if ((LANES >= 8) && (cycles > 2 * SHAKE_ROUND_CYCLES)) begin
       $error("%s LANES=%0d: %0d cycles per pair of %s, more than two SHAKE rounds of %0d",
              s.name, LANES, cycles, name, SHAKE_ROUND_CYCLES);
       errors++;
@@ -341,7 +341,7 @@ if (PATHS > 1) begin : g_two
     join
     wait_outputs($sformatf("%s pair commit", s.name), target);
     per_pair(ordered ? "AR_COMMIT pairs, each e' before its u'" :
-                 "AR_COMMIT pairs, e' and u' side by side", s, !ordered);
+                 "AR_COMMIT pairs, e' and u' side by side", s);
   endtask
 
   task automatic measure_pairs(tset_t s, int set);
@@ -378,7 +378,7 @@ if (PATHS > 1) begin : g_two
       drive_path(1, 0, 1'b1, none, uprime[1]);
     join
     wait_outputs($sformatf("%s pair stored response", s.name), target);
-    per_pair("AR_RESPONSE_STORED pairs", s, 1'b1);
+    per_pair("AR_RESPONSE_STORED pairs", s);
     gap_pct = saved_gap;
     ready_pct = saved_ready;
     full_beats = 1'b0;
