@@ -3,7 +3,8 @@ module cel_seq
   import cel_pkg::*;
   import cel_seq_pkg::*;
 #(
-    parameter int unsigned KEY_SLOTS = KEY_SLOTS_DEFAULT
+    parameter int unsigned KEY_SLOTS = KEY_SLOTS_DEFAULT,
+    parameter int unsigned PATHS     = PATHS_DEFAULT
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -35,17 +36,17 @@ module cel_seq
     input  logic                            key_done_i,
     input  slot_info_t     [ KEY_SLOTS-1:0] slot_info_i,
     input  logic           [  DIGEST_W-1:0] seed_pk_i,
-    // cel_shake
-    output logic                            shake_cmd_valid_o,
-    input  logic                            shake_cmd_ready_i,
-    output shake_cmd_t                      shake_cmd_o,
-    input  logic                            shake_done_i,
+    // cel_shake, one per path
+    output logic           [     PATHS-1:0] shake_cmd_valid_o,
+    input  logic           [     PATHS-1:0] shake_cmd_ready_i,
+    output shake_cmd_t     [     PATHS-1:0] shake_cmd_o,
+    input  logic           [     PATHS-1:0] shake_done_i,
     output logic                            shadow_all_o,        // every sponge but the message hash
-    // cel_sample
-    output logic                            sample_cmd_valid_o,
-    input  logic                            sample_cmd_ready_i,
-    output sample_cmd_t                     sample_cmd_o,
-    input  logic                            sample_done_i,
+    // cel_sample, one per path
+    output logic           [     PATHS-1:0] sample_cmd_valid_o,
+    input  logic           [     PATHS-1:0] sample_cmd_ready_i,
+    output sample_cmd_t    [     PATHS-1:0] sample_cmd_o,
+    input  logic           [     PATHS-1:0] sample_done_i,
     input  logic           [     MAX_T-1:0] chall2_i,
     // cel_arith
     output logic                            arith_cmd_valid_o,
@@ -142,6 +143,7 @@ module cel_seq
   logic                       in_clean;
   logic                       in_result;
   logic                       in_scrub;
+  logic                       in_quiet;
   logic                       executing;
   logic                       running;
   logic                       held;
@@ -158,6 +160,7 @@ module cel_seq
   assign in_clean = (state_q == JOB_CLEAN);
   assign in_result = (state_q == JOB_RESULT);
   assign in_scrub = (state_q == JOB_SCRUB);
+  assign in_quiet = (PATHS > 1) && (state_q == JOB_QUIET);
   assign executing = in_run || in_clean || in_scrub;
 
   // ---------------------------------------------------------------------------
@@ -210,7 +213,9 @@ module cel_seq
   logic   advance;
   logic   taken;
 
-  cel_seq_pc u_pc (
+  cel_seq_pc #(
+      .PATHS(PATHS)
+  ) u_pc (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .advance_i    (advance),
@@ -228,30 +233,52 @@ module cel_seq
   // ---------------------------------------------------------------------------
   // SCOREBOARD AND COMMAND ISSUE
   // ---------------------------------------------------------------------------
-  unit_mask_t done;
-  unit_mask_t empty;
-  unit_mask_t free;
-  logic       sponge_pending;
-  logic       board_parity_error;
-  logic       board_count_error;
-  logic       cmd_parity_error;
-  logic       address_parity_error;
-  logic       issue_parity_error;
-  logic       issue;
-  logic       sponge_op;
-  logic       cmd_clear;
+  unit_mask_t             done;
+  unit_mask_t             done_units;
+  unit_mask_t             empty;
+  unit_mask_t             free;
+  logic       [PATHS-1:0] sponge_pending;
+  logic                   sponge_core;
+  logic                   pair;
+  logic                   board_parity_error;
+  logic                   board_count_error;
+  logic                   cmd_parity_error;
+  logic                   address_parity_error;
+  logic                   issue_parity_error;
+  logic                   issue;
+  logic                   sponge_op;
+  logic                   cmd_clear;
 
-  assign done = executing ? {rng_req_valid_o && rng_req_ready_i, wr_done_i, rd_done_i, pack_done_i,
-                             tree_done_i, mat_done_i, arith_done_i, sample_done_i, shake_done_i,
-                             key_done_i} : '0;
+  always_comb begin
+    done_units = '0;
+    done_units[UNIT_KEYS] = key_done_i;
+    done_units[UNIT_SHAKE] = shake_done_i[0];
+    done_units[UNIT_SAMPLE] = sample_done_i[0];
+    done_units[UNIT_ARITH] = arith_done_i;
+    done_units[UNIT_MAT] = mat_done_i;
+    done_units[UNIT_TREE] = tree_done_i;
+    done_units[UNIT_PACK] = pack_done_i;
+    done_units[UNIT_READ] = rd_done_i;
+    done_units[UNIT_WRITE] = wr_done_i;
+    done_units[UNIT_RNG] = rng_req_valid_o && rng_req_ready_i;
+    if (PATHS > 1) begin
+      done_units[UNIT_SHAKE1]  = shake_done_i[PATHS-1];
+      done_units[UNIT_SAMPLE1] = sample_done_i[PATHS-1];
+    end
+  end
 
-  cel_seq_board u_board (
+  assign done = executing ? done_units : '0;
+
+  cel_seq_board #(
+      .PATHS(PATHS)
+  ) u_board (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (in_start || in_abort),
       .issue_i         (issue),
       .issue_unit_i    (word.unit),
       .issue_sponge_i  (sponge_op),
+      .sponge_core_i   (sponge_core),
       .done_i          (done),
       .empty_o         (empty),
       .sponge_pending_o(sponge_pending),
@@ -259,7 +286,9 @@ module cel_seq
       .count_error_o   (board_count_error)
   );
 
-  cel_seq_issue u_issue (
+  cel_seq_issue #(
+      .PATHS(PATHS)
+  ) u_issue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (cmd_clear),
@@ -269,6 +298,7 @@ module cel_seq
       .const_i           (const_q),
       .cfg_i             (cfg_i),
       .round_i           (round_q),
+      .pair_i            (pair),
       .cursor_i          (cursor),
       .seed_pk_i         (seed_pk_i),
       .shadow_all_i      (shadow_all_o),
@@ -311,12 +341,12 @@ module cel_seq
   // ---------------------------------------------------------------------------
   // JOB ADMISSION
   // ---------------------------------------------------------------------------
-  job_status_e check_status_q;
-  logic        check_parity_error;
-  pc_digits_t  entry_digits;
-  logic [UADDR_W-1:0] entry_addr;
-  logic        presign_parity_error;
-  logic        presign_park;
+  job_status_e               check_status_q;
+  logic                      check_parity_error;
+  pc_digits_t                entry_digits;
+  logic        [UADDR_W-1:0] entry_addr;
+  logic                      presign_parity_error;
+  logic                      presign_park;
 
   // a stop or an illegal job state in the end cycle overrides the OK
   assign presign_park = in_run && advance && (word.kind == UOP_END) && (word.status == ST_OK) &&
@@ -358,7 +388,9 @@ module cel_seq
   logic result_armed;
   logic result_illegal;
 
-  cel_seq_cond u_cond (
+  cel_seq_cond #(
+      .PATHS(PATHS)
+  ) u_cond (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .executing_i   (executing),
@@ -380,6 +412,7 @@ module cel_seq
       .chall2_i      (chall2_i),
       .loop_i        (loop_q),
       .round_i       (round_q),
+      .path_i        (word.path),
       .written_i     (written),
       .tail_empty_i  (tail_empty),
       .condition_o   (condition),
@@ -420,7 +453,7 @@ module cel_seq
   // status that fails its check, ends that job with FAULT, so it counts as
   // running.
   assign running = (job_valid_i && job_ready_o) || in_start || in_run || (in_abort && held) ||
-      in_clean || (state_illegal && held) || (in_result && status_illegal);
+      in_clean || (state_illegal && held) || ((in_result || in_quiet) && status_illegal);
 
   // the only program end with FAULT inside a running job
   assign verify_reject = in_run && advance && (word.kind == UOP_END) && (word.status == ST_FAULT);
@@ -494,14 +527,40 @@ module cel_seq
   // SEQUENCING
   // ---------------------------------------------------------------------------
   logic issue_word;
+  logic [ROUND_W-1:0] pair_before_last;
+  logic pair_only;
+  logic beyond;
 
-  cel_seq_exec u_exec (
+  // Round pairs: the last pair starts at (t - 1) rounded down to even, the
+  // pair before it two rounds earlier, and a path-1 round past t - 1 is
+  // skipped (odd t).
+  if (PATHS > 1) begin : g_pair
+    logic [ROUND_W-2:0] half;
+    assign half = const_q.round_before_last[ROUND_W-1:1] -
+        (ROUND_W - 1)'(!const_q.round_before_last[0]);
+    assign pair_before_last = {half, 1'b0};
+    assign pair_only = (const_q.round_before_last == '0);
+    assign beyond = (round_q > const_q.round_before_last);
+    assign pair = (loop_q == LOOP_PAIR_FIRST) || (loop_q == LOOP_PAIR_MID) ||
+        (loop_q == LOOP_PAIR_LAST) || (loop_q == LOOP_PAIR_ONLY);
+  end else begin : g_single
+    assign pair_before_last = '0;
+    assign pair_only = 1'b0;
+    assign beyond = 1'b0;
+    assign pair = 1'b0;
+  end
+
+  cel_seq_exec #(
+      .PATHS(PATHS)
+  ) u_exec (
       .executing_i        (stepping),
       .kind_i             (word.kind),
       .unit_i             (word.unit),
       .side_i             (word.side),
       .op_i               (word.op),
       .mask_i             (word.mask),
+      .prev_i             (word.prev),
+      .path_i             (word.path),
       .condition_i        (condition),
       .free_i             (free),
       .empty_i            (empty),
@@ -511,10 +570,14 @@ module cel_seq
       .loop_i             (loop_q),
       .round_i            (round_q),
       .round_before_last_i(const_q.round_before_last),
+      .pair_before_last_i (pair_before_last),
+      .pair_only_i        (pair_only),
+      .beyond_i           (beyond),
       .advance_o          (advance),
       .taken_o            (taken),
       .issue_o            (issue_word),
       .sponge_op_o        (sponge_op),
+      .sponge_core_o      (sponge_core),
       .loop_o             (loop_d),
       .round_o            (round_d)
   );
@@ -522,7 +585,9 @@ module cel_seq
   // a stop or an illegal job state wins over the micro-instruction of the same cycle
   assign issue = issue_word && !kill;
 
-  cel_seq_state u_state (
+  cel_seq_state #(
+      .PATHS(PATHS)
+  ) u_state (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .state_i         (state_q),
@@ -603,7 +668,8 @@ module cel_seq
   assign result_o = '{status: status_q, out_bytes: out_bytes};
   assign job_set_o = job.set[SET_W-1:0];
   assign job_active_o = (state_q != JOB_IDLE) && !in_scrub && held;
-  assign unit_abort_o = in_abort;
+  // with two paths also the quiet stop at the end of a program
+  assign unit_abort_o = in_abort || in_quiet;
   assign idle_o = (state_q == JOB_IDLE);
   assign drop_syndrome_o = !idle_o && (op_sign || op_presign);
 
@@ -628,10 +694,12 @@ module cel_seq
   `CEL_ASSERT(SeqAbortFourCycles, $rose(unit_abort_o) |-> unit_abort_o [* 4])
   `CEL_ASSERT(
       SeqIdleNoCommand,
-      idle_o |-> !(key_cmd_valid_o || shake_cmd_valid_o || sample_cmd_valid_o || arith_cmd_valid_o || mat_cmd_valid_o || tree_cmd_valid_o || pack_cmd_valid_o || rd_cmd_valid_o || wr_cmd_valid_o || rng_req_valid_o))
+      idle_o |-> !(key_cmd_valid_o || (|shake_cmd_valid_o) || (|sample_cmd_valid_o) || arith_cmd_valid_o || mat_cmd_valid_o || tree_cmd_valid_o || pack_cmd_valid_o || rd_cmd_valid_o || wr_cmd_valid_o || rng_req_valid_o))
   `CEL_ASSERT(SeqScrubKeyZeroize,
               (in_scrub && issue && (word.unit == UNIT_KEYS)) |-> (word.op == 4'(KEY_ZEROIZE)))
-  `CEL_ASSERT(SeqResultAfterEmpty, (in_run && (state_d == JOB_RESULT)) |-> (empty == '1))
+  `CEL_ASSERT(SeqResultAfterEmpty,
+              (in_run && ((state_d == JOB_RESULT) || (state_d == JOB_QUIET))) |-> (empty == '1))
+  `CEL_ASSERT(SeqQuietFourCycles, $rose(in_quiet) |-> unit_abort_o [* 4])
   `CEL_ASSERT(SeqResultCommandAlone, result_armed |-> empty[word.unit])
   `CEL_ASSERT_HANDSHAKE(SeqResultHold, result_valid_o, result_ready_i, result_o, 1'b0)
   `CEL_ASSERT_KNOWN(SeqResultValidKnown, result_valid_o)

@@ -2,7 +2,9 @@
 module cel_seq_cond
   import cel_pkg::*;
   import cel_seq_pkg::*;
-(
+#(
+    parameter int unsigned PATHS = PATHS_DEFAULT
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      executing_i,
@@ -26,6 +28,7 @@ module cel_seq_cond
     input  logic        [  MAX_T-1:0] chall2_i,
     input  loop_state_e               loop_i,
     input  logic        [ROUND_W-1:0] round_i,
+    input  logic                      path_i,          // round_i + 1, round_i being even
     input  logic                      written_i,
     input  logic                      tail_empty_i,
     output logic                      condition_o,
@@ -68,12 +71,25 @@ module cel_seq_cond
       .illegal_o     (illegal_o)
   );
 
-  logic condition;
+  logic               condition;
+  logic [ROUND_W-1:0] chall2_round;
+  logic               first_round;
+
+  if (PATHS > 1) begin : g_pair
+    assign chall2_round = {round_i[ROUND_W-1:1], round_i[0] | path_i};
+    assign first_round = (loop_i == LOOP_FIRST) || (loop_i == LOOP_PAIR_FIRST) ||
+        (loop_i == LOOP_PAIR_ONLY);
+  end else begin : g_single
+    logic unused_path;
+    assign unused_path  = path_i;
+    assign chall2_round = round_i;
+    assign first_round  = (loop_i == LOOP_FIRST);
+  end
 
   always_comb begin
     unique case (cond_i)
       COND_TAG_HIT:      condition = result_tag_hit;
-      COND_REVEALED:     condition = chall2_i[round_i];
+      COND_REVEALED:     condition = chall2_i[chall2_round];
       COND_EQUAL:        condition = result_equal;
       COND_INVALID:      condition = result_invalid;
       COND_VARIANT_G:    condition = (cfg_i.desc.variant == VARIANT_RSDPG);
@@ -81,7 +97,7 @@ module cel_seq_cond
       COND_FAULT:        condition = (status_i == ST_FAULT);
       COND_SLOT_SECRET:  condition = op_keygen || op_sign || op_presign;
       COND_WRITTEN:      condition = written_i;
-      COND_FIRST_ROUND:  condition = (loop_i == LOOP_FIRST);
+      COND_FIRST_ROUND:  condition = first_round;
       COND_TAIL_EMPTY:   condition = tail_empty_i;
       COND_VERIFY_AFTER: condition = job_i.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
       COND_BUS_ERROR:    condition = (status_i == ST_BUS_ERROR);

@@ -2,7 +2,9 @@
 module cel_seq_issue
   import cel_pkg::*;
   import cel_seq_pkg::*;
-(
+#(
+    parameter int unsigned PATHS = PATHS_DEFAULT
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            clear_i,
@@ -12,6 +14,7 @@ module cel_seq_issue
     input  job_const_t                      const_i,
     input  set_cfg_t                        cfg_i,
     input  logic           [   ROUND_W-1:0] round_i,
+    input  logic                            pair_i,              // a loop over round pairs runs
     input  logic           [  CURSOR_W-1:0] cursor_i,
     input  logic           [  DIGEST_W-1:0] seed_pk_i,
     input  logic                            shadow_all_i,
@@ -23,12 +26,12 @@ module cel_seq_issue
     output logic                            key_cmd_valid_o,
     input  logic                            key_cmd_ready_i,
     output key_cmd_t                        key_cmd_o,
-    output logic                            shake_cmd_valid_o,
-    input  logic                            shake_cmd_ready_i,
-    output shake_cmd_t                      shake_cmd_o,
-    output logic                            sample_cmd_valid_o,
-    input  logic                            sample_cmd_ready_i,
-    output sample_cmd_t                     sample_cmd_o,
+    output logic           [     PATHS-1:0] shake_cmd_valid_o,
+    input  logic           [     PATHS-1:0] shake_cmd_ready_i,
+    output shake_cmd_t     [     PATHS-1:0] shake_cmd_o,
+    output logic           [     PATHS-1:0] sample_cmd_valid_o,
+    input  logic           [     PATHS-1:0] sample_cmd_ready_i,
+    output sample_cmd_t    [     PATHS-1:0] sample_cmd_o,
     output logic                            arith_cmd_valid_o,
     input  logic                            arith_cmd_ready_i,
     output arith_cmd_t                      arith_cmd_o,
@@ -152,8 +155,18 @@ module cel_seq_issue
 
   logic [ROUND_W-1:0] round;
 
-  // the pipelined round loops finish round i - 1 while round i starts
-  assign round = word_i.prev ? round_i - 1'b1 : round_i;
+  // The pipelined round loops finish round i - 1 while round i starts. With
+  // two paths a loop over pairs finishes pair j - 1 while pair j starts, and
+  // a path-1 word takes the odd round of the pair.
+  if (PATHS > 1) begin : g_round_pair
+    logic [ROUND_W-1:0] base;
+    assign base  = !word_i.prev ? round_i : pair_i ? round_i - ROUND_W'(2) : round_i - 1'b1;
+    assign round = {base[ROUND_W-1:1], base[0] | word_i.path};
+  end else begin : g_round
+    logic unused_pair;
+    assign unused_pair = pair_i;
+    assign round = word_i.prev ? round_i - 1'b1 : round_i;
+  end
   assign ds_round = const_i.ds_round_base + DS_W'(round);
 
   assign value_sel[0] = word_i.len0;
@@ -275,11 +288,16 @@ module cel_seq_issue
     arith_next = '{
         op: arith_op_e'(word_i.op[2:0]),
         set: job_i.set[SET_W-1:0],
-        path: 1'b0,
+        path: (PATHS > 1) && word_i.path,
         round: round
     };
 
-    mat_next = '{op: mat_op_e'(word_i.op), buffer: VBUF_W'(round[0]), seed_pk: seed_pk_i};
+    // v buffer of the round, round[1:0] with two paths
+    mat_next = '{
+        op: mat_op_e'(word_i.op),
+        buffer: (PATHS > 1) ? round[VBUF_W-1:0] : VBUF_W'(round[0]),
+        seed_pk: seed_pk_i
+    };
 
     tree_next = '{
         op: tree_op_e'(word_i.op),
@@ -288,7 +306,7 @@ module cel_seq_issue
         to_pack: word_i.to_dma,
         to_path: word_i.to_path,
         hidden: word_i.hidden,
-        core: 1'b0,
+        core: (PATHS > 1) && word_i.core,
         round: round
     };
 
@@ -299,6 +317,7 @@ module cel_seq_issue
     pack_next.count = len0[15:0];
     pack_next.to_dma = word_i.to_dma;
     pack_next.side = word_i.side;
+    pack_next.core = (PATHS > 1) && word_i.core;
     for (int unsigned j = 0; j < 3; j++) begin
       pack_next.sec[j].src   = word_i.sec[j].src;
       pack_next.sec[j].count = sec_count[j][N_W-1:0];
@@ -350,9 +369,9 @@ module cel_seq_issue
       .load_i        (load[UNIT_SHAKE]),
       .data_i        (shake_next),
       .free_o        (free_o[UNIT_SHAKE]),
-      .valid_o       (shake_cmd_valid_o),
-      .ready_i       (shake_cmd_ready_i),
-      .data_o        (shake_cmd_o),
+      .valid_o       (shake_cmd_valid_o[0]),
+      .ready_i       (shake_cmd_ready_i[0]),
+      .data_o        (shake_cmd_o[0]),
       .parity_error_o(parity_error[UNIT_SHAKE])
   );
 
@@ -365,11 +384,50 @@ module cel_seq_issue
       .load_i        (load[UNIT_SAMPLE]),
       .data_i        (sample_next),
       .free_o        (free_o[UNIT_SAMPLE]),
-      .valid_o       (sample_cmd_valid_o),
-      .ready_i       (sample_cmd_ready_i),
-      .data_o        (sample_cmd_o),
+      .valid_o       (sample_cmd_valid_o[0]),
+      .ready_i       (sample_cmd_ready_i[0]),
+      .data_o        (sample_cmd_o[0]),
       .parity_error_o(parity_error[UNIT_SAMPLE])
   );
+
+  // PATH 1
+  // the same registers, checks and clear as path 0's
+  if (PATHS > 1) begin : g_path1
+    cel_seq_cmd_reg #(
+        .WIDTH($bits(shake_cmd_t))
+    ) u_shake_reg (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .clear_i       (clear_i),
+        .load_i        (load[UNIT_SHAKE1]),
+        .data_i        (shake_next),
+        .free_o        (free_o[UNIT_SHAKE1]),
+        .valid_o       (shake_cmd_valid_o[PATHS-1]),
+        .ready_i       (shake_cmd_ready_i[PATHS-1]),
+        .data_o        (shake_cmd_o[PATHS-1]),
+        .parity_error_o(parity_error[UNIT_SHAKE1])
+    );
+
+    cel_seq_cmd_reg #(
+        .WIDTH($bits(sample_cmd_t))
+    ) u_sample_reg (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .clear_i       (clear_i),
+        .load_i        (load[UNIT_SAMPLE1]),
+        .data_i        (sample_next),
+        .free_o        (free_o[UNIT_SAMPLE1]),
+        .valid_o       (sample_cmd_valid_o[PATHS-1]),
+        .ready_i       (sample_cmd_ready_i[PATHS-1]),
+        .data_o        (sample_cmd_o[PATHS-1]),
+        .parity_error_o(parity_error[UNIT_SAMPLE1])
+    );
+  end else begin : g_path0_only
+    logic unused_load;
+    assign unused_load = ^load[UNITS-1:UNITS_ONE_PATH];
+    assign free_o[UNITS-1:UNITS_ONE_PATH] = '0;
+    assign parity_error[UNITS-1:UNITS_ONE_PATH] = '0;
+  end
 
   cel_seq_cmd_reg #(
       .WIDTH($bits(arith_cmd_t))

@@ -2,7 +2,9 @@
 module cel_seq_pc
   import cel_pkg::*;
   import cel_seq_pkg::*;
-(
+#(
+    parameter int unsigned PATHS = PATHS_DEFAULT
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic advance_i,
@@ -91,12 +93,16 @@ module cel_seq_pc
   assign target_addr = fetch_q ? uaddr_q : word_q.target_addr;
   assign uaddr_next  = uaddr_q + 1'b1;
 
-  cel_seq_rom u_rom_next (
+  cel_seq_rom #(
+      .PATHS(PATHS)
+  ) u_rom_next (
       .addr_i(uaddr_next),
       .word_o(next_word)
   );
 
-  cel_seq_rom u_rom_target (
+  cel_seq_rom #(
+      .PATHS(PATHS)
+  ) u_rom_target (
       .addr_i(target_addr),
       .word_o(target_word)
   );

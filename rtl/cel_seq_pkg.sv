@@ -15,10 +15,13 @@ package cel_seq_pkg;
     UNIT_PACK = 4'd6,
     UNIT_READ = 4'd7,
     UNIT_WRITE = 4'd8,
-    UNIT_RNG = 4'd9  // random bytes from cel_csr, done when the request is taken
+    UNIT_RNG = 4'd9,  // random bytes from cel_csr, done when the request is taken
+    UNIT_SHAKE1 = 4'd10,  // path 1 of a two-path build
+    UNIT_SAMPLE1 = 4'd11
   } unit_e;
 
-  localparam int unsigned UNITS = 10;
+  localparam int unsigned UNITS = 12;
+  localparam int unsigned UNITS_ONE_PATH = 10;  // the path-1 units come last
   localparam int unsigned COUNT_W = 4;  // commands outstanding per unit
 
   typedef logic [UNITS-1:0] unit_mask_t;
@@ -33,6 +36,8 @@ package cel_seq_pkg;
   localparam unit_mask_t M_READ = unit_mask_t'(1) << UNIT_READ;
   localparam unit_mask_t M_WRITE = unit_mask_t'(1) << UNIT_WRITE;
   localparam unit_mask_t M_RNG = unit_mask_t'(1) << UNIT_RNG;
+  localparam unit_mask_t M_SHAKE1 = unit_mask_t'(1) << UNIT_SHAKE1;
+  localparam unit_mask_t M_SAMPLE1 = unit_mask_t'(1) << UNIT_SAMPLE1;
   localparam unit_mask_t M_DMA = M_READ | M_WRITE;
   localparam unit_mask_t M_ALL = '1;
 
@@ -49,8 +54,8 @@ package cel_seq_pkg;
     UOP_ISSUE = 3'd0,  // one command to one unit
     UOP_WAIT = 3'd1,  // until every unit in the mask has nothing outstanding
     UOP_JUMP = 3'd2,  // to target when the condition holds
-    UOP_LOOP_START = 3'd3,  // round := 0
-    UOP_LOOP_NEXT = 3'd4,  // next round and jump to target, fall through after t - 1
+    UOP_LOOP_START = 3'd3,  // round := 0, round pairs with the path bit
+    UOP_LOOP_NEXT = 3'd4,  // next round or pair and jump to target, fall through after the last
     UOP_END = 3'd5,  // wait for every unit, then return the status
     UOP_CURSOR = 3'd6,  // signature write cursor: restart at, or advance by, len0
     UOP_TRAP = 3'd7  // unused address, an illegal state
@@ -59,7 +64,7 @@ package cel_seq_pkg;
   typedef enum logic [4:0] {
     COND_ALWAYS = 5'd0,
     COND_TAG_HIT = 5'd1,  // last MAT_TAG_CHECK
-    COND_REVEALED = 5'd2,  // chall2[round]
+    COND_REVEALED = 5'd2,  // chall2 bit of the word's round
     COND_EQUAL = 5'd3,  // last TR_COVER_QUERY or TR_COMPARE
     COND_INVALID = 5'd4,  // last PK_PARSE_END
     COND_VARIANT_G = 5'd5,
@@ -142,7 +147,9 @@ package cel_seq_pkg;
   typedef struct packed {
     uop_e                            kind;
     logic                            in_loop;  // must run inside the round loop
-    logic                            prev;     // the command belongs to the round before round_q
+    logic                            prev;     // the command belongs to the round or pair before round_q
+    logic                            path;     // round round_q + 1 of a pair, skipped past round t - 1
+    logic                            core;     // tree and pack: core 1
     unit_e                           unit;
     logic [3:0]                      op;       // opcode of the unit's command
     unit_mask_t                      mask;
@@ -202,14 +209,20 @@ package cel_seq_pkg;
     JOB_ABORT = D3_CODE[4],
     JOB_CLEAN = D3_CODE[5],
     JOB_RESULT = D3_CODE[6],
-    JOB_SCRUB = D3_CODE[7]  // scrub or slot revoke, no job
+    JOB_SCRUB = D3_CODE[7],  // scrub or slot revoke, no job
+    JOB_QUIET = D3_CODE[8]  // two paths: units stopped and cleared after the program, no alarm
   } job_state_e;
 
   typedef enum logic [D3_W-1:0] {
-    LOOP_OFF   = D3_CODE[8],
+    LOOP_OFF = D3_CODE[8],
     LOOP_FIRST = D3_CODE[9],
-    LOOP_MID   = D3_CODE[10],
-    LOOP_LAST  = D3_CODE[11]
+    LOOP_MID = D3_CODE[10],
+    LOOP_LAST = D3_CODE[11],
+    // round pairs of a two-path build
+    LOOP_PAIR_FIRST = D3_CODE[12],
+    LOOP_PAIR_MID = D3_CODE[13],
+    LOOP_PAIR_LAST = D3_CODE[14],
+    LOOP_PAIR_ONLY = D3_CODE[15]  // first pair and last
   } loop_state_e;
 
   // program entry points

@@ -2,7 +2,9 @@
 module cel_seq_rom
   import cel_pkg::*;
   import cel_seq_pkg::*;
-(
+#(
+    parameter int unsigned PATHS = PATHS_DEFAULT
+) (
     input  logic   [UADDR_W-1:0] addr_i,
     output uword_t               word_o
 );
@@ -74,6 +76,10 @@ module cel_seq_rom
 
   if (L_END > PC_DIGITS * PC_DIGITS * PC_DIGITS) begin : g_rom_size
     $error("microcode does not fit the program counter");
+  end
+
+  if ((PATHS < 1) || (PATHS > MAX_PATHS)) begin : g_paths
+    $error("PATHS must be 1 or 2");
   end
 
   // ---------------------------------------------------------------------------

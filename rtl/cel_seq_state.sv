@@ -2,7 +2,9 @@
 module cel_seq_state
   import cel_pkg::*;
   import cel_seq_pkg::*;
-(
+#(
+    parameter int unsigned PATHS = PATHS_DEFAULT
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  job_state_e                state_i,
@@ -86,6 +88,7 @@ module cel_seq_state
   logic                   in_start;
   logic                   in_abort;
   logic                   in_scrub;
+  logic                   in_quiet;
 
   assign held = (held_q[0] & held_q[1]) | (held_q[0] & held_q[2]) | (held_q[1] & held_q[2]);
   assign scrub = (scrub_q[0] & scrub_q[1]) | (scrub_q[0] & scrub_q[2]) | (scrub_q[1] & scrub_q[2]);
@@ -96,6 +99,7 @@ module cel_seq_state
   assign in_start = (state_i == JOB_START);
   assign in_abort = (state_i == JOB_ABORT);
   assign in_scrub = (state_i == JOB_SCRUB);
+  assign in_quiet = (PATHS > 1) && (state_i == JOB_QUIET);
 
   // ---------------------------------------------------------------------------
   // START AND ABORT COUNTS
@@ -115,6 +119,8 @@ module cel_seq_state
     if (in_abort && abort_error) abort_count_d = '0;
     else if (in_abort && (abort_count_q != 2'd3)) abort_count_d = abort_count_q + 1'b1;
     else if (in_abort) abort_count_d = abort_count_q;
+    // the quiet stop counts its four cycles the same way and wraps to zero as it ends
+    if (in_quiet && !abort_error) abort_count_d = abort_count_q + 1'b1;
   end
 
   // an upset status reads as FAULT
@@ -137,7 +143,7 @@ module cel_seq_state
   // idle cycle after that abort does not abort again, so a fault that an
   // abort cannot clear (the job queue's flag on the job it offers) is left
   // to the next job and never holds the engine in aborts.
-  assign unit_reset = fault_outside_i && !reset_done_q;
+  assign unit_reset   = fault_outside_i && !reset_done_q;
   assign reset_done_d = in_abort && !held && (state_d == JOB_IDLE);
 
   // ---------------------------------------------------------------------------
@@ -166,8 +172,10 @@ module cel_seq_state
     pc_load_addr_o = entry_addr_i;
     kill_o = 1'b0;
 
+    // With two paths a job's program ends in the quiet stop, which clears
+    // both paths before the result is offered.
     if (end_i) begin
-      state_d = in_scrub ? JOB_IDLE : JOB_RESULT;
+      state_d = in_scrub ? JOB_IDLE : ((PATHS > 1) && (state_i == JOB_RUN)) ? JOB_QUIET : JOB_RESULT;
       if (state_i == JOB_RUN) status_d = end_status_i;
     end
 
@@ -235,6 +243,10 @@ module cel_seq_state
           state_d = JOB_IDLE;
           kill_o  = 1'b1;
         end
+      end
+      JOB_QUIET: begin
+        // the status is decided, and JOB_RESULT checks it as it waits
+        if (in_quiet && (abort_count_q == 2'd3) && !abort_error) state_d = JOB_RESULT;
       end
       JOB_RESULT: begin
         // A held status that fails its check is lost while the result waits,
@@ -322,7 +334,7 @@ module cel_seq_state
   assign held_o = held;
   assign unit_reset_o = (state_i == JOB_IDLE) && unit_reset;
   assign start_last_o = in_start && (start_count_q == 2'd2) && !start_error;
-  assign count_error_o = (in_start && start_error) || (in_abort && abort_error);
+  assign count_error_o = (in_start && start_error) || ((in_abort || in_quiet) && abort_error);
 
   `CEL_ASSERT_KNOWN(SeqStatusCodeKnown, status_code_q)
   `CEL_ASSERT(SeqCommitOnlyOk, slot_commit_i |-> (status_d == ST_OK))
