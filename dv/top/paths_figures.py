@@ -34,10 +34,8 @@ def run(build, command, set_name, logs):
 
 
 # every figure of one run, or Missing with the reason
-def figures(build, set_name, status, log):
+def figures(build, set_name, log):
     text = log.read_text(errors="replace")
-    if status != 0:
-        raise Missing(f"{build} on {set_name} exited with {status} ({log})")
     found = {}
     for line in FIGURE_RE.findall(text):
         fields = dict(item.split("=", 1) for item in line.split())
@@ -59,10 +57,10 @@ def share(part, whole):
 
 
 # the rows of one set: (text, met or None for a reported figure)
-def compare(set_name, one, two):
+def compare(set_name, one, two, note=""):
     rows = []
     lanes = two["first_loop"]["lanes"]
-    label = f"{set_name} (LANES {lanes})"
+    label = f"{set_name} (LANES {lanes}){note}"
     for figure, target in RATIO_TARGETS:
         a, b = int(one[figure]["cycles"]), int(two[figure]["cycles"])
         ratio = b / a
@@ -98,14 +96,22 @@ def main():
     commands = {"one": args.one, "two": args.two, "two-wide": args.two_wide}
     results = {}
     problems = []
+    broken = set()
 
     def collect(runs):
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
             for build, set_name, status, log in pool.map(lambda r: run(r[0], commands[r[0]], r[1], args.logs), runs):
+                # the rows of a run that failed its own checks are printed, marked, and fail the step
+                if status != 0:
+                    problems.append(f"FAILED {build} on {set_name} exited with {status} ({log})")
+                    broken.add((build, set_name))
                 try:
-                    results[(build, set_name)] = figures(build, set_name, status, log)
+                    results[(build, set_name)] = figures(build, set_name, log)
                 except Missing as m:
-                    problems.append(str(m))
+                    problems.append(f"MISSING {m}")
+
+    def marked(set_name, build):
+        return " (failed run)" if ("one", set_name) in broken or (build, set_name) in broken else ""
 
     # both builds on every set, the longest first
     collect([(b, s) for s in args.sets for b in ("one", "two")])
@@ -113,7 +119,7 @@ def main():
     rows = {}
     for s in args.sets:
         if ("one", s) in results and ("two", s) in results:
-            rows[s] = compare(s, results[("one", s)], results[("two", s)])
+            rows[s] = compare(s, results[("one", s)], results[("two", s)], marked(s, "two"))
 
     # LANES = 16 only where LANES = 8 misses a target on the set the
     # architecture names; the set then stands on the wider build's figures
@@ -124,7 +130,7 @@ def main():
         print(f"{wide} misses a target with LANES = 8, so it is measured again with LANES = 16")
         collect([("two-wide", wide)])
         if ("two-wide", wide) in results:
-            rows[wide] = compare(wide, results[("one", wide)], results[("two-wide", wide)])
+            rows[wide] = compare(wide, results[("one", wide)], results[("two-wide", wide)], marked(wide, "two-wide"))
         else:
             del rows[wide]
 
@@ -134,9 +140,9 @@ def main():
         for text, met in rows.get(s, []):
             report.append(f"{text}{'' if met is None else ' met' if met else ' MISSED'}")
             missed += met is False
-    report += [f"MISSING {p}" for p in problems]
+    report += problems
     complete = all(s in rows for s in args.sets) and not problems
-    report.append(f"paths figures: {missed} targets missed, {'every figure measured' if complete else 'figures missing'}")
+    report.append(f"paths figures: {missed} targets missed, {'every figure measured' if complete else 'runs failed or figures missing'}")
     print("\n".join(report))
     (args.logs / "figures.txt").write_text("\n".join(report) + "\n")
     return 0 if complete and missed == 0 else 1
