@@ -202,7 +202,11 @@ void setup(Bench& b) {
 
 // Cycles, core busy and the window bounds of Sign's two round loops, the
 // SIGN checked byte for byte against the model.
-std::vector<Window> sign_loops(Bench& b, const Bytes& msg, const Bytes& want, uint64_t* total) {
+struct SignTotals {
+  uint64_t cycles = 0, commands0 = 0, commands1 = 0;  // sponge commands the sequencer issued to each core
+};
+
+std::vector<Window> sign_loops(Bench& b, const Bytes& msg, const Bytes& want, SignTotals* total) {
   Env& env = b.env;
   Job job = plain_job(env, CEL_OP_SIGN, 0, 0);
   job.msg_addr = env.place(msg);
@@ -217,7 +221,9 @@ std::vector<Window> sign_loops(Bench& b, const Bytes& msg, const Bytes& want, ui
   };
   env.post(job, e);
   JobProfile p = run_profiled(env, 3000000);
-  *total = p.total;
+  total->cycles = p.total;
+  total->commands0 = count(p, kIssue0, 0, p.cycles.size());
+  total->commands1 = count(p, kIssue1, 0, p.cycles.size());
 
   auto states = loop_states(p);
   env.check(states.size() == 4, b.ps.name + ": the SIGN ran " + std::to_string(states.size()) + " loops, not 4");
@@ -292,8 +298,8 @@ void paths_perf(Env& env, const ParamSet& ps) {
   Bytes msg = cel::test_bytes(990, 100);
   Bytes sig = cel::sign(ps, b.key, b.head(b.seed, b.d.lb), b.head(b.salt, 2 * b.d.lb), msg);
   env.check(cel::verify(ps, b.key.pk, msg, sig) == Status::kOk, ps.name + ": the model accepts its own signature");
-  uint64_t sign_total = 0;
-  std::vector<Window> loops = sign_loops(b, msg, sig, &sign_total);
+  SignTotals sign;
+  std::vector<Window> loops = sign_loops(b, msg, sig, &sign);
 
   // VERIFY of the same signature, alone on the ring
   env.verify_job(0, 0, msg, sig, Status::kOk, "VERIFY of the engine's signature");
@@ -309,7 +315,7 @@ void paths_perf(Env& env, const ParamSet& ps) {
                  field("start", w.start) + field("tail", w.tail) + field("core0_busy", w.busy0) +
                      field("core0_perm", w.perm0) + field("core1_busy", w.busy1));
   }
-  print_figure(b, "sign", sign_total, "");
+  print_figure(b, "sign", sign.cycles, field("core0_commands", sign.commands0) + field("core1_commands", sign.commands1));
   print_figure(b, "verify", v.total, field("core0_busy", verify_busy0) + field("core1_busy", verify_busy1));
 }
 
