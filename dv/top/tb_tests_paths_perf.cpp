@@ -129,7 +129,7 @@ struct Window {
   uint64_t cycles = 0, tail = 0, busy0 = 0, perm0 = 0, busy1 = 0;
 };
 
-// the cycle in which `core`'s done count reaches its issue count at the
+// the cycle in which a core's done count reaches its issue count at the
 // `commands`-th issue from cycle `from` on; `from - 1` when nothing is owed
 size_t tail_end(const JobProfile& p, size_t from, unsigned commands, uint8_t issue_bit, uint8_t done_bit) {
   if (commands == 0) return from - 1;
