@@ -51,11 +51,8 @@ module tb_arith;
   e_write_t  e_write;
   ep_start_t ep_start_cfg;
   es_beat_t ep_wr, ep_rd;
-  elem_t [1:0][MAX_N-1:0] v_buf;
+  elem_t [2*PATHS-1:0][MAX_N-1:0] v_buf;
   elem_t [2*PATHS-1:0][MAX_N-1:0] v_buf_arith;
-  // the v buffers of a two-path cel_mat, and the one shown with the last v_show
-  elem_t [2*MAX_PATHS-1:0][MAX_N-1:0] model_v;
-  elem_t [MAX_N-1:0] model_shown;
   logic [N_W-1:0] v_written;
 
   cel_arith #(
@@ -118,7 +115,8 @@ module tb_arith;
   );
 
   cel_mat #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .PATHS(PATHS)
   ) u_mat (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -160,7 +158,7 @@ module tb_arith;
       .ep_rd_o        (ep_rd),
       .v_written_o    (v_written),
       .v_show_i       (v_show),
-      .v_show_buffer_i(v_show_buffer[0]),
+      .v_show_buffer_i(v_show_buffer),
       .v_buf_o        (v_buf),
       .sweep_done_o   (mat_sweep_done),
       .fault_o        (mat_fault),

@@ -173,7 +173,7 @@ always @(posedge clk) begin
   if (v_check_due) begin
     automatic vec_t shown;
     for (int i = 0; i < v_check_pending.size(); i++) begin
-      shown.push_back(int'((PATHS > 1) ? model_shown[i] : u_mat.v_o[i]));
+      shown.push_back(int'(u_mat.v_o[i]));
     end
     if (check_results && check_v) compare("v", v_check_tag, v_check_pending, shown);
     v_check_due = 1'b0;

@@ -2,17 +2,11 @@
 // TWO PATHS: PORTS AND THE FOUR V BUFFERS
 // ---------------------------------------------------------------------------
 // Round 2j runs on path 0 and round 2j+1 on path 1, and with two paths a product reads and
-// shows v buffer round[1:0]. The cel_mat of this testbench holds two v buffers, picked by bit 0
-// of the buffer, so each vector that it writes is copied into the buffer that a two-path
-// cel_mat would hold: while an e' vector runs, and at the v_loaded pulse of MAT_LOAD_V.
+// shows v buffer round[1:0] of the two-path cel_mat.
 localparam tset_t TINY_G_T5 = '{"tiny-g-t5", 1'b1, 509, 127, 16, 16, 8, 6, 5};
 localparam tset_t TINY_R_T1 = '{"tiny-r-t1", 1'b0, 127, 7, 2, 16, 8, 0, 1};
 
 if (PATHS > 1) begin : g_two
-  logic copy_on;
-  logic [VBUF_W-1:0] copy_buffer;
-  logic [VBUF_W-1:0] load_buffers[$];
-
   assign fp_valid_all = {ar_fp1_valid, ar_fp_valid};
   assign fz_valid_all = {ar_fz1_valid, ar_fz_valid};
   assign fp_all = {ar_fp1, ar_fp};
@@ -21,35 +15,7 @@ if (PATHS > 1) begin : g_two
   assign ar_fp1_ready = fp_ready_all[1];
   assign ar_fz_ready = fz_ready_all[0];
   assign ar_fz1_ready = fz_ready_all[1];
-  assign v_buf_arith = model_v;
-
-  always @(posedge clk) begin
-    automatic bit mat_take = mat_cmd_valid && mat_cmd_ready;
-    if (!rst_n || abort) begin
-      copy_on <= 1'b0;
-      load_buffers.delete();
-    end else begin
-      if (copy_on) model_v[copy_buffer] <= v_buf[copy_buffer[0]];
-      if (ep_start) begin
-        copy_on <= 1'b1;
-        copy_buffer <= ep_start_cfg.round[VBUF_W-1:0];
-      end else if (mat_take && (mat_cmd.op inside {MAT_LOAD_V, MAT_CLEAR})) begin
-        copy_on <= 1'b0;
-      end
-      if (mat_take && (mat_cmd.op == MAT_LOAD_V)) load_buffers.push_back(mat_cmd.buffer);
-      if (mat_take && (mat_cmd.op == MAT_CLEAR)) model_v <= '0;
-      if (v_loaded) begin
-        if (load_buffers.size() == 0) begin
-          $error("v_loaded with no MAT_LOAD_V outstanding");
-          errors++;
-        end else begin
-          automatic logic [VBUF_W-1:0] buffer = load_buffers.pop_front();
-          model_v[buffer] <= v_buf[buffer[0]];
-        end
-      end
-    end
-    if (v_show) model_shown <= model_v[v_show_buffer];
-  end
+  assign v_buf_arith = v_buf;
 
   // ---------------------------------------------------------------------------
   // ROUND PAIRS
