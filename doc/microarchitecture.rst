@@ -74,9 +74,10 @@ must reach zero. A word whose ``prev`` bit is set issues its command for round
 one starts.
 
 The program counter is three base-15 digits, each held as a ``D3_CODE`` word,
-so the ROM has room for 3,375 words (about 320 are used). A linear copy of the
-address is kept beside the digits, and branch targets and program entry
-points are given in both forms, so the digit decode is off the fetch path.
+so the ROM has room for 3,375 words (about 320 are used, 470 with two
+paths). A linear copy of the address is kept beside the digits, and branch
+targets and program entry points are given in both forms, so the digit decode
+is off the fetch path.
 The current word is held in a register. Two copies of the ROM read the next
 word and the branch target word from registers while the current word is
 decoded, and the decode only selects one of them, so the ROM is off the paths
@@ -478,6 +479,93 @@ before the revoke falls due runs to its end first, so the slot then clears
 about 2,000 cycles after CPL_PROD counts the record on tiny-r-t128 (``make
 test-fault_late_bus_scrub``). Only an IMPORT_PK can meet this, because a
 KEYGEN discards the presign when it starts.
+
+Round pairs
+~~~~~~~~~~~
+
+With ``PATHS = 2`` cel_seq drives a second SHAKE core and sampler (path 1)
+through index 1 of ``shake_cmd_*`` and ``sample_cmd_*``. On the scoreboard
+they are UNIT_SHAKE1 and UNIT_SAMPLE1, and their command registers, counts
+and watchdog are built and checked as path 0's. Sign's two round loops and
+the VERIFY loop (so also verify after sign) run over round pairs: round 2j on
+path 0 (core 0, sampler 0) and round 2j + 1 on path 1. With odd t the last
+round runs on path 0 alone. The Sign body loop and the path loop stay on
+path 0, one round at a time, and the rest of every program is unchanged.
+
+The one-path table keeps its words and addresses. In the two-path build the
+three loop starts (``L_S_SECRET + 15``, ``L_S_CHALL + 7`` and
+``L_V_CHALL + 13``) become jumps to paired loops at addresses 420 to 570,
+which jump back to the word after the one-path loop. Two word bits select the
+path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Meaning
+   * - ``path`` and ``core``
+     - A path-1 word. It issues for round ``round + 1``: cel_arith gets
+       ``path = 1``, cel_tree and cel_pack get ``core = 1``, cel_mat gets v
+       buffer ``round[1:0]``, the domain values are the round's, and
+       COND_REVEALED reads its chall2 bit. Its sponge and sampler commands go
+       to UNIT_SHAKE1 and UNIT_SAMPLE1.
+   * - ``path`` alone
+     - A hand-over of round 2j + 1 to core 0: its cmt_1 into context 0 (the
+       TR_EMIT names core 1) or its y into context 1.
+   * - ``path`` on a loop start
+     - The loop runs over pairs.
+
+A word with the path bit whose round is t or more does nothing: an issue is
+not made, a wait does not wait and a jump is not taken. The Verify loop places
+a path-0 jump behind the revealed branch of round 2j + 1, so the last pair of
+an odd t falls through every path-1 word to it. In a loop over pairs the loop
+state takes the pair codes (LOOP_PAIR_FIRST, _MID, _LAST, and _ONLY when
+t = 2), the round steps by two, and ``prev`` names the previous pair.
+
+cel_tree runs one command at a time and every unit holds one command ahead,
+so the order of the words fixes every hand-over between the paths. With
+a = 2j and b = 2j + 1 the loops issue:
+
+* First loop: cmt_0 of a - 2 on core 0, seed and salt of a to core 0 and of
+  b to core 1, cmt_0 of b - 2 on core 1, the commits, samples and CSPRNG
+  squeezes of a and b, TR_LEAF(a - 2), cmt_1 of a, TR_CAPTURE of
+  cmt_1[b - 2] and TR_LEAF(b - 2), cmt_1 of b, TR_CAPTURE of cmt_1[a], then
+  cmt_1[b - 2] and cmt_1[a] into context 0. After the loop come cmt_0 and the
+  leaves of the last pair and cmt_1 of its round b.
+* Second loop: the CSPRNG squeezes of a and b, AR_RESPONSE_STORED(a),
+  y[a - 2] and y[b - 2] into context 1, AR_RESPONSE_STORED(b). After the
+  loop come y[a] and y[b] of the last pair.
+* VERIFY loop: round a, round b, y[a] into context 1, cmt_1[a] and cmt_1[b]
+  into context 0, y[b] into context 1, and the leaves not yet taken. A
+  revealed round a takes its leaf at once, because TR_ROUND_SEED of round b
+  may load another cover node. An unrevealed round b takes y[a] into context 1
+  before its own s' leaves cel_arith, and an unrevealed round a's leaf before
+  cmt_0 of round b is squeezed, so the tree's own hashes on core 1 never queue
+  behind that digest.
+
+cel_arith runs the products in issue order, so core 1 trails core 0 by about
+one product in both Sign loops. Each core therefore starts its pair with the
+work it can do alone, and the tree takes core 1's cmt_1 of the first loop a
+pair late. The tree then waits on core 1 only for digests that core 1
+squeezed in the previous pair. In VERIFY the results leave cel_arith one
+product at a time (s' and y of round a before s' of round b), and y[a] waits
+until the parser has handed over round b's node pair, so the seeds of round b
+do not wait for the product of round a.
+
+The Verify side's TR_ROUND_SEED, TR_LEAF and TR_ROOT run their sponge commands
+on core 1. While one of them is queued or running, cel_seq holds back
+commands to core 1 only, and a Sign-side TR_SEED_LEAVES or TR_TREE_ROOT
+holds back core 0.
+
+A program's END in JOB_RUN moves the job to JOB_QUIET. It raises
+``unit_abort_o`` for four cycles, counted by the abort count with its parity,
+and then offers the result from JOB_RESULT. Both paths' cores, FIFOs,
+samplers and buffers are cleared whatever the status (OK, INVALID, or the
+FAULT of a rejected verify after sign), with no alarm, no slot zeroize and the
+presign binding kept. A job that ends through JOB_ABORT is cleared by that
+abort. The status is decided in JOB_QUIET, so a fault there is a fault
+outside a job, as in JOB_RESULT. With one path END goes to JOB_RESULT as
+before.
 
 cel_shake
 ---------

@@ -57,6 +57,24 @@ module cel_seq_rom
   localparam int unsigned L_REVOKE = ENTRY_REVOKE;
   localparam int unsigned L_END = L_REVOKE + 2;
 
+  // round pairs of a two-path build, placed behind the one-path table
+  localparam int unsigned L_PAIRS = 420;
+  localparam int unsigned L_P_SIGN = L_PAIRS;
+  localparam int unsigned L_P_SIGN_LAST = L_P_SIGN + 35;
+  localparam int unsigned L_P_RESP = L_P_SIGN_LAST + 10;
+  localparam int unsigned L_P_RESP_LAST = L_P_RESP + 17;
+  localparam int unsigned L_P_VERIFY = L_P_RESP_LAST + 5;
+  localparam int unsigned L_P_V_SEED = L_P_VERIFY + 1;
+  localparam int unsigned L_P_V_HIDDEN = L_P_V_SEED + 18;
+  localparam int unsigned L_P_V_SEED1 = L_P_V_HIDDEN + 9;
+  localparam int unsigned L_P_V_Y = L_P_V_SEED1 + 16;
+  localparam int unsigned L_P_V_CMT1 = L_P_V_Y + 2;
+  localparam int unsigned L_P_V_LEAF = L_P_V_CMT1 + 6;
+  localparam int unsigned L_P_V_HIDDEN1 = L_P_V_LEAF + 6;
+  localparam int unsigned L_P_VAS = L_P_V_HIDDEN1 + 14;
+  localparam int unsigned L_P_VAS1 = L_P_VAS + 6;
+  localparam int unsigned L_P_END = L_P_VAS1 + 6;
+
   if (L_KEYGEN != L_V_FINAL + 21) begin : g_keygen_entry
     $error("KEYGEN entry does not follow the VERIFY program");
   end
@@ -80,6 +98,14 @@ module cel_seq_rom
 
   if ((PATHS < 1) || (PATHS > MAX_PATHS)) begin : g_paths
     $error("PATHS must be 1 or 2");
+  end
+
+  if (L_PAIRS < L_END) begin : g_pairs_entry
+    $error("the paired programs overlap the one-path table");
+  end
+
+  if (L_P_END > PC_DIGITS * PC_DIGITS * PC_DIGITS) begin : g_pairs_size
+    $error("the paired programs do not fit the program counter");
   end
 
   // ---------------------------------------------------------------------------
@@ -351,6 +377,34 @@ module cel_seq_rom
     uword_t w;
     w = word;
     w.prev = 1'b1;
+    return w;
+  endfunction
+
+  // Word of round round_q + 1 on path 1: its sponge and sampler commands go
+  // to the path-1 units, and its tree and pack commands name core 1.
+  function automatic uword_t p1(input uword_t word);
+    uword_t w;
+    w = word;
+    w.path = 1'b1;
+    w.core = 1'b1;
+    if (word.unit == UNIT_SHAKE) w.unit = UNIT_SHAKE1;
+    if (word.unit == UNIT_SAMPLE) w.unit = UNIT_SAMPLE1;
+    return w;
+  endfunction
+
+  // hand-over of a path-1 round to core 0 (context 0 and 1 absorbs)
+  function automatic uword_t h1(input uword_t word);
+    uword_t w;
+    w = word;
+    w.path = 1'b1;
+    return w;
+  endfunction
+
+  // loop over round pairs
+  function automatic uword_t u_loop_pairs();
+    uword_t w;
+    w = u_loop_start();
+    w.path = 1'b1;
     return w;
   endfunction
 
@@ -853,6 +907,279 @@ module cel_seq_rom
         word_o.kind = UOP_TRAP;
       end
     endcase
+
+    // ROUND PAIRS
+    // With two paths the three round loops of Sign and Verify run over pairs
+    // (round 2j on path 0, 2j + 1 on path 1). Each loop start of the one-path
+    // table becomes a jump to its paired loop, which returns to the word after
+    // the one-path loop. Every other word is the one-path table's.
+    if (PATHS > 1) begin
+      case (int'(addr_i))
+        L_S_SECRET + 15: word_o = u_jump(COND_ALWAYS, 1'b0, L_P_SIGN);
+        L_S_CHALL + 7:   word_o = u_jump(COND_ALWAYS, 1'b0, L_P_RESP);
+        L_V_CHALL + 13:  word_o = u_jump(COND_ALWAYS, 1'b0, L_P_VERIFY);
+
+        // First loop. Each core first finishes cmt_0 of its round of the
+        // previous pair, then both get seed and salt. The tree takes core 1's
+        // cmt_1 a pair late, so it never waits on core 1 while core 0 needs it.
+        L_P_SIGN + 0: word_o = u_loop_pairs();
+        L_P_SIGN + 1: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 4));
+        L_P_SIGN + 2:
+        word_o = lp(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2));
+        L_P_SIGN + 3:
+        word_o =
+            lp(prev(u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO)));
+        L_P_SIGN + 4: word_o = lp(u_tree_sign(TR_ROUND_SEED));
+        L_P_SIGN + 5: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+        L_P_SIGN + 6: word_o = lp(p1(u_tree_sign(TR_ROUND_SEED)));
+        L_P_SIGN + 7: word_o = lp(p1(u_tree_sign(TR_EMIT_SEED_SALT)));
+        L_P_SIGN + 8: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 11));
+        L_P_SIGN + 9:
+        word_o = lp(prev(p1(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT,
+                                        VAL_LB2))));
+        L_P_SIGN + 10:
+        word_o = lp(
+            prev(p1(u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO))));
+        L_P_SIGN + 11: word_o = lp(u_arith(AR_COMMIT));
+        L_P_SIGN + 12: word_o = lp(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND));
+        L_P_SIGN + 13: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+        L_P_SIGN + 14:
+        word_o = lp(
+          u_shake_secret(
+            ABS_TREE_FF, DSEL_CROUND, SQZ_FIFO_Z, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
+        );
+        L_P_SIGN + 15: word_o = lp(p1(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND)));
+        L_P_SIGN + 16: word_o = lp(p1(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND)));
+        L_P_SIGN + 17:
+        word_o = lp(
+          p1(
+            u_shake_secret(
+              ABS_TREE_FF,
+              DSEL_CROUND,
+              SQZ_FIFO_Z,
+              VAL_BUDGET_EROUND,
+              SQZ_FIFO_P,
+              VAL_BUDGET_UROUND))
+        );
+        L_P_SIGN + 18: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 20));
+        L_P_SIGN + 19: word_o = lp(prev(u_tree_sign(TR_LEAF)));
+        L_P_SIGN + 20:
+        word_o =
+            lp(u_shake_secret(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
+        L_P_SIGN + 21: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+        L_P_SIGN + 22: word_o = lp(p1(u_arith(AR_COMMIT)));
+        L_P_SIGN + 23: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 26));
+        L_P_SIGN + 24: word_o = lp(prev(p1(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1))));
+        L_P_SIGN + 25: word_o = lp(prev(p1(u_tree_sign(TR_LEAF))));
+        L_P_SIGN + 26:
+        word_o =
+            lp(p1(u_shake_secret(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO)));
+        L_P_SIGN + 27: word_o = lp(p1(u_tree_sign(TR_EMIT_SEED_SALT)));
+        L_P_SIGN + 28: word_o = lp(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
+        L_P_SIGN + 29: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 32));
+        L_P_SIGN + 30: word_o = lp(prev(h1(sec(u_absorb(ABS_TREE, 2'd0)))));
+        L_P_SIGN + 31: word_o = lp(prev(p1(u_tree_sign_reg(TR_EMIT, TREG_CMT1))));
+        L_P_SIGN + 32: word_o = lp(sec(u_absorb(ABS_TREE, 2'd0)));
+        L_P_SIGN + 33: word_o = lp(u_tree_sign_reg(TR_EMIT, TREG_CMT1));
+        L_P_SIGN + 34: word_o = u_loop_next(L_P_SIGN + 1);
+
+        // cmt_0 of the last pair, and cmt_1 of its round on path 1 into context 0
+        L_P_SIGN_LAST + 0:
+        word_o = u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2);
+        L_P_SIGN_LAST + 1:
+        word_o = u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+        L_P_SIGN_LAST + 2: word_o = p1(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
+        L_P_SIGN_LAST + 3:
+        word_o = p1(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2));
+        L_P_SIGN_LAST + 4:
+        word_o = p1(u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
+        L_P_SIGN_LAST + 5: word_o = u_tree_sign(TR_LEAF);
+        L_P_SIGN_LAST + 6: word_o = p1(u_tree_sign(TR_LEAF));
+        L_P_SIGN_LAST + 7: word_o = h1(sec(u_absorb(ABS_TREE, 2'd0)));
+        L_P_SIGN_LAST + 8: word_o = p1(u_tree_sign_reg(TR_EMIT, TREG_CMT1));
+        L_P_SIGN_LAST + 9: word_o = u_jump(COND_ALWAYS, 1'b0, L_S_LAST + 3);
+
+        // Second loop. Both cores squeeze their round's u' ahead of cel_arith,
+        // then core 0 takes y of the previous pair into context 1.
+        L_P_RESP + 0: word_o = u_loop_pairs();
+        L_P_RESP + 1: word_o = lp(u_tree_sign(TR_ROUND_SEED));
+        L_P_RESP + 2:
+        word_o = lp(
+          u_shake_secret(
+            ABS_TREE_FF, DSEL_CROUND, SQZ_DISCARD, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
+        );
+        L_P_RESP + 3: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+        L_P_RESP + 4: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+        L_P_RESP + 5: word_o = lp(p1(u_tree_sign(TR_ROUND_SEED)));
+        L_P_RESP + 6:
+        word_o = lp(
+          p1(
+            u_shake_secret(
+              ABS_TREE_FF,
+              DSEL_CROUND,
+              SQZ_DISCARD,
+              VAL_BUDGET_EROUND,
+              SQZ_FIFO_P,
+              VAL_BUDGET_UROUND))
+        );
+        L_P_RESP + 7: word_o = lp(p1(u_tree_sign(TR_EMIT_SEED_SALT)));
+        L_P_RESP + 8: word_o = lp(p1(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND)));
+        L_P_RESP + 9: word_o = lp(u_arith(AR_RESPONSE_STORED));
+        L_P_RESP + 10: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_RESP + 15));
+        L_P_RESP + 11: word_o = lp(prev(sec(u_absorb(ABS_PACK, 2'd1))));
+        L_P_RESP + 12:
+        word_o = lp(u_emit_sign(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO));
+        L_P_RESP + 13: word_o = lp(prev(h1(sec(u_absorb(ABS_PACK, 2'd1)))));
+        L_P_RESP + 14:
+        word_o =
+            lp(prev(h1(u_emit_sign(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO))));
+        L_P_RESP + 15: word_o = lp(p1(u_arith(AR_RESPONSE_STORED)));
+        L_P_RESP + 16: word_o = u_loop_next(L_P_RESP + 1);
+
+        // y of the last pair
+        L_P_RESP_LAST + 0: word_o = sec(u_absorb(ABS_PACK, 2'd1));
+        L_P_RESP_LAST + 1:
+        word_o = u_emit_sign(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO);
+        L_P_RESP_LAST + 2: word_o = h1(sec(u_absorb(ABS_PACK, 2'd1)));
+        L_P_RESP_LAST + 3:
+        word_o = h1(u_emit_sign(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO));
+        L_P_RESP_LAST + 4: word_o = u_jump(COND_ALWAYS, 1'b0, L_S_CHALL2 + 2);
+
+        // Verify loop: round 2j, round 2j + 1, y[2j] into context 1, both
+        // cmt_1 into context 0, y[2j + 1] into context 1, then the leaves.
+        L_P_VERIFY + 0: word_o = u_loop_pairs();
+
+        // revealed round 2j, its seeds expanded on core 1
+        L_P_V_SEED + 0: word_o = lp(u_jump(COND_REVEALED, 1'b1, L_P_V_HIDDEN));
+        L_P_V_SEED + 1: word_o = lp(u_wait(M_TREE));
+        L_P_V_SEED + 2: word_o = lp(u_tree(TR_COVER_QUERY, TREG_SALT));
+        L_P_V_SEED + 3: word_o = lp(u_wait(M_TREE));
+        L_P_V_SEED + 4: word_o = lp(u_jump(COND_SIGNING, 1'b0, L_P_VAS));
+        L_P_V_SEED + 5: word_o = lp(u_tree(TR_ROUND_SEED, TREG_SALT));
+        L_P_V_SEED + 6: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_P_V_SEED + 8));
+        L_P_V_SEED + 7: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB3));
+        L_P_V_SEED + 8:
+        word_o = lp(u_shake(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
+        L_P_V_SEED + 9: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
+        L_P_V_SEED + 10: word_o = lp(u_tree(TR_CAPTURE, TREG_CMT1));
+        L_P_V_SEED + 11: word_o = lp(u_arith(AR_RESPONSE));
+        L_P_V_SEED + 12: word_o = lp(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND));
+        L_P_V_SEED + 13: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+        L_P_V_SEED + 14:
+        word_o = lp(
+          u_shake(
+            ABS_TREE_FF, DSEL_CROUND, SQZ_FIFO_Z, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
+        );
+        L_P_V_SEED + 15: word_o = lp(u_tree(TR_EMIT_SEED_SALT, TREG_SALT));
+        // the leaf takes the cover node's Merkle value before round 2j + 1 loads another
+        L_P_V_SEED + 16: word_o = lp(u_tree(TR_LEAF, TREG_SALT));
+        L_P_V_SEED + 17: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_P_V_SEED1));
+
+        // unrevealed round 2j: y, v and cmt_1 from the body, cmt_0 on core 0
+        L_P_V_HIDDEN + 0: word_o = lp(u_wait(M_PACK));
+        L_P_V_HIDDEN + 1: word_o = lp(u_arith(AR_VERIFY_ZERO));
+        L_P_V_HIDDEN + 2: word_o = lp(u_parse(PK_PARSE_ELEMS, PDST_ARITH, 1'b0, VAL_N));
+        L_P_V_HIDDEN + 3: word_o = lp(u_mat(MAT_LOAD_V));
+        L_P_V_HIDDEN + 4: word_o = lp(u_parse(PK_PARSE_ELEMS, PDST_MAT, 1'b1, VAL_NV));
+        L_P_V_HIDDEN + 5: word_o = lp(u_tree(TR_LOAD, TREG_CMT1));
+        L_P_V_HIDDEN + 6: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2));
+        L_P_V_HIDDEN + 7:
+        word_o = lp(u_shake(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
+        L_P_V_HIDDEN + 8:
+        word_o = lp(u_emit(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2));
+
+        // Revealed round 2j + 1. Every word of round 2j + 1 is a path-1 word, so
+        // past round t - 1 the pair falls through them to y[2j].
+        L_P_V_SEED1 + 0: word_o = lp(p1(u_jump(COND_REVEALED, 1'b1, L_P_V_HIDDEN1)));
+        L_P_V_SEED1 + 1: word_o = lp(p1(u_wait(M_TREE)));
+        L_P_V_SEED1 + 2: word_o = lp(p1(u_tree(TR_COVER_QUERY, TREG_SALT)));
+        L_P_V_SEED1 + 3: word_o = lp(p1(u_wait(M_TREE)));
+        L_P_V_SEED1 + 4: word_o = lp(p1(u_jump(COND_SIGNING, 1'b0, L_P_VAS1)));
+        L_P_V_SEED1 + 5: word_o = lp(p1(u_tree(TR_ROUND_SEED, TREG_SALT)));
+        L_P_V_SEED1 + 6: word_o = lp(p1(u_jump(COND_EQUAL, 1'b1, L_P_V_SEED1 + 8)));
+        L_P_V_SEED1 + 7: word_o = lp(p1(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB3)));
+        L_P_V_SEED1 + 8:
+        word_o = lp(p1(u_shake(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO)));
+        L_P_V_SEED1 + 9: word_o = lp(p1(u_tree(TR_EMIT_SEED_SALT, TREG_SALT)));
+        L_P_V_SEED1 + 10: word_o = lp(p1(u_tree(TR_CAPTURE, TREG_CMT1)));
+        L_P_V_SEED1 + 11: word_o = lp(p1(u_arith(AR_RESPONSE)));
+        L_P_V_SEED1 + 12: word_o = lp(p1(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND)));
+        L_P_V_SEED1 + 13: word_o = lp(p1(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND)));
+        L_P_V_SEED1 + 14:
+        word_o = lp(
+          p1(
+            u_shake(
+              ABS_TREE_FF,
+              DSEL_CROUND,
+              SQZ_FIFO_Z,
+              VAL_BUDGET_EROUND,
+              SQZ_FIFO_P,
+              VAL_BUDGET_UROUND))
+        );
+        L_P_V_SEED1 + 15: word_o = lp(p1(u_tree(TR_EMIT_SEED_SALT, TREG_SALT)));
+
+        // y[2j] into context 1 once the parser has handed over round 2j + 1's node pair
+        L_P_V_Y + 0: word_o = lp(u_absorb(ABS_PACK, 2'd1));
+        L_P_V_Y + 1:
+        word_o = lp(u_emit(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO));
+
+        // both cmt_1 into context 0, then y[2j + 1] into context 1, all on core 0
+        L_P_V_CMT1 + 0: word_o = lp(u_absorb(ABS_TREE, 2'd0));
+        L_P_V_CMT1 + 1: word_o = lp(u_tree(TR_EMIT, TREG_CMT1));
+        L_P_V_CMT1 + 2: word_o = lp(h1(u_absorb(ABS_TREE, 2'd0)));
+        L_P_V_CMT1 + 3: word_o = lp(p1(u_tree(TR_EMIT, TREG_CMT1)));
+        L_P_V_CMT1 + 4: word_o = lp(h1(u_absorb(ABS_PACK, 2'd1)));
+        L_P_V_CMT1 + 5:
+        word_o = lp(h1(u_emit(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO)));
+
+        // leaves in round order; a revealed round 2j and an unrevealed pair took theirs earlier
+        L_P_V_LEAF + 0: word_o = lp(u_jump(COND_REVEALED, 1'b0, L_P_V_LEAF + 3));
+        L_P_V_LEAF + 1: word_o = lp(p1(u_jump(COND_REVEALED, 1'b1, L_P_V_LEAF + 3)));
+        L_P_V_LEAF + 2: word_o = lp(u_tree(TR_LEAF, TREG_SALT));
+        L_P_V_LEAF + 3: word_o = lp(p1(u_tree(TR_LEAF, TREG_SALT)));
+        L_P_V_LEAF + 4: word_o = u_loop_next(L_P_V_SEED);
+        L_P_V_LEAF + 5: word_o = u_jump(COND_ALWAYS, 1'b0, L_V_FINAL);
+
+        // Unrevealed round 2j + 1. An unrevealed round 2j takes its leaf here,
+        // so its sibling hashes on core 1 end before core 1 squeezes this
+        // round's cmt_0 towards the tree. y[2j] leaves cel_arith before s' of
+        // this round.
+        L_P_V_HIDDEN1 + 0: word_o = lp(p1(u_wait(M_PACK)));
+        L_P_V_HIDDEN1 + 1: word_o = lp(p1(u_arith(AR_VERIFY_ZERO)));
+        L_P_V_HIDDEN1 + 2: word_o = lp(p1(u_parse(PK_PARSE_ELEMS, PDST_ARITH, 1'b0, VAL_N)));
+        L_P_V_HIDDEN1 + 3: word_o = lp(p1(u_mat(MAT_LOAD_V)));
+        L_P_V_HIDDEN1 + 4: word_o = lp(p1(u_parse(PK_PARSE_ELEMS, PDST_MAT, 1'b1, VAL_NV)));
+        L_P_V_HIDDEN1 + 5: word_o = lp(p1(u_tree(TR_LOAD, TREG_CMT1)));
+        L_P_V_HIDDEN1 + 6: word_o = lp(p1(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2)));
+        L_P_V_HIDDEN1 + 7: word_o = lp(u_jump(COND_REVEALED, 1'b0, L_P_V_HIDDEN1 + 9));
+        L_P_V_HIDDEN1 + 8: word_o = lp(u_tree(TR_LEAF, TREG_SALT));
+        L_P_V_HIDDEN1 + 9: word_o = lp(u_absorb(ABS_PACK, 2'd1));
+        L_P_V_HIDDEN1 + 10:
+        word_o = lp(u_emit(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO));
+        L_P_V_HIDDEN1 + 11:
+        word_o = lp(p1(u_shake(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO)));
+        L_P_V_HIDDEN1 + 12:
+        word_o = lp(p1(u_emit(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2)));
+        L_P_V_HIDDEN1 + 13: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_P_V_CMT1));
+
+        // verify after sign: path seed of a cover node from the Sign-side seed tree
+        L_P_VAS + 0: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_P_VAS + 4));
+        L_P_VAS + 1: word_o = lp(u_tree_path(TR_EMIT_BODY, TREG_SEED));
+        L_P_VAS + 2: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_DROP, 1'b0, VAL_LB));
+        L_P_VAS + 3: word_o = lp(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2));
+        L_P_VAS + 4: word_o = lp(u_tree(TR_ROUND_SEED, TREG_SALT));
+        L_P_VAS + 5: word_o = lp(u_jump(COND_ALWAYS, 1'b0, L_P_V_SEED + 8));
+
+        L_P_VAS1 + 0: word_o = lp(p1(u_jump(COND_EQUAL, 1'b1, L_P_VAS1 + 4)));
+        L_P_VAS1 + 1: word_o = lp(p1(u_tree_path(TR_EMIT_BODY, TREG_SEED)));
+        L_P_VAS1 + 2: word_o = lp(p1(u_parse(PK_PARSE_BYTES, PDST_DROP, 1'b0, VAL_LB)));
+        L_P_VAS1 + 3: word_o = lp(p1(u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2)));
+        L_P_VAS1 + 4: word_o = lp(p1(u_tree(TR_ROUND_SEED, TREG_SALT)));
+        L_P_VAS1 + 5: word_o = lp(p1(u_jump(COND_ALWAYS, 1'b0, L_P_V_SEED1 + 8)));
+
+        default: ;
+      endcase
+    end
   end
 
 endmodule
