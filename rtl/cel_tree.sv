@@ -294,7 +294,9 @@ module cel_tree
   );
 
   // SIGN SIDE
-  cel_tree_sign u_sign (
+  cel_tree_sign #(
+      .PATHS(PATHS)
+  ) u_sign (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .abort_i          (kill_q),

@@ -2,7 +2,9 @@
 module cel_tree_sign
   import cel_pkg::*;
   import cel_tree_pkg::*;
-(
+#(
+    parameter int unsigned PATHS = PATHS_DEFAULT
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      abort_i,
@@ -367,6 +369,25 @@ module cel_tree_sign
 
   // FAST-FORWARD BEAT
   ff_beat_t fsm_ff;
+  logic [SEED_W-1:0] emit_seed;
+
+  // With two paths both rounds of a pair load their seeds before core 0's
+  // cmt_1 takes its own, so each core has a seed register.
+  if (PATHS > 1) begin : g_core_seed
+    logic [SEED_W-1:0] core1_seed_q;
+
+    always_ff @(posedge clk_i) begin
+      if (side_clear) begin
+        core1_seed_q <= '0;
+      end else if (read_back && (cmd_q.op == TR_ROUND_SEED) && cmd_q.core) begin
+        core1_seed_q <= seed_rdata & seed_mask(lb);
+      end
+    end
+
+    assign emit_seed = cmd_q.core ? core1_seed_q : cur_seed_q;
+  end else begin : g_one_seed
+    assign emit_seed = cur_seed_q;
+  end
 
   always_comb begin
     fsm_ff = '0;
@@ -374,7 +395,7 @@ module cel_tree_sign
       fsm_ff.data   = join_digests(reg_q[TREG_DIG_CMT0], reg_q[TREG_DIG_CMT1], lb);
       fsm_ff.nbytes = lb8 << 2;
     end else begin
-      fsm_ff.data   = join_seed_salt(cur_seed_q, reg_q[TREG_SALT], lb);
+      fsm_ff.data   = join_seed_salt(emit_seed, reg_q[TREG_SALT], lb);
       fsm_ff.nbytes = (lb8 << 1) + lb8;
     end
   end
@@ -603,7 +624,9 @@ module cel_tree_sign
     end else begin
       if (reg_we) reg_q[cmd_q.reg_sel] <= rx_value;
       if (build_root_we) reg_q[TREG_DIG_CMT0] <= build_wdata;
-      if (read_back && (cmd_q.op == TR_ROUND_SEED)) cur_seed_q <= seed_rdata & seed_mask(lb);
+      if (read_back && (cmd_q.op == TR_ROUND_SEED) && !((PATHS > 1) && cmd_q.core)) begin
+        cur_seed_q <= seed_rdata & seed_mask(lb);
+      end
       if (read_back && (cmd_q.op == TR_EMIT_BODY)) begin
         node_q <= read_merkle_q ? merkle_rdata : DIGEST_W'(seed_rdata);
       end
