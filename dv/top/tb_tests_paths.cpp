@@ -560,6 +560,53 @@ Register r_sample1_fifo("fault_path1_sample_fifo_sign", [](Env& env) {
               });
 });
 
+// cel_tree's cmt_1 holding register of core 1: bit 0 of its first word,
+// flipped in the first cycle in which the register holds core 1's cmt_1, ends
+// the SIGN in FAULT with PARITY.
+Register r_tree_cmt1("fault_path1_tree_cmt1_sign", [](Env& env) {
+  const std::string cmt1 = kDut + ".u_tree.g_two_paths.u_cmt1.";
+  path1_upset(env, "bit 0 of core 1's cmt_1 holding register in cel_tree flipped", CEL_ALARM_PARITY,
+              [cmt1](Path1Rig& r) -> std::function<bool()> {
+                auto valid = std::make_shared<fault::Signal>(cmt1 + "valid_q");
+                auto word = std::make_shared<fault::Signal>(cmt1 + "reg_q");
+                Env* env = &r.env;
+                return [=] {
+                  if (!valid->bit(1)) return false;
+                  // two cores of 2 LB bytes at most, core 1 in the upper half
+                  unsigned bit = word->width() / 2;
+                  word->flip(bit);
+                  env->dut()->eval();
+                  std::printf("[%" PRIu64 "] flipped bit %u of %s\n", env->cycle, bit, word->name().c_str());
+                  return true;
+                };
+              });
+});
+
+// The squeeze holding buffer of core 1 in cel_tree: bit 0 of the word at its
+// read index, flipped in the first cycle in which the buffer holds a word,
+// ends the SIGN in FAULT with PARITY.
+Register r_tree_hold("fault_path1_tree_hold_sign", [](Env& env) {
+  const std::string hold = kDut + ".u_tree.g_two_paths.u_cores.g_core[1].u_hold.";
+  path1_upset(env, "bit 0 of a live word of core 1's squeeze holding buffer in cel_tree flipped", CEL_ALARM_PARITY,
+              [hold](Path1Rig& r) -> std::function<bool()> {
+                auto level = std::make_shared<fault::Signal>(hold + "level_q");
+                auto read = std::make_shared<fault::Signal>(hold + "rd_q");
+                auto words = std::make_shared<fault::Signal>(hold + "word_q");
+                auto parity = std::make_shared<fault::Signal>(hold + "word_parity_q");
+                Env* env = &r.env;
+                return [=] {
+                  if (level->get()[0] == 0) return false;
+                  unsigned at = read->get()[0];
+                  unsigned bit = at * (words->width() / parity->width());
+                  words->flip(bit);
+                  env->dut()->eval();
+                  std::printf("[%" PRIu64 "] flipped bit %u (word %u) of %s\n", env->cycle, bit, at,
+                              words->name().c_str());
+                  return true;
+                };
+              });
+});
+
 #endif
 
 }  // namespace

@@ -5,4 +5,5 @@ TOP_TESTS += top_p1_unrevealed_pair top_p1_odd_t top_p2_path1_ahead top_p4_malfo
 # Upsets of path 1's core, sampler and tree holding register during a SIGN
 # with verify after sign. Only the paths2 build has them, and they run in its
 # fault harness (dv/params/params.mk).
-PATHS_FAULT_TESTS := fault_path1_keccak_main_sign fault_path1_keccak_shadow_sign fault_path1_sample_fifo_sign
+PATHS_FAULT_TESTS := fault_path1_keccak_main_sign fault_path1_keccak_shadow_sign fault_path1_sample_fifo_sign \
+                     fault_path1_tree_cmt1_sign fault_path1_tree_hold_sign
