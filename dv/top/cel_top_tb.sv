@@ -142,18 +142,13 @@ module cel_top_tb
   assign shake1_busy_o = u_dut.shake1_busy;
   assign shake_perm_o = u_dut.u_shake.core_step;
   assign seq_loop_o = (u_dut.u_seq.loop_q != cel_seq_pkg::LOOP_OFF);
+  assign seq_shake_issue_o = u_dut.u_seq.issue && (u_dut.u_seq.word.unit == cel_seq_pkg::UNIT_SHAKE);
   assign seq_shake_done_o = u_dut.u_seq.done[cel_seq_pkg::UNIT_SHAKE];
-  assign seq_shake1_done_o = u_dut.u_seq.done[cel_seq_pkg::UNIT_SHAKE1];
-
-  // a SHAKE word of the microcode goes to core 1 when it is a path-1 word
-  if (PATHS > 1) begin : g_issue
-    assign seq_shake_issue_o = u_dut.u_seq.issue && (u_dut.u_seq.word.unit == cel_seq_pkg::UNIT_SHAKE) &&
-        !u_dut.u_seq.word.path;
-    assign seq_shake1_issue_o = u_dut.u_seq.issue && (u_dut.u_seq.word.unit == cel_seq_pkg::UNIT_SHAKE) &&
-        u_dut.u_seq.word.path;
-  end else begin : g_issue
-    assign seq_shake_issue_o = u_dut.u_seq.issue && (u_dut.u_seq.word.unit == cel_seq_pkg::UNIT_SHAKE);
-    assign seq_shake1_issue_o = 1'b0;
+  assign seq_shake1_issue_o = u_dut.u_seq.issue && (u_dut.u_seq.word.unit == cel_seq_pkg::UNIT_SHAKE1);
+  if (PATHS > 1) begin : g_shake1_done
+    assign seq_shake1_done_o = u_dut.u_seq.done[cel_seq_pkg::UNIT_SHAKE1];
+  end else begin : g_shake1_done
+    assign seq_shake1_done_o = 1'b0;
   end
 
   // HOLD OF PATH 0
