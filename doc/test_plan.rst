@@ -496,6 +496,27 @@ The testbench shell passes PATHS to ``cel_top``, and the harness reads core
 1's busy flag beside core 0's, so a hand-over ends at the first absorb of
 either core.
 
+Four fault tests aim their upset by the one-path schedule, so in the paths2
+build it never lands where they expect it, and the build leaves them out:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``fault_parity_round_verify``, ``fault_loop_verify``
+     - the bit is flipped once the round register reads 1 or 3, and VERIFY's
+       loop over round pairs only reads even rounds
+   * - ``fault_stale_write_verify``
+     - it replays a campaign upset at a fixed cycle of a one-path VERIFY,
+       which the paths2 VERIFY has finished before
+   * - ``fault_phase_keccak_challenges_sign``
+     - core 0's shadow state is flipped in the third lockstep cycle from 40
+       cycles after the second loop, which with one path falls in a
+       permutation. With two paths it falls in the first cycles of a new
+       sponge command, before its first permutation, and the SIGN ends OK
+       with the model's signature and no alarm
+
 The tests below cover the review rows of the second path. The top-level ones
 run in both builds, and the shipped build runs them in its coverage harness.
 The upsets of path 1 run in the paths2 fault harness only. Rows P3 and P5 are
@@ -551,6 +572,12 @@ cycle figures, which these tests do not measure.
        so the first loop's cmt_0[1] no longer matches the y[1] that the
        second loop squeezes again, and verify after sign ends the SIGN in
        FAULT with VERIFY_REJECT alone, as above
+   * - ``fault_path1_tree_cmt1_sign``, ``fault_path1_tree_hold_sign``
+     - none
+     - in cel_tree, a data bit of core 1's cmt_1 holding register while it
+       holds core 1's cmt_1, or of the word at the read index of core 1's
+       squeeze holding buffer while the buffer holds data: FAULT with PARITY
+       alone, as above
 
 The hold in ``top_p2_path1_ahead`` is a force in the testbench shell on the
 tree's ports, not an input of the engine. Nothing at the ports can slow path
