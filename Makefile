@@ -125,8 +125,10 @@ mutant-report:
 
 # lint of one unit in Verilator and the simulator, used to tell a mutant that does not build
 lint-unit:
-	$(VERILATOR) --lint-only -Wno-fatal $(CEL_ROOT)/rtl/lint.vlt -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top-module $(UNIT)
-	$(SIM_LINT) $(SIM_FLAGS) -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top $(UNIT)
+	$(VERILATOR) --lint-only -Wno-fatal $(CEL_ROOT)/rtl/lint.vlt -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top-module $(UNIT) \
+	  $(addprefix -G,$(SYNTH_PARAMS))
+	$(SIM_LINT) $(SIM_FLAGS) -f $(CEL_ROOT)/rtl/$(UNIT).f $(SRAM_MODELS) --top $(UNIT) \
+	  $(foreach p,$(SYNTH_PARAMS),$(call SIM_PARAM,$(p)))
 
 # CI
 # Every step of the per-landing run goes into one pool of $(JOBS) cores:
