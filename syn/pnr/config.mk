@@ -24,6 +24,12 @@ export ADDITIONAL_FAST_LIBS := $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_f
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# The hold slack of cel_mat's matrix RAM data pins (a hold time of 0.38 ns at the fast corner) drops by about
+# 0.2 ns from global to detailed routing, which left some of them short with the default margin.
+ifeq ($(DESIGN_NAME),cel_mat)
+export HOLD_SLACK_MARGIN = 0.4
+endif
+
 # FLOORPLAN
 # Utilization counts the macros, so it stays low enough for the halo and the channels between them.
 export CORE_UTILIZATION ?= 40
