@@ -413,6 +413,7 @@ module cel_seq
       .loop_i        (loop_q),
       .round_i       (round_q),
       .path_i        (word.path),
+      .back_i        (word.prev && word.restart),
       .written_i     (written),
       .tail_empty_i  (tail_empty),
       .condition_o   (condition),

@@ -29,6 +29,7 @@ module cel_seq_cond
     input  loop_state_e               loop_i,
     input  logic        [ROUND_W-1:0] round_i,
     input  logic                      path_i,          // round_i + 1, round_i being even
+    input  logic                      back_i,          // two paths: the word reaches two steps back
     input  logic                      written_i,
     input  logic                      tail_empty_i,
     output logic                      condition_o,
@@ -74,16 +75,27 @@ module cel_seq_cond
   logic               condition;
   logic [ROUND_W-1:0] chall2_round;
   logic               first_round;
+  logic               last_pair;
 
+  // COND_FIRST_ROUND of a word marked back is true while the pair two before
+  // does not exist: in the first two pairs of a loop over pairs, and after
+  // the loop when it had one pair.
   if (PATHS > 1) begin : g_pair
+    logic pairs;
+    logic early;
     assign chall2_round = {round_i[ROUND_W-1:1], round_i[0] | path_i};
-    assign first_round = (loop_i == LOOP_FIRST) || (loop_i == LOOP_PAIR_FIRST) ||
-        (loop_i == LOOP_PAIR_ONLY);
+    assign pairs = (loop_i == LOOP_PAIR_FIRST) || (loop_i == LOOP_PAIR_MID) ||
+        (loop_i == LOOP_PAIR_LAST) || (loop_i == LOOP_PAIR_ONLY);
+    assign early = pairs ? (round_i[ROUND_W-1:2] == '0) : (round_i[ROUND_W-1:1] == '0);
+    assign first_round = back_i ? early : ((loop_i == LOOP_FIRST) ||
+        (loop_i == LOOP_PAIR_FIRST) || (loop_i == LOOP_PAIR_ONLY));
+    assign last_pair = (loop_i == LOOP_PAIR_LAST);
   end else begin : g_single
     logic unused_path;
-    assign unused_path  = path_i;
+    assign unused_path  = path_i ^ back_i;
     assign chall2_round = round_i;
     assign first_round  = (loop_i == LOOP_FIRST);
+    assign last_pair    = 1'b0;
   end
 
   always_comb begin
@@ -103,6 +115,7 @@ module cel_seq_cond
       COND_BUS_ERROR:    condition = (status_i == ST_BUS_ERROR);
       COND_USE_PRESIGN:  condition = job_i.flags[JOB_FLAG_USE_PRESIGN];
       COND_JOB_BAD:      condition = job_bad_i;
+      COND_LAST_PAIR:    condition = last_pair;
       COND_PRESIGN:      condition = op_presign;
       COND_SIGNING:      condition = op_sign || op_presign;
       default:           condition = 1'b1;

@@ -157,10 +157,15 @@ module cel_seq_issue
 
   // The pipelined round loops finish round i - 1 while round i starts. With
   // two paths a loop over pairs finishes pair j - 1 while pair j starts, and
-  // a path-1 word takes the odd round of the pair.
+  // a path-1 word takes the odd round of the pair. A prev word that also has
+  // the restart bit reaches one step further back: the pair before the
+  // previous one in the loop, and round_q - 2 after it.
   if (PATHS > 1) begin : g_round_pair
     logic [ROUND_W-1:0] base;
-    assign base  = !word_i.prev ? round_i : pair_i ? round_i - ROUND_W'(2) : round_i - 1'b1;
+    logic [ROUND_W-1:0] back;
+    assign back = pair_i ? (word_i.restart ? ROUND_W'(4) : ROUND_W'(2)) :
+        (word_i.restart ? ROUND_W'(2) : ROUND_W'(1));
+    assign base = word_i.prev ? round_i - back : round_i;
     assign round = {base[ROUND_W-1:1], base[0] | word_i.path};
   end else begin : g_round
     logic unused_pair;

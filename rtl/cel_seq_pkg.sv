@@ -79,7 +79,8 @@ package cel_seq_pkg;
     COND_SIGNING = 5'd14,  // the job is a SIGN or PRESIGN
     COND_WRITTEN = 5'd15,  // the job has issued a signature write
     COND_USE_PRESIGN = 5'd16,  // flag use presign
-    COND_JOB_BAD = 5'd17  // the job register fails its parity check
+    COND_JOB_BAD = 5'd17,  // the job register fails its parity check
+    COND_LAST_PAIR = 5'd18  // two paths: the last pair of a loop of two pairs or more
   } cond_e;
 
   // lengths, counts and budgets taken from the set and the job
@@ -174,7 +175,7 @@ package cel_seq_pkg;
     logic                            zero;     // write: zero bytes, nothing taken from the stream
     logic                            to_path;  // tree: seed towards the Verify side
     logic                            hidden;   // tree: the round must not be revealed
-    logic                            restart;  // cursor: restart at len0 instead of advancing
+    logic                            restart;  // cursor: restart at len0; two paths, with prev: two steps back
     tree_side_e                      side;
     tree_reg_e                       reg_sel;
     addr_e                           addr;

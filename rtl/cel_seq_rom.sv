@@ -60,8 +60,8 @@ module cel_seq_rom
   // round pairs of a two-path build, placed behind the one-path table
   localparam int unsigned L_PAIRS = 420;
   localparam int unsigned L_P_SIGN = L_PAIRS;
-  localparam int unsigned L_P_SIGN_LAST = L_P_SIGN + 35;
-  localparam int unsigned L_P_RESP = L_P_SIGN_LAST + 10;
+  localparam int unsigned L_P_SIGN_LAST = L_P_SIGN + 38;
+  localparam int unsigned L_P_RESP = L_P_SIGN_LAST + 13;
   localparam int unsigned L_P_RESP_LAST = L_P_RESP + 17;
   localparam int unsigned L_P_VERIFY = L_P_RESP_LAST + 5;
   localparam int unsigned L_P_V_SEED = L_P_VERIFY + 1;
@@ -377,6 +377,16 @@ module cel_seq_rom
     uword_t w;
     w = word;
     w.prev = 1'b1;
+    return w;
+  endfunction
+
+  // command of the pair two before round_q in a loop over pairs, or of round
+  // round_q - 2 after it
+  function automatic uword_t back2(input uword_t word);
+    uword_t w;
+    w = word;
+    w.prev = 1'b1;
+    w.restart = 1'b1;
     return w;
   endfunction
 
@@ -919,38 +929,41 @@ module cel_seq_rom
         L_S_CHALL + 7:   word_o = u_jump(COND_ALWAYS, 1'b0, L_P_RESP);
         L_V_CHALL + 13:  word_o = u_jump(COND_ALWAYS, 1'b0, L_P_VERIFY);
 
-        // First loop. Each core first finishes cmt_0 of its round of the
-        // previous pair, then both get seed and salt. The tree takes core 1's
-        // cmt_1 a pair late, so it never waits on core 1 while core 0 needs it.
+        // First loop. Each core squeezes its round first and hashes cmt_0 of
+        // an older round last, so a product never waits for a cmt_0 hash.
+        // Core 0 takes cmt_0 of round a - 2 in the pair, core 1 that of
+        // round b - 4, and the tree reads each digest a pair later, after
+        // the next seeds, so it never holds a seed back behind a hash.
         L_P_SIGN + 0: word_o = u_loop_pairs();
-        L_P_SIGN + 1: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 4));
-        L_P_SIGN + 2:
-        word_o = lp(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2));
-        L_P_SIGN + 3:
-        word_o =
-            lp(prev(u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO)));
-        L_P_SIGN + 4: word_o = lp(u_tree_sign(TR_ROUND_SEED));
-        L_P_SIGN + 5: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
-        L_P_SIGN + 6: word_o = lp(p1(u_tree_sign(TR_ROUND_SEED)));
-        L_P_SIGN + 7: word_o = lp(p1(u_tree_sign(TR_EMIT_SEED_SALT)));
-        L_P_SIGN + 8: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 11));
-        L_P_SIGN + 9:
-        word_o = lp(prev(p1(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT,
-                                        VAL_LB2))));
-        L_P_SIGN + 10:
-        word_o = lp(
-            prev(p1(u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO))));
-        L_P_SIGN + 11: word_o = lp(u_arith(AR_COMMIT));
-        L_P_SIGN + 12: word_o = lp(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND));
-        L_P_SIGN + 13: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
-        L_P_SIGN + 14:
+        L_P_SIGN + 1: word_o = lp(u_tree_sign(TR_ROUND_SEED));
+        L_P_SIGN + 2: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+        L_P_SIGN + 3: word_o = lp(u_arith(AR_COMMIT));
+        L_P_SIGN + 4: word_o = lp(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND));
+        L_P_SIGN + 5: word_o = lp(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND));
+        L_P_SIGN + 6:
         word_o = lp(
           u_shake_secret(
             ABS_TREE_FF, DSEL_CROUND, SQZ_FIFO_Z, VAL_BUDGET_EROUND, SQZ_FIFO_P, VAL_BUDGET_UROUND)
         );
-        L_P_SIGN + 15: word_o = lp(p1(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND)));
-        L_P_SIGN + 16: word_o = lp(p1(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND)));
-        L_P_SIGN + 17:
+        L_P_SIGN + 7: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
+        L_P_SIGN + 8: word_o = lp(back2(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 12)));
+        L_P_SIGN + 9: word_o = lp(back2(u_tree_sign(TR_LEAF)));
+        L_P_SIGN + 10:
+        word_o = lp(back2(p1(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT,
+                                         VAL_LB2))));
+        L_P_SIGN + 11:
+        word_o = lp(back2(p1(u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE,
+                                            VAL_ZERO))));
+        L_P_SIGN + 12: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 16));
+        L_P_SIGN + 13: word_o = lp(prev(p1(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1))));
+        L_P_SIGN + 14: word_o = lp(back2(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 16)));
+        L_P_SIGN + 15: word_o = lp(back2(p1(u_tree_sign(TR_LEAF))));
+        L_P_SIGN + 16: word_o = lp(p1(u_tree_sign(TR_ROUND_SEED)));
+        L_P_SIGN + 17: word_o = lp(p1(u_tree_sign(TR_EMIT_SEED_SALT)));
+        L_P_SIGN + 18: word_o = lp(p1(u_arith(AR_COMMIT)));
+        L_P_SIGN + 19: word_o = lp(p1(u_sample(SMP_FZ, SDST_ARITH, VAL_NV, VAL_BUDGET_EROUND)));
+        L_P_SIGN + 20: word_o = lp(p1(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND)));
+        L_P_SIGN + 21:
         word_o = lp(
           p1(
             u_shake_secret(
@@ -961,43 +974,58 @@ module cel_seq_rom
               SQZ_FIFO_P,
               VAL_BUDGET_UROUND))
         );
-        L_P_SIGN + 18: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 20));
-        L_P_SIGN + 19: word_o = lp(prev(u_tree_sign(TR_LEAF)));
-        L_P_SIGN + 20:
+        L_P_SIGN + 22: word_o = lp(p1(u_tree_sign(TR_EMIT_SEED_SALT)));
+        L_P_SIGN + 23:
         word_o =
             lp(u_shake_secret(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
-        L_P_SIGN + 21: word_o = lp(u_tree_sign(TR_EMIT_SEED_SALT));
-        L_P_SIGN + 22: word_o = lp(p1(u_arith(AR_COMMIT)));
-        L_P_SIGN + 23: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 26));
-        L_P_SIGN + 24: word_o = lp(prev(p1(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1))));
-        L_P_SIGN + 25: word_o = lp(prev(p1(u_tree_sign(TR_LEAF))));
-        L_P_SIGN + 26:
+        L_P_SIGN + 24: word_o = lp(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
+        L_P_SIGN + 25: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 28));
+        L_P_SIGN + 26: word_o = lp(prev(h1(sec(u_absorb(ABS_TREE, 2'd0)))));
+        L_P_SIGN + 27: word_o = lp(prev(p1(u_tree_sign_reg(TR_EMIT, TREG_CMT1))));
+        L_P_SIGN + 28: word_o = lp(sec(u_absorb(ABS_TREE, 2'd0)));
+        L_P_SIGN + 29: word_o = lp(u_tree_sign_reg(TR_EMIT, TREG_CMT1));
+        L_P_SIGN + 30: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 33));
+        L_P_SIGN + 31:
+        word_o =
+            lp(prev(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2)));
+        L_P_SIGN + 32:
+        word_o =
+            lp(prev(u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO)));
+        L_P_SIGN + 33:
         word_o =
             lp(p1(u_shake_secret(ABS_TREE_FF, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO)));
-        L_P_SIGN + 27: word_o = lp(p1(u_tree_sign(TR_EMIT_SEED_SALT)));
-        L_P_SIGN + 28: word_o = lp(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
-        L_P_SIGN + 29: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN + 32));
-        L_P_SIGN + 30: word_o = lp(prev(h1(sec(u_absorb(ABS_TREE, 2'd0)))));
-        L_P_SIGN + 31: word_o = lp(prev(p1(u_tree_sign_reg(TR_EMIT, TREG_CMT1))));
-        L_P_SIGN + 32: word_o = lp(sec(u_absorb(ABS_TREE, 2'd0)));
-        L_P_SIGN + 33: word_o = lp(u_tree_sign_reg(TR_EMIT, TREG_CMT1));
-        L_P_SIGN + 34: word_o = u_loop_next(L_P_SIGN + 1);
+        // The last pair hashes cmt_0 of round b - 2 inside the loop, so
+        // after the loop each core owes only the hashes of its own round.
+        L_P_SIGN + 34: word_o = lp(u_jump(COND_LAST_PAIR, 1'b1, L_P_SIGN + 37));
+        L_P_SIGN + 35:
+        word_o = lp(prev(p1(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT,
+                                        VAL_LB2))));
+        L_P_SIGN + 36:
+        word_o = lp(
+            prev(p1(u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO))));
+        L_P_SIGN + 37: word_o = u_loop_next(L_P_SIGN + 1);
 
-        // cmt_0 of the last pair, and cmt_1 of its round on path 1 into context 0
-        L_P_SIGN_LAST + 0:
-        word_o = u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2);
-        L_P_SIGN_LAST + 1:
-        word_o = u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
-        L_P_SIGN_LAST + 2: word_o = p1(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
-        L_P_SIGN_LAST + 3:
-        word_o = p1(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2));
+        // What the pair after the last would take: cmt_1 of round b, the
+        // leaves not yet taken of the last two pairs, cmt_0 of the last pair
+        // and cmt_1 of round b into context 0. The rounds of the pair before
+        // the last are two rounds back here.
+        L_P_SIGN_LAST + 0: word_o = p1(u_tree_sign_reg(TR_CAPTURE, TREG_CMT1));
+        L_P_SIGN_LAST + 1: word_o = back2(u_jump(COND_FIRST_ROUND, 1'b0, L_P_SIGN_LAST + 4));
+        L_P_SIGN_LAST + 2: word_o = back2(u_tree_sign(TR_LEAF));
+        L_P_SIGN_LAST + 3: word_o = back2(p1(u_tree_sign(TR_LEAF)));
         L_P_SIGN_LAST + 4:
+        word_o = u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2);
+        L_P_SIGN_LAST + 5:
+        word_o = u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+        L_P_SIGN_LAST + 6: word_o = u_tree_sign(TR_LEAF);
+        L_P_SIGN_LAST + 7:
+        word_o = p1(u_emit_sign(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2));
+        L_P_SIGN_LAST + 8:
         word_o = p1(u_shake_secret(ABS_PACK, DSEL_HROUND, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO));
-        L_P_SIGN_LAST + 5: word_o = u_tree_sign(TR_LEAF);
-        L_P_SIGN_LAST + 6: word_o = p1(u_tree_sign(TR_LEAF));
-        L_P_SIGN_LAST + 7: word_o = h1(sec(u_absorb(ABS_TREE, 2'd0)));
-        L_P_SIGN_LAST + 8: word_o = p1(u_tree_sign_reg(TR_EMIT, TREG_CMT1));
-        L_P_SIGN_LAST + 9: word_o = u_jump(COND_ALWAYS, 1'b0, L_S_LAST + 3);
+        L_P_SIGN_LAST + 9: word_o = p1(u_tree_sign(TR_LEAF));
+        L_P_SIGN_LAST + 10: word_o = h1(sec(u_absorb(ABS_TREE, 2'd0)));
+        L_P_SIGN_LAST + 11: word_o = p1(u_tree_sign_reg(TR_EMIT, TREG_CMT1));
+        L_P_SIGN_LAST + 12: word_o = u_jump(COND_ALWAYS, 1'b0, L_S_LAST + 3);
 
         // Second loop. Both cores squeeze their round's u' ahead of cel_arith,
         // then core 0 takes y of the previous pair into context 1.
