@@ -1027,8 +1027,10 @@ module cel_seq_rom
         L_P_SIGN_LAST + 11: word_o = p1(u_tree_sign_reg(TR_EMIT, TREG_CMT1));
         L_P_SIGN_LAST + 12: word_o = u_jump(COND_ALWAYS, 1'b0, L_S_LAST + 3);
 
-        // Second loop. Both cores squeeze their round's u' ahead of cel_arith,
-        // then core 0 takes y of the previous pair into context 1.
+        // Second loop. Both cores squeeze their round's u' ahead of cel_arith
+        // and both products are issued before core 0 takes y of the previous
+        // pair into context 1, so the product of round b never waits behind
+        // those absorbs.
         L_P_RESP + 0: word_o = u_loop_pairs();
         L_P_RESP + 1: word_o = lp(u_tree_sign(TR_ROUND_SEED));
         L_P_RESP + 2:
@@ -1053,15 +1055,15 @@ module cel_seq_rom
         L_P_RESP + 7: word_o = lp(p1(u_tree_sign(TR_EMIT_SEED_SALT)));
         L_P_RESP + 8: word_o = lp(p1(u_sample(SMP_FP, SDST_ARITH, VAL_N, VAL_BUDGET_UROUND)));
         L_P_RESP + 9: word_o = lp(u_arith(AR_RESPONSE_STORED));
-        L_P_RESP + 10: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_RESP + 15));
-        L_P_RESP + 11: word_o = lp(prev(sec(u_absorb(ABS_PACK, 2'd1))));
-        L_P_RESP + 12:
+        L_P_RESP + 10: word_o = lp(p1(u_arith(AR_RESPONSE_STORED)));
+        L_P_RESP + 11: word_o = lp(u_jump(COND_FIRST_ROUND, 1'b0, L_P_RESP + 16));
+        L_P_RESP + 12: word_o = lp(prev(sec(u_absorb(ABS_PACK, 2'd1))));
+        L_P_RESP + 13:
         word_o = lp(u_emit_sign(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO));
-        L_P_RESP + 13: word_o = lp(prev(h1(sec(u_absorb(ABS_PACK, 2'd1)))));
-        L_P_RESP + 14:
+        L_P_RESP + 14: word_o = lp(prev(h1(sec(u_absorb(ABS_PACK, 2'd1)))));
+        L_P_RESP + 15:
         word_o =
             lp(prev(h1(u_emit_sign(SEC_ARITH_Y, VAL_N, SEC_NONE, VAL_ZERO, SEC_NONE, VAL_ZERO))));
-        L_P_RESP + 15: word_o = lp(p1(u_arith(AR_RESPONSE_STORED)));
         L_P_RESP + 16: word_o = u_loop_next(L_P_RESP + 1);
 
         // y of the last pair
