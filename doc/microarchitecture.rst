@@ -74,7 +74,7 @@ must reach zero. A word whose ``prev`` bit is set issues its command for round
 one starts.
 
 The program counter is three base-15 digits, each held as a ``D3_CODE`` word,
-so the ROM has room for 3,375 words (about 320 are used, 470 with two
+so the ROM has room for 3,375 words (about 320 are used, 480 with two
 paths). A linear copy of the address is kept beside the digits, and branch
 targets and program entry points are given in both forms, so the digit decode
 is off the fetch path.
@@ -494,9 +494,10 @@ path 0, one round at a time, and the rest of every program is unchanged.
 
 The one-path table keeps its words and addresses. In the two-path build the
 three loop starts (``L_S_SECRET + 15``, ``L_S_CHALL + 7`` and
-``L_V_CHALL + 13``) become jumps to paired loops at addresses 420 to 570,
+``L_V_CHALL + 13``) become jumps to paired loops at addresses 420 to 576,
 which jump back to the word after the one-path loop. Two word bits select the
-path:
+path, and the ``restart`` bit, which only a cursor word uses otherwise, lets a
+``prev`` word reach one step further back:
 
 .. list-table::
    :header-rows: 1
@@ -514,6 +515,11 @@ path:
        TR_EMIT names core 1) or its y into context 1.
    * - ``path`` on a loop start
      - The loop runs over pairs.
+   * - ``prev`` and ``restart``
+     - The command belongs to the pair two before ``round`` in a loop over
+       pairs, or to round ``round - 2`` after the loop. COND_FIRST_ROUND of
+       such a jump holds while that pair does not exist: in the first two
+       pairs of the loop, and after a loop of one pair.
 
 A word with the path bit whose round is t or more does nothing: an issue is
 not made, a wait does not wait and a jump is not taken. The Verify loop places
@@ -521,19 +527,25 @@ a path-0 jump behind the revealed branch of round 2j + 1, so the last pair of
 an odd t falls through every path-1 word to it. In a loop over pairs the loop
 state takes the pair codes (LOOP_PAIR_FIRST, _MID, _LAST, and _ONLY when
 t = 2), the round steps by two, and ``prev`` names the previous pair.
+COND_LAST_PAIR holds in LOOP_PAIR_LAST, the last pair of a loop of two pairs
+or more.
 
 cel_tree runs one command at a time and every unit holds one command ahead,
 so the order of the words fixes every hand-over between the paths. With
 a = 2j and b = 2j + 1 the loops issue:
 
-* First loop: cmt_0 of a - 2 on core 0, seed and salt of a to core 0 and of
-  b to core 1, cmt_0 of b - 2 on core 1, the commits, samples and CSPRNG
-  squeezes of a and b, TR_LEAF(a - 2), cmt_1 of a, TR_CAPTURE of
-  cmt_1[b - 2] and TR_LEAF(b - 2), cmt_1 of b, TR_CAPTURE of cmt_1[a], then
-  cmt_1[b - 2] and cmt_1[a] into context 0. After the loop come cmt_0 and the
-  leaves of the last pair and cmt_1 of its round b.
-* Second loop: the CSPRNG squeezes of a and b, AR_RESPONSE_STORED(a),
-  y[a - 2] and y[b - 2] into context 1, AR_RESPONSE_STORED(b). After the
+* First loop: seed and salt of a to core 0, AR_COMMIT(a), its samples and
+  CSPRNG squeeze, the seed of a again for cmt_1, TR_LEAF(a - 4), cmt_0 of
+  b - 4 on core 1, TR_CAPTURE of cmt_1[b - 2] and TR_LEAF(b - 4), then seed
+  and salt of b to core 1, AR_COMMIT(b), its samples, CSPRNG squeeze and the
+  seed of b again. Core 0 then hashes cmt_1 of a, the tree captures it, and
+  cmt_1[b - 2] and cmt_1[a] go into context 0. Last come cmt_0 of a - 2 on
+  core 0 and cmt_1 of b on core 1, and in the last pair also cmt_0 of b - 2 on
+  core 1 (COND_LAST_PAIR). After the loop come TR_CAPTURE of cmt_1[b], the
+  leaves of the pair before the last, cmt_0 and the leaves of the last pair,
+  and cmt_1[b] into context 0.
+* Second loop: the CSPRNG squeezes of a and b, AR_RESPONSE_STORED(a) and
+  AR_RESPONSE_STORED(b), then y[a - 2] and y[b - 2] into context 1. After the
   loop come y[a] and y[b] of the last pair.
 * VERIFY loop: round a, round b, y[a] into context 1, cmt_1[a] and cmt_1[b]
   into context 0, y[b] into context 1, and the leaves not yet taken. A
@@ -544,10 +556,16 @@ a = 2j and b = 2j + 1 the loops issue:
   behind that digest.
 
 cel_arith runs the products in issue order, so core 1 trails core 0 by about
-one product in both Sign loops. Each core therefore starts its pair with the
-work it can do alone, and the tree takes core 1's cmt_1 of the first loop a
-pair late. The tree then waits on core 1 only for digests that core 1
-squeezed in the previous pair. In VERIFY the results leave cel_arith one
+one product in both Sign loops. In the first loop each core squeezes e' and
+u' of its round before it hashes cmt_0 of an older round, whose s' is then
+long complete, as in the one-path loop. A product therefore never waits for
+a cmt_0 hash, and core 0 never waits for cel_pack. The lag makes a round live
+for about two pairs, which is why the loop reaches two pairs back. The tree
+reads core 0's cmt_0 after the next seeds of core 0 are out, and core 1's
+cmt_0 just before the seeds of core 1, so no seed waits behind a hash. In the
+second loop both products are issued before the y absorbs, which wait for
+core 0 to finish its squeeze, so the product of round b never waits behind
+them. In VERIFY the results leave cel_arith one
 product at a time (s' and y of round a before s' of round b), and y[a] waits
 until the parser has handed over round b's node pair, so the seeds of round b
 do not wait for the product of round a.
