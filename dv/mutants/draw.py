@@ -3,8 +3,9 @@
 
 Lines are drawn once with shuf, half from control logic and half from
 datapath logic, across the units given on the command line. Each drawn line
-takes the first operator of OPERATORS that applies to it. New rows are
-appended to the table; existing rows are never changed.
+takes the first operator of OPERATORS that applies to it. With --since, only
+lines added or changed after that revision are drawn. New rows are appended
+to the table; existing rows are never changed.
 """
 import argparse
 import csv
@@ -74,6 +75,17 @@ def candidate_lines(path):
     return rows
 
 
+def changed_lines(path, since):
+    """Line numbers of path that differ from revision since, from git's hunk headers."""
+    out = subprocess.run(["git", "-C", str(ROOT), "diff", "--unified=0", since, "--", str(path.relative_to(ROOT))],
+                         capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.MULTILINE):
+        first, length = int(start), 1 if count == "" else int(count)
+        numbers.update(range(first, first + length))
+    return numbers
+
+
 def apply_operator(text):
     code, _, comment = text.partition("//")
     for pattern, replacement in OPERATORS:
@@ -97,6 +109,7 @@ def main():
     parser.add_argument("--count", type=int, required=True, help="rows to add")
     parser.add_argument("--unit", action="append", required=True,
                         help="UNIT=TEST: unit name and the test that should catch its mutants")
+    parser.add_argument("--since", help="draw only lines added or changed after this revision")
     parser.add_argument("--kind", choices=["control", "datapath"],
                         help="draw lines of this kind only, to replace a row of that kind")
     args = parser.parse_args()
@@ -106,7 +119,10 @@ def main():
     for unit in tests:
         files = sorted((ROOT / "rtl").glob(f"{unit}.sv")) + sorted((ROOT / "rtl").glob(f"{unit}_*.sv"))
         for path in files:
+            fresh = changed_lines(path, args.since) if args.since else None
             for number, text in candidate_lines(path):
+                if fresh is not None and number not in fresh:
+                    continue
                 key = f"{unit}|{path.relative_to(ROOT)}|{number}"
                 (control if CONTROL_WORDS.search(text) else datapath).append(key)
 
