@@ -77,8 +77,9 @@ def candidate_lines(path):
 
 def changed_lines(path, since):
     """Line numbers of path that differ from revision since, from git's hunk headers."""
-    out = subprocess.run(["git", "-C", str(ROOT), "diff", "--unified=0", since, "--", str(path.relative_to(ROOT))],
-                         capture_output=True, text=True, check=True).stdout
+    command = ["git", "-C", str(ROOT), "diff", "--ignore-all-space", "--unified=0", since, "--",
+               str(path.relative_to(ROOT))]
+    out = subprocess.run(command, capture_output=True, text=True, check=True).stdout
     numbers = set()
     for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.MULTILINE):
         first, length = int(start), 1 if count == "" else int(count)
