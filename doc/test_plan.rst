@@ -581,11 +581,11 @@ cycle figures, which these tests do not measure.
 
 On revision da0d674, with two jobs on a machine shared with other runs, the
 two harnesses of ``paths2`` built in 23 and 40 seconds and its 216 tests
-passed in 33 minutes, 3,926 seconds of test time (2,367 seconds on the
-revision before, under a lighter load), which is about five to eight minutes
+passed in 33 minutes, 3,926 seconds of test time (2,367 seconds on 97413ef,
+under a lighter load), which is about five to eight minutes
 of ``make ci`` on eight cores. The longest test,
 ``top_stress_w_backpressure``, took 154 seconds. In ``make
-test-paths2-large`` on the same revision ``top_r3_sign_large_r`` and
+test-paths2-large`` on revision 97413ef ``top_r3_sign_large_r`` and
 ``top_sign_large_g`` pass, and the SHAKE-busy tests miss core 0's 85% target:
 ``top_r4_shake_busy_large_r`` reads 80.3% in the first loop (89.8% in the
 second), and ``top_r5_shake_busy_large_g`` 60.7% and 65.1%, the same cycle
