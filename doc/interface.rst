@@ -1203,43 +1203,24 @@ cycles. A cycle is busy when the core permutes or moves a word into or out of
 the state.
 
 A PATHS = 2 build is measured on large-r and large-g against the PATHS = 1
-build of the same revision. Its targets, and the figures measured so far, are
-in the table below. Core 0 is the core that carries the ordered absorbs of
-both paths.
+build of the same revision, with these targets. Core 0 is the core that
+carries the ordered absorbs of both paths.
 
 .. list-table::
    :header-rows: 1
 
    * - PATHS = 2 figure
      - Target
-     - large-r
-     - large-g
-     - make target
    * - Sign, first round loop, cycles against PATHS = 1
      - at most 60%
-     - not measured yet
-     - not measured yet
-     - not measured yet
    * - Sign, second round loop, cycles against PATHS = 1
      - at most 75%
-     - not measured yet
-     - not measured yet
-     - not measured yet
    * - VERIFY job, cycles against PATHS = 1
      - at most 75%
-     - not measured yet
-     - not measured yet
-     - not measured yet
    * - core 0 busy in each of Sign's round loops
      - at least 85%
-     - not measured yet
-     - not measured yet
-     - not measured yet
    * - core 1 busy in each of Sign's round loops
      - reported
-     - not measured yet
-     - not measured yet
-     - not measured yet
 
 Test parameter sets
 -------------------
