@@ -1104,6 +1104,9 @@ cycle.
 * TR_LOAD, TR_CAPTURE and TR_EMIT of TREG_CMT1 use the cmt_1 register of core
   ``cmd.core``, which both sides share. A Sign-side TR_LOAD takes TRNG bytes,
   as for the side's other registers.
+* The Sign side keeps one round seed per core. TR_ROUND_SEED loads the seed
+  of core ``cmd.core`` and TR_EMIT_SEED_SALT sends that core's seed, because
+  both rounds of a pair load their seeds before core 0 hashes its cmt_1.
 
 The new storage is checked like the rest of the unit. A failed check holds
 ``fault_o`` until the next abort or TR_CLEAR of either side, and both also
