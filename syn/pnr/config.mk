@@ -24,6 +24,12 @@ export ADDITIONAL_FAST_LIBS := $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_f
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# Hold repair works on the parasitics of global routing, and detailed routing took up to 0.21 ns of hold slack
+# from the register paths into the SRAM macros of cel_mat, so its repair aims at 0.4 ns.
+ifeq ($(DESIGN_NAME),cel_mat)
+export HOLD_SLACK_MARGIN = 0.4
+endif
+
 # FLOORPLAN
 # Utilization counts the macros, so it stays low enough for the halo and the channels between them.
 export CORE_UTILIZATION ?= 40
