@@ -3,8 +3,8 @@ module cel_d3_formal
   import cel_pkg::*;
   import cel_seq_pkg::*;
 #(
-    localparam int unsigned JOB_CODES  = 7,
-    localparam int unsigned LOOP_CODES = 4,
+    localparam int unsigned JOB_CODES  = 8,
+    localparam int unsigned LOOP_CODES = 8,
     localparam int unsigned CODES      = JOB_CODES + LOOP_CODES + PC_DIGITS,
     localparam int unsigned SEL_W      = $clog2(CODES),
     localparam int unsigned POS_W      = $clog2(D3_W)
@@ -33,9 +33,19 @@ module cel_d3_formal
       JOB_ABORT,
       JOB_CLEAN,
       JOB_RESULT,
-      JOB_SCRUB
+      JOB_SCRUB,
+      JOB_QUIET
   };
-  localparam loop_state_e LOOP_LIST[LOOP_CODES] = '{LOOP_OFF, LOOP_FIRST, LOOP_MID, LOOP_LAST};
+  localparam loop_state_e LOOP_LIST[LOOP_CODES] = '{
+      LOOP_OFF,
+      LOOP_FIRST,
+      LOOP_MID,
+      LOOP_LAST,
+      LOOP_PAIR_FIRST,
+      LOOP_PAIR_MID,
+      LOOP_PAIR_LAST,
+      LOOP_PAIR_ONLY
+  };
 
   function automatic code_list_t design_codes();
     code_list_t list;
