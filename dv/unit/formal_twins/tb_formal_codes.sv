@@ -112,7 +112,7 @@ module tb;
   end
 
   // DISTANCE-THREE CODES
-  localparam int unsigned CODES = 26;
+  localparam int unsigned CODES = 31;
 
   logic [4:0] sel;
   logic [2:0] pos;
