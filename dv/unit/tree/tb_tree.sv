@@ -1123,7 +1123,7 @@ module tb #(
     byte unsigned want[];
     ff_beat_t b;
     bit got;
-    run(sign_cmd(TR_ROUND_SEED, TREG_SALT, i), eq);
+    run(on_core(sign_cmd(TR_ROUND_SEED, TREG_SALT, i), core_of(i)), eq);
     run(on_core(sign_cmd(TR_EMIT_SEED_SALT, TREG_SALT, i), core_of(i)), eq);
     want = new[3 * lb];
     for (int k = 0; k < lb; k++) want[k] = e.seeds[i*lb+k];
@@ -1789,7 +1789,7 @@ module tb #(
       i1 = $urandom_range(0, 15);
       i0 = (i1 + 1 + $urandom_range(0, 14)) % 16;
       ff_hold[1] <= 1'b1;
-      run(sign_cmd(TR_ROUND_SEED, TREG_SALT, i1), eq);
+      run(on_core(sign_cmd(TR_ROUND_SEED, TREG_SALT, i1), 1), eq);
       run(on_core(sign_cmd(TR_EMIT_SEED_SALT, TREG_SALT, i1), 1), eq);
       repeat (8) @(posedge clk_i);
       checks++;
