@@ -1000,7 +1000,10 @@ of each shared output comes from the sides' flops. ``cfg_i`` and
 ``shake_done_i`` are registered as well, so a command must reach cel_tree at
 least three cycles after the set has changed (the sequencer's job start gives
 many more), and the sponge's done pulse follows the last squeezed beat through
-the port register. The builder's two operand nodes stay in their registers,
+the port register. A command that issues sponge commands of its own pulses
+``done_o`` only after the done of the last of them has passed that register,
+on every core it used, so a late done is never taken for that of a later
+command. The builder's two operand nodes stay in their registers,
 and a pop moves only a head and a count. The squeeze, TRNG and
 parser streams each enter a one-entry port register, which opens when it is
 empty or when its consumer is ready, and every consumer's ready comes from

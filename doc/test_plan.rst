@@ -610,6 +610,9 @@ nothing, expect no flag and reference-exact output from the next commands,
 and in cel_shake flip the flags and levels that guard them, which must be
 flagged. ``tree_parity`` also flips a reference-tree node while its side is
 idle, which must raise no fault until the next cover query uses the tree.
+The tree's testbench, which every ``tree_*`` test but ``tree_shake`` runs,
+counts the sponge commands that the tree has issued to each core and not yet
+seen done, and fails when the tree's done comes while any is owed.
 ``jobq_*_upset`` flips every checked register of the job queue at three
 moments of a waiting completion (its first waiting cycle, the offered command
 and between the record's beats), flips the empty storage while no job is held

@@ -481,6 +481,39 @@ module tb #(
     end
   end
 
+  // SPONGE DONES OWED
+  // The tree's done must follow the sponge's done of every sponge command it issued, on each
+  // core. The sponge's done is registered at the port, so a done in the same cycle counts as
+  // early. An abort drops the commands that the responder had not finished.
+  int sponge_owed[PATHS];
+  int owed_checks = 0;  // dones of commands that issued sponge commands
+  bit command_used_sponge = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || abort || flush) begin
+      foreach (sponge_owed[c]) sponge_owed[c] = 0;
+      command_used_sponge = 1'b0;
+    end else begin
+      if (done) begin
+        for (int c = 0; c < PATHS; c++) begin
+          if (sponge_owed[c] != 0) begin
+            fail($sformatf("tree done with %0d sponge dones of core %0d still owed",
+                           sponge_owed[c], c));
+          end
+        end
+        if (command_used_sponge) owed_checks++;
+        command_used_sponge = 1'b0;
+      end
+      for (int c = 0; c < PATHS; c++) begin
+        if (shake_cmd_valid[c] && shake_cmd_ready[c]) begin
+          sponge_owed[c]++;
+          command_used_sponge = 1'b1;
+        end
+        if (shake_done[c]) sponge_owed[c]--;
+      end
+    end
+  end
+
   // COMMANDS
   function automatic tree_cmd_t make_cmd(input tree_op_e op, input tree_reg_e sel = TREG_SALT,
                                          input int round = 0, input bit to_pack = 1'b0,
@@ -2333,6 +2366,9 @@ module tb #(
       end
     end
     if (!sweep_done) fail("sweep_done_o low after reset");
+    $display("tree dones after own sponge commands: %0d", owed_checks);
+    checks += owed_checks;
+    if (sponge_calls > 0 && owed_checks == 0) fail("no tree done followed a sponge command");
     if (meet_mode) begin
       $display("meet: %0d pops met a read return", meets);
       checks++;
