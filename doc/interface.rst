@@ -159,9 +159,12 @@ HWCFG reports every one but PATHS. The shipped build uses the defaults.
      - 1, 2
      - 1
      - CROSS-ID paths (a SHAKE core with its samplers each) that run rounds of
-       SIGN and VERIFY at the same time. Ports, registers, statuses and output
-       bytes are those of one path, and only the cycles change (see Timing
-       figures). SHAKE_BUSY counts the busy cycles of core 0
+       SIGN, PRESIGN and VERIFY at the same time. Ports, registers, statuses,
+       output bytes and the handling of faults are those of one path, and only
+       the cycles change (see Timing figures). With two paths every job whose
+       program reaches its end takes four cycles more, in which both paths
+       are stopped and cleared. SHAKE_BUSY counts the busy cycles of core 0. The storage
+       that the second path adds is listed in Faults and abort
 
 Reset
 -----
@@ -844,9 +847,11 @@ parity error. For example, a sequencer command register's payload parity is
 checked only while the register holds a command, including the cycle in which
 a unit takes it, and its valid bit is held as a complementary pair that is
 checked in every cycle. The table below lists the checked storage of each unit
-and whether it is checked while it holds nothing. A state register, a count or
-a level holds a value in every cycle, so it is always checked. A check that
-fires outside a job is a fault outside a job (see below).
+and whether it is checked while it holds nothing. It also lists all the
+storage that a PATHS = 2 build adds, with "no check" where that storage has
+none. A checked state register, count or level holds a value in every cycle,
+so it is always checked. A check that fires outside a job is a fault outside
+a job (see below).
 
 .. list-table::
    :header-rows: 1
@@ -905,6 +910,17 @@ fires outside a job is a fault outside a job (see below).
      - cel_shake
      - no
      - compared while a secret command runs in lockstep
+   * - core 1 (PATHS = 2), every storage above
+     - cel_shake
+     - as core 0
+     - core 1 is a second cel_shake with the same checks, and its shadow
+       state runs in lockstep for the same kinds of command as core 0's
+   * - path 1's squeeze FIFOs, command FIFOs and bit buffers (PATHS = 2)
+     - cel_sample
+     - no check
+     - path 1's sampler is a second cel_sample and, like path 0's, carries
+       no check. An upset of a word that it still has to read changes the
+       sampled elements
    * - command register payloads
      - cel_seq
      - no
@@ -913,6 +929,10 @@ fires outside a job is a fault outside a job (see below).
      - cel_seq
      - yes
      - they say which registers hold a command
+   * - path 1's shake and sampler command registers (PATHS = 2)
+     - cel_seq
+     - no (payload), yes (valid pair)
+     - built and checked as path 0's
    * - cursor address steps
      - cel_seq
      - no
@@ -939,18 +959,32 @@ fires outside a job is a fault outside a job (see below).
      - cel_seq
      - no
      - checked while its three valid copies read valid
-   * - scoreboard counts
+   * - scoreboard counts, with PATHS = 2 also those of UNIT_SHAKE1 and
+       UNIT_SAMPLE1
      - cel_seq
      - yes
      - counts of outstanding commands, zero between jobs
+   * - core of each outstanding tree command (PATHS = 2)
+     - cel_seq
+     - no check
+     - like the flags beside it that mark a tree command with sponge
+       commands of its own, which carry no check either. A flip moves the
+       hold-back of the sequencer's sponge commands to the other core while
+       that tree command is outstanding
    * - query results (complement copy)
      - cel_seq
      - yes
      - state, held at the safe answer between jobs
-   * - job state, start and abort counts
+   * - job state, start and abort counts, with PATHS = 2 also JOB_QUIET,
+       whose four cycles the abort count counts
      - cel_seq
      - yes
      - state registers, coded at distance three or checked in their states
+   * - loop state, with PATHS = 2 also the pair codes
+     - cel_seq
+     - no
+     - coded at distance three and checked while a program runs; every
+       program load sets it to LOOP_OFF
    * - key slot RAMs (SECDED)
      - cel_keys
      - no
@@ -963,6 +997,27 @@ fires outside a job is a fault outside a job (see below).
      - cel_arith
      - no
      - checked when a word is read
+   * - path of the take stage and of the issue stage (complementary pairs,
+       PATHS = 2)
+     - cel_arith
+     - yes
+     - they name the sampler whose elements a stage takes
+   * - v buffer of the issue stage (parity, PATHS = 2)
+     - cel_arith
+     - no
+     - checked while the issue stage holds a command
+   * - v buffer of each result slot (parity, PATHS = 2)
+     - cel_arith
+     - no
+     - checked while the slot holds a result of AR_COMMIT or
+       AR_RESPONSE_STORED
+   * - result slots 2 and 3 (results, flags, the upper bit of each slot
+       pointer) and path 1's F_p and F_z element inputs (PATHS = 2)
+     - cel_arith
+     - no check
+     - the result slots and element inputs carry no check in either build,
+       so an upset there changes a result or the elements of a product
+       unflagged
    * - held record fields (tag, status, output byte count, bus error flag)
        and the ring index of the held job
      - cel_jobq
@@ -1007,6 +1062,13 @@ fires outside a job is a fault outside a job (see below).
      - cel_mat
      - yes
      - it says whether the round register and read index hold a vector
+   * - v buffers 2 and 3, and the upper bit of the buffer named by
+       MAT_LOAD_V, of the buffer shown on ``v_o`` and of the buffer that an
+       e' vector writes (PATHS = 2)
+     - cel_mat
+     - no check
+     - the v buffers and their indexes carry no check in either build, so an
+       upset there changes a v unflagged
    * - seed tree and Merkle tree words (SECDED, written flags)
      - cel_tree
      - no
@@ -1020,6 +1082,73 @@ fires outside a job is a fault outside a job (see below).
      - cel_tree
      - yes
      - they say whether a reference tree holds nodes
+   * - squeeze holding buffer words of each core (parity per word, PATHS = 2)
+     - cel_tree
+     - no
+     - a word is checked while it lies below the level
+   * - holding buffer pointers and level (one parity bit per core, PATHS = 2)
+     - cel_tree
+     - yes
+     - they say which words hold data
+   * - own-output flags (complementary pairs, PATHS = 2)
+     - cel_tree
+     - yes
+     - they say whether a core's squeezed beats are the output of the tree's
+       own sponge command or go to the holding buffer
+   * - fast-forward register of each core (parity, PATHS = 2)
+     - cel_tree
+     - no
+     - checked while it holds a beat
+   * - fast-forward valid bits (complementary pairs, PATHS = 2)
+     - cel_tree
+     - yes
+     - they say which registers hold a beat, and a beat is offered only
+       while the pair agrees
+   * - cmt_1 register of each core (parity per word, PATHS = 2)
+     - cel_tree
+     - no
+     - checked from its last word until the next load or capture of that
+       core, clear or abort, over the words of 2 LB bytes
+   * - cmt_1 valid bits (complementary pairs, PATHS = 2)
+     - cel_tree
+     - yes
+     - they say which registers hold a value
+   * - cores of the running command, for the holding buffer read and the
+       fast-forward register written (one parity bit, PATHS = 2)
+     - cel_tree
+     - yes
+     - loaded as each tree command starts. Neither an abort nor a clear
+       reloads them, so a failed check is raised again until the next tree
+       command starts
+   * - own-output port register of each core and core 1's registered sponge
+       done (PATHS = 2)
+     - cel_tree
+     - no check
+     - registers at the unit's ports, which carry no check in either build.
+       An upset changes a beat of the tree's own hashing, or adds or drops a
+       done pulse, unflagged
+   * - state, source, core and word count of the cmt_1 registers' control
+       (PATHS = 2)
+     - cel_tree
+     - no check
+     - as the control state of the two sides, which carries no check. An
+       upset can move a received or emitted word, or emit the other core's
+       cmt_1, unflagged
+   * - core 1's round seed (PATHS = 2)
+     - cel_tree
+     - no check
+     - as core 0's round seed, which carries no check. An upset changes the
+       seed || salt beat of a core-1 round unflagged
+   * - fault flag of the two-path storage (PATHS = 2)
+     - cel_tree
+     - no check
+     - an upset raises a fault, or drops one that a failed check then raises
+       again
+   * - core of a running PK_EMIT towards the shake (PATHS = 2)
+     - cel_pack
+     - no check
+     - the packing unit carries no check. An upset sends the rest of the
+       stream to the other core
    * - read buffer words (SECDED)
      - cel_dma
      - no
@@ -1029,7 +1158,9 @@ The sampler's squeeze FIFOs, command FIFOs and bit buffers, the packing unit,
 the register block, the AXI register slices and the DMA read buffer's level
 and pointers carry no check, so an upset of them is never flagged.
 An upset of a word that a sampler still has to read changes the sampled
-elements.
+elements. With PATHS = 2 a failed check of cel_tree's two-path storage sets
+ALARM_CAUSE.PARITY, and one of cel_arith's path pairs or v buffer indexes sets
+SRAM_DED.
 
 A job is running from the cycle in which the engine takes it from the ring,
 which is the cycle before RUNNING first shows it, until its status is
