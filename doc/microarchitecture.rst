@@ -485,12 +485,13 @@ Round pairs
 
 With ``PATHS = 2`` cel_seq drives a second SHAKE core and sampler (path 1)
 through index 1 of ``shake_cmd_*`` and ``sample_cmd_*``. On the scoreboard
-they are UNIT_SHAKE1 and UNIT_SAMPLE1, and their command registers, counts
-and watchdog are built and checked as path 0's. Sign's two round loops and
-the VERIFY loop (so also verify after sign) run over round pairs: round 2j on
-path 0 (core 0, sampler 0) and round 2j + 1 on path 1. With odd t the last
-round runs on path 0 alone. The Sign body loop and the path loop stay on
-path 0, one round at a time, and the rest of every program is unchanged.
+they are UNIT_SHAKE1 and UNIT_SAMPLE1. Their command registers and counts are
+built and checked as path 0's, and the one watchdog covers a wait on them as
+on any unit. Sign's two round loops and the VERIFY loop (so also verify after
+sign) run over round pairs: round 2j on path 0 (core 0, sampler 0) and round
+2j + 1 on path 1. With odd t the last round runs on path 0 alone. The Sign
+body loop and the path loop stay on path 0, one round at a time, and the rest
+of every program is unchanged.
 
 The one-path table keeps its words and addresses. In the two-path build the
 three loop starts (``L_S_SECRET + 15``, ``L_S_CHALL + 7`` and
@@ -570,10 +571,22 @@ product at a time (s' and y of round a before s' of round b), and y[a] waits
 until the parser has handed over round b's node pair, so the seeds of round b
 do not wait for the product of round a.
 
-The Verify side's TR_ROUND_SEED, TR_LEAF and TR_ROOT run their sponge commands
-on core 1. While one of them is queued or running, cel_seq holds back
-commands to core 1 only, and a Sign-side TR_SEED_LEAVES or TR_TREE_ROOT
-holds back core 0.
+cel_seq tags a Verify-side TR_ROUND_SEED, TR_LEAF or TR_ROOT as sponge work of
+core 1. While one of them is queued or running, cel_seq holds back commands to
+core 1 only, and a Sign-side TR_SEED_LEAVES or TR_TREE_ROOT holds back core 0. The tag is right for the seed expansions and for the
+truncated tree's Merkle hashing. With the fast tree, though, the Verify side's
+leaf absorbs into context 2 and its TR_ROOT run on core 0, where the tree's
+byte stream goes, and core 0 is not held back for them. A core takes a
+command only once its output queue is empty, so the squeezed bytes of a
+sequencer command that core 0 takes first wait in the tree's holding buffer,
+and the tree's own output passes them. A sequencer absorb from the tree
+(cmt_1 into context 0) taken first would instead wait for the tree until the
+watchdog ends the job. No check holds such an absorb back. The program's order
+keeps it behind the tree's command: a held-back path-1 sponge word or a wait
+for the tree comes between the two, or core 0 is still busy with an earlier
+sequencer command when the tree offers its own, and cel_shake takes the
+tree's command first when both wait. After the loop the program waits for the
+tree behind TR_ROOT.
 
 A program's END in JOB_RUN moves the job to JOB_QUIET. It raises
 ``unit_abort_o`` for four cycles, counted by the abort count with its parity,
@@ -821,8 +834,11 @@ command after the one that wrote it starts to write again. The path of each
 stage is held with its complement, and the issue stage's v buffer and each
 slot's v buffer carry a parity bit. The path pairs are checked in every cycle,
 the issue stage's buffer while that stage runs and a slot's buffer while the
-slot holds a Sign result, and a mismatch raises ``fault_o`` (SRAM_DED) at the
-next edge. With one path the v buffer is the slot's, as before.
+slot holds a Sign result (AR_COMMIT or AR_RESPONSE_STORED). A mismatch raises
+``fault_o`` (SRAM_DED) at the next edge, or one edge later for a slot's
+buffer, whose check is registered first. Result slots 2 and 3 and path 1's
+element inputs carry no check, as slots 0 and 1 and path 0's inputs do not.
+With one path the v buffer is the slot's, as before.
 
 .. list-table::
    :header-rows: 1
@@ -1108,9 +1124,16 @@ cycle.
   of core ``cmd.core`` and TR_EMIT_SEED_SALT sends that core's seed, because
   both rounds of a pair load their seeds before core 0 hashes its cmt_1.
 
-The new storage is checked like the rest of the unit. A failed check holds
-``fault_o`` until the next abort or TR_CLEAR of either side, and both also
-empty the storage, so one upset raises one fault.
+Most of the new storage carries a check. A failed check sets a flag that
+holds ``fault_o`` (ALARM_CAUSE.PARITY) until the next abort or TR_CLEAR of
+either side. Both also empty the holding buffers and the fast-forward and
+cmt_1 registers, and an abort clears the own-output flags, so one upset of
+them raises one fault. The cores of the running command are loaded only when
+a tree command starts, so a failed check of them is raised again until the
+next one starts. The cmt_1 registers' control, the own-output port registers,
+core 1's round seed and registered sponge done, and the fault flag itself
+carry no check, as the sides' control state, the port registers and core 0's
+round seed carry none.
 
 .. list-table::
    :header-rows: 1
@@ -1142,13 +1165,32 @@ empty the storage, so one upset raises one fault.
    * - cores of the running command (one copy)
      - one parity bit
      - every cycle
+   * - own-output port register
+     - none
+     - never
+   * - cmt_1 control (state, source, core, word count, one copy)
+     - none
+     - never
+   * - round seed (core 1 only, Sign side)
+     - none
+     - never
+   * - registered sponge done (core 1 only)
+     - none
+     - never
 
-The unit tests of the one-path build also run with two paths
-(``make test-tree_paths2_small`` and the other ``tree_paths2`` targets). There
-the rounds alternate between the cores, core 1 hands over its digests of a
-pair before core 0, and the results still match the testbench's reference.
-``make test-tree_paths2_hold`` holds each core's fast-forward beat and upsets
-every kind of new storage.
+Five suites of the unit testbench (small, fast, corrupt, sign_small and
+sign_faults) also run with two paths (``make test-tree_paths2_small`` and the
+other ``tree_paths2`` targets). There the rounds alternate between the cores,
+core 1 hands over its digests of a pair before core 0, and the results still
+match the testbench's reference. ``make test-tree_paths2_hold`` holds each
+core's fast-forward beat, and upsets a holding buffer word and the level, the
+fast-forward register and its valid pair, a cmt_1 register word and the
+own-output flag of each core. It does not upset the buffer pointers, the cmt_1
+valid pair or the cores of the running command. At the top level
+``make test-param_paths2.fault_path1_tree_hold_sign`` and
+``make test-param_paths2.fault_path1_tree_cmt1_sign`` flip a live word of core
+1's holding buffer and of its cmt_1 register during a SIGN with verify after
+sign, which must end with FAULT and PARITY alone.
 
 cel_pack
 --------
