@@ -118,18 +118,18 @@ same way before it was built. Rows P1 to P5 are its cases.
    * - P1
      - cel_arith applied each matrix row to the elements of both paths in consecutive cycles. In a VERIFY whose pair holds two unrevealed rounds the parser hands out resp0 of the first round whole before the second's, so the product waits for an element that never comes, and a pair with one product (odd t, one revealed round) has no partner.
      - high
-     - Each product runs on its own in issue order with its path in the command. Results sit in two slots per path, claimed and drained in issue order, and the row rate stays one a cycle.
+     - Each product runs on its own in issue order with its path in the command. Results sit in one ring of four slots, claimed, completed and drained in issue order whatever their path, and the row rate stays one a cycle.
      - ``arith2_pairs_l8`` (unit: pairs of two unrevealed rounds, one product, t = 1, path 1 ahead); ``top_p1_unrevealed_pair``, ``top_p1_odd_t`` in both builds
    * - P2
      - One cmt_1 capture register in cel_tree, with no rule on which core writes it first. Core 1 runs ahead and its cmt_1 of the next pair lands before core 0's, so dig_cmt1 absorbs out of order or core 0 waits forever.
      - high
-     - One cmt_1 register and a squeeze holding buffer of two digests per core. The absorb and leaf commands name the core, so the program fixes the round order. The paths are not locked together.
-     - ``tree_paths2_hold`` (unit: core 1's digests arriving first); ``top_p2_path1_ahead`` (core 0's squeeze into the tree held in windows through the first loop)
+     - A cmt_1 register and a squeeze holding buffer of two digests at lambda 256 for each core. The capture, leaf and emit commands name the core, so the program fixes the round order. The paths are not locked together.
+     - ``tree_paths2_small``, ``tree_paths2_fast`` and ``tree_paths2_sign_small`` (unit: core 1's digests of a pair arriving first); ``top_p2_path1_ahead`` (core 0's squeeze into the tree held in windows through the first loop)
    * - P3
      - VERIFY's 75% target fails with every ordered absorb and all tree hashing on core 0.
      - high
-     - With the truncated tree, Verify's RebuildLeaves and RecomputeRoot hashing runs on core 1.
-     - the VERIFY figures of ``make paths-figures``
+     - Verify's seed expansion (RebuildLeaves) runs on core 1 with both trees, and with the truncated tree so does its Merkle hashing (RecomputeRoot). The fast tree's leaf absorbs and root stay on core 0, where the tree's byte stream goes.
+     - the VERIFY figures of ``make paths-figures``, which runs outside CI
    * - P4
      - An early INVALID stop of a VERIFY left path 1 mid-round, so the end-of-job wait never ends or the next VERIFY finds stale bytes in path 1's FIFOs.
      - medium
@@ -139,4 +139,4 @@ same way before it was built. Rows P1 to P5 are its cases.
      - Large-g was budgeted on a 190-cycle SHAKE round. Each half of the array needs two products of 128 rows a pair, so the loops may be arithmetic-bound and core 0 under 85% busy.
      - high
      - Budgeted again from the measured one-path loops. LANES = 16 does not help, because a product takes one row a cycle at any LANES from 8 up (``arith2_large_pairs_l16``).
-     - the large-g figures of ``make paths-figures``
+     - the large-g figures of ``make paths-figures``, which runs outside CI. They still miss the targets of both round loops and of core 0's busy share, which stay known issues
