@@ -607,6 +607,175 @@ Register r_tree_hold("fault_path1_tree_hold_sign", [](Env& env) {
               });
 });
 
+// UPSETS OF THE REST OF THE TWO-PATH STORAGE
+
+// Flips `bit` of the flop `name` in the nth cycle in which live() holds, so
+// the flip lands on storage that holds data. A SIGN with fewer such cycles
+// leaves the upset undone, which path1_upset fails.
+std::function<bool()> live_flip(Path1Rig& r, const std::string& name, unsigned bit, unsigned nth,
+                                std::function<bool()> live) {
+  auto target = std::make_shared<fault::Signal>(name);
+  auto seen = std::make_shared<unsigned>(0);
+  Env* env = &r.env;
+  return [=] {
+    if (!live() || ++*seen < nth) return false;
+    std::string before = target->width() <= 64 ? fault::hex(target->get()) : "wide";
+    target->flip(bit);
+    env->dut()->eval();
+    std::printf("[%" PRIu64 "] flipped bit %u of %s (was %s) in live cycle %u\n", env->cycle, bit,
+                target->name().c_str(), before.c_str(), nth);
+    return true;
+  };
+}
+
+uint32_t field(const fault::Signal& s, unsigned lsb, unsigned width) {
+  std::vector<uint32_t> v = s.get();
+  uint64_t word = v[lsb / 32];
+  if (lsb / 32 + 1 < v.size()) word |= static_cast<uint64_t>(v[lsb / 32 + 1]) << 32;
+  return static_cast<uint32_t>(word >> (lsb % 32)) & ((1u << width) - 1u);
+}
+
+// SEQUENCER
+
+const std::string kSeqPath1 = kDut + ".u_seq.u_issue.g_path1.";
+
+// a path-1 command register of the sequencer reads valid
+std::function<bool()> command_held(const std::string& reg) {
+  auto valid = std::make_shared<fault::Signal>(kSeqPath1 + reg + ".valid_q");
+  auto valid_n = std::make_shared<fault::Signal>(kSeqPath1 + reg + ".valid_n_q");
+  return [=] { return valid->bit(0) && !valid_n->bit(0); };
+}
+
+void command_upset(Env& env, const std::string& reg, const std::string& flop, unsigned bit, unsigned nth,
+                   const std::string& what) {
+  path1_upset(env, what, CEL_ALARM_PARITY, [=](Path1Rig& r) {
+    return live_flip(r, kSeqPath1 + reg + "." + flop, bit, nth, command_held(reg));
+  });
+}
+
+Register r_seq_shake1_payload("fault_path1_seq_shake_cmd_sign", [](Env& env) {
+  command_upset(env, "u_shake_reg", "data_q", 0, 100, "bit 0 of the sequencer's held command to core 1 flipped");
+});
+Register r_seq_shake1_parity("fault_path1_seq_shake_parity_sign", [](Env& env) {
+  command_upset(env, "u_shake_reg", "parity_q", 0, 150,
+                "the payload parity of the sequencer's held command to core 1 flipped");
+});
+Register r_seq_shake1_valid("fault_path1_seq_shake_valid_sign", [](Env& env) {
+  command_upset(env, "u_shake_reg", "valid_n_q", 0, 60,
+                "the complement valid bit of the sequencer's held command to core 1 flipped");
+});
+Register r_seq_sample1_payload("fault_path1_seq_sample_cmd_sign", [](Env& env) {
+  command_upset(env, "u_sample_reg", "data_q", 0, 16, "bit 0 of the sequencer's held command to sampler 1 flipped");
+});
+Register r_seq_sample1_valid("fault_path1_seq_sample_valid_sign", [](Env& env) {
+  command_upset(env, "u_sample_reg", "valid_q", 0, 24,
+                "the valid bit of the sequencer's held command to sampler 1 flipped");
+});
+
+// The lowest clear bit of the scoreboard count of `unit`, flipped in the nth
+// cycle in which that unit has commands outstanding, so the count rises and
+// its parity no longer matches.
+void count_upset(Env& env, unsigned unit, unsigned nth, const std::string& what) {
+  path1_upset(env, what, CEL_ALARM_PARITY, [=](Path1Rig& r) -> std::function<bool()> {
+    auto count = std::make_shared<fault::Signal>(kDut + ".u_seq.u_board.count_q");
+    auto seen = std::make_shared<unsigned>(0);
+    Env* envp = &r.env;
+    return [=] {
+      uint32_t n = field(*count, unit * kCountBits, kCountBits);
+      if (!n || ++*seen < nth) return false;
+      unsigned bit = 0;
+      while ((n >> bit) & 1u) ++bit;
+      if (bit >= kCountBits) throw Fatal(what + ": count " + std::to_string(n) + " has no clear bit");
+      count->flip(unit * kCountBits + bit);
+      envp->dut()->eval();
+      std::printf("[%" PRIu64 "] flipped bit %u of unit %u's count %u in %s\n", envp->cycle, bit, unit, n,
+                  count->name().c_str());
+      return true;
+    };
+  });
+}
+
+// UNIT_SHAKE1 and UNIT_SAMPLE1 of cel_seq_pkg
+Register r_count_shake1("fault_path1_count_shake_sign", [](Env& env) {
+  count_upset(env, 10, 900, "a bit of the scoreboard count of core 1 flipped");
+});
+Register r_count_sample1("fault_path1_count_sample_sign", [](Env& env) {
+  count_upset(env, 11, 500, "a bit of the scoreboard count of sampler 1 flipped");
+});
+
+// TREE
+
+const std::string kTreeTwo = kDut + ".u_tree.g_two_paths.";
+
+// Bit 0 of core 1's holding buffer read pointer, flipped while the buffer
+// holds words, no longer matches the parity over the pointers and level.
+Register r_tree_hold_pointer("fault_path1_tree_hold_pointer_sign", [](Env& env) {
+  const std::string hold = kTreeTwo + "u_cores.g_core[1].u_hold.";
+  path1_upset(env, "bit 0 of the read pointer of core 1's squeeze holding buffer in cel_tree flipped",
+              CEL_ALARM_PARITY, [hold](Path1Rig& r) {
+                auto level = std::make_shared<fault::Signal>(hold + "level_q");
+                return live_flip(r, hold + "rd_q", 0, 150, [level] { return level->get()[0] != 0; });
+              });
+});
+
+// The complement valid bit of core 1's cmt_1 register, flipped while the
+// register holds core 1's cmt_1.
+Register r_tree_cmt1_valid("fault_path1_tree_cmt1_valid_sign", [](Env& env) {
+  const std::string cmt1 = kTreeTwo + "u_cmt1.";
+  path1_upset(env, "the complement valid bit of core 1's cmt_1 register in cel_tree flipped", CEL_ALARM_PARITY,
+              [cmt1](Path1Rig& r) {
+                auto valid = std::make_shared<fault::Signal>(cmt1 + "valid_q");
+                auto valid_n = std::make_shared<fault::Signal>(cmt1 + "valid_n_q");
+                return live_flip(r, cmt1 + "valid_n_q", 1, 2000,
+                                 [=] { return valid->bit(1) && !valid_n->bit(1); });
+              });
+});
+
+// The core of the running tree command, flipped from core 1 to core 0 while
+// core 1's holding buffer has words for it to read. The check ends the SIGN,
+// and the abort must leave no failed check behind for the jobs after it.
+Register r_tree_cores("fault_path1_tree_cores_sign", [](Env& env) {
+  const std::string cores = kTreeTwo + "u_cores.";
+  path1_upset(env, "the core of the running tree command in cel_tree flipped", CEL_ALARM_PARITY,
+              [cores](Path1Rig& r) {
+                auto run_core = std::make_shared<fault::Signal>(cores + "run_core_q");
+                auto level = std::make_shared<fault::Signal>(cores + "g_core[1].u_hold.level_q");
+                return live_flip(r, cores + "run_core_q", 0, 60,
+                                 [=] { return run_core->bit(0) && level->get()[0] != 0; });
+              });
+});
+
+// ARITHMETIC
+
+// The v buffer copy of result slot 2 or 3, slots that only the two-path
+// build has, flipped while the slot holds a result of AR_COMMIT or
+// AR_RESPONSE_STORED.
+Register r_arith_slot_v("fault_path1_arith_slot_v_sign", [](Env& env) {
+  const std::string slots = kDut + ".u_arith.u_slots.";
+  path1_upset(env, "bit 0 of the v buffer copy of a result slot of cel_arith flipped", CEL_ALARM_SRAM_DED,
+              [slots](Path1Rig& r) -> std::function<bool()> {
+                auto busy = std::make_shared<fault::Signal>(slots + "busy_q");
+                auto complete = std::make_shared<fault::Signal>(slots + "complete_q");
+                auto ready = std::make_shared<fault::Signal>(slots + "ready_q");
+                auto has_v = std::make_shared<fault::Signal>(slots + "has_v_q");
+                auto buffers = std::make_shared<fault::Signal>(slots + "g_buffer.buffer_q");
+                auto seen = std::make_shared<unsigned>(0);
+                Env* envp = &r.env;
+                return [=] {
+                  uint32_t held = (busy->get()[0] | complete->get()[0] | ready->get()[0]) & has_v->get()[0];
+                  int slot = (held >> 2) & 1u ? 2 : ((held >> 3) & 1u ? 3 : -1);
+                  if (slot < 0 || ++*seen < 600) return false;
+                  unsigned bit = static_cast<unsigned>(slot) * 2;
+                  std::string before = fault::hex(buffers->get());
+                  buffers->flip(bit);
+                  envp->dut()->eval();
+                  std::printf("[%" PRIu64 "] flipped bit %u (slot %d) of %s (was %s)\n", envp->cycle, bit, slot,
+                              buffers->name().c_str(), before.c_str());
+                  return true;
+                };
+              });
+});
+
 #endif
 
 }  // namespace
