@@ -578,6 +578,33 @@ cycle figures, which these tests do not measure.
        holds core 1's cmt_1, or of the word at the read index of core 1's
        squeeze holding buffer while the buffer holds data: FAULT with PARITY
        alone, as above
+   * - ``fault_path1_seq_shake_cmd_sign``,
+       ``fault_path1_seq_shake_parity_sign``,
+       ``fault_path1_seq_shake_valid_sign``,
+       ``fault_path1_seq_sample_cmd_sign``,
+       ``fault_path1_seq_sample_valid_sign``
+     - none
+     - in the sequencer's command register to core 1 or to sampler 1, while
+       it holds a command, a payload bit, the payload parity bit or one bit
+       of the valid pair: FAULT with PARITY alone, as above
+   * - ``fault_path1_count_shake_sign``, ``fault_path1_count_sample_sign``
+     - none
+     - a clear bit of the scoreboard count of UNIT_SHAKE1 or UNIT_SAMPLE1
+       set while that unit has commands outstanding: FAULT with PARITY
+       alone, as above
+   * - ``fault_path1_tree_hold_pointer_sign``,
+       ``fault_path1_tree_cmt1_valid_sign``, ``fault_path1_tree_cores_sign``
+     - none
+     - in cel_tree, bit 0 of the read pointer of core 1's squeeze holding
+       buffer while the buffer holds words, the complement bit of core 1's
+       cmt_1 valid pair while the register holds a value, or the core of the
+       running command while it names core 1 and core 1's buffer holds
+       words: FAULT with PARITY alone, as above
+   * - ``fault_path1_arith_slot_v_sign``
+     - none
+     - in cel_arith, the v buffer copy of result slot 2 or 3 while the slot
+       holds a result of AR_COMMIT or AR_RESPONSE_STORED: FAULT with
+       SRAM_DED alone, as above
 
 On revision da0d674, with two jobs on a machine shared with other runs, the
 two harnesses of ``paths2`` built in 23 and 40 seconds and its 216 tests
