@@ -88,6 +88,7 @@ module cel_tree_sign
   logic [1:0] parts_q;
   emit_kind_e emit_kind_q;
   logic emit_to_pack_q;
+  (* keep *) logic emit_to_pack_n_q;  // complement of emit_to_pack_q
   ff_kind_e ff_kind_q;
   logic read_merkle_q;
   logic [NODE_IDX_W-1:0] node_addr_q;
@@ -362,10 +363,29 @@ module cel_tree_sign
     fsm_beat.last = emit_last;
   end
 
-  assign abs_valid_o = (emitting && !emit_to_pack_q && !abort_i) || build_abs_valid;
+  // OUTPUT GUARD
+  // The secret registers are refused when an emit is taken, but an upset of the register select,
+  // the emit kind or the destination during the emit could still route them to the output
+  // stream. The output never carries them: their words leave as zeros, the destination is a
+  // complement pair that must agree in every cycle of an emit, and either case raises a fault.
+  logic out_secret;
+  logic dest_bad;
+  logic leak_bad;
+  bs_beat_t out_beat;
+
+  assign out_secret = (emit_kind_q == EK_REG) && (cmd_q.reg_sel inside {TREG_SEED, TREG_SEED_E});
+  assign dest_bad = emitting && (emit_to_pack_q == emit_to_pack_n_q);
+  assign leak_bad = dest_bad || (emitting && emit_to_pack_q && out_secret);
+
+  always_comb begin
+    out_beat = fsm_beat;
+    if (out_secret) out_beat.data = '0;
+  end
+
+  assign abs_valid_o = (emitting && !emit_to_pack_q && emit_to_pack_n_q && !abort_i) || build_abs_valid;
   assign abs_o = build_abs_valid ? build_abs : fsm_beat;
-  assign out_valid_o = emitting && emit_to_pack_q && !abort_i;
-  assign out_o = fsm_beat;
+  assign out_valid_o = emitting && emit_to_pack_q && !emit_to_pack_n_q && !abort_i;
+  assign out_o = out_beat;
 
   // FAST-FORWARD BEAT
   ff_beat_t fsm_ff;
@@ -435,6 +455,7 @@ module cel_tree_sign
       parts_q <= '0;
       emit_kind_q <= EK_REG;
       emit_to_pack_q <= 1'b0;
+      emit_to_pack_n_q <= 1'b1;
       ff_kind_q <= FK_CMT_IN;
       read_merkle_q <= 1'b0;
       node_addr_q <= '0;
@@ -469,12 +490,14 @@ module cel_tree_sign
                 state_q <= (illegal_op || refused) ? S_FINISH : S_EMIT;
                 emit_kind_q <= EK_REG;
                 emit_to_pack_q <= cmd_i.to_pack;
+                emit_to_pack_n_q <= !cmd_i.to_pack;
                 words_q <= reg_words;
               end
               TR_EMIT_CHALL1_IN: begin
                 state_q <= S_EMIT;
                 emit_kind_q <= EK_CHALL1_IN;
                 emit_to_pack_q <= 1'b0;
+                emit_to_pack_n_q <= 1'b1;
                 words_q <= dig_words;
                 parts_q <= 2'd2;
               end
@@ -562,6 +585,7 @@ module cel_tree_sign
             state_q <= S_EMIT;
             emit_kind_q <= EK_LEAF;
             emit_to_pack_q <= cmd_q.to_pack || cmd_q.to_path;
+            emit_to_pack_n_q <= !(cmd_q.to_pack || cmd_q.to_path);
             words_q <= read_merkle_q ? dig_words : seed_words;
           end
         end
@@ -595,7 +619,8 @@ module cel_tree_sign
       mem_fault_q <= 1'b0;
     end else begin
       if (mem_fault) mem_fault_q <= 1'b1;
-      if (illegal_op || refused || (release_bad && !mem_fault && !mem_fault_q) || hidden_bad) begin
+      if (illegal_op || refused || (release_bad && !mem_fault && !mem_fault_q) || hidden_bad ||
+          leak_bad) begin
         fault_q <= 1'b1;
       end
     end
