@@ -1690,6 +1690,211 @@ module tb #(
              errors == errors_before ? "ok" : "FAILED");
   endtask
 
+  // SECRET REGISTERS ON THE PACKER STREAM
+  // An upset during an emit must not route the root seed or seed_e to the packer. Secret bytes
+  // are drawn from 8'h80 to 8'hff and every public byte from 8'h01 to 8'h7f, so a packer byte
+  // with the value of any secret byte is a leak.
+  localparam int unsigned S_EMIT_CODE = 2;  // S_EMIT of cel_tree_sign
+
+  typedef enum int {
+    LK_SEL_SEED,     // header emit, register select turned to TREG_SEED
+    LK_SEL_SEED_E,   // header emit, register select turned to TREG_SEED_E
+    LK_DEST_SEED_E,  // seed_e towards the sponge, destination turned to the packer
+    LK_DEST_SEED,    // root seed towards the sponge, destination turned to the packer
+    LK_DEST_N,       // header emit, complement of the destination flipped
+    LK_KIND          // seed node release, emit kind turned to a register emit
+  } leak_upset_e;
+
+  function automatic void draw_bytes(output byte unsigned b[], input int n, input bit secret);
+    b = new[n];
+    foreach (b[k]) begin
+      b[k] = secret ? 8'($urandom_range(8'h80, 8'hff)) : 8'($urandom_range(8'h01, 8'h7f));
+    end
+  endfunction
+
+  // packer bytes from index `from` on with the value of a byte of either secret
+  function automatic int secret_hits(input int from, input byte unsigned a[],
+                                     input byte unsigned b[]);
+    int n = 0;
+    for (int k = from; k < out_bytes.size(); k++) begin
+      bit hit = 1'b0;
+      foreach (a[j]) hit |= (out_bytes[k] == a[j]);
+      foreach (b[j]) hit |= (out_bytes[k] == b[j]);
+      n += int'(hit);
+    end
+    return n;
+  endfunction
+
+  // The header emit of dig_chall2 must leave whole, with no fault and no secret byte.
+  task automatic header_emit(input byte unsigned header[], input byte unsigned root[],
+                             input byte unsigned seed_e[], input string what);
+    logic eq;
+    byte unsigned got[];
+    out_bytes.delete();
+    out_last.delete();
+    run(sign_cmd(TR_EMIT, TREG_DIG_CHALL2, 0, 1'b1), eq);
+    checks++;
+    if (secret_hits(0, root, seed_e) != 0) begin
+      fail($sformatf("%s: secret bytes on the packer stream", what));
+    end
+    pop_out(2 * lb, got);
+    foreach (got[k]) begin
+      if (got[k] != header[k]) begin
+        fail($sformatf("%s: header byte %0d is %02x, want %02x", what, k, got[k], header[k]));
+        break;
+      end
+    end
+    expect_fault(what, 1'b0);
+  endtask
+
+  task automatic leak_upset(input leak_upset_e u, input int starter, input byte unsigned root[],
+                            input byte unsigned seed_e[], input byte unsigned header[]);
+    logic eq;
+    tree_cmd_t c;
+    int words;
+    int beats;
+    int sent;
+    int flip_at;
+    int target;
+    int waited;
+    int hits;
+    bit live;
+    string what;
+    what = u.name();
+    unique case (u)
+      LK_DEST_SEED_E: c = sign_cmd(TR_EMIT, TREG_SEED_E);
+      LK_DEST_SEED: c = sign_cmd(TR_EMIT, TREG_SEED);
+      LK_KIND: c = sign_cmd(TR_EMIT_BODY, TREG_SEED, starter, 1'b1);
+      default: c = sign_cmd(TR_EMIT, TREG_DIG_CHALL2, 0, 1'b1);
+    endcase
+    if (u == LK_KIND) run(sign_cmd(TR_REF_BUILD), eq);
+    words = (c.reg_sel == TREG_SEED) ? lb / 8 : lb / 4;
+    // the root seed fills only the low half of a register, so its select turns before it leaves
+    beats = $urandom_range(0, ((u == LK_SEL_SEED) ? lb / 8 : words) - 1);
+    out_bytes.delete();
+    out_last.delete();
+    abs_bytes.delete();
+    abs_last.delete();
+
+    // the flip goes in after `beats` beats of the emit have left
+    target = done_count + 1;
+    issue(c);
+    waited = 0;
+    do begin
+      @(negedge clk_i);
+      sent = (c.to_pack ? out_bytes.size() : abs_bytes.size()) / 8;
+      if (++waited > CMD_TIMEOUT) begin
+        fail($sformatf("%s: the emit never reached beat %0d", what, beats));
+        $finish;
+      end
+    end while (!(dut.u_sign.state_q == S_EMIT_CODE && sent >= beats));
+    unique case (u)
+      LK_SEL_SEED, LK_SEL_SEED_E: live = (dut.u_sign.cmd_q.reg_sel == TREG_DIG_CHALL2);
+      LK_DEST_SEED_E, LK_DEST_SEED:
+      live = !dut.u_sign.emit_to_pack_q && dut.u_sign.emit_to_pack_n_q;
+      LK_DEST_N: live = dut.u_sign.emit_to_pack_q && !dut.u_sign.emit_to_pack_n_q;
+      default: live = (dut.u_sign.emit_kind_q == cel_tree_pkg::EK_LEAF);
+    endcase
+    checks++;
+    if (!live || sent != beats) fail($sformatf("%s: the upset missed a live emit", what));
+    // The upset breaks the Sign side's own output assertions on purpose, so they are off from
+    // the flip until the abort.
+    $assertoff(0, dut.u_sign);
+    flip_at = out_bytes.size();
+    unique case (u)
+      LK_SEL_SEED: dut.u_sign.cmd_q.reg_sel = TREG_SEED;
+      LK_SEL_SEED_E: dut.u_sign.cmd_q.reg_sel = TREG_SEED_E;
+      LK_DEST_SEED_E, LK_DEST_SEED: dut.u_sign.emit_to_pack_q = 1'b1;
+      LK_DEST_N: dut.u_sign.emit_to_pack_n_q = 1'b1;
+      default: dut.u_sign.emit_kind_q = cel_tree_pkg::EK_REG;
+    endcase
+
+    // The sequencer aborts a few cycles after fault_o, and without a fault the emit runs out.
+    waited = 0;
+    while (!fault && done_count < target && waited < 64) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (fault) repeat ($urandom_range(0, 3)) @(posedge clk_i);
+    checks++;
+    if (!fault) fail($sformatf("%s: fault_o did not rise", what));
+    hits = secret_hits(flip_at, root, seed_e);
+    if (hits != 0) fail($sformatf("%s: %0d secret bytes on the packer stream", what, hits));
+    if (c.reg_sel == TREG_DIG_CHALL2) begin
+      for (int k = 0; k < flip_at; k++) begin
+        if (out_bytes[k] != header[k]) begin
+          fail($sformatf("%s: header byte %0d before the upset is %02x", what, k, out_bytes[k]));
+          break;
+        end
+      end
+    end
+    $display("  %s after %0d of %0d beats: %0d packer bytes after the upset, fault_o %0b", what,
+             beats, words, out_bytes.size() - flip_at, fault);
+
+    // clean after the abort: fault_o low and the header leaves whole
+    pulse_abort();
+    $asserton(0, dut.u_sign);
+    expect_fault({what, ": after the abort"}, 1'b0);
+    header_emit(header, root, seed_e, {what, ": header emit after the abort"});
+  endtask
+
+  task automatic run_sign_leak_case(input int fast, input int lambda_bytes, input int t,
+                                    input int seed);
+    logic eq;
+    sign_expect_t e;
+    byte unsigned root[], seed_e[], salt[], header[], copy[];
+    int starter = -1;
+    int hits;
+    int errors_before = errors;
+    lb = lambda_bytes;
+    sign_expect(fast, t, t / 2, 0, seed, e);
+    sign_restore(e);
+    cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+    for (int r = 0; r < t; r++) begin
+      if (e.chall2[r] && starter < 0 && tb_ref_starts(r) != 0) starter = r;
+    end
+    draw_bytes(root, lb, 1'b1);
+    draw_bytes(seed_e, 2 * lb, 1'b1);
+    draw_bytes(salt, 2 * lb, 1'b0);
+    draw_bytes(header, 2 * lb, 1'b0);
+    draw_bytes(copy, 2 * lb, 1'b0);
+    foreach (root[k]) copy[k] = root[k];
+
+    run(sign_cmd(TR_CLEAR), eq);
+    push_rng(root, lb);
+    run(sign_cmd(TR_LOAD, TREG_SEED), eq);
+    push_rng(seed_e, 2 * lb);
+    run(sign_cmd(TR_LOAD, TREG_SEED_E), eq);
+    push_rng(salt, 2 * lb);
+    run(sign_cmd(TR_LOAD, TREG_SALT), eq);
+    push_rng(header, 2 * lb);
+    run(sign_cmd(TR_LOAD, TREG_DIG_CHALL2), eq);
+    push_rng(copy, 2 * lb);
+    run(sign_cmd(TR_LOAD, TREG_DIG_MSG), eq);
+    run(sign_cmd(TR_SEED_LEAVES), eq);
+
+    // controls: the header leaves whole, and a public register holding a copy of the root seed
+    // shows the scan finds its bytes
+    header_emit(header, root, seed_e, "header emit without an upset");
+    out_bytes.delete();
+    out_last.delete();
+    run(sign_cmd(TR_EMIT, TREG_DIG_MSG, 0, 1'b1), eq);
+    hits = secret_hits(0, root, seed_e);
+    checks++;
+    if (hits != lb) begin
+      fail($sformatf("the scan found %0d bytes of a root seed copy, want %0d", hits, lb));
+    end
+    out_bytes.delete();
+    out_last.delete();
+
+    for (int u = LK_SEL_SEED; u <= LK_KIND; u++) begin
+      leak_upset(leak_upset_e'(u), starter, root, seed_e, header);
+    end
+    run(sign_cmd(TR_CLEAR), eq);
+    $display("sign leak case %s lb=%0d t=%0d: %s", fast ? "fast" : "truncated", lb, t,
+             errors == errors_before ? "ok" : "FAILED");
+  endtask
+
   // REFERENCE-TREE UPSET DURING THE BUILD
   // One node bit of the Verify side's reference tree is flipped while
   // TR_REF_BUILD runs, which must raise fault_o; TR_CLEAR then lowers it.
@@ -2195,7 +2400,7 @@ module tb #(
   endfunction
 
   // Sign cases: kind 0 normal, 1 with Verify cases in between, 2 abort,
-  // 3 stored-word faults, 4 reference-tree upset
+  // 3 stored-word faults, 4 reference-tree upset, 5 secret registers on the packer stream
   typedef struct {
     int kind;
     int fast;
@@ -2282,6 +2487,9 @@ module tb #(
         end
       end
     end
+    foreach (lb_list[l]) begin
+      for (int fast = 0; fast < 2; fast++) add_sign(5, fast, lb_list[l], 21, 10, 0, seed++, 20);
+    end
   endfunction
 
   // MAIN
@@ -2344,6 +2552,9 @@ module tb #(
         3:
         run_sign_fault_case(sign_cases[n].fast, sign_cases[n].lb, sign_cases[n].t,
                             sign_cases[n].seed);
+        5:
+        run_sign_leak_case(sign_cases[n].fast, sign_cases[n].lb, sign_cases[n].t,
+                           sign_cases[n].seed);
         default:
         run_sign_parity_case(sign_cases[n].fast, sign_cases[n].lb, sign_cases[n].t,
                              sign_cases[n].seed);
