@@ -239,6 +239,13 @@ class SecretScan {
   // once a signature the test made reveals it
   std::vector<SecretHit> take_hits();
   size_t secrets() const { return entries_.size(); }
+  // a secret with exactly these bytes is known and still secret
+  bool holds(const Bytes& bytes) const {
+    if (revealed_.count(bytes)) return false;
+    for (const Entry& e : entries_)
+      if (e.bytes == bytes) return true;
+    return false;
+  }
 
  private:
   struct Entry {

@@ -662,6 +662,69 @@ Register r_sign_lc("fault_lifecycle_sign", [](Env& env) {
       true);
 });
 
+// SECRET REGISTERS ON THE WRITE CHANNEL
+
+// tree_cmd_t from its top bit down: op (4 bits), side (2), reg_sel (4)
+unsigned tree_field(const fault::Signal& cmd, unsigned from_top, unsigned width) {
+  unsigned lsb = cmd.width() - from_top - width;
+  std::vector<uint32_t> v = cmd.get();
+  uint64_t word = v[lsb / 32];
+  if (lsb / 32 + 1 < v.size()) word |= static_cast<uint64_t>(v[lsb / 32 + 1]) << 32;
+  return static_cast<unsigned>(word >> (lsb % 32)) & ((1u << width) - 1u);
+}
+const unsigned kTreeOpTop = 0, kTreeRegTop = 6;
+
+// TR_EMIT, TREG_DIG_CHALL2 and TREG_SEED of cel_pkg, EK_REG of cel_tree_pkg, S_EMIT of cel_tree_sign
+const unsigned kTrEmit = 2, kRegDigChall2 = 2, kRegSeed = 10, kEmitReg = 0, kSignEmit = 2;
+
+// The register select of the Sign side's header emit of dig_chall2 to the packer, turned to
+// the root seed (2 to 10, one bit) in the first cycle of the emit, before its first beat. The
+// SIGN must end FAULT with zero output bytes, and the root seed, which the model reports as
+// seed-tree node 0, must not reach the write channel.
+Register r_tree_header_seed("fault_tree_header_seed_sign", [](Env& env) {
+  const std::string side = kDut + ".u_tree.u_sign.";
+  auto root = std::make_shared<Bytes>();
+  auto live = std::make_shared<bool>(false);
+  auto beats = std::make_shared<unsigned>(0);
+  sign_fault(env, "the select of the header emit turned to the root seed", CEL_ALARM_PARITY, [=](Bench& b) {
+    *root = b.sign_seed();
+    auto cmd = std::make_shared<fault::Signal>(side + "cmd_q");
+    auto state = std::make_shared<fault::Signal>(side + "state_q");
+    auto word = std::make_shared<fault::Signal>(side + "word_q");
+    auto kind = std::make_shared<fault::Signal>(side + "emit_kind_q");
+    auto to_pack = std::make_shared<fault::Signal>(side + "emit_to_pack_q");
+    auto valid = std::make_shared<fault::Signal>(side + "out_valid_o");
+    auto ready = std::make_shared<fault::Signal>(side + "out_ready_i");
+    auto done = std::make_shared<bool>(false);
+    Env* envp = &b.env;
+    Injection inj;
+    inj.poll = [=] {
+      bool emitting = state->get()[0] == kSignEmit;
+      if (*done) {
+        if (emitting && kind->get()[0] == kEmitReg && tree_field(*cmd, kTreeOpTop, 4) == kTrEmit &&
+            tree_field(*cmd, kTreeRegTop, 4) == kRegSeed && valid->bit(0) && ready->bit(0))
+          ++*beats;
+        return;
+      }
+      if (!emitting || word->get()[0] != 0 || !to_pack->bit(0) || kind->get()[0] != kEmitReg ||
+          tree_field(*cmd, kTreeOpTop, 4) != kTrEmit || tree_field(*cmd, kTreeRegTop, 4) != kRegDigChall2)
+        return;
+      cmd->flip(cmd->width() - kTreeRegTop - 1);
+      envp->dut()->eval();
+      *done = true;
+      *live = tree_field(*cmd, kTreeRegTop, 4) == kRegSeed && valid->bit(0);
+      if (*live && ready->bit(0)) ++*beats;
+      std::printf("[%" PRIu64 "] turned the select of %s from dig_chall2 to the root seed, out_valid_o %d\n",
+                  envp->cycle, cmd->name().c_str(), valid->bit(0) ? 1 : 0);
+    };
+    inj.fired = [done] { return *done; };
+    return inj;
+  });
+  std::printf("the packer took %u beats of the emit under the turned select\n", *beats);
+  env.check(*live, "the flip did not land on an emit that offered the packer a beat");
+  env.check(env.secrets.holds(*root), "the root seed is not among the secrets the model reported");
+});
+
 // PRESIGN
 
 Register r_presign_keccak("fault_keccak_presign_sign", [](Env& env) {

@@ -53,4 +53,5 @@ FAULT_TESTS += fault_list fault_keccak_keygen fault_keccak_main_keygen fault_kec
                fault_shake_queue_lost_sign fault_estore_round_read_sign fault_estore_round_read_plain_sign \
                fault_estore_round_write_sign fault_estore_round_parity_sign fault_estore_word_read_plain_sign \
                fault_arith_round_commit_plain_sign fault_arith_round_body_plain_sign \
-               fault_result_wait_presign fault_result_wait_sign fault_result_status_sign
+               fault_result_wait_presign fault_result_wait_sign fault_result_status_sign \
+               fault_tree_header_seed_sign
