@@ -309,6 +309,14 @@ and raise SEC_COUNT.
        between jobs: exactly one abort with no job, PARITY or SRAM_DED with
        ``alarm_o``, every slot zeroized and the flag cleared; a new KEYGEN and
        the next SIGN then match the model byte for byte with no alarm
+   * - ``fault_tree_header_seed_sign``
+     - the register select of the Sign-side tree's header emit of dig_chall2
+       to the packer turned to the root seed (one bit) in the first cycle of
+       the emit, before its first beat, in a SIGN with verify after sign.
+       The test checks that the packer was offered a beat under the turned
+       select and that the write-channel scan holds the root seed, which the
+       model reports as seed-tree node 0. The SIGN ends in FAULT with PARITY,
+       zero output bytes and no secret on the write channel
    * - ``fault_pattern_sign``
      - a SIGN over a buffer filled with a pattern and a signature with a zero
        tail: OK writes the model's bytes and nothing past sig_bytes; FAULT
@@ -640,6 +648,28 @@ idle, which must raise no fault until the next cover query uses the tree.
 The tree's testbench, which every ``tree_*`` test but ``tree_shake`` runs,
 counts the sponge commands that the tree has issued to each core and not yet
 seen done, and fails when the tree's done comes while any is owed.
+``tree_sign_faults``, ``tree_paths2_sign_faults`` and the shorter list of
+``tree_verilator`` also upset the Sign side in the middle of an emit, after a
+random number of its beats, with the side's own assertions off until the
+abort:
+
+* the register select of the header emit of dig_chall2 to the packer,
+  turned to TREG_SEED and to TREG_SEED_E;
+* the destination of an emit of seed_e or of the root seed to the sponge,
+  turned to the packer;
+* the complement destination bit of the header emit;
+* the emit kind of a released seed node, turned to a register emit, so the
+  root seed would be read.
+
+The testbench loads both secrets with bytes from 0x80 to 0xFF and every
+public register with bytes from 0x01 to 0x7F, so a packer byte after the
+upset with the value of any secret byte counts as a leak. Each upset must
+raise ``fault_o`` and put no secret byte on the packer stream, and after the
+abort the flag must be low and the next header emit must leave whole. Two
+controls run first: the header emit without an upset leaves whole with no
+fault, and a public register holding a copy of the root seed, emitted to the
+packer, shows the scan finding exactly its bytes.
+
 ``jobq_*_upset`` flips every checked register of the job queue at three
 moments of a waiting completion (its first waiting cycle, the offered command
 and between the record's beats), flips the empty storage while no job is held
