@@ -38,12 +38,19 @@ module cel_tree_cores
   `include "cel_assert.svh"
 
   // CORES OF THE RUNNING COMMAND
+  // The abort returns them to core 0 with a matching parity, so an upset between commands
+  // raises one fault and the abort that follows it ends the fault. A clear needs no term of its
+  // own, because TR_CLEAR starts as a tree command and reloads them.
   logic run_core_q;
   logic ff_core_q;
   (* keep *)logic core_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      run_core_q <= 1'b0;
+      ff_core_q <= 1'b0;
+      core_parity_q <= 1'b0;
+    end else if (kill_i) begin
       run_core_q <= 1'b0;
       ff_core_q <= 1'b0;
       core_parity_q <= 1'b0;
@@ -183,4 +190,6 @@ module cel_tree_cores
   `CEL_ASSERT(CoresOneOwn, $onehot0(own_q))
   `CEL_ASSERT_DIS(CoresFfToEmpty, (side_ff_valid_i && side_ff_ready_o) |-> ff_empty[ff_core_q],
                   kill_i)
+  `CEL_ASSERT(CoresNoStartInKill, !(kill_i && start_i))
+  `CEL_ASSERT(CoresClearStarts, clear_i |-> start_i)
 endmodule
