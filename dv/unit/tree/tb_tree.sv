@@ -1959,6 +1959,18 @@ module tb #(
       dut.g_two_paths.u_cores.own_n_q[core] ^= 1'b1;
     endtask
 
+    // 0 the core whose buffer a capture reads, 1 the core whose fast-forward register is written,
+    // 2 the parity over both
+    task automatic flip_cores(input int which);
+      $assertoff(0, dut.g_two_paths);
+      @(negedge clk_i);
+      unique case (which)
+        0: dut.g_two_paths.u_cores.run_core_q ^= 1'b1;
+        1: dut.g_two_paths.u_cores.ff_core_q ^= 1'b1;
+        default: dut.g_two_paths.u_cores.core_parity_q ^= 1'b1;
+      endcase
+    endtask
+
     // An upset breaks the handshake and pointer assertions of the storage it hits, so they are
     // off from the flip until the clear or abort that empties the storage.
     task automatic clear_upset(input bit by_abort);
@@ -2065,6 +2077,67 @@ module tb #(
       $display("holding storage upset case: %s", errors == errors_before ? "ok" : "FAILED");
     endtask
 
+    // CORES OF THE RUNNING COMMAND
+    // Each register flipped while the unit is idle raises one fault. The abort, or a TR_CLEAR,
+    // ends it, and a capture and a fast-forward beat on each core then come out right with no
+    // fault after them.
+    task automatic run_cores_fault_case(input int seed);
+      logic eq;
+      byte unsigned data[], got[];
+      ff_beat_t b;
+      bit found;
+      string names[3] = '{"core of the running command", "core of the fast-forward register",
+                          "parity of the cores"};
+      int errors_before = errors;
+      verify_setup(0, 24, 16, 8, seed);
+      expect_fault("two-path unit before the cores upsets", 1'b0);
+      for (int n = 0; n < 4; n++) begin
+        int which = n % 3;
+        bit by_abort = (n < 3);
+        string what = {names[which], by_abort ? ", then an abort" : ", then TR_CLEAR"};
+        flip_cores(which);
+        expect_fault({what, ": flipped while idle"}, 1'b1);
+        clear_upset(by_abort);
+        expect_fault({what, ": after the recovery"}, 1'b0);
+        if (!by_abort) begin
+          verify_setup(0, 24, 16, 8, seed + n);
+        end
+        for (int c = 0; c < 2; c++) begin
+          string core = $sformatf("core %0d", c);
+          data = new[2 * lb];
+          foreach (data[k]) data[k] = 8'($urandom);
+          push_sqz(data, 2 * lb, c);
+          run(on_core(make_cmd(TR_CAPTURE, TREG_DIG_MSG), c), eq);
+          run(make_cmd(TR_EMIT, TREG_DIG_MSG, 0, 1'b1), eq);
+          pop_out(2 * lb, got);
+          checks++;
+          foreach (got[k]) begin
+            if (got[k] != data[k]) begin
+              fail({what, ": digest captured from ", core, " read back wrong"});
+              break;
+            end
+          end
+          run(on_core(make_cmd(TR_EMIT_SEED_SALT), c), eq);
+          get_ff(c, b, found);
+          checks++;
+          if (!found || int'(b.nbytes) != 3 * lb) begin
+            fail({what, ": no seed || salt beat reached ", core});
+          end else begin
+            for (int k = 0; k < 2 * lb; k++) begin
+              if (b.data[(lb+k)*8+:8] != byte'(tb_ref_salt(k))) begin
+                fail({what, ": salt of the beat to ", core, " wrong"});
+                break;
+              end
+            end
+          end
+        end
+        expect_fault({what, ": commands after the recovery"}, 1'b0);
+      end
+      checks++;
+      if (!streams_idle()) fail("streams left with data after the cores case");
+      $display("cores upset case: %s", errors == errors_before ? "ok" : "FAILED");
+    endtask
+
     // A core takes the tree's own sponge command while its holding buffer keeps a digest for a
     // later command, so the command's output must pass the buffer.
     for (genvar c = 0; c < PATHS; c++) begin : g_own_past_held
@@ -2086,6 +2159,10 @@ module tb #(
       run_hold_fault_case(910);
       stall_pct = 30;
       run_hold_fault_case(911);
+      stall_pct = 0;
+      run_cores_fault_case(920);
+      stall_pct = 30;
+      run_cores_fault_case(921);
       hold_finished = 1'b1;
     end
   end
