@@ -1118,10 +1118,10 @@ module cel_seq_rom
         L_P_V_HIDDEN + 8:
         word_o = lp(u_emit(SEC_ARITH_S, VAL_N_MINUS_K, SEC_MAT_V, VAL_NV, SEC_SALT, VAL_LB2));
 
-        // Revealed round 2j + 1. Every word of round 2j + 1 is a path-1 word, so
-        // past round t - 1 the pair falls through them to y[2j].
+        // Revealed round 2j + 1. The last pair of an odd t skips its path-1 words but
+        // stops at the path-0 wait, so no leaf is owed core 0 at cmt_1[2j]'s absorb.
         L_P_V_SEED1 + 0: word_o = lp(p1(u_jump(COND_REVEALED, 1'b1, L_P_V_HIDDEN1)));
-        L_P_V_SEED1 + 1: word_o = lp(p1(u_wait(M_TREE)));
+        L_P_V_SEED1 + 1: word_o = lp(u_wait(M_TREE));
         L_P_V_SEED1 + 2: word_o = lp(p1(u_tree(TR_COVER_QUERY, TREG_SALT)));
         L_P_V_SEED1 + 3: word_o = lp(p1(u_wait(M_TREE)));
         L_P_V_SEED1 + 4: word_o = lp(p1(u_jump(COND_SIGNING, 1'b0, L_P_VAS1)));

@@ -1134,6 +1134,15 @@ module cel_top
 
     `CEL_ASSERT(Path1NoKeySqueeze, !spare_keys_sqz_valid)
     `CEL_ASSERT(Path1NoMatrixElements, !spare_fp_mat_valid && !spare_fz_mat_valid)
+
+    // HAND-OVER ORDER
+    // The tree never offers its own sponge command to a core that waits for the tree's byte
+    // stream or fast-forward beat. That wait belongs to a sequencer command taken ahead of a
+    // tree command which hashes on the same core, and the two would wait for each other.
+    `CEL_ASSERT_DIS(TreeSpongeToWaitingCore,
+                    !(tree_shake_cmd_valid[0] && tree_abs_ready) &&
+                    ((tree_shake_cmd_valid & tree_ff_ready) == '0),
+                    unit_abort)
   end else begin : g_one_path
     assign shake1_busy = 1'b0;
   end
