@@ -64,7 +64,9 @@ module cel_top_tb
     output logic                  seq_shake1_issue_o,
     output logic                  seq_shake1_done_o,
     output logic [           1:0] paths_o,
-    input  logic                  hold_path0_i
+    input  logic                  hold_path0_i,
+    input  logic                  hold_tree0_i,
+    output logic                  tree0_late_o
 );
 
   cel_top #(
@@ -137,6 +139,7 @@ module cel_top_tb
   assign seq_shake_done_o = 1'b0;
   assign seq_shake1_issue_o = 1'b0;
   assign seq_shake1_done_o = 1'b0;
+  assign tree0_late_o = 1'b0;
 `else
   assign shake_busy_o = u_dut.u_shake.busy_o;
   assign shake1_busy_o = u_dut.shake1_busy;
@@ -187,6 +190,58 @@ module cel_top_tb
         release u_dut.u_tree.sqz_ready_o;
       end
     end
+  end
+
+  // HOLD OF THE TREE'S SPONGE COMMANDS TO CORE 0
+  // While the harness asks, the handshake of the tree's own sponge commands with core 0 is
+  // forced idle for TREE0_HOLD cycles from the start of the last pair of an odd t's round loop,
+  // once per loop. Core 0 then runs out of sequencer work before the tree's leaf absorb reaches
+  // it. A hold starts only in a cycle in which the tree offers core 0 nothing.
+  localparam int unsigned TREE0_HOLD = 1500;
+
+  if (PATHS > 1) begin : g_tree0_hold
+    logic tree0_hold_q;
+    logic tree0_used_q;
+    int unsigned tree0_count_q;
+    logic tree0_start;
+
+    assign tree0_start = hold_tree0_i && !tree0_used_q && u_dut.u_seq.pair && u_dut.u_seq.beyond &&
+        !u_dut.u_tree.shake_cmd_valid_o[0];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tree0_hold_q <= 1'b0;
+        tree0_used_q <= 1'b0;
+        tree0_count_q <= 0;
+      end else begin
+        if (tree0_start) begin
+          tree0_hold_q <= 1'b1;
+          tree0_used_q <= 1'b1;
+          tree0_count_q <= 0;
+        end else if (tree0_hold_q) begin
+          tree0_count_q <= tree0_count_q + 1;
+          if (tree0_count_q + 1 >= TREE0_HOLD) tree0_hold_q <= 1'b0;
+        end
+        if (!u_dut.u_seq.pair && !tree0_hold_q) tree0_used_q <= 1'b0;
+      end
+    end
+
+    always @(tree0_hold_q) begin
+      if (tree0_hold_q) begin
+        force u_dut.u_shake.tree_cmd_valid_i = 1'b0;
+        force u_dut.u_tree.shake_cmd_ready_i[0] = 1'b0;
+      end else begin
+        release u_dut.u_shake.tree_cmd_valid_i;
+        release u_dut.u_tree.shake_cmd_ready_i[0];
+      end
+    end
+
+    // the Verify side offers a command to core 0 while core 0 has no command at all
+    assign tree0_late_o = tree0_hold_q && u_dut.u_tree.verify_shake_valid &&
+        (u_dut.u_tree.verify_shake_cmd.src == ABS_TREE) &&
+        (u_dut.u_shake.u_ctrl.phase_q == cel_shake_pkg::PH_IDLE);
+  end else begin : g_tree0_hold
+    assign tree0_late_o = 1'b0;
   end
 `endif
 

@@ -528,6 +528,7 @@ void Env::drive_idle_inputs() {
   dut_->pprot_i = 0;
   dut_->lc_state_i = lc_state;
   dut_->hold_path0_i = hold_path0;
+  dut_->hold_tree0_i = hold_tree0;
 }
 
 void Env::error(const std::string& what) {
@@ -563,6 +564,7 @@ void Env::tick() {
     throw Fatal("watchdog: wall-clock limit of " + std::to_string(static_cast<int>(wall_limit)) + " s reached");
   dut_->lc_state_i = lc_state;
   dut_->hold_path0_i = hold_path0;
+  dut_->hold_tree0_i = hold_tree0;
   mem.drive(dut_, cycle, in_reset_);
   trng.drive(dut_, in_reset_);
   dut_->clk_i = 0;

@@ -342,6 +342,7 @@ class Env {
   uint64_t first_busy_rise(uint64_t after) const;
   unsigned paths() const;  // CROSS-ID paths of the build
   bool hold_path0 = false;  // the tree's ready towards core 0's squeeze stream forced low
+  bool hold_tree0 = false;  // the tree's sponge commands to core 0 held in the last pair of an odd t
   unsigned posted() const { return prod_; }
   unsigned consumed_count() const { return cons_; }
   uint64_t ring_base() const { return ring_base_; }

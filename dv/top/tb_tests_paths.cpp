@@ -356,6 +356,71 @@ void top_p2_path1_ahead(Env& env) {
 }
 Register r_p2("top_p2_path1_ahead", top_p2_path1_ahead);
 
+// P6: THE TREE'S LEAF ON CORE 0 OFFERED LATE IN THE LAST PAIR OF AN ODD t
+
+// On the two fast-tree sets with odd t, VERIFYs whose last round is revealed
+// or unrevealed, each run while the testbench holds the tree's own sponge
+// commands away from core 0 through the start of the last pair. Core 0 then
+// finishes the sequencer's commands of round t - 1 before the tree's leaf
+// absorb reaches it, and the absorb of cmt_1[t - 1] from the tree must still
+// come after that leaf. Every VERIFY must end as the model says with no
+// alarm, under three memory timings. With a revealed last round the held
+// leaf must have found core 0 with no command, or the timing was not the
+// adverse one.
+void top_p6_late_tree_leaf(Env& env) {
+  std::vector<ParamSet> odd = odd_sets();
+  PathBench b(env, {odd[2], odd[3]});
+  struct Timing {
+    const char* name;
+    unsigned latency, jitter, r_pct, w_pct;
+  };
+  const Timing timings[] = {{"default memory", 20, 0, 100, 100},
+                            {"slow reads with jitter", 90, 60, 60, 100},
+                            {"fast reads, slow writes", 4, 0, 100, 40}};
+  for (unsigned set = 0; set < b.sets.size(); ++set) {
+    const ParamSet& ps = b.ps(set);
+    Key key = b.key(set);
+    unsigned lone = ps.t - 1;
+    std::string on = " on " + ps.name;
+    Bytes hidden = b.find_message(set, key, 5000 * (set + 1), 29, [lone](const Chall2& c) { return !c[lone]; },
+                                  "the last round unrevealed");
+    Bytes shown = b.find_message(set, key, 5000 * (set + 1) + 600, 43, [lone](const Chall2& c) { return c[lone] != 0; },
+                                 "the last round revealed");
+    env.import_pk(set, 2 + set, key.pk, Status::kOk, "IMPORT_PK" + on);
+    ring_and_drain(env);
+    for (const Timing& t : timings) {
+      env.mem.cfg.read_latency = t.latency;
+      env.mem.cfg.read_jitter = t.jitter;
+      env.mem.cfg.r_valid_pct = t.r_pct;
+      env.mem.cfg.w_ready_pct = t.w_pct;
+      for (const Bytes* msg : {&hidden, &shown}) {
+        bool revealed = msg == &shown;
+        std::string what = std::string("VERIFY, last round ") + (revealed ? "revealed" : "unrevealed") +
+                           ", tree held from core 0, " + t.name + on;
+        Bytes sig = cel::sign(ps, key, b.root(set), b.salt_of(set), *msg);
+        b.verify(set, 2 + set, key, *msg, sig, what);
+        uint64_t late = 0;
+        env.hooks.push_back([&env, &late] { late += env.dut()->tree0_late_o; });
+        env.hold_tree0 = true;
+        try {
+          ring_and_drain(env);
+        } catch (...) {
+          env.hooks.pop_back();
+          env.hold_tree0 = false;
+          throw;
+        }
+        env.hooks.pop_back();
+        env.hold_tree0 = false;
+        std::printf("%s: %" PRIu64 " cycles with the held leaf waiting on an idle core 0\n", what.c_str(), late);
+        if (env.paths() > 1 && revealed) env.check(late > 0, what + ": core 0 was never idle under the held leaf");
+      }
+    }
+  }
+  env.mem.cfg = AxiConfig{};
+  env.check(env.read(CEL_REG_ALARM_CAUSE) == 0, "ALARM_CAUSE after the held VERIFYs");
+}
+Register r_p6("top_p6_late_tree_leaf", top_p6_late_tree_leaf);
+
 // P4: A MALFORMED VERIFY STOPPED EARLY, THEN A VALID ONE
 
 // Malformed VERIFYs, each with its fault in the first pair of rounds, every
@@ -605,6 +670,61 @@ Register r_tree_hold("fault_path1_tree_hold_sign", [](Env& env) {
                   return true;
                 };
               });
+});
+
+// The cores of the running tree command (which holding buffer a capture reads,
+// which fast-forward register is written, and their parity), each flipped
+// between jobs: a fault outside a job, so PARITY is set, every slot is
+// zeroized and the SIGN behind it ends KEY_POLICY. The abort after the fault
+// restores the register, so the fault is raised once, and a KEYGEN, a SIGN
+// with verify after sign and a VERIFY after it match the model with no alarm.
+Register r_tree_cores("fault_path1_tree_cores_idle", [](Env& env) {
+  if (env.paths() != 2)
+    throw Fatal("fault_path1_tree_cores_idle: runs in the paths2 build only, this build has " +
+                std::to_string(env.paths()) + " path");
+  const std::string cores = kDut + ".u_tree.g_two_paths.u_cores.";
+  Path1Rig r(env);
+  r.keygen(0, Status::kOk, "KEYGEN into slot 0");
+  ring_and_drain(env);
+  unsigned n = 0;
+  for (const char* reg : {"run_core_q", "ff_core_q", "core_parity_q"}) {
+    std::string what = std::string("cel_tree's ") + reg + " flipped between jobs";
+    expect_slots(env, 1u, what + ": before the upset");
+
+    fault::Signal flop(cores + reg);
+    flop.flip(0);
+    env.dut()->eval();
+    std::printf("[%" PRIu64 "] flipped %s\n", env.cycle, flop.name().c_str());
+    env.run(50);
+    expect_alarm(env, CEL_ALARM_PARITY, what);
+    expect_slots(env, 0, what);
+
+    Bytes msg = cel::test_bytes(env.seed * 10 + 64 + n, 57);
+    Job job = r.sign_job(0, CEL_FLAG_VERIFY_AFTER_SIGN, msg);
+    env.post(job, expect_status(Status::kKeyPolicy, what + ": SIGN behind it"));
+    ring_and_drain(env);
+    Bytes got = env.mem.read(job.sig_addr, job.sig_len);
+    env.check(std::all_of(got.begin(), got.end(), [](uint8_t x) { return x == 0xEE; }),
+              what + ": the SIGN behind it wrote to its buffer");
+    expect_no_alarm(env, what + ": SIGN behind it");
+
+    r.keygen(0, Status::kOk, what + ": KEYGEN again");
+    Bytes want = r.model_sig(msg);
+    Job again = r.sign_job(0, CEL_FLAG_VERIFY_AFTER_SIGN, msg);
+    Expect e = expect_status(Status::kOk, what + ": SIGN with verify after sign again", r.d.sig_bytes);
+    uint64_t addr = again.sig_addr;
+    Env* envp = &env;
+    e.check = [envp, addr, want, what] {
+      envp->check(envp->mem.read(addr, want.size()) == want, what + ": signature differs from the model");
+    };
+    env.post(again, e);
+    SignedMsg s = r.message(env.seed * 10 + 70 + n, 45);
+    env.verify_job(0, 0, s.msg, s.sig, Status::kOk, what + ": VERIFY");
+    ring_and_drain(env);
+    expect_no_alarm(env, what + ": jobs after the fault");
+    expect_slots(env, 1u, what + ": after the jobs");
+    ++n;
+  }
 });
 
 #endif

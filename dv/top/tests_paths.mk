@@ -1,9 +1,12 @@
-# Review rows P1, P2 and P4 of the second CROSS-ID path: round pairs with two
-# unrevealed rounds, odd t, path 1 ahead of a held path 0, and a malformed
-# VERIFY followed by a valid one. They run in every build.
-TOP_TESTS += top_p1_unrevealed_pair top_p1_odd_t top_p2_path1_ahead top_p4_malformed_back_to_back
+# Review rows P1, P2, P4 and P6 of the second CROSS-ID path: round pairs with two
+# unrevealed rounds, odd t, path 1 ahead of a held path 0, a malformed VERIFY
+# followed by a valid one, and the tree's leaf offered to core 0 late in the
+# last pair of an odd t. They run in every build.
+TOP_TESTS += top_p1_unrevealed_pair top_p1_odd_t top_p2_path1_ahead top_p4_malformed_back_to_back \
+             top_p6_late_tree_leaf
 # Upsets of path 1's core, sampler and tree holding register during a SIGN
-# with verify after sign. Only the paths2 build has them, and they run in its
-# fault harness (dv/params/params.mk).
+# with verify after sign, and of the tree's cores register between jobs. Only
+# the paths2 build has them, and they run in its fault harness
+# (dv/params/params.mk).
 PATHS_FAULT_TESTS := fault_path1_keccak_main_sign fault_path1_keccak_shadow_sign fault_path1_sample_fifo_sign \
-                     fault_path1_tree_cmt1_sign fault_path1_tree_hold_sign
+                     fault_path1_tree_cmt1_sign fault_path1_tree_hold_sign fault_path1_tree_cores_idle
