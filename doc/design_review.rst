@@ -104,7 +104,8 @@ and the test or run that covers it.
      - ``top_reset`` (load in the first cycle after reset)
 
 The plan's later work, a second CROSS-ID path (PATHS = 2), was reviewed the
-same way before it was built. Rows P1 to P5 are its cases.
+same way before it was built. Rows P1 to P5 are its cases, and rows P6 and P7
+were found in the built RTL.
 
 .. list-table::
    :header-rows: 1
@@ -140,3 +141,13 @@ same way before it was built. Rows P1 to P5 are its cases.
      - high
      - Budgeted again from the measured one-path loops. LANES = 16 does not help, because a product takes one row a cycle at any LANES from 8 up (``arith2_large_pairs_l16``).
      - the large-g figures of ``make paths-figures``, which runs outside CI. They still miss the targets of both round loops and of core 0's busy share, which stay known issues
+   * - P6
+     - With the fast tree the Verify side's leaf absorbs run on core 0, and the sequencer holds back only core 1 for them. In the last pair of an odd t every word of round 2j + 1 was skipped, so nothing in the program kept the absorb of cmt_1[2j] from the tree behind a pending leaf. A leaf offered after core 0 had run out of sequencer work left core 0 waiting for the tree and the tree waiting for core 0, and the watchdog ended a valid VERIFY with FAULT.
+     - high
+     - The wait for the tree at the head of round 2j + 1's revealed branch is a path-0 word, which the last pair of an odd t does not skip. An assertion in cel_top checks that the tree never offers its own sponge command to a core that waits for the tree's stream or fast-forward beat.
+     - ``top_p6_late_tree_leaf`` (leaf held away from core 0 in the last pair, fast tree, t = 5 and 9); ``top_p1_odd_t``
+   * - P7
+     - cel_tree's record of the cores of the running command was loaded only when a tree command started. An upset between jobs kept its check failing after the abort, so the jobs that followed ended with FAULT until a tree command happened to start.
+     - medium
+     - An abort returns the record to core 0 with a matching parity, and TR_CLEAR reloads it as every tree command does.
+     - ``tree_paths2_hold`` (each register flipped while idle, then an abort or TR_CLEAR); ``fault_path1_tree_cores_idle``

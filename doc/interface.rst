@@ -1117,9 +1117,9 @@ a job (see below).
        fast-forward register written (one parity bit, PATHS = 2)
      - cel_tree
      - yes
-     - loaded as each tree command starts. Neither an abort nor a clear
-       reloads them, so a failed check is raised again until the next tree
-       command starts
+     - loaded as each tree command starts, TR_CLEAR included, and returned
+       to core 0 with a matching parity by an abort, so an upset raises one
+       fault
    * - own-output port register of each core and core 1's registered sponge
        done (PATHS = 2)
      - cel_tree

@@ -523,9 +523,10 @@ path, and the ``restart`` bit, which only a cursor word uses otherwise, lets a
        pairs of the loop, and after a loop of one pair.
 
 A word with the path bit whose round is t or more does nothing: an issue is
-not made, a wait does not wait and a jump is not taken. The Verify loop places
-a path-0 jump behind the revealed branch of round 2j + 1, so the last pair of
-an odd t falls through every path-1 word to it. In a loop over pairs the loop
+not made, a wait does not wait and a jump is not taken. In the Verify loop the
+last pair of an odd t therefore falls through the words of round 2j + 1 to
+y[2j], except for the wait for the tree at the head of round 2j + 1's
+revealed branch, which is a path-0 word. In a loop over pairs the loop
 state takes the pair codes (LOOP_PAIR_FIRST, _MID, _LAST, and _ONLY when
 t = 2), the round steps by two, and ``prev`` names the previous pair.
 COND_LAST_PAIR holds in LOOP_PAIR_LAST, the last pair of a loop of two pairs
@@ -581,12 +582,18 @@ command only once its output queue is empty, so the squeezed bytes of a
 sequencer command that core 0 takes first wait in the tree's holding buffer,
 and the tree's own output passes them. A sequencer absorb from the tree
 (cmt_1 into context 0) taken first would instead wait for the tree until the
-watchdog ends the job. No check holds such an absorb back. The program's order
-keeps it behind the tree's command: a held-back path-1 sponge word or a wait
-for the tree comes between the two, or core 0 is still busy with an earlier
-sequencer command when the tree offers its own, and cel_shake takes the
-tree's command first when both wait. After the loop the program waits for the
-tree behind TR_ROOT.
+watchdog ends the job. The program's order keeps every such absorb behind the
+tree's commands on core 0, whatever the timing. In every pair a wait for the
+tree or a held-back path-1 sponge word comes between a leaf and the absorb of
+cmt_1[2j]. In the last pair of an odd t this is the path-0 wait described
+above, which the pair does not skip. After the loop the program waits for the
+tree behind TR_ROOT. The assertion ``TreeSpongeToWaitingCore`` in cel_top
+checks the rule at the cores: the tree never offers its own sponge command to
+a core that waits for the tree's byte stream or fast-forward beat.
+``make test-param_paths2.top_p6_late_tree_leaf`` holds the tree's sponge
+commands away from core 0 at the start of the last pair on fast-tree sets
+with t = 5 and t = 9, so core 0 runs out of sequencer work before the leaf
+reaches it, and every VERIFY must still end as the model says.
 
 A program's END in JOB_RUN moves the job to JOB_QUIET. It raises
 ``unit_abort_o`` for four cycles, counted by the abort count with its parity,
@@ -1130,13 +1137,13 @@ cycle.
 Most of the new storage carries a check. A failed check sets a flag that
 holds ``fault_o`` (ALARM_CAUSE.PARITY) until the next abort or TR_CLEAR of
 either side. Both also empty the holding buffers and the fast-forward and
-cmt_1 registers, and an abort clears the own-output flags, so one upset of
-them raises one fault. The cores of the running command are loaded only when
-a tree command starts, so a failed check of them is raised again until the
-next one starts. The cmt_1 registers' control, the own-output port registers,
-core 1's round seed and registered sponge done, and the fault flag itself
-carry no check, as the sides' control state, the port registers and core 0's
-round seed carry none.
+cmt_1 registers, and an abort clears the own-output flags and returns the
+cores of the running command to core 0 with a matching parity. TR_CLEAR
+reloads those cores as every tree command does. One upset of any of them
+therefore raises one fault. The cmt_1 registers' control, the own-output port
+registers, core 1's round seed and registered sponge done, and the fault flag
+itself carry no check, as the sides' control state, the port registers and
+core 0's round seed carry none.
 
 .. list-table::
    :header-rows: 1
@@ -1188,12 +1195,19 @@ core 1 hands over its digests of a pair before core 0, and the results still
 match the testbench's reference. ``make test-tree_paths2_hold`` holds each
 core's fast-forward beat, and upsets a holding buffer word and the level, the
 fast-forward register and its valid pair, a cmt_1 register word and the
-own-output flag of each core. It does not upset the buffer pointers, the cmt_1
-valid pair or the cores of the running command. At the top level
+own-output flag of each core. It also flips each register of the cores of
+the running command while the unit is idle, and after the abort or TR_CLEAR
+that ends the fault, a capture and a fast-forward beat on each core must come
+out right with no fault. It does not upset the buffer pointers or the cmt_1
+valid pair. At the top level
 ``make test-param_paths2.fault_path1_tree_hold_sign`` and
 ``make test-param_paths2.fault_path1_tree_cmt1_sign`` flip a live word of core
 1's holding buffer and of its cmt_1 register during a SIGN with verify after
 sign, which must end with FAULT and PARITY alone.
+``make test-param_paths2.fault_path1_tree_cores_idle`` flips each register of
+the cores of the running command between jobs. That is a fault outside a job,
+so the SIGN behind it ends KEY_POLICY, and the KEYGEN, SIGN and VERIFY after
+it must match the model with no alarm.
 
 cel_pack
 --------

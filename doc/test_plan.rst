@@ -559,6 +559,15 @@ cycle figures, which these tests do not measure.
        each followed in the same ring by a valid VERIFY under the same key:
        INVALID, then OK, no alarm, the slot kept, and at most 300 cycles from
        the malformed job's completion write to the next first absorb
+   * - ``top_p6_late_tree_leaf``
+     - P6
+     - on the fast-tree sets with t = 5 and t = 9, VERIFYs with the last round
+       revealed and unrevealed, under the default memory, slow reads with
+       jitter, and fast reads with slow writes. In the paths2 build the
+       testbench shell holds the handshake of the tree's own sponge commands
+       with core 0 idle for 1,500 cycles from the start of the last pair:
+       every VERIFY ends as the model says with no alarm, and with a revealed
+       last round the held leaf waits on a core 0 that has no command
    * - ``fault_path1_keccak_main_sign``, ``fault_path1_keccak_shadow_sign``
      - none
      - a bit of core 1's main or shadow state flipped while core 1 runs in
@@ -578,6 +587,13 @@ cycle figures, which these tests do not measure.
        holds core 1's cmt_1, or of the word at the read index of core 1's
        squeeze holding buffer while the buffer holds data: FAULT with PARITY
        alone, as above
+   * - ``fault_path1_tree_cores_idle``
+     - P7
+     - each register of cel_tree's cores of the running command flipped
+       between jobs: PARITY, every slot zeroized and the SIGN behind it ends
+       KEY_POLICY with its buffer untouched. A KEYGEN, a SIGN with verify
+       after sign and a VERIFY after it then match the model and raise no
+       alarm, so the fault was raised once
 
 On revision da0d674, with two jobs on a machine shared with other runs, the
 two harnesses of ``paths2`` built in 23 and 40 seconds and its 216 tests
@@ -596,6 +612,11 @@ tree's ports, not an input of the engine. Nothing at the ports can slow path
 0 in the first loop, because the loop moves no byte over AXI. A hold starts
 only after a cycle in which core 0 offered no beat, so neither side sees a
 beat withdrawn.
+
+The hold in ``top_p6_late_tree_leaf`` is a force of the same kind on the
+sponge command handshake between the tree and core 0. It starts only in a
+cycle in which the tree offers core 0 no command, once per round loop, and
+does nothing in the shipped build.
 
 Unit tests
 ----------
