@@ -210,13 +210,13 @@ module cel_top_tb
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        tree0_hold_q <= 1'b0;
-        tree0_used_q <= 1'b0;
+        tree0_hold_q  <= 1'b0;
+        tree0_used_q  <= 1'b0;
         tree0_count_q <= 0;
       end else begin
         if (tree0_start) begin
-          tree0_hold_q <= 1'b1;
-          tree0_used_q <= 1'b1;
+          tree0_hold_q  <= 1'b1;
+          tree0_used_q  <= 1'b1;
           tree0_count_q <= 0;
         end else if (tree0_hold_q) begin
           tree0_count_q <= tree0_count_q + 1;

@@ -2086,8 +2086,11 @@ module tb #(
       byte unsigned data[], got[];
       ff_beat_t b;
       bit found;
-      string names[3] = '{"core of the running command", "core of the fast-forward register",
-                          "parity of the cores"};
+      string names[3] = '{
+          "core of the running command",
+          "core of the fast-forward register",
+          "parity of the cores"
+      };
       int errors_before = errors;
       verify_setup(0, 24, 16, 8, seed);
       expect_fault("two-path unit before the cores upsets", 1'b0);
