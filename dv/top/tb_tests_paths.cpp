@@ -839,13 +839,17 @@ Register r_arith_slot_v("fault_path1_arith_slot_v_sign", [](Env& env) {
                   return true;
                 };
               });
+});
+
+// TREE CORES RECORD
+
 // The cores of the running tree command (which holding buffer a capture reads,
 // which fast-forward register is written, and their parity), each flipped
 // between jobs: a fault outside a job, so PARITY is set, every slot is
 // zeroized and the SIGN behind it ends KEY_POLICY. The abort after the fault
 // restores the register, so the fault is raised once, and a KEYGEN, a SIGN
 // with verify after sign and a VERIFY after it match the model with no alarm.
-Register r_tree_cores("fault_path1_tree_cores_idle", [](Env& env) {
+Register r_tree_cores_idle("fault_path1_tree_cores_idle", [](Env& env) {
   if (env.paths() != 2)
     throw Fatal("fault_path1_tree_cores_idle: runs in the paths2 build only, this build has " +
                 std::to_string(env.paths()) + " path");
