@@ -127,7 +127,9 @@ module cel_tree
   logic sign_fault;
   logic sign_shake_valid;
   logic sign_shake_ready;
-  logic sign_shake_done;
+  logic [PATHS-1:0] sign_shake_done;
+  logic sign_shake_core;
+  logic sign_split;
   shake_cmd_t sign_shake_cmd;
   logic sign_sqz_ready;
   logic sign_abs_valid;
@@ -182,6 +184,9 @@ module cel_tree
   logic side_sqz_valid;
   logic side_sqz_ready;
   bs_beat_t side_sqz;
+  logic split_sqz_valid;
+  logic split_sqz_ready;
+  bs_beat_t split_sqz;
   logic side_ff_ready;
 
   assign pack_take = verify_pack_ready || cmt1_pack_ready;
@@ -310,6 +315,8 @@ module cel_tree
       .shake_cmd_valid_o(sign_shake_valid),
       .shake_cmd_ready_i(sign_shake_ready),
       .shake_cmd_o      (sign_shake_cmd),
+      .shake_core_o     (sign_shake_core),
+      .split_o          (sign_split),
       .shake_done_i     (sign_shake_done),
       .rng_valid_i      (rng_port_valid),
       .rng_ready_o      (sign_rng_ready),
@@ -317,6 +324,9 @@ module cel_tree
       .sqz_valid_i      (side_sqz_valid),
       .sqz_ready_o      (sign_sqz_ready),
       .sqz_i            (side_sqz),
+      .split_sqz_valid_i(split_sqz_valid),
+      .split_sqz_ready_o(split_sqz_ready),
+      .split_sqz_i      (split_sqz),
       .abs_valid_o      (sign_abs_valid),
       .abs_ready_i      (abs_ready_i),
       .abs_o            (sign_abs),
@@ -366,6 +376,11 @@ module cel_tree
     assign ff_valid_o[0] = (verify_ff_valid || sign_ff_valid) && !abort_i;
     assign ff_o[0] = sign_ff_valid ? sign_ff : verify_ff;
 
+    logic unused_split;
+
+    assign unused_split = sign_shake_core ^ sign_split ^ split_sqz_ready;
+    assign split_sqz_valid = 1'b0;
+    assign split_sqz = '0;
     assign to_cmt1 = 1'b0;
     assign cmt1_ready = 1'b0;
     assign cmt1_idle = 1'b1;
@@ -402,7 +417,7 @@ module cel_tree
     assign start = queue_valid && queue_ready;
     assign start_ff_core = (queue_cmd.op inside {TR_EMIT_SEED_SALT, TR_EMIT_CMT_IN}) ?
         queue_cmd.core : (to_sign ? 1'b0 : VERIFY_CORE);
-    assign side_shake_core = sign_shake_valid ? 1'b0 :
+    assign side_shake_core = sign_shake_valid ? sign_shake_core :
         ((verify_shake_cmd.src == ABS_TREE) ? 1'b0 : VERIFY_CORE);
 
     cel_tree_cores #(
@@ -416,6 +431,11 @@ module cel_tree
         .start_i             (start),
         .start_core_i        (queue_cmd.core),
         .start_ff_core_i     (start_ff_core),
+        .split_i             (sign_split),
+        .split_core_i        (sign_shake_core),
+        .split_sqz_valid_o   (split_sqz_valid),
+        .split_sqz_ready_i   (split_sqz_ready),
+        .split_sqz_o         (split_sqz),
         .side_sqz_valid_o    (side_sqz_valid),
         .side_sqz_ready_i    (side_sqz_ready),
         .side_sqz_o          (side_sqz),
@@ -440,7 +460,7 @@ module cel_tree
     assign verify_shake_ready = side_shake_ready;
     assign sign_shake_ready = side_shake_ready;
     assign verify_shake_done = (shake_done_q != '0);
-    assign sign_shake_done = shake_done_q[0];
+    assign sign_shake_done = shake_done_q;
 
     cel_tree_cmt1 #(
         .PATHS(PATHS)

@@ -2,7 +2,9 @@
 module cel_tree_build
   import cel_pkg::*;
   import cel_tree_pkg::*;
-(
+#(
+    parameter int unsigned PATHS = PATHS_DEFAULT
+) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 abort_i,
@@ -21,7 +23,9 @@ module cel_tree_build
     output logic                                 shake_cmd_valid_o,
     input  logic                                 shake_cmd_ready_i,
     output shake_cmd_t                           shake_cmd_o,
-    input  logic                                 shake_done_i,
+    output logic                                 shake_core_o,
+    output logic                                 split_o,            // steps on both cores
+    input  logic       [     PATHS-1:0]          shake_done_i,
     output logic                                 ff_valid_o,
     input  logic                                 ff_ready_i,
     output ff_beat_t                             ff_o,
@@ -31,6 +35,9 @@ module cel_tree_build
     input  logic                                 sqz_valid_i,
     output logic                                 sqz_ready_o,
     input  bs_beat_t                             sqz_i,
+    input  logic                                 split_sqz_valid_i,  // from core 1
+    output logic                                 split_sqz_ready_o,
+    input  bs_beat_t                             split_sqz_i,
     // node memory of the tree being built
     output logic                                 mem_req_o,
     output logic                                 mem_we_o,
@@ -202,8 +209,24 @@ module cel_tree_build
     end
   end
 
+  // CORE OF A STEP
+  // With two paths SeedLeaves alternates its steps between the cores: truncated step j runs on
+  // core j mod 2, and fast group g on core g mod 2 after the middle seeds on core 0. TreeRoot
+  // stays on core 0. Core 1's output arrives on a stream of its own and has its own capture and
+  // write slot, so a beat goes to the oldest step of the core that squeezed it.
+  logic step_core;
+  logic cmd_core;  // core of the offered command
+  logic core0_hold;  // the write slot of core 1 takes the memory port first
+  logic core0_write;
+  logic split_mem_write;
+  logic [NODE_IDX_W-1:0] split_mem_addr;
+  logic [DIGEST_W-1:0] split_mem_data;
+  logic split_hazard;
+  logic split_busy;
+
   assign need_two = merkle_q && !fast_q;
   assign shake_cmd_valid_o = active_q && (iss_phase_q == IP_CMD) && cmd_loaded_q && !abort_i;
+  assign shake_core_o = cmd_core;
   // every Sign-side sponge call runs with the shadow state
   always_comb begin
     shake_cmd_o = cmd_q;
@@ -302,8 +325,9 @@ module cel_tree_build
 
   assign accepted = iss_step_q + STEP_W'(iss_phase_q != IP_CMD);
   assign rd_hazard = (wr_valid_q && (rd_addr_q == wr_addr_q)) ||
-      (cap_active_q && (rd_addr_q >= cap_addr_q) && (rd_addr_q <= cap_last_q));
-  assign mem_write = wr_valid_q;
+      (cap_active_q && (rd_addr_q >= cap_addr_q) && (rd_addr_q <= cap_last_q)) || split_hazard;
+  assign core0_write = wr_valid_q && !core0_hold;
+  assign mem_write = core0_write || split_mem_write;
   assign rd_issue = active_q && !abort_i && !rd_done_q && !mem_write && !rd_hazard &&
       (rd_step_q <= accepted) && (({1'b0, fifo_count_q} + {1'b0, inflight_q}) < 3'd2);
 
@@ -430,8 +454,9 @@ module cel_tree_build
       wr_valid_q <= !merkle_i;
       wr_addr_q <= '0;
     end else begin
-      owed_q <= owed_q + BUDGET_W'(cmd_fire) - BUDGET_W'(shake_done_i && active_q && owed_q != '0);
-      if (mem_write) wr_valid_q <= 1'b0;
+      owed_q <= owed_q + BUDGET_W'(cmd_fire && !cmd_core) -
+          BUDGET_W'(shake_done_i[0] && active_q && owed_q != '0);
+      if (core0_write) wr_valid_q <= 1'b0;
       if (sqz_fire) begin
         cap_word_q <= cap_chunk_end ? '0 : cap_word_q + 1'b1;
         if (cap_chunk_end) begin
@@ -444,7 +469,7 @@ module cel_tree_build
       // The last beat of a step reaches the capture through the unit's port register a cycle
       // after the sponge hands it over, and the sponge may take the next command in that
       // cycle. The next step's capture then starts as the last beat is written.
-      if (cmd_fire) begin
+      if (cmd_fire && !cmd_core) begin
         cap_active_q <= 1'b1;
         cap_addr_q   <= step_first;
         cap_last_q   <= step_last;
@@ -463,18 +488,144 @@ module cel_tree_build
   // MEMORY PORT
   assign mem_req_o = mem_write || rd_issue;
   assign mem_we_o = mem_write;
-  assign mem_addr_o = mem_write ? wr_addr_q : rd_addr_q;
-  assign mem_wdata_o = wr_data_q;
-  assign root_we_o = mem_write && merkle_q && (wr_addr_q == '0);
+  assign mem_addr_o = split_mem_write ? split_mem_addr : (mem_write ? wr_addr_q : rd_addr_q);
+  assign mem_wdata_o = split_mem_write ? split_mem_data : wr_data_q;
+  assign root_we_o = core0_write && merkle_q && (wr_addr_q == '0);
+
+  // SECOND CORE
+  if (PATHS > 1) begin : g_split
+    logic core_q;
+    logic active1_q;
+    logic [NODE_IDX_W-1:0] addr1_q;
+    logic [NODE_IDX_W-1:0] last1_q;
+    logic [WCNT_W-1:0] word1_q;
+    logic [SEED_W-1:0] asm1_q;
+    logic [BUDGET_W-1:0] owed1_q;  // core 1's sponge commands without their done
+    logic slot1_q;  // core 1's write slot holds a node
+    logic [NODE_IDX_W-1:0] slot1_addr_q;
+    logic [SEED_W-1:0] slot1_data_q;
+    logic turn1_q;  // core 1's slot goes first when both slots wait
+    logic fire1;
+    logic chunk_end1;
+    logic [SEED_W-1:0] asm1_in;
+
+    assign step_core = !merkle_q &&
+        (fast_q ? ((iss_step_q != '0) && !iss_step_q[0]) : iss_step_q[0]);
+
+    always_ff @(posedge clk_i) begin
+      if (!cmd_loaded_q) core_q <= step_core;
+    end
+
+    assign cmd_core = core_q;
+    assign split_o = active_q && !merkle_q;
+
+    // capture of core 1
+    assign split_sqz_ready_o = abort_i || (active_q && active1_q);
+    assign fire1 = split_sqz_valid_i && active_q && active1_q && !abort_i;
+    assign chunk_end1 = (word1_q + 1'b1 == seed_words);
+
+    always_comb begin
+      asm1_in = asm1_q;
+      asm1_in[word1_q[1:0]*WORD_W+:WORD_W] = split_sqz_i.data;
+    end
+
+    // Both slots fill at most every second cycle, because a seed has two words or more, so a
+    // slot that waits one cycle for the other is written before it fills again.
+    assign core0_hold = slot1_q && (!wr_valid_q || turn1_q);
+    assign split_mem_write = slot1_q && core0_hold;
+    assign split_mem_addr = slot1_addr_q;
+    assign split_mem_data = DIGEST_W'(slot1_data_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active1_q <= 1'b0;
+        addr1_q <= '0;
+        last1_q <= '0;
+        word1_q <= '0;
+        owed1_q <= '0;
+        slot1_q <= 1'b0;
+        slot1_addr_q <= '0;
+        turn1_q <= 1'b0;
+      end else if (abort_i) begin
+        active1_q <= 1'b0;
+        owed1_q   <= '0;
+        slot1_q   <= 1'b0;
+      end else if (start_i) begin
+        active1_q <= 1'b0;
+        word1_q   <= '0;
+        owed1_q   <= '0;
+        slot1_q   <= 1'b0;
+        turn1_q   <= 1'b0;
+      end else begin
+        owed1_q <= owed1_q + BUDGET_W'(cmd_fire && cmd_core) -
+            BUDGET_W'(shake_done_i[PATHS-1] && active_q && owed1_q != '0);
+        if (slot1_q && wr_valid_q) turn1_q <= !turn1_q;
+        if (split_mem_write) slot1_q <= 1'b0;
+        if (fire1) begin
+          word1_q <= chunk_end1 ? '0 : word1_q + 1'b1;
+          if (chunk_end1) begin
+            slot1_q <= 1'b1;
+            slot1_addr_q <= addr1_q;
+            addr1_q <= addr1_q + 1'b1;
+            if (addr1_q == last1_q) active1_q <= 1'b0;
+          end
+        end
+        // as on core 0, the next step's capture may start with the last beat of the step before
+        if (cmd_fire && cmd_core) begin
+          active1_q <= 1'b1;
+          addr1_q   <= step_first;
+          last1_q   <= step_last;
+          word1_q   <= '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (fire1) asm1_q <= asm1_in;
+      if (fire1 && chunk_end1) slot1_data_q <= asm1_in & seed_mask(lb_i);
+    end
+
+    assign split_hazard = (active1_q && (rd_addr_q >= addr1_q) && (rd_addr_q <= last1_q)) ||
+        (slot1_q && (rd_addr_q == slot1_addr_q));
+    assign split_busy = active1_q || slot1_q || (owed1_q != '0);
+
+    `CEL_ASSERT_DIS(BuildSplitSeedsOnly, (cmd_fire && cmd_core) |-> !merkle_q, abort_i)
+    `CEL_ASSERT_DIS(BuildSplitNoStrayDone, shake_done_i[PATHS-1] && active_q |-> (owed1_q != '0),
+                    abort_i)
+    `CEL_ASSERT_DIS(BuildSplitFullBeats, fire1 |-> (split_sqz_i.nbytes == 4'd8), abort_i)
+    `CEL_ASSERT_DIS(BuildSplitSqzLast,
+                    fire1 |-> (split_sqz_i.last == (chunk_end1 && addr1_q == last1_q)), abort_i)
+    `CEL_ASSERT_DIS(BuildSplitSlotFree, (fire1 && chunk_end1) |-> !slot1_q || split_mem_write,
+                    abort_i)
+    `CEL_ASSERT_DIS(BuildSplitSlotsApart, !(slot1_q && wr_valid_q && (slot1_addr_q == wr_addr_q)),
+                    abort_i)
+    `CEL_ASSERT(BuildSplitCmdAtCaptureEnd,
+                (!abort_i && cmd_fire && cmd_core && active1_q &&
+                 !(fire1 && chunk_end1 && (addr1_q == last1_q))) |=> abort_i)
+  end else begin : g_one_core
+    logic unused_split;
+
+    assign step_core = 1'b0;
+    assign cmd_core = 1'b0;
+    assign split_o = 1'b0;
+    assign split_sqz_ready_o = 1'b0;
+    assign core0_hold = 1'b0;
+    assign split_mem_write = 1'b0;
+    assign split_mem_addr = '0;
+    assign split_mem_data = '0;
+    assign split_hazard = 1'b0;
+    assign split_busy = 1'b0;
+    assign unused_split = split_sqz_valid_i ^ (^split_sqz_i);
+  end
 
   // COMPLETION
   assign done_o = active_q && !abort_i && !start_i && (iss_phase_q == IP_END) && !cap_active_q &&
-      !wr_valid_q && (owed_q == '0) && !shake_done_i;
+      !wr_valid_q && (owed_q == '0) && !split_busy && (shake_done_i == '0);
 
   // ASSERTIONS
   `CEL_ASSERT_DIS(
       BuildStepSettled,
-      (iss_phase_q == IP_DATA) |-> (cmd_q == step_cmd) && (step_ff_q == step_ff) && (tokens_q == iss_tokens),
+      (iss_phase_q == IP_DATA) |-> (cmd_q == step_cmd) && (step_ff_q == step_ff) && (tokens_q == iss_tokens) && (cmd_core == step_core),
       abort_i || !active_q)
   `CEL_ASSERT_HANDSHAKE(BuildCmdHold, shake_cmd_valid_o, shake_cmd_ready_i, shake_cmd_o, abort_i)
   `CEL_ASSERT_HANDSHAKE(BuildFfHold, ff_valid_o, ff_ready_i, ff_o, abort_i)
@@ -486,12 +637,12 @@ module cel_tree_build
   // which the sponge port shows ready and the unit is killed a cycle later
   `CEL_ASSERT(
       BuildCmdAtCaptureEnd,
-      (!abort_i && cmd_fire && cap_active_q && !(sqz_fire && cap_chunk_end && (cap_addr_q == cap_last_q))) |=> abort_i)
+      (!abort_i && cmd_fire && !cmd_core && cap_active_q && !(sqz_fire && cap_chunk_end && (cap_addr_q == cap_last_q))) |=> abort_i)
   `CEL_ASSERT_DIS(BuildSqzFullBeats, sqz_fire |-> (sqz_i.nbytes == 4'd8), abort_i)
   `CEL_ASSERT_DIS(BuildSqzLast,
                   sqz_fire |-> (sqz_i.last == (cap_chunk_end && cap_addr_q == cap_last_q)), abort_i)
-  `CEL_ASSERT_DIS(BuildNoStrayDone, shake_done_i && active_q |-> (owed_q != '0), abort_i)
-  `CEL_ASSERT_DIS(BuildWriteSlotFree, (sqz_fire && cap_chunk_end) |-> !wr_valid_q || mem_write,
+  `CEL_ASSERT_DIS(BuildNoStrayDone, shake_done_i[0] && active_q |-> (owed_q != '0), abort_i)
+  `CEL_ASSERT_DIS(BuildWriteSlotFree, (sqz_fire && cap_chunk_end) |-> !wr_valid_q || core0_write,
                   abort_i)
   `CEL_ASSERT_DIS(BuildEmptyAtEnd,
                   done_o |-> (fifo_count_q == '0) && (inflight_q == '0) && rd_done_q, abort_i)

@@ -13,6 +13,12 @@ module cel_tree_cores
     input  logic                 start_i,
     input  logic                 start_core_i,
     input  logic                 start_ff_core_i,
+    // the Sign-side builder's steps alternate between the cores
+    input  logic                 split_i,
+    input  logic                 split_core_i,
+    output logic                 split_sqz_valid_o,     // core 1's own output
+    input  logic                 split_sqz_ready_i,
+    output bs_beat_t             split_sqz_o,
     // towards the sides and the cmt_1 registers
     output logic                 side_sqz_valid_o,
     input  logic                 side_sqz_ready_i,
@@ -78,6 +84,8 @@ module cel_tree_cores
   logic [PATHS-1:0] ff_error;
   logic any_own;
   logic own_core;
+  logic ff_core;  // core whose register takes the side's beat
+  logic [PATHS-1:0] split_own;  // an own output that bypasses the side stream
 
   for (genvar c = 0; c < PATHS; c++) begin : g_core
     assign own_take[c] = shake_cmd_valid_o[c] && shake_cmd_ready_i[c] && side_shake_squeeze_i;
@@ -93,16 +101,17 @@ module cel_tree_cores
     cel_tree_port #(
         .WIDTH($bits(bs_beat_t))
     ) u_own_port (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .abort_i    (abort_i),
-        .kill_i     (kill_i),
-        .in_valid_i (sqz_valid_i[c] && own_q[c]),
-        .in_ready_o (own_in_ready[c]),
-        .in_i       (sqz_i[c]),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .abort_i(abort_i),
+        .kill_i(kill_i),
+        .in_valid_i(sqz_valid_i[c] && own_q[c]),
+        .in_ready_o(own_in_ready[c]),
+        .in_i(sqz_i[c]),
         .out_valid_o(own_valid[c]),
-        .out_ready_i(side_sqz_ready_i && own_sel[c] && (own_core == 1'(c))),
-        .out_o      (own_beat[c])
+        .out_ready_i(split_own[c] ? split_sqz_ready_i :
+                     (side_sqz_ready_i && own_sel[c] && (own_core == 1'(c)))),
+        .out_o(own_beat[c])
     );
 
     cel_tree_sqz_hold u_hold (
@@ -121,7 +130,8 @@ module cel_tree_cores
     );
 
     assign sqz_ready_o[c] = own_q[c] ? own_in_ready[c] : hold_in_ready[c];
-    assign own_sel[c] = own_q[c] || own_valid[c];
+    assign split_own[c] = split_i && (c == PATHS - 1);
+    assign own_sel[c] = (own_q[c] || own_valid[c]) && !split_own[c];
     assign hold_sel[c] = !any_own && (run_core_q == 1'(c));
 
     // FAST-FORWARD REGISTER
@@ -130,7 +140,7 @@ module cel_tree_cores
         .rst_ni     (rst_ni),
         .kill_i     (kill_i),
         .clear_i    (clear_i),
-        .load_i     (side_ff_valid_i && (ff_core_q == 1'(c)) && ff_empty[c] && !kill_i),
+        .load_i     (side_ff_valid_i && (ff_core == 1'(c)) && ff_empty[c] && !kill_i),
         .in_i       (side_ff_i),
         .empty_o    (ff_empty[c]),
         .out_valid_o(ff_hold_valid[c]),
@@ -172,7 +182,13 @@ module cel_tree_cores
 
   assign side_sqz_valid_o = any_own ? own_valid[own_core] : hold_valid[run_core_q];
   assign side_sqz_o = any_own ? own_beat[own_core] : hold_beat[run_core_q];
-  assign side_ff_ready_o = ff_empty[ff_core_q];
+  assign ff_core = split_i ? split_core_i : ff_core_q;
+  assign side_ff_ready_o = ff_empty[ff_core];
+
+  // While the builder splits its steps, core 1's own output goes straight to the builder's
+  // second capture, so the two cores squeeze at full rate at once.
+  assign split_sqz_valid_o = split_i && own_valid[PATHS-1];
+  assign split_sqz_o = own_beat[PATHS-1];
   assign side_shake_ready_o = shake_cmd_ready_i[side_shake_core_i] && ff_empty[side_shake_core_i];
 
   // CHECKS
@@ -180,7 +196,10 @@ module cel_tree_cores
       (core_parity_q != (run_core_q ^ ff_core_q));
 
   // ASSERTIONS
-  `CEL_ASSERT(CoresOneOwn, $onehot0(own_q))
-  `CEL_ASSERT_DIS(CoresFfToEmpty, (side_ff_valid_i && side_ff_ready_o) |-> ff_empty[ff_core_q],
+  `CEL_ASSERT(CoresOneOwn, $onehot0(own_q) || split_i)
+  `CEL_ASSERT_DIS(CoresFfToEmpty, (side_ff_valid_i && side_ff_ready_o) |-> ff_empty[ff_core],
+                  kill_i)
+  // the split ends only once core 1's last own beat has been captured
+  `CEL_ASSERT_DIS(CoresSplitDrained, $fell(split_i) |-> !own_q[PATHS-1] && !own_valid[PATHS-1],
                   kill_i)
 endmodule

@@ -20,7 +20,9 @@ module cel_tree_sign
     output logic                      shake_cmd_valid_o,
     input  logic                      shake_cmd_ready_i,
     output shake_cmd_t                shake_cmd_o,
-    input  logic                      shake_done_i,
+    output logic                      shake_core_o,
+    output logic                      split_o,            // SeedLeaves on both cores
+    input  logic       [   PATHS-1:0] shake_done_i,
     // byte streams in
     input  logic                      rng_valid_i,
     output logic                      rng_ready_o,
@@ -28,6 +30,9 @@ module cel_tree_sign
     input  logic                      sqz_valid_i,
     output logic                      sqz_ready_o,
     input  bs_beat_t                  sqz_i,
+    input  logic                      split_sqz_valid_i,  // core 1's output to the builder
+    output logic                      split_sqz_ready_o,
+    input  bs_beat_t                  split_sqz_i,
     // byte streams out
     output logic                      abs_valid_o,
     input  logic                      abs_ready_i,
@@ -191,7 +196,9 @@ module cel_tree_sign
 
   assign build_merkle = (cmd_q.op == TR_TREE_ROOT);
 
-  cel_tree_build u_build (
+  cel_tree_build #(
+      .PATHS(PATHS)
+  ) u_build (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .abort_i          (abort_i),
@@ -209,6 +216,8 @@ module cel_tree_sign
       .shake_cmd_valid_o(shake_cmd_valid_o),
       .shake_cmd_ready_i(shake_cmd_ready_i),
       .shake_cmd_o      (shake_cmd_o),
+      .shake_core_o     (shake_core_o),
+      .split_o          (split_o),
       .shake_done_i     (shake_done_i),
       .ff_valid_o       (build_ff_valid),
       .ff_ready_i       (ff_ready_i),
@@ -219,6 +228,9 @@ module cel_tree_sign
       .sqz_valid_i      (sqz_valid_i),
       .sqz_ready_o      (build_sqz_ready),
       .sqz_i            (sqz_i),
+      .split_sqz_valid_i(split_sqz_valid_i),
+      .split_sqz_ready_o(split_sqz_ready_o),
+      .split_sqz_i      (split_sqz_i),
       .mem_req_o        (build_req),
       .mem_we_o         (build_we),
       .mem_addr_o       (build_addr),
