@@ -284,7 +284,8 @@ module tb #(
     RS_DONE
   } rs_state_e;
 
-  rs_state_e rs_state;
+  rs_state_e rs_state[PATHS];  // per core
+
 
   // SINKS
   byte unsigned abs_bytes[$];
@@ -292,11 +293,16 @@ module tb #(
   byte unsigned out_bytes[$];
   bit out_last[$];
   ff_beat_t ff_beats[PATHS][$];  // per core
-  shake_cmd_t sponge_cmds[$];
-  int sponge_cores[$];
+  shake_cmd_t sponge_cmds[PATHS][$];  // per core
   bit [PATHS-1:0] ff_hold = '0;  // a core that takes no fast-forward beat
   bit sponge_hold = 1'b0;  // the sponge takes no command
   int sponge_on_core[PATHS];
+
+  function automatic int sponge_pending();
+    int n = 0;
+    for (int c = 0; c < PATHS; c++) n += sponge_cmds[c].size();
+    return n;
+  endfunction
 
   function automatic int ff_pending();
     int n = 0;
@@ -325,22 +331,16 @@ module tb #(
       end
       for (int c = 0; c < PATHS; c++) begin
         if (ff_valid[c] && ff_ready[c]) ff_beats[c].push_back(ff_beat[c]);
-        if (shake_cmd_valid[c] && shake_cmd_ready[c]) begin
-          sponge_cmds.push_back(shake_cmd);
-          sponge_cores.push_back(c);
-        end
+        if (shake_cmd_valid[c] && shake_cmd_ready[c]) sponge_cmds[c].push_back(shake_cmd);
       end
       abs_ready_q <= !stall();
       out_ready <= !stall();
       for (int c = 0; c < PATHS; c++) ff_ready_q[c] <= !stall();
       // like the sponge, take a command only once the last output has left
-      begin
-        bit take;
-        take = !stall() && !sponge_hold && (rs_state == RS_IDLE) && (sponge_cmds.size() == 0) &&
-            ((shake_cmd_valid & shake_cmd_ready) == '0);
-        for (int c = 0; c < PATHS; c++) begin
-          shake_cmd_ready[c] <= take && (sqz_bytes[c].size() == 0) && !sqz_valid[c];
-        end
+      for (int c = 0; c < PATHS; c++) begin
+        shake_cmd_ready[c] <= !stall() && !sponge_hold && (rs_state[c] == RS_IDLE) &&
+            (sponge_cmds[c].size() == 0) && !(shake_cmd_valid[c] && shake_cmd_ready[c]) &&
+            (sqz_bytes[c].size() == 0) && !sqz_valid[c];
       end
     end
   end
@@ -379,95 +379,133 @@ module tb #(
   end
 
   // SPONGE RESPONDER
-  // Runs the tree's own sponge commands with OpenSSL SHAKE, one at a time.
-  // With two paths the Verify side hashes fast-forward inputs on core 1, and every sponge
-  // command that absorbs the byte stream, and every Sign-side one, runs on core 0.
-  shake_cmd_t rs_cmd;
-  int rs_core;
-  int rs_delay;
+  // Runs the tree's own sponge commands with OpenSSL SHAKE, one at a time on each core. A
+  // fast-forward command is absorbed and finished in the cycle its beat arrives, so the cores
+  // never share the reference sponge. With two paths the Verify side hashes fast-forward inputs
+  // on core 1, and every sponge command that absorbs the byte stream runs on core 0. SeedLeaves
+  // alternates its steps between the cores: truncated step j on core j mod 2, fast group g on
+  // core g mod 2 after the middle seeds on core 0. TreeRoot runs on core 0.
+  shake_cmd_t rs_cmd[PATHS];
+  int rs_delay[PATHS];
   int sponge_calls = 0;
+  int both_busy = 0;  // cycles in which every core runs a Sign-side command
+  int split_overlap = 0;  // of those, within SeedLeaves
+  int split_cases = 0;  // SeedLeaves runs with steps for both cores
 
   function automatic int sponge_core_wanted(input shake_cmd_t c);
-    if (PATHS == 1 || c.src == ABS_TREE || expect_secret) return 0;
-    return 1;
+    int ds;
+    ds = int'(c.ds);
+    if (PATHS == 1 || c.src == ABS_TREE) return 0;
+    if (!expect_secret) return 1;
+    if (ds >= int'(DS_HASH_BASE)) return 0;
+    if (cfg.desc.tree == TREE_FAST) return (ds == 0) ? 0 : (ds - 1) % 2;
+    return ds % 2;
+  endfunction
+
+  function automatic bit stream_sponge_open(input int core);
+    for (int c = 0; c < PATHS; c++) begin
+      if (c != core && rs_state[c] inside {RS_ABSORB, RS_SQUEEZE} && rs_cmd[c].src == ABS_TREE) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void sponge_output(input int c);
+    if (rs_cmd[c].suspend) begin
+      tb_sp_suspend(int'(rs_cmd[c].ctx));
+    end else begin
+      tb_sp_finish(int'(rs_cmd[c].shake256), int'(rs_cmd[c].append_ds), int'(rs_cmd[c].ds),
+                   int'(rs_cmd[c].len0));
+      if (rs_cmd[c].dst0 == SQZ_TREE) begin
+        for (int k = 0; k < int'(rs_cmd[c].len0); k++) begin
+          sqz_bytes[c].push_back(byte'(tb_sp_out(k)));
+          sqz_last[c].push_back(k == int'(rs_cmd[c].len0) - 1);
+        end
+      end
+    end
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni || flush) begin
-      rs_state   <= RS_IDLE;
+      for (int c = 0; c < PATHS; c++) rs_state[c] <= RS_IDLE;
       shake_done <= '0;
     end else begin
       shake_done <= '0;
-      unique case (rs_state)
-        RS_IDLE: begin
-          if (sponge_cmds.size() > 0) begin
-            rs_cmd  = sponge_cmds.pop_front();
-            rs_core = sponge_cores.pop_front();
-            sponge_calls++;
-            sponge_on_core[rs_core]++;
-            if (rs_cmd.secret != expect_secret) begin
-              fail($sformatf(
-                   "sponge command with secret %0b, want %0b", rs_cmd.secret, expect_secret));
-            end
-            if (rs_core != sponge_core_wanted(rs_cmd)) begin
-              fail($sformatf("sponge command with source %0d on core %0d, want core %0d",
-                             rs_cmd.src, rs_core, sponge_core_wanted(rs_cmd)));
-            end
-            tb_sp_begin(int'(rs_cmd.resume), int'(rs_cmd.ctx));
-            rs_state <= RS_ABSORB;
-          end
-        end
-        RS_ABSORB: begin
-          if (rs_cmd.src == ABS_TREE_FF) begin
-            if (ff_beats[rs_core].size() > 0) begin
-              ff_beat_t b;
-              b = ff_beats[rs_core].pop_front();
-              for (int k = 0; k < b.nbytes; k++) tb_sp_absorb(int'(b.data[k*8+:8]));
-              rs_state <= RS_SQUEEZE;
-            end
-          end else if (rs_cmd.src == ABS_TREE) begin
-            while (abs_bytes.size() > 0) begin
-              bit l;
-              tb_sp_absorb(int'(abs_bytes.pop_front()));
-              l = abs_last.pop_front();
-              if (l) begin
-                rs_state <= RS_SQUEEZE;
-                break;
+      if (expect_secret) begin
+        bit all_busy;
+        all_busy = 1'b1;
+        for (int c = 0; c < PATHS; c++) if (rs_state[c] == RS_IDLE) all_busy = 1'b0;
+        if (all_busy) both_busy++;
+      end
+      for (int c = 0; c < PATHS; c++) begin
+        unique case (rs_state[c])
+          RS_IDLE: begin
+            if (sponge_cmds[c].size() > 0) begin
+              rs_cmd[c] = sponge_cmds[c].pop_front();
+              sponge_calls++;
+              sponge_on_core[c]++;
+              if (rs_cmd[c].secret != expect_secret) begin
+                fail($sformatf("sponge command with secret %0b, want %0b", rs_cmd[c].secret,
+                               expect_secret));
               end
-            end
-          end else begin
-            fail($sformatf("tree sponge command with source %0d", rs_cmd.src));
-            rs_state <= RS_SQUEEZE;
-          end
-        end
-        RS_SQUEEZE: begin
-          if (rs_cmd.suspend) begin
-            tb_sp_suspend(int'(rs_cmd.ctx));
-          end else begin
-            tb_sp_finish(int'(rs_cmd.shake256), int'(rs_cmd.append_ds), int'(rs_cmd.ds),
-                         int'(rs_cmd.len0));
-            if (rs_cmd.dst0 == SQZ_TREE) begin
-              for (int k = 0; k < int'(rs_cmd.len0); k++) begin
-                sqz_bytes[rs_core].push_back(byte'(tb_sp_out(k)));
-                sqz_last[rs_core].push_back(k == int'(rs_cmd.len0) - 1);
+              if (c != sponge_core_wanted(rs_cmd[c])) begin
+                fail($sformatf("sponge command with source %0d and ds %0h on core %0d, want core %0d",
+                               rs_cmd[c].src, rs_cmd[c].ds, c, sponge_core_wanted(rs_cmd[c])));
               end
+              if (rs_cmd[c].src == ABS_TREE) begin
+                tb_sp_begin(int'(rs_cmd[c].resume), int'(rs_cmd[c].ctx));
+              end
+              rs_state[c] <= RS_ABSORB;
             end
           end
-          rs_delay <= $urandom_range(0, 3);
-          rs_state <= RS_DRAIN;
-        end
-        RS_DRAIN: begin
-          if (sqz_bytes[rs_core].size() == 0 && !sqz_valid[rs_core]) begin
-            if (rs_delay == 0) rs_state <= RS_DONE;
-            else rs_delay <= rs_delay - 1;
+          RS_ABSORB: begin
+            if (rs_cmd[c].src == ABS_TREE_FF) begin
+              if (ff_beats[c].size() > 0) begin
+                ff_beat_t b;
+                b = ff_beats[c].pop_front();
+                if (stream_sponge_open(c)) begin
+                  fail($sformatf("core %0d hashes while another core absorbs the byte stream", c));
+                end
+                tb_sp_begin(int'(rs_cmd[c].resume), int'(rs_cmd[c].ctx));
+                for (int k = 0; k < b.nbytes; k++) tb_sp_absorb(int'(b.data[k*8+:8]));
+                sponge_output(c);
+                rs_delay[c] <= $urandom_range(0, 3);
+                rs_state[c] <= RS_DRAIN;
+              end
+            end else if (rs_cmd[c].src == ABS_TREE) begin
+              while (abs_bytes.size() > 0) begin
+                bit l;
+                tb_sp_absorb(int'(abs_bytes.pop_front()));
+                l = abs_last.pop_front();
+                if (l) begin
+                  rs_state[c] <= RS_SQUEEZE;
+                  break;
+                end
+              end
+            end else begin
+              fail($sformatf("tree sponge command with source %0d", rs_cmd[c].src));
+              rs_state[c] <= RS_SQUEEZE;
+            end
           end
-        end
-        RS_DONE: begin
-          shake_done[rs_core] <= 1'b1;
-          rs_state   <= RS_IDLE;
-        end
-        default: rs_state <= RS_IDLE;
-      endcase
+          RS_SQUEEZE: begin
+            sponge_output(c);
+            rs_delay[c] <= $urandom_range(0, 3);
+            rs_state[c] <= RS_DRAIN;
+          end
+          RS_DRAIN: begin
+            if (sqz_bytes[c].size() == 0 && !sqz_valid[c]) begin
+              if (rs_delay[c] == 0) rs_state[c] <= RS_DONE;
+              else rs_delay[c] <= rs_delay[c] - 1;
+            end
+          end
+          RS_DONE: begin
+            shake_done[c] <= 1'b1;
+            rs_state[c]   <= RS_IDLE;
+          end
+          default: rs_state[c] <= RS_IDLE;
+        endcase
+      end
     end
   end
 
@@ -606,14 +644,13 @@ module tb #(
     out_last.delete();
     abs_bytes.delete();
     abs_last.delete();
-    sponge_cmds.delete();
-    sponge_cores.delete();
+    for (int c = 0; c < PATHS; c++) sponge_cmds[c].delete();
   endtask
 
   function automatic bit streams_idle();
     return abs_bytes.size() == 0 && ff_pending() == 0 && sqz_pending() == 0 &&
         pack_bytes.size() == 0 && rng_bytes.size() == 0 && out_bytes.size() == 0 &&
-        sponge_cmds.size() == 0;
+        sponge_pending() == 0;
   endfunction
 
   function automatic bit ff_matches(input ff_beat_t b, input byte unsigned want[], input int n);
@@ -1322,6 +1359,8 @@ module tb #(
     sign_expect_t e;
     byte unsigned data[], body[$];
     int calls;
+    int calls1;
+    int busy;
     longint start;
     int seed_bad = 0;
     int errors_before = errors;
@@ -1336,6 +1375,8 @@ module tb #(
 
     // SEED TREE
     calls = sponge_calls;
+    calls1 = sponge_on_core[PATHS-1];
+    busy = both_busy;
     start = cycle;
     run(sign_cmd(TR_SEED_LEAVES), eq);
     $display("  SeedLeaves t=%0d lb=%0d: %0d cycles with the testbench sponge", t, lb,
@@ -1343,6 +1384,16 @@ module tb #(
     checks++;
     if (sponge_calls - calls != (fast ? 5 : t - 1)) begin
       fail($sformatf("SeedLeaves made %0d sponge calls", sponge_calls - calls));
+    end
+    if (PATHS > 1) begin
+      // every step on its core is checked by the responder, and the two cores overlap
+      checks++;
+      if (sponge_on_core[PATHS-1] - calls1 != (fast ? 2 : (t - 1) / 2)) begin
+        fail($sformatf("SeedLeaves made %0d sponge calls on core 1",
+                       sponge_on_core[PATHS-1] - calls1));
+      end
+      split_overlap += both_busy - busy;
+      if (fast || t > 2) split_cases++;
     end
     for (int i = 0; i < t; i++) begin
       bit same;
@@ -1821,13 +1872,16 @@ module tb #(
       count_offers(0, 20, offers);
       checks++;
       if (offers == 0) fail("sponge command not offered once core 0's register emptied");
-      sponge_hold <= 1'b0;
-      wait_dones(target);
+
+      // The builder's second step runs on core 1, so its register is emptied before the
+      // sponge takes any step, and the held beat is checked before a step can reach it.
       ff_hold[1] <= 1'b0;
       get_ff(1, b, got);
       for (int k = 0; k < lb; k++) want[k] = e.seeds[i1*lb+k];
       checks++;
       if (!got || !ff_matches(b, want, 3 * lb)) fail("held seed || salt of core 1 wrong");
+      sponge_hold <= 1'b0;
+      wait_dones(target);
       check_round_seed(e, i1, same);
       checks++;
       if (!same) fail("round seed wrong after the held SeedLeaves");
@@ -2221,6 +2275,24 @@ module tb #(
     add_sign(0, 1, 32, 1024, 900, 0, seed++, 0);
   endfunction
 
+  // SeedLeaves over both cores with two paths: even and odd step counts, groups of unequal
+  // size, and backpressure on every stream
+  function automatic void suite_sign_split();
+    int tl[] = '{2, 3, 4, 6, 7, 9, 33, 64, 127};
+    int seed = 1100;
+    foreach (lb_list[l]) begin
+      for (int fast = 0; fast < 2; fast++) begin
+        foreach (tl[n]) begin
+          if (fast && tl[n] < 4) continue;
+          add_sign(0, fast, lb_list[l], tl[n], (tl[n] + 1) / 2, n % 3, seed++, 15 * (n % 4));
+        end
+      end
+    end
+    add_sign(2, 0, 32, 33, 16, 0, seed++, 20);
+    add_sign(2, 1, 32, 33, 16, 0, seed++, 20);
+    add_sign(3, 0, 24, 9, 4, 0, seed++, 20);
+  endfunction
+
   // every round count of a SeedLeaves or TreeRoot with pops held for a read return
   function automatic void suite_sign_meet();
     int tl[] = '{2, 3, 5, 16, 21};
@@ -2278,6 +2350,7 @@ module tb #(
       "parity": suite_parity();
       "sign_small": suite_sign_small();
       "sign_large": suite_sign_large();
+      "sign_split": suite_sign_split();
       "sign_faults": suite_sign_faults(1'b0);
       "sign_faults_quick": suite_sign_faults(1'b1);
       "sign_meet": begin
@@ -2333,6 +2406,12 @@ module tb #(
       end
     end
     if (!sweep_done) fail("sweep_done_o low after reset");
+    if (PATHS > 1 && split_cases > 0) begin
+      $display("SeedLeaves on both cores: %0d runs, %0d cycles with both cores busy", split_cases,
+               split_overlap);
+      checks++;
+      if (split_overlap == 0) fail("SeedLeaves never ran on both cores at once");
+    end
     if (meet_mode) begin
       $display("meet: %0d pops met a read return", meets);
       checks++;

@@ -1,5 +1,7 @@
 // Sign-side tree builds against the SHAKE core: results and cycle counts.
-module tb_shake;
+module tb_shake #(
+    parameter int unsigned PATHS = 1
+);
   import cel_pkg::*;
 
   import "DPI-C" function int tb_ref_build(
@@ -37,22 +39,22 @@ module tb_shake;
   tree_cmd_t cmd;
   logic done;
   logic equal;
-  logic tree_shake_valid;
-  logic tree_shake_ready;
+  logic [PATHS-1:0] tree_shake_valid;
+  logic [PATHS-1:0] tree_shake_ready;
   shake_cmd_t tree_shake_cmd;
-  logic tree_shake_done;
+  logic [PATHS-1:0] tree_shake_done;
   logic rng_valid;
   logic rng_ready;
   bs_beat_t rng_beat;
-  logic sqz_valid;
-  logic sqz_ready;
-  bs_beat_t sqz_beat;
+  logic [PATHS-1:0] sqz_valid;
+  logic [PATHS-1:0] sqz_ready;
+  bs_beat_t [PATHS-1:0] sqz_beat;
   logic abs_valid;
   logic abs_ready;
   bs_beat_t abs_beat;
-  logic ff_valid;
-  logic ff_ready;
-  ff_beat_t ff_beat;
+  logic [PATHS-1:0] ff_valid;
+  logic [PATHS-1:0] ff_ready;
+  ff_beat_t [PATHS-1:0] ff_beat;
   logic [DIGEST_W-1:0] salt_sign;
   logic sweep_done;
   logic fault;
@@ -63,24 +65,29 @@ module tb_shake;
   assign fault = tree_fault || tree_ded;
   logic sec;
 
-  // The tree's sponge-side streams go to the SHAKE core while a build runs
-  // and to the testbench otherwise.
+  // The tree's sponge-side streams go to the SHAKE cores while a build runs
+  // and to the testbench otherwise. The testbench's squeezed bytes and the
+  // absorb stream belong to core 0.
   bit to_core;
-  logic core_sqz_valid;
-  bs_beat_t core_sqz;
-  logic core_abs_ready;
-  logic core_ff_ready;
+  logic [PATHS-1:0] core_sqz_valid;
+  bs_beat_t [PATHS-1:0] core_sqz;
+  logic [PATHS-1:0] core_abs_ready;
+  logic [PATHS-1:0] core_ff_ready;
   logic tb_sqz_valid;
   bs_beat_t tb_sqz;
-  logic shake_fault;
-  logic shake_busy;
+  logic [PATHS-1:0] shake_fault;
+  logic [PATHS-1:0] shake_busy;
 
-  assign sqz_valid = to_core ? core_sqz_valid : tb_sqz_valid;
-  assign sqz_beat  = to_core ? core_sqz : tb_sqz;
-  assign abs_ready = to_core ? core_abs_ready : 1'b1;
-  assign ff_ready  = to_core ? core_ff_ready : 1'b1;
+  for (genvar c = 0; c < PATHS; c++) begin : g_stream
+    assign sqz_valid[c] = to_core ? core_sqz_valid[c] : (c == 0) && tb_sqz_valid;
+    assign sqz_beat[c]  = to_core ? core_sqz[c] : tb_sqz;
+    assign ff_ready[c]  = to_core ? core_ff_ready[c] : 1'b1;
+  end
+  assign abs_ready = to_core ? core_abs_ready[0] : 1'b1;
 
-  cel_tree dut (
+  cel_tree #(
+      .PATHS(PATHS)
+  ) dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .abort_i          (1'b0),
@@ -121,54 +128,56 @@ module tb_shake;
       .sec_o            (sec)
   );
 
-  cel_shake u_shake (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .abort_i           (1'b0),
-      .seq_cmd_valid_i   (1'b0),
-      .seq_cmd_ready_o   (),
-      .seq_cmd_i         ('0),
-      .seq_done_o        (),
-      .tree_cmd_valid_i  (tree_shake_valid),
-      .tree_cmd_ready_o  (tree_shake_ready),
-      .tree_cmd_i        (tree_shake_cmd),
-      .tree_done_o       (tree_shake_done),
-      .dma_valid_i       (1'b0),
-      .dma_ready_o       (),
-      .dma_i             ('0),
-      .pack_valid_i      (1'b0),
-      .pack_ready_o      (),
-      .pack_i            ('0),
-      .tree_valid_i      (to_core && abs_valid),
-      .tree_ready_o      (core_abs_ready),
-      .tree_i            (abs_beat),
-      .tree_ff_valid_i   (to_core && ff_valid),
-      .tree_ff_ready_o   (core_ff_ready),
-      .tree_ff_i         (ff_beat),
-      .key_secret_valid_i(1'b0),
-      .key_secret_ready_o(),
-      .key_secret_i      ('0),
-      .key_public_valid_i(1'b0),
-      .key_public_ready_o(),
-      .key_public_i      ('0),
-      .fifo_p_valid_o    (),
-      .fifo_p_ready_i    (1'b1),
-      .fifo_p_o          (),
-      .fifo_z_valid_o    (),
-      .fifo_z_ready_i    (1'b1),
-      .fifo_z_o          (),
-      .fifo_c_valid_o    (),
-      .fifo_c_ready_i    (1'b1),
-      .fifo_c_o          (),
-      .tree_sqz_valid_o  (core_sqz_valid),
-      .tree_sqz_ready_i  (to_core && sqz_ready),
-      .tree_sqz_o        (core_sqz),
-      .keys_sqz_valid_o  (),
-      .keys_sqz_ready_i  (1'b1),
-      .keys_sqz_o        (),
-      .busy_o            (shake_busy),
-      .fault_o           (shake_fault)
-  );
+  for (genvar c = 0; c < PATHS; c++) begin : g_core
+    cel_shake u_shake (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .abort_i           (1'b0),
+        .seq_cmd_valid_i   (1'b0),
+        .seq_cmd_ready_o   (),
+        .seq_cmd_i         ('0),
+        .seq_done_o        (),
+        .tree_cmd_valid_i  (tree_shake_valid[c]),
+        .tree_cmd_ready_o  (tree_shake_ready[c]),
+        .tree_cmd_i        (tree_shake_cmd),
+        .tree_done_o       (tree_shake_done[c]),
+        .dma_valid_i       (1'b0),
+        .dma_ready_o       (),
+        .dma_i             ('0),
+        .pack_valid_i      (1'b0),
+        .pack_ready_o      (),
+        .pack_i            ('0),
+        .tree_valid_i      (to_core && abs_valid && (c == 0)),
+        .tree_ready_o      (core_abs_ready[c]),
+        .tree_i            (abs_beat),
+        .tree_ff_valid_i   (to_core && ff_valid[c]),
+        .tree_ff_ready_o   (core_ff_ready[c]),
+        .tree_ff_i         (ff_beat[c]),
+        .key_secret_valid_i(1'b0),
+        .key_secret_ready_o(),
+        .key_secret_i      ('0),
+        .key_public_valid_i(1'b0),
+        .key_public_ready_o(),
+        .key_public_i      ('0),
+        .fifo_p_valid_o    (),
+        .fifo_p_ready_i    (1'b1),
+        .fifo_p_o          (),
+        .fifo_z_valid_o    (),
+        .fifo_z_ready_i    (1'b1),
+        .fifo_z_o          (),
+        .fifo_c_valid_o    (),
+        .fifo_c_ready_i    (1'b1),
+        .fifo_c_o          (),
+        .tree_sqz_valid_o  (core_sqz_valid[c]),
+        .tree_sqz_ready_i  (to_core && sqz_ready[c]),
+        .tree_sqz_o        (core_sqz[c]),
+        .keys_sqz_valid_o  (),
+        .keys_sqz_ready_i  (1'b1),
+        .keys_sqz_o        (),
+        .busy_o            (shake_busy[c]),
+        .fault_o           (shake_fault[c])
+    );
+  end
 
   // TESTBENCH STREAMS
   byte unsigned rng_q[$];
@@ -178,7 +187,7 @@ module tb_shake;
   int errors = 0;
   int checks = 0;
   int done_count = 0;
-  int busy_cycles = 0;
+  int busy_cycles[PATHS];
   bit count_busy = 1'b0;
 
   task automatic fail(input string msg);
@@ -206,16 +215,18 @@ module tb_shake;
         rng_valid <= (rng_q.size() > 0);
         if (rng_q.size() > 0) rng_beat <= take_beat(rng_q);
       end
-      if (!tb_sqz_valid || (sqz_ready && !to_core)) begin
+      if (!tb_sqz_valid || (sqz_ready[0] && !to_core)) begin
         tb_sqz_valid <= (sqz_q.size() > 0);
         if (sqz_q.size() > 0) tb_sqz <= take_beat(sqz_q);
       end
       if (!to_core && abs_valid) begin
         for (int k = 0; k < abs_beat.nbytes; k++) abs_q.push_back(abs_beat.data[k*8+:8]);
       end
-      if (!to_core && ff_valid) ff_q.push_back(ff_beat);
+      for (int c = 0; c < PATHS; c++) begin
+        if (!to_core && ff_valid[c]) ff_q.push_back(ff_beat[c]);
+        if (count_busy && shake_busy[c]) busy_cycles[c]++;
+      end
       if (done) done_count++;
-      if (count_busy && shake_busy) busy_cycles++;
     end
   end
 
@@ -268,12 +279,13 @@ module tb_shake;
 
     // SeedLeaves on the core
     to_core = 1'b1;
-    busy_cycles = 0;
+    foreach (busy_cycles[c]) busy_cycles[c] = 0;
     count_busy = 1'b1;
     run(TR_SEED_LEAVES, TREG_SALT, 0, seed_cycles);
     count_busy = 1'b0;
-    $display("SeedLeaves %s lb=%0d t=%0d: %0d cycles, SHAKE busy in %0d",
-             fast ? "fast" : "truncated", lb, t, seed_cycles, busy_cycles);
+    $display("SeedLeaves %s lb=%0d t=%0d: %0d cycles, SHAKE busy in %0d%s",
+             fast ? "fast" : "truncated", lb, t, seed_cycles, busy_cycles[0],
+             (PATHS > 1) ? $sformatf(" on core 0 and %0d on core 1", busy_cycles[PATHS-1]) : "");
     to_core = 1'b0;
     for (int i = 0; i < t; i++) begin
       ff_beat_t b;
@@ -296,12 +308,12 @@ module tb_shake;
       run(TR_LEAF, TREG_SALT, i, cycles);
     end
     to_core = 1'b1;
-    busy_cycles = 0;
+    foreach (busy_cycles[c]) busy_cycles[c] = 0;
     count_busy = 1'b1;
     run(TR_TREE_ROOT, TREG_SALT, 0, root_cycles);
     count_busy = 1'b0;
     $display("TreeRoot %s lb=%0d t=%0d: %0d cycles, SHAKE busy in %0d",
-             fast ? "fast" : "truncated", lb, t, root_cycles, busy_cycles);
+             fast ? "fast" : "truncated", lb, t, root_cycles, busy_cycles[0]);
     to_core = 1'b0;
     run(TR_EMIT, TREG_DIG_CMT0, 0, cycles);
     checks++;
@@ -317,7 +329,7 @@ module tb_shake;
     end
     abs_q.delete();
     checks++;
-    if (fault || shake_fault) fail("fault raised in a clean build");
+    if (fault || (shake_fault != '0)) fail("fault raised in a clean build");
     $display("case %s lb=%0d t=%0d: %s", fast ? "fast" : "truncated", lb, t,
              errors == errors_before ? "ok" : "FAILED");
   endtask

@@ -25,7 +25,7 @@ $(eval $(call TREE_SIM_RULE,sign_meet,11))
 
 # The same testbench with two paths: rounds on the core of their path, core 1 ahead of core 0,
 # and the fast-forward registers and holding storage (suite hold)
-TREE_PATHS2_SUITES := small fast corrupt sign_small sign_faults hold
+TREE_PATHS2_SUITES := small fast corrupt sign_small sign_faults hold sign_split
 
 TESTS += $(addprefix tree_paths2_,$(TREE_PATHS2_SUITES))
 
@@ -41,6 +41,7 @@ $(eval $(call TREE_PATHS2_RULE,corrupt,25))
 $(eval $(call TREE_PATHS2_RULE,sign_small,27))
 $(eval $(call TREE_PATHS2_RULE,sign_faults,29))
 $(eval $(call TREE_PATHS2_RULE,hold,30))
+$(eval $(call TREE_PATHS2_RULE,sign_split,31))
 
 .PHONY: test-tree_verilator
 test-tree_verilator:
@@ -66,6 +67,7 @@ test-tree_paths2_verilator:
 	$(TREE_BUILD)/paths2_verilator/Vtb +suite=small +seed=21
 	$(TREE_BUILD)/paths2_verilator/Vtb +suite=sign_small +seed=27
 	$(TREE_BUILD)/paths2_verilator/Vtb +suite=hold +seed=30
+	$(TREE_BUILD)/paths2_verilator/Vtb +suite=sign_split +seed=31
 
 # Sign-side builds against the SHAKE core, with cycle counts
 TREE_SHAKE_SRCS := -f $(CEL_ROOT)/rtl/cel_tree.f $(CEL_ROOT)/dv/sram/cel_sram_models.sv \
@@ -73,9 +75,16 @@ TREE_SHAKE_SRCS := -f $(CEL_ROOT)/rtl/cel_tree.f $(CEL_ROOT)/dv/sram/cel_sram_mo
   cel_shake_core.sv cel_shake_absorb.sv cel_shake_squeeze.sv cel_shake_ctx.sv cel_shake_ctrl.sv cel_shake.sv) \
   $(TREE_DIR)/tb_tree_shake.sv $(TREE_DIR)/tree_ref.c
 
-TESTS += tree_shake
+TESTS += tree_shake tree_shake_paths2
 
 .PHONY: test-tree_shake
 test-tree_shake:
 	@mkdir -p $(TREE_BUILD)/shake
 	cd $(TREE_BUILD)/shake && $(SIM_RUN) $(SIM_FLAGS) $(TREE_SHAKE_SRCS) $(call SIM_DPI_LIB,$(TREE_CRYPTO)) --top tb_shake --seed 10
+
+# the same with two paths, SeedLeaves on both cores
+.PHONY: test-tree_shake_paths2
+test-tree_shake_paths2:
+	@mkdir -p $(TREE_BUILD)/shake_paths2
+	cd $(TREE_BUILD)/shake_paths2 && $(SIM_RUN) $(SIM_FLAGS) $(call SIM_PARAM,PATHS=2) $(TREE_SHAKE_SRCS) \
+	  $(call SIM_DPI_LIB,$(TREE_CRYPTO)) --top tb_shake --seed 10
