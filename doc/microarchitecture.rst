@@ -1100,7 +1100,7 @@ cycle.
   TR_ROUND_SEED and Merkle siblings in TR_LEAF). Its sponge commands that
   absorb the byte stream, the fast tree's leaves into context 2 and the fast
   TR_ROOT, run on core 0 where that stream goes. The Sign side hashes on
-  core 0.
+  core 0, except for the steps of TR_SEED_LEAVES that run on core 1 (below).
 * TR_LOAD, TR_CAPTURE and TR_EMIT of TREG_CMT1 use the cmt_1 register of core
   ``cmd.core``, which both sides share. A Sign-side TR_LOAD takes TRNG bytes,
   as for the side's other registers.
@@ -1143,10 +1143,43 @@ empty the storage, so one upset raises one fault.
      - one parity bit
      - every cycle
 
+With two paths TR_SEED_LEAVES spreads its steps over both cores. Truncated
+step j runs on core j mod 2. In the fast tree the middle seeds are made on
+core 0 and group g runs on core g mod 2. The root seed therefore stays on
+core 0, and TR_TREE_ROOT runs on core 0 as before. We issue the steps in
+order, each command and then its beat into the fast-forward register of the
+step's core, so core 1 absorbs and permutes one step while core 0 squeezes the
+one before. Core 0's output takes the side stream as usual. Core 1's own
+output bypasses it and goes to a second capture with a write slot of its own,
+so both cores squeeze at full rate at once and each beat goes to the oldest
+step of the core that squeezed it. The two write slots share the memory port
+and take turns when both hold a node. A slot fills at most every second cycle
+(a seed has two words or more), so it is always written before it fills again.
+A node is read only while neither capture nor slot owes it, and the node
+memory ends with the same words as with one path. With the SHAKE core
+(``make test-tree_shake_paths2``), at t = 1024 and lambda = 256 SeedLeaves
+takes 12,815 cycles for the truncated tree and 2,130 for the fast tree.
+
+Core 1's capture address, word count, write slot and owed-command count have
+no check bits, as core 0's have none. An upset there leaves a node unwritten
+or places it elsewhere, which the memory's written flag and address check find
+when the node is read (every node is read, by the build or by TR_ROUND_SEED),
+or it holds the build until the sequencer's watchdog ends the job.
+
+The sequencer holds back only core 0 while TR_SEED_LEAVES is queued or
+running. This is enough, because the program waits for every unit before
+TR_SEED_LEAVES and the next sponge command after it goes to core 0, so no
+sequencer command reaches core 1 until the build has ended.
+
 The unit tests of the one-path build also run with two paths
 (``make test-tree_paths2_small`` and the other ``tree_paths2`` targets). There
 the rounds alternate between the cores, core 1 hands over its digests of a
 pair before core 0, and the results still match the testbench's reference.
+The testbench's sponge runs one command at a time on each core and checks the
+core of every step. ``make test-tree_paths2_sign_split`` builds both tree
+kinds at lambda 128, 192 and 256 with t from 2 to 127, even and odd, under
+backpressure, and checks every round seed, the released seeds and the root
+against the reference.
 ``make test-tree_paths2_hold`` holds each core's fast-forward beat and upsets
 every kind of new storage.
 
