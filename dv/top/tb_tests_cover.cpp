@@ -302,7 +302,8 @@ void top_cover_abort_phases(Env& env) {
   index = env.post(plain_job(env, CEL_OP_PRESIGN, 0, 2), expect_status(Status::kAborted, what));
   env.doorbell();
   env.wait_until([&] { return job_running(env, index); }, 20000, what + ": the PRESIGN to start");
-  env.run(1500);
+  env.wait_until([&] { return env.dut()->seq_loop_o; }, 20000, what + ": the PRESIGN's round loop");
+  env.run(100);
   env.check(job_running(env, index), what + ": the PRESIGN ended before the abort");
   env.write(CEL_REG_ABORT, index & CEL_RING_IDX_MASK);
   env.drain();
@@ -417,7 +418,8 @@ void top_cover_lifecycle_phases(Env& env) {
         break;
       case kPresign:
         env.wait_until([&] { return job_running(env, index); }, 20000, what + ": the PRESIGN to start");
-        env.run(1500);
+        env.wait_until([&] { return env.dut()->seq_loop_o; }, 20000, what + ": the PRESIGN's round loop");
+        env.run(100);
         break;
     }
     env.check(job_running(env, index), what + ": the job ended before the change");
