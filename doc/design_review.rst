@@ -134,7 +134,7 @@ same way before it was built. Rows P1 to P5 are its cases.
      - An early INVALID stop of a VERIFY left path 1 mid-round, so the end-of-job wait never ends or the next VERIFY finds stale bytes in path 1's FIFOs.
      - medium
      - Every end of a job, INVALID included, stops and clears both paths with a quiet four-cycle abort before the result is offered, with no alarm and no slot clearing.
-     - ``top_p4_malformed_back_to_back``
+     - ``top_p4_malformed_back_to_back``; the ``top_end_*`` tests (malformed and changed VERIFYs, aborts in every phase of a SIGN and in the last cycles of a job, bus errors, random ends under changing bus timing, ends between a PRESIGN and its SIGN), in both builds
    * - P5
      - Large-g was budgeted on a 190-cycle SHAKE round. Each half of the array needs two products of 128 rows a pair, so the loops may be arithmetic-bound and core 0 under 85% busy.
      - high

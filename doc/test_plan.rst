@@ -559,6 +559,67 @@ cycle figures, which these tests do not measure.
        each followed in the same ring by a valid VERIFY under the same key:
        INVALID, then OK, no alarm, the slot kept, and at most 300 cycles from
        the malformed job's completion write to the next first absorb
+   * - ``top_end_malformed_<set>``
+     - P4
+     - on tiny-r-t128, tiny-g-f128, small-r-f192 and small-g-t192 (odd t),
+       fourteen VERIFYs that the model rejects: an entry out of range or a set
+       padding bit in rounds 0 to 3, in a middle pair and in the last two
+       rounds, a changed cmt_1 of an odd round, seed node of an odd round,
+       Merkle node of an even round, tail byte (the salt on the fast tree) and
+       dig_chall2, and a sig_len one short. Each is followed back to back by a
+       valid VERIFY and a SIGN (every other one with verify after sign) under
+       the same key: the model's statuses and bytes, at most 300 cycles from
+       the rejected VERIFY's completion write to the next first absorb, no
+       alarm and every slot kept
+   * - ``top_end_abort_<set>``
+     - P4
+     - on the same sets, a SIGN with verify after sign aborted at 16 points:
+       two in the setup, five in the first loop and three in each of the
+       second loop, the tree output and verify after sign, each at a share
+       of its phase in a reference run, counted from the round loop probe or
+       the job's own bursts. ABORTED with zero output bytes and every written
+       byte zeroed, a SIGN on the slot right behind it ends KEY_POLICY and
+       writes nothing, the other slots are kept and no alarm is raised. A
+       KEYGEN, a SIGN and a VERIFY behind it match the model
+   * - ``top_end_bus_error_<set>``
+     - P4
+     - SLVERR or DECERR on one beat of a SIGN's message (first, middle and
+       last beat), of its read-back for verify after sign (header, a body
+       round and last beat), of its signature writes (first beat, an odd and
+       an even round, last beat) and of its path write, and of a VERIFY's
+       header, message, body rounds of both parities and last beat. The job
+       ends BUS_ERROR with zero output bytes, a SIGN has its written bytes
+       zeroed (none written when the message read failed) and keeps its slot,
+       and no alarm is raised. The SIGN and the VERIFY behind it match the
+       model, and a VERIFY behind a failed VERIFY starts within 300 cycles
+   * - ``top_end_random_<set>``
+     - P4
+     - twelve ends drawn from the seed, two of each kind: an abort of a SIGN
+       with verify after sign at a random share of a random phase, an abort
+       of a VERIFY, a VERIFY with a random entry out of range, SLVERR on a
+       random read or write beat, and a verify after sign that rejects
+       because an entry or a cmt_1 changes in host memory once the read-back
+       starts (FAULT, VERIFY_REJECT alone, the slot zeroized). Each runs under
+       one of four bus timings (slow and interleaved reads, slow writes and
+       responses, sparse ready signals, the default) and is followed by a SIGN
+       and a VERIFY against the model
+   * - ``top_end_presign_<set>``
+     - P4
+     - a PRESIGN, then a VERIFY of another slot that stops early (an entry
+       out of range in round 0 or in the last round), fails its compare, has
+       the wrong sig_len, meets SLVERR in the middle or on the last beat of
+       its signature, or is aborted, then a valid VERIFY and a SIGN with use
+       presign, all back to back. The SIGN gives the model's signature, except
+       after the abort, which discards the presign, so it ends NO_PRESIGN and
+       writes nothing
+   * - ``top_end_late_verify_<set>``, ``top_end_late_sign_<set>``
+     - P4
+     - on tiny-r-t128 and tiny-g-f128, an ABORT written in every cycle from
+       20 cycles before to 2 after the completion write of a reference VERIFY
+       (valid, or with cmt_1 changed), and in every third cycle from 31 before
+       for a SIGN with verify after sign. Either outcome is legal, but the
+       record, the bytes and the slot must agree with the one that came out,
+       and the sweep must see both
    * - ``fault_path1_keccak_main_sign``, ``fault_path1_keccak_shadow_sign``
      - none
      - a bit of core 1's main or shadow state flipped while core 1 runs in
@@ -578,6 +639,20 @@ cycle figures, which these tests do not measure.
        holds core 1's cmt_1, or of the word at the read index of core 1's
        squeeze holding buffer while the buffer holds data: FAULT with PARITY
        alone, as above
+
+After each ring the ``top_end_*`` tests also check that neither SHAKE core
+was busy in the cycle of a completion's AW handshake or the cycle before
+(under the default bus timing), that STATUS.IDLE returns with RUNNING clear,
+and that no burst is outstanding. A job's status is decided and both paths
+are stopped before its record is written, and the next job's first absorb
+comes about 70 cycles after that write, so a path left running at the end of
+a job shows there. The phases of the abort sweeps are counted from the
+harness's round loop probe, as in ``top_p2_path1_ahead``, and from the job's
+own bursts. In the simulator's build, with two jobs on a machine shared with
+other runs, the 24 tests took 46 to 153 seconds each and 2,317 seconds in all
+in the shipped build (``make test-top_end_<...> TEST_BUILD=fast``), and 54 to
+145 seconds each and 2,403 seconds in all in ``paths2`` (``make
+test-param_paths2.top_end_<...>``).
 
 On revision da0d674, with two jobs on a machine shared with other runs, the
 two harnesses of ``paths2`` built in 23 and 40 seconds and its 216 tests
