@@ -85,9 +85,12 @@ enum class Status : uint8_t {
   kBusError = 4,
   kBadJob = 5,
   kKeyPolicy = 6,
-  kNoPresign = 7
+  kNoPresign = 7,
+  kNoEntropy = 8
 };
 const char* status_name(Status s);
+// Byte 0x06 of a completion record: the bitwise complement of the status byte.
+uint8_t status_complement(uint8_t status);
 
 struct BudgetFault : std::runtime_error {
   explicit BudgetFault(const std::string& what) : std::runtime_error(what) {}

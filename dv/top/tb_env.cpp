@@ -69,6 +69,21 @@ void HostMemory::reset() {
   b_stray_ = false;
   w_beats_ = 0;
   ar_stall_ = aw_stall_ = w_stall_ = false;
+  r_stop_ = w_stop_ = Stop::kNone;
+  b_stop_ = false;
+  r_cut_ = false;
+  cut_at_.clear();
+}
+
+void HostMemory::stop_reads(bool mid_burst) { r_stop_ = mid_burst ? Stop::kPending : Stop::kStopped; }
+
+void HostMemory::stop_b() { b_stop_ = true; }
+
+void HostMemory::stop_w(bool mid_burst) { w_stop_ = mid_burst ? Stop::kPending : Stop::kStopped; }
+
+void HostMemory::resume() {
+  r_stop_ = w_stop_ = Stop::kNone;
+  b_stop_ = false;
 }
 
 unsigned HostMemory::reads_outstanding(unsigned id) const {
@@ -124,14 +139,15 @@ void HostMemory::drive(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
     arready_ = pct(cfg.ar_ready_pct) && (!cfg.ar_gate || cfg.ar_gate(view));
     awready_ = pct(cfg.aw_ready_pct) && !(cfg.hold_cpl_aw && dut->m_axi_awvalid_o && dut->m_axi_awid_o == 0) &&
                (!cfg.aw_gate || cfg.aw_gate(view));
-    wready_ = pct(cfg.w_ready_pct) && (!cfg.w_gate || cfg.w_gate(view));
+    if (w_stop_ == Stop::kPending && w_beats_ > 0) w_stop_ = Stop::kStopped;
+    wready_ = w_stop_ != Stop::kStopped && pct(cfg.w_ready_pct) && (!cfg.w_gate || cfg.w_gate(view));
 
     // R channel: a beat once offered is held until taken
     if (!r_.valid && stray_id_ >= 0) {
       r_ = Beat{true, static_cast<unsigned>(stray_id_), 0xDEADBEEFCAFEF00Dull, 0, true};
       r_burst_ = -1;
       stray_id_ = -1;
-    } else if (!r_.valid && pct(cfg.r_valid_pct)) {
+    } else if (!r_.valid && r_stop_ != Stop::kStopped && pct(cfg.r_valid_pct)) {
       std::vector<int> candidates;
       std::set<unsigned> ids_seen;
       for (size_t j = 0; j < reads_.size(); ++j) {
@@ -154,17 +170,22 @@ void HostMemory::drive(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
         int j = candidates[rng_() % candidates.size()];
         ReadBurst& rb = reads_[j];
         uint64_t addr = rb.addr + 8ull * rb.next_beat;
-        uint64_t data = 0;
-        for (unsigned b = 0; b < 8; ++b) data |= static_cast<uint64_t>(byte(addr + b)) << (8 * b);
-        r_ = Beat{true, rb.id, data, error_for(true, addr), rb.next_beat == rb.len};
-        r_burst_ = j;
+        if (r_stop_ == Stop::kPending && rb.next_beat > 0) {
+          r_stop_ = Stop::kStopped;
+        } else {
+          uint64_t data = 0;
+          for (unsigned b = 0; b < 8; ++b) data |= static_cast<uint64_t>(byte(addr + b)) << (8 * b);
+          r_cut_ = cut_at_.erase(addr) > 0 && rb.next_beat < rb.len;
+          r_ = Beat{true, rb.id, data, error_for(true, addr), rb.next_beat == rb.len || r_cut_};
+          r_burst_ = j;
+        }
       }
     }
     if (!b_.valid && stray_b_id_ >= 0) {
       b_ = Beat{true, static_cast<unsigned>(stray_b_id_), 0, 0, true};
       b_stray_ = true;
       stray_b_id_ = -1;
-    } else if (!b_.valid && !bq_.empty() && bq_.front().b_cycle <= cycle && pct(cfg.b_valid_pct)) {
+    } else if (!b_.valid && !b_stop_ && !bq_.empty() && bq_.front().b_cycle <= cycle && pct(cfg.b_valid_pct)) {
       b_ = Beat{true, bq_.front().id, 0, bq_.front().resp, true};
     }
   }
@@ -215,10 +236,12 @@ void HostMemory::sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
   if (r_.valid && dut->m_axi_rready_o) {
     if (r_burst_ >= 0) {
       ReadBurst& rb = reads_[r_burst_];
-      if (++rb.next_beat > rb.len) reads_.erase(reads_.begin() + r_burst_);
+      if (++rb.next_beat > rb.len || r_cut_) reads_.erase(reads_.begin() + r_burst_);
+      ++r_beats_;
     }
     r_ = Beat{};
     r_burst_ = -1;
+    r_cut_ = false;
   }
 
   // AW, checked against unanswered data writes before this cycle's B
@@ -288,6 +311,7 @@ void HostMemory::sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
     }
     bq_.pop_front();
     b_ = Beat{};
+    ++b_responses_;
   }
 }
 
@@ -335,9 +359,10 @@ void HostMemory::match_writes(uint64_t cycle) {
 
 void Trng::drive(Vcel_top_tb* dut, bool in_reset) {
   if (in_reset) valid_ = false;
-  if (!in_reset && !valid_ && rng_() % 100 < valid_pct) {
+  if (!in_reset && !valid_ && words_left != 0 && rng_() % 100 < valid_pct) {
     valid_ = true;
     word_ = static_cast<uint32_t>(rng_());
+    if (words_left > 0) --words_left;
   }
   dut->entropy_valid_i = valid_;
   dut->entropy_data_i = word_;
@@ -482,6 +507,7 @@ Env::Env(const std::string& name, uint64_t s, int argc, char** argv)
   for (int j = 1; j < argc; ++j) {
     if (!std::strncmp(argv[j], "+max_cycles=", 12)) cycle_cap = std::strtoull(argv[j] + 12, nullptr, 0);
     if (!std::strcmp(argv[j], "+stop_on_error")) stop_on_error = true;
+    if (!std::strncmp(argv[j], "+record_complement=", 19)) record_complement = std::strtoul(argv[j] + 19, nullptr, 0) != 0;
   }
   dut_ = new Vcel_top_tb(ctx_.get());
   drive_idle_inputs();
@@ -857,10 +883,12 @@ void Env::on_write(const WriteBurst& wb) {
     c.status = r[4];
     c.index_byte = r[5];
     c.out_bytes = r[8] | r[9] << 8 | r[10] << 16 | static_cast<uint32_t>(r[11]) << 24;
-    c.reserved_zero = !r[6] && !r[7] && !r[12] && !r[13] && !r[14] && !r[15];
+    c.status_not = r[CEL_CPL_STATUS_NOT];
+    c.reserved_zero = !r[7] && !r[12] && !r[13] && !r[14] && !r[15];
     completions.push_back(c);
     std::printf("[%" PRIu64 "] completion entry %u tag %s status %u out %u\n", cycle, c.entry, hex32(c.tag).c_str(),
                 c.status, c.out_bytes);
+    check_record_complement(c, "completion entry " + std::to_string(c.entry) + " tag " + hex32(c.tag));
 
     if (expects_.empty()) {
       error("completion with no job waiting: entry " + std::to_string(c.entry) + " tag " + hex32(c.tag));
@@ -893,6 +921,15 @@ void Env::on_write(const WriteBurst& wb) {
     check(c.reserved_zero, who + ": reserved completion bytes not zero");
     if (status_ok && e.check) e.check();
   }
+}
+
+void Env::check_record_complement(const Completion& c, const std::string& who) {
+  uint8_t want = cel::status_complement(c.status);
+  if (c.status_not == want || (!record_complement && c.status_not == 0)) return;
+  char buf[96];
+  std::snprintf(buf, sizeof buf, ": record byte 0x06 reads 0x%02x, status %u wants 0x%02x%s", c.status_not, c.status,
+                want, record_complement ? "" : " or zero");
+  error(who + buf);
 }
 
 unsigned Env::import_pk(unsigned set, unsigned slot, const Bytes& pk, cel::Status expect, const std::string& what) {

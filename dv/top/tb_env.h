@@ -129,6 +129,25 @@ class HostMemory {
   bool b_offered() const { return b_.valid; }
   bool r_offered() const { return r_.valid; }  // an R beat waits for RREADY
 
+  // A subordinate that stops answering. With mid_burst the R channel goes on
+  // until a burst has given a beat and has more to give, then offers nothing
+  // more; the W channel likewise stops inside a burst. Stray beats injected
+  // above still go out, and AR and AW keep their ready rules.
+  void stop_reads(bool mid_burst = true);
+  void stop_b();
+  void stop_w(bool mid_burst = true);
+  // answers again, late responses first; reset() also clears every stop
+  void resume();
+  bool reads_stopped() const { return r_stop_ == Stop::kStopped; }
+  bool w_stopped() const { return w_stop_ == Stop::kStopped; }
+  bool b_stopped() const { return b_stop_; }
+  unsigned r_beats() const { return r_beats_; }  // R beats taken since the model was built
+  unsigned b_responses() const { return b_responses_; }  // B responses taken, strays left out
+  // the R beat of this byte address carries RLAST and ends its burst early,
+  // once; the beats the burst still owed are never sent
+  void cut_read_at(uint64_t addr) { cut_at_.insert(addr & ~7ull); }
+  size_t cuts_pending() const { return cut_at_.size(); }
+
   void drive(Vcel_top_tb* dut, uint64_t cycle, bool in_reset);
   void sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset);
 
@@ -156,6 +175,12 @@ class HostMemory {
     uint64_t cycle;
   };
   std::deque<WBeat> wdata_;
+  enum class Stop { kNone, kPending, kStopped };
+  Stop r_stop_ = Stop::kNone, w_stop_ = Stop::kNone;
+  bool b_stop_ = false;
+  bool r_cut_ = false;  // the offered R beat ends its burst early
+  std::set<uint64_t> cut_at_;
+  unsigned r_beats_ = 0, b_responses_ = 0;
 
   bool pct(unsigned p) { return p >= 100 || rng_() % 100 < p; }
   uint8_t error_for(bool read, uint64_t addr);
@@ -169,6 +194,13 @@ class Trng {
  public:
   explicit Trng(std::mt19937_64& rng) : rng_(rng) {}
   unsigned valid_pct = 60;
+  // A source that stops: after this many more words are offered, valid stays
+  // low (a word already offered is still held until taken). -1 never stops.
+  long words_left = -1;
+  void stop_after(long words) { words_left = words; }
+  void stop() { words_left = 0; }
+  void resume() { words_left = -1; }
+  bool offering() const { return valid_; }
   std::vector<uint32_t> consumed;
   size_t first_since_reset = 0;  // index of the first word accepted after the last reset
   void drive(Vcel_top_tb* dut, bool in_reset);
@@ -215,8 +247,15 @@ struct Completion {
   uint8_t status;
   uint8_t index_byte;
   uint32_t out_bytes;
-  bool reserved_zero;
+  uint8_t status_not;  // byte 0x06
+  bool reserved_zero;  // bytes 0x07 and 0x0C to 0x0F
 };
+
+// With this off, byte 0x06 of a record may read zero (release 1.0) or the
+// status complement; with it on, only the complement. +record_complement=0|1
+// overrides it for one run. It goes on by default once the RTL writes the
+// complement.
+constexpr bool kRecordComplementDefault = false;
 
 // SECRET SCAN
 
@@ -343,6 +382,9 @@ class Env {
   void listen_for_secrets(bool on);
 
   std::vector<Completion> completions;
+  bool record_complement = kRecordComplementDefault;
+  // checks byte 0x06 of a record against its status, by the rule above
+  void check_record_complement(const Completion& c, const std::string& who);
   std::vector<uint64_t> busy_rise;   // cycles where the SHAKE busy probe rose
   std::vector<uint64_t> busy1_rise;  // the same for core 1, empty with one path
   // the first busy rise of either core after `cycle`, or UINT64_MAX
