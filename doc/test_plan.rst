@@ -19,6 +19,12 @@ reveal. A match, even one split over two bursts, fails the test. A node
 becomes public once any signature the test made from the same tree reveals
 it, since tests reuse test seeds.
 
+The harness also checks byte 0x06 of every completion record it sees against
+the complement of the status byte. Until the RTL writes the complement, the
+check also accepts zero there (``kRecordComplementDefault`` in
+``dv/top/tb_env.h``, or ``+record_complement=0|1`` for one run); the tests
+that need the complement turn the strict check on themselves.
+
 Top-level tests
 ---------------
 
@@ -146,6 +152,49 @@ Top-level tests
        waits for its ready, with nothing of ID 1 outstanding on the bus, ends
        the VERIFY, KEYGEN or SIGN with BUS_ERROR (the KEYGEN's slot empty,
        the SIGN's bytes zeroed and its slot kept) and the ring goes on
+   * - ``top_stall_pause``
+     - R beats stopped inside a burst, B responses stopped and WREADY held
+       inside a burst for 3,000 cycles each, and a TRNG that stops after two
+       words of a SIGN for as long, all below the bounds' reset values: every
+       job ends OK and byte-exact with no alarm
+   * - ``top_stall_trng_sign``
+     - with ENT_BOUND at 0x1000, a SIGN whose TRNG gives no word, and one
+       whose TRNG gives three words and stops, ends NO_ENTROPY between
+       ENT_BOUND and ENT_BOUND + 600 cycles after its last word, with zero
+       output bytes, no data write and no alarm; a VERIFY follows on the
+       ring, and a SIGN with the TRNG running again matches the model (with
+       the three words either used again or dropped, as the specification
+       allows both)
+   * - ``top_stall_read``, ``top_stall_write_b``, ``top_stall_write_w``
+     - with BUS_BOUND at 0x1000, a subordinate stops its R beats inside a
+       burst with four or more read bursts outstanding, its B responses with
+       two or more write bursts owed, or WREADY inside a burst:
+       ALARM_CAUSE.BUS_STALL between BUS_BOUND and BUS_BOUND + 600 cycles
+       after the last handshake, RING_STOPPED, IRQ_STATUS.RING_ERROR, no
+       completion for the job and no further fetch; CTRL.QUIESCE gives
+       STATUS.IDLE with ABANDONED; for R and B, a subordinate that answers
+       again has its late responses taken with ABANDONED then clear and no
+       completion; after a reset of the engine with the subordinate the same
+       job is byte-exact
+   * - ``top_stall_bounds_regs``
+     - BUS_BOUND and ENT_BOUND reset to 0x100000, writes below 0x1000 read
+       0x1000, bits 31:24 read zero, neither register moves the other, and a
+       reset restores them
+   * - ``top_record_complement``
+     - records of a valid and a mutated VERIFY, a SIGN, a bad opcode and a
+       KEY_POLICY job, read back from host memory: byte 0x06 is the complement
+       of the status, byte 0x07 zero
+   * - ``top_stray_after_record``
+     - a stray B response, then a stray R beat, of ID 1 while W holds the
+       second beat of a VERIFY's completion record: the ring goes on, the
+       record reads OK or BUS_ERROR with zero output bytes, and a SIGN and a
+       VERIFY after it are byte-exact
+   * - ``top_stray_rlast_pad``
+     - a message burst cut short by RLAST on its third beat, followed by the
+       next burst's own beat, then by a stray beat while the next address is
+       taken on AR: each VERIFY ends BUS_ERROR, the ring goes on, no more than
+       eight read bursts are outstanding, and a VERIFY and a SIGN after it
+       are byte-exact
    * - ``top_r1`` to ``top_r13`` rows
      - the design-review cases named in ``design_review.rst``
    * - ``top_sign``, ``top_r10_presign_parked``
