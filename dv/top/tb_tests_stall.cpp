@@ -175,9 +175,6 @@ void top_stall_trng_sign(Env& env) {
     size_t base = env.trng.consumed.size();
     env.trng.stop_after(given);
     env.run(300);
-    env.check(env.trng.consumed.size() == base + given, what + ": the engine took " +
-                                                             std::to_string(env.trng.consumed.size() - base) +
-                                                             " words of the " + std::to_string(given) + " given");
     size_t writes = env.mem.write_log.size();
     size_t seen = env.completions.size();
     post_sign(env, b, b.msg, nullptr, what, Status::kNoEntropy);
@@ -191,6 +188,9 @@ void top_stall_trng_sign(Env& env) {
                   std::to_string(kBound));
     for (size_t j = writes; j < env.mem.write_log.size(); ++j)
       env.check(env.mem.write_log[j].id == 0, what + ": a data write at " + hex_addr(env.mem.write_log[j].addr));
+    env.check(env.trng.consumed.size() == base + given, what + ": the engine took " +
+                                                             std::to_string(env.trng.consumed.size() - base) +
+                                                             " words of the " + std::to_string(given) + " given");
     env.drain();
     check_no_alarm(env, what);
 
