@@ -184,6 +184,10 @@ Top-level tests
      - records of a valid and a mutated VERIFY, a SIGN, a bad opcode and a
        KEY_POLICY job, read back from host memory: byte 0x06 is the complement
        of the status, byte 0x07 zero
+   * - ``top_record_complement_rule``
+     - the harness's rule for byte 0x06 on every status and byte value, in
+       the lenient and the strict mode, against the model's complement, and
+       the model's name of status 8
    * - ``top_stray_after_record``
      - a stray B response, then a stray R beat, of ID 1 while W holds the
        second beat of a VERIFY's completion record: the ring goes on, the

@@ -923,9 +923,13 @@ void Env::on_write(const WriteBurst& wb) {
   }
 }
 
+bool record_complement_ok(uint8_t status, uint8_t status_not, bool strict) {
+  return status_not == cel::status_complement(status) || (!strict && status_not == 0);
+}
+
 void Env::check_record_complement(const Completion& c, const std::string& who) {
   uint8_t want = cel::status_complement(c.status);
-  if (c.status_not == want || (!record_complement && c.status_not == 0)) return;
+  if (record_complement_ok(c.status, c.status_not, record_complement)) return;
   char buf[96];
   std::snprintf(buf, sizeof buf, ": record byte 0x06 reads 0x%02x, status %u wants 0x%02x%s", c.status_not, c.status,
                 want, record_complement ? "" : " or zero");

@@ -256,6 +256,7 @@ struct Completion {
 // overrides it for one run. It goes on by default once the RTL writes the
 // complement.
 constexpr bool kRecordComplementDefault = false;
+bool record_complement_ok(uint8_t status, uint8_t status_not, bool strict);
 
 // SECRET SCAN
 

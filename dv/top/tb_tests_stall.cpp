@@ -505,6 +505,27 @@ void top_record_complement(Env& env) {
 }
 Register r_complement("top_record_complement", top_record_complement);
 
+// The harness's own rule for byte 0x06, on every status byte and every value
+// of the byte, in both modes, against the model's complement.
+void top_record_complement_rule(Env& env) {
+  unsigned accepted[2] = {0, 0};
+  for (bool strict : {false, true})
+    for (unsigned status = 0; status < 256; ++status)
+      for (unsigned byte = 0; byte < 256; ++byte) {
+        bool ok = record_complement_ok(static_cast<uint8_t>(status), static_cast<uint8_t>(byte), strict);
+        bool want = byte == (~status & 0xFFu) || (!strict && byte == 0);
+        accepted[strict] += ok;
+        if (ok != want)
+          env.error("byte 0x06 rule, " + std::string(strict ? "strict" : "lenient") + ": status " +
+                    std::to_string(status) + " with byte " + std::to_string(byte) + (ok ? " accepted" : " refused"));
+      }
+  env.check(cel::status_complement(CEL_ST_NO_ENTROPY) == 0xF7, "the model's complement of NO_ENTROPY");
+  env.check(std::string(cel::status_name(Status::kNoEntropy)) == "NO_ENTROPY", "the model's name of status 8");
+  std::printf("byte 0x06 values accepted: %u lenient, %u strict\n", accepted[0], accepted[1]);
+  env.check(accepted[0] == 512 - 1 && accepted[1] == 256, "counts of accepted values");
+}
+Register r_complement_rule("top_record_complement_rule", top_record_complement_rule);
+
 // STRAY RESPONSES
 
 // A stray R beat or B response of ID 1 after the first beat of a completion
