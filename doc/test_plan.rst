@@ -646,10 +646,9 @@ cycle figures, which these tests do not measure.
    * - ``fault_path1_sample_fifo_sign``
      - none
      - bit 0 of the first word written into sampler 1's F_p FIFO, the start
-       of u'[1], flipped before the sampler reads it: the FIFO has no check,
-       so the first loop's cmt_0[1] no longer matches the y[1] that the
-       second loop squeezes again, and verify after sign ends the SIGN in
-       FAULT with VERIFY_REJECT alone, as above
+       of u'[1], flipped before the sampler reads it: the word fails its
+       parity at the head of the FIFO, sampler 1 never takes it, and the
+       SIGN ends in FAULT with PARITY, as above
    * - ``fault_path1_tree_cmt1_sign``, ``fault_path1_tree_hold_sign``
      - none
      - in cel_tree, a data bit of core 1's cmt_1 holding register while it

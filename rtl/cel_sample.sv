@@ -36,7 +36,9 @@ module cel_sample
     output es_beat_t                fz_mat_o,
     // chall2, valid from the SMP_CHALL2 done until the next SMP_CHALL2
     output logic        [MAX_T-1:0] chall2_o,
-    output logic                    fault_o
+    output logic                    fault_o,
+    // a queue, a bit buffer or a sampler's state failed its parity
+    output logic                    parity_fault_o
 );
   `include "cel_assert.svh"
 
@@ -114,10 +116,12 @@ module cel_sample
   logic [$clog2(CMD_DEPTH+1)-1:0] cmd_p_level;
   logic [$clog2(CMD_DEPTH+1)-1:0] cmd_z_level;
   logic [$clog2(CMD_DEPTH+1)-1:0] cmd_c_level;
+  logic [2*SAMPLERS-1:0] queue_error;  // command queues, then squeeze FIFOs
 
-  cel_fifo #(
-      .WIDTH(CMD_W),
-      .DEPTH(CMD_DEPTH)
+  cel_sample_queue #(
+      .WIDTH  (CMD_W),
+      .DEPTH  (CMD_DEPTH),
+      .GROUP_W(16)
   ) u_cmd_p (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -128,12 +132,14 @@ module cel_sample
       .out_valid_o(cmd_p_valid),
       .out_ready_i(cmd_p_ready),
       .out_data_o (cmd_p),
-      .level_o    (cmd_p_level)
+      .level_o    (cmd_p_level),
+      .error_o    (queue_error[0])
   );
 
-  cel_fifo #(
-      .WIDTH(CMD_W),
-      .DEPTH(CMD_DEPTH)
+  cel_sample_queue #(
+      .WIDTH  (CMD_W),
+      .DEPTH  (CMD_DEPTH),
+      .GROUP_W(16)
   ) u_cmd_z (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -144,12 +150,14 @@ module cel_sample
       .out_valid_o(cmd_z_valid),
       .out_ready_i(cmd_z_ready),
       .out_data_o (cmd_z),
-      .level_o    (cmd_z_level)
+      .level_o    (cmd_z_level),
+      .error_o    (queue_error[1])
   );
 
-  cel_fifo #(
-      .WIDTH(CMD_W),
-      .DEPTH(CMD_DEPTH)
+  cel_sample_queue #(
+      .WIDTH  (CMD_W),
+      .DEPTH  (CMD_DEPTH),
+      .GROUP_W(16)
   ) u_cmd_c (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -160,7 +168,8 @@ module cel_sample
       .out_valid_o(cmd_c_valid),
       .out_ready_i(cmd_c_ready),
       .out_data_o (cmd_c),
-      .level_o    (cmd_c_level)
+      .level_o    (cmd_c_level),
+      .error_o    (queue_error[2])
   );
 
   // ---------------------------------------------------------------------------
@@ -195,7 +204,8 @@ module cel_sample
       .out_valid_o(p_word_valid),
       .out_ready_i(p_word_ready),
       .out_data_o (p_word),
-      .out_last_o (p_word_last)
+      .out_last_o (p_word_last),
+      .error_o    (queue_error[3])
   );
 
   cel_sample_fifo #(
@@ -211,7 +221,8 @@ module cel_sample
       .out_valid_o(z_word_valid),
       .out_ready_i(z_word_ready),
       .out_data_o (z_word),
-      .out_last_o (z_word_last)
+      .out_last_o (z_word_last),
+      .error_o    (queue_error[4])
   );
 
   cel_sample_fifo #(
@@ -227,7 +238,8 @@ module cel_sample
       .out_valid_o(c_word_valid),
       .out_ready_i(c_word_ready),
       .out_data_o (c_word),
-      .out_last_o (c_word_last)
+      .out_last_o (c_word_last),
+      .error_o    (queue_error[5])
   );
 
   // abort drops whatever the producer still sends
@@ -248,71 +260,75 @@ module cel_sample
   sample_dst_e z_out_dst;
   logic [SAMPLERS-1:0] sampler_done;
   logic [SAMPLERS-1:0] sampler_fault;
+  logic [SAMPLERS-1:0] sampler_parity;
 
   cel_sample_reject #(
       .WORD_W(WORD_W)
   ) u_sampler_p (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .abort_i     (abort_i),
-      .cmd_valid_i (cmd_p_valid),
-      .cmd_ready_o (cmd_p_ready),
-      .cmd_i       (cmd_p),
-      .width_i     (cfg_i.width_p),
-      .modulus_i   (cfg_i.desc.p),
-      .word_valid_i(p_word_valid),
-      .word_ready_o(p_word_ready),
-      .word_i      (p_word),
-      .word_last_i (p_word_last),
-      .out_valid_o (p_out_valid),
-      .out_ready_i (p_out_ready),
-      .out_o       (p_out),
-      .out_dst_o   (p_out_dst),
-      .done_o      (sampler_done[0]),
-      .fault_o     (sampler_fault[0])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort_i),
+      .cmd_valid_i   (cmd_p_valid),
+      .cmd_ready_o   (cmd_p_ready),
+      .cmd_i         (cmd_p),
+      .width_i       (cfg_i.width_p),
+      .modulus_i     (cfg_i.desc.p),
+      .word_valid_i  (p_word_valid),
+      .word_ready_o  (p_word_ready),
+      .word_i        (p_word),
+      .word_last_i   (p_word_last),
+      .out_valid_o   (p_out_valid),
+      .out_ready_i   (p_out_ready),
+      .out_o         (p_out),
+      .out_dst_o     (p_out_dst),
+      .done_o        (sampler_done[0]),
+      .fault_o       (sampler_fault[0]),
+      .parity_error_o(sampler_parity[0])
   );
 
   cel_sample_reject #(
       .WORD_W(WORD_W)
   ) u_sampler_z (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .abort_i     (abort_i),
-      .cmd_valid_i (cmd_z_valid),
-      .cmd_ready_o (cmd_z_ready),
-      .cmd_i       (cmd_z),
-      .width_i     (cfg_i.width_z),
-      .modulus_i   (cfg_i.desc.z),
-      .word_valid_i(z_word_valid),
-      .word_ready_o(z_word_ready),
-      .word_i      (z_word),
-      .word_last_i (z_word_last),
-      .out_valid_o (z_out_valid),
-      .out_ready_i (z_out_ready),
-      .out_o       (z_out),
-      .out_dst_o   (z_out_dst),
-      .done_o      (sampler_done[1]),
-      .fault_o     (sampler_fault[1])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort_i),
+      .cmd_valid_i   (cmd_z_valid),
+      .cmd_ready_o   (cmd_z_ready),
+      .cmd_i         (cmd_z),
+      .width_i       (cfg_i.width_z),
+      .modulus_i     (cfg_i.desc.z),
+      .word_valid_i  (z_word_valid),
+      .word_ready_o  (z_word_ready),
+      .word_i        (z_word),
+      .word_last_i   (z_word_last),
+      .out_valid_o   (z_out_valid),
+      .out_ready_i   (z_out_ready),
+      .out_o         (z_out),
+      .out_dst_o     (z_out_dst),
+      .done_o        (sampler_done[1]),
+      .fault_o       (sampler_fault[1]),
+      .parity_error_o(sampler_parity[1])
   );
 
   cel_sample_chall2 #(
       .WORD_W(WORD_W)
   ) u_sampler_c (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .abort_i     (abort_i),
-      .cmd_valid_i (cmd_c_valid),
-      .cmd_ready_o (cmd_c_ready),
-      .cmd_i       (cmd_c),
-      .t_i         (cfg_i.desc.t),
-      .w_i         (cfg_i.desc.w),
-      .word_valid_i(c_word_valid),
-      .word_ready_o(c_word_ready),
-      .word_i      (c_word),
-      .word_last_i (c_word_last),
-      .chall2_o    (chall2_o),
-      .done_o      (sampler_done[2]),
-      .fault_o     (sampler_fault[2])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort_i),
+      .cmd_valid_i   (cmd_c_valid),
+      .cmd_ready_o   (cmd_c_ready),
+      .cmd_i         (cmd_c),
+      .t_i           (cfg_i.desc.t),
+      .w_i           (cfg_i.desc.w),
+      .word_valid_i  (c_word_valid),
+      .word_ready_o  (c_word_ready),
+      .word_i        (c_word),
+      .word_last_i   (c_word_last),
+      .chall2_o      (chall2_o),
+      .done_o        (sampler_done[2]),
+      .fault_o       (sampler_fault[2]),
+      .parity_error_o(sampler_parity[2])
   );
 
   // ---------------------------------------------------------------------------
@@ -347,16 +363,19 @@ module cel_sample
       done_q <= 1'b0;
       cmd_fault_q <= 1'b0;
       fault_o <= 1'b0;
+      parity_fault_o <= 1'b0;
     end else if (abort_i) begin
       pending_q <= '0;
       done_q <= 1'b0;
       cmd_fault_q <= 1'b0;
       fault_o <= 1'b0;
+      parity_fault_o <= 1'b0;
     end else begin
       done_q <= (pending_total != '0);
       pending_q <= pending_total - PENDING_W'(pending_total != '0);
       if (cmd_fire && cmd_illegal) cmd_fault_q <= 1'b1;
       fault_o <= cmd_fault_q || (sampler_fault != '0);
+      if ((queue_error != '0) || (sampler_parity != '0)) parity_fault_o <= 1'b1;
     end
   end
 
@@ -381,8 +400,9 @@ module cel_sample
               fifo_p_valid_i |-> (fifo_p_i.nbytes != '0) && (fifo_p_i.nbytes <= 4'd8))
   `CEL_ASSERT(SamplePendingRange, pending_total < PENDING_W'(2 ** PENDING_W - 1))
   `CEL_ASSERT(SampleFaultSticky, fault_o && !abort_i |=> fault_o)
+  `CEL_ASSERT(SampleParitySticky, parity_fault_o && !abort_i |=> parity_fault_o)
   `CEL_ASSERT_KNOWN(SampleDoneKnown, done_o)
-  `CEL_ASSERT_KNOWN(SampleFaultKnown, fault_o)
+  `CEL_ASSERT_KNOWN(SampleFaultKnown, {fault_o, parity_fault_o})
   `CEL_ASSERT_KNOWN(SampleCmdReadyKnown, cmd_ready_o)
   `CEL_COVER(SampleDoneQueued, (sampler_done[0] + sampler_done[1] + sampler_done[2]) >= 2'd2)
   `CEL_COVER(SampleIllegalCmd, cmd_fire && cmd_illegal)

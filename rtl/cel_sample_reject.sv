@@ -24,7 +24,9 @@ module cel_sample_reject
     output es_beat_t                 out_o,
     output sample_dst_e              out_dst_o,
     output logic                     done_o,
-    output logic                     fault_o
+    output logic                     fault_o,
+    // the bit buffer, its level or the state failed their parity
+    output logic                     parity_error_o
 );
   `include "cel_assert.svh"
 
@@ -325,6 +327,45 @@ module cel_sample_reject
   assign out_o = out_q;
   assign out_dst_o = out_dst_q;
   assign fault_o = (state_q == StFault);
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  // The bit buffer is cleared at every start and at the end of a command, so
+  // it holds data only while the sampler runs and is checked only then. The
+  // state and the level say so, and are checked in every cycle.
+  localparam int unsigned CTRL_W = $bits(state_e) + LEVEL_W;
+
+  logic buf_error;
+  logic ctrl_error;
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (BUF_W),
+      .GROUP_W(16)
+  ) u_buf_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    (buf_d),
+      .q_i    (buf_q),
+      .check_i(state_q == StRun),
+      .error_o(buf_error)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (CTRL_W),
+      .GROUP_W(CTRL_W)
+  ) u_ctrl_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    ({state_d, level_d}),
+      .q_i    ({state_q, level_q}),
+      .check_i(1'b1),
+      .error_o(ctrl_error)
+  );
+
+  assign parity_error_o = buf_error || ctrl_error;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -19,6 +19,7 @@ ${CEL_ROOT}/rtl/cel_shake_squeeze.sv
 ${CEL_ROOT}/rtl/cel_shake_ctx.sv
 ${CEL_ROOT}/rtl/cel_shake_ctrl.sv
 ${CEL_ROOT}/rtl/cel_shake.sv
+${CEL_ROOT}/rtl/cel_sample_queue.sv
 ${CEL_ROOT}/rtl/cel_sample_fifo.sv
 ${CEL_ROOT}/rtl/cel_sample_reject.sv
 ${CEL_ROOT}/rtl/cel_sample_chall2.sv

@@ -327,6 +327,7 @@ module cel_top
   logic                     [     PATHS-1:0]                           shake_fault;
   logic                     [     PATHS-1:0]                           shake_parity_fault;
   logic                     [     PATHS-1:0]                           sample_fault;
+  logic                     [     PATHS-1:0]                           sample_parity_fault;
   logic                                                                arith_fault;
   logic                                                                mat_fault;
   logic                                                                tree_fault;
@@ -357,7 +358,8 @@ module cel_top
     unit_fault.keccak_mismatch = |shake_fault;
     unit_fault.budget = |sample_fault;
     unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault | tree_ded;
-    unit_fault.parity = tree_fault | (|shake_parity_fault) | jobq_fault;  // tree, sponge and queue parity
+    unit_fault.parity = tree_fault | (|shake_parity_fault) | (|sample_parity_fault) |
+        jobq_fault;  // tree, sponge, sampler and queue parity
   end
 
   // a request or a unit waiting for random bytes
@@ -791,7 +793,8 @@ module cel_top
       .fz_mat_ready_i  (fz_mat_ready),
       .fz_mat_o        (fz_mat),
       .chall2_o        (chall2),
-      .fault_o         (sample_fault[0])
+      .fault_o         (sample_fault[0]),
+      .parity_fault_o  (sample_parity_fault[0])
   );
 
   cel_arith #(
@@ -1113,7 +1116,8 @@ module cel_top
         .fz_mat_ready_i  (1'b0),
         .fz_mat_o        (spare_fz_mat),
         .chall2_o        (spare_chall2),
-        .fault_o         (sample_fault[1])
+        .fault_o         (sample_fault[1]),
+        .parity_fault_o  (sample_parity_fault[1])
     );
 
     assign shake1_busy = shake_busy[1];

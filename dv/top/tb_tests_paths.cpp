@@ -594,12 +594,12 @@ Register r_core1_shadow("fault_path1_keccak_shadow_sign", [](Env& env) {
 // The first word that the job writes into sampler 1's F_p FIFO is the first
 // of u'[1], which the first loop samples for s'[1] and so for cmt_0[1], and
 // which the second loop squeezes again for y[1]. Bit 0 of that word, flipped
-// before the sampler reads it, changes u'[1][0] in the first loop only. The
-// FIFO carries no check, so verify after sign finds the signature inconsistent
-// and the SIGN ends FAULT with VERIFY_REJECT.
+// before the sampler reads it, would change u'[1][0] in the first loop only.
+// The word fails its parity at the head of the FIFO, so sampler 1 never takes
+// it and the SIGN ends FAULT with PARITY.
 Register r_sample1_fifo("fault_path1_sample_fifo_sign", [](Env& env) {
   const std::string fifo = kPath1 + ".u_sample1.u_fifo_p.u_words.";
-  path1_upset(env, "bit 0 of the first word of sampler 1's F_p FIFO flipped", CEL_ALARM_VERIFY_REJECT,
+  path1_upset(env, "bit 0 of the first word of sampler 1's F_p FIFO flipped", CEL_ALARM_PARITY,
               [fifo](Path1Rig& r) -> std::function<bool()> {
                 auto write = std::make_shared<fault::Signal>(fifo + "wr_ptr_q");
                 auto read = std::make_shared<fault::Signal>(fifo + "rd_ptr_q");

@@ -55,6 +55,7 @@ module tb_sample;
   es_beat_t out_beat[PORTS];
   logic [MAX_T-1:0] chall2;
   logic fault;
+  logic parity_fault;
 
   always #5 clk = ~clk;
 
@@ -89,7 +90,8 @@ module tb_sample;
       .fz_mat_ready_i  (out_ready[3]),
       .fz_mat_o        (out_beat[3]),
       .chall2_o        (chall2),
-      .fault_o         (fault)
+      .fault_o         (fault),
+      .parity_fault_o  (parity_fault)
   );
 
   // ---------------------------------------------------------------------------
@@ -242,6 +244,7 @@ module tb_sample;
       end
     end
     if (rst_ni && !abort && fault && !fault_expected) fail("fault_o without a budget overrun");
+    if (rst_ni && parity_fault) fail("parity_fault_o without an upset");
 
     // abort and reset rules
     if (abort || !rst_ni) begin
