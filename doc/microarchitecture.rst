@@ -440,7 +440,9 @@ Shake commands that absorb seed_sk or seed_e use ``secret = 1``.
    outlive the job. The result is OK with ``pk_bytes`` output bytes.
 
 For KEYGEN, the clean-up after a fault, an abort or a bus error also runs
-KEY_ZEROIZE on the job's slot. A bus error ends every other job without
+KEY_ZEROIZE on the job's slot, and for IMPORT_PK the clean-up after a fault
+or an abort does the same, so an import whose held status is lost after its
+key is stored leaves no key. A bus error ends every other job without
 clean-up.
 
 Late bus error of a slot write

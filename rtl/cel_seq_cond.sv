@@ -40,10 +40,12 @@ module cel_seq_cond
   `include "cel_assert.svh"
 
   logic op_keygen;
+  logic op_import;
   logic op_sign;
   logic op_presign;
 
   assign op_keygen = (job_i.opcode == 8'(OP_KEYGEN));
+  assign op_import = (job_i.opcode == 8'(OP_IMPORT_PK));
   assign op_sign = (job_i.opcode == 8'(OP_SIGN));
   assign op_presign = (job_i.opcode == 8'(OP_PRESIGN));
 
@@ -107,7 +109,7 @@ module cel_seq_cond
       COND_VARIANT_G:    condition = (cfg_i.desc.variant == VARIANT_RSDPG);
       COND_MSG_EMPTY:    condition = (job_i.msg_len == '0);
       COND_FAULT:        condition = (status_i == ST_FAULT);
-      COND_SLOT_SECRET:  condition = op_keygen || op_sign || op_presign;
+      COND_SLOT_SECRET:  condition = op_keygen || op_import || op_sign || op_presign;
       COND_WRITTEN:      condition = written_i;
       COND_FIRST_ROUND:  condition = first_round;
       COND_TAIL_EMPTY:   condition = tail_empty_i;

@@ -70,7 +70,7 @@ package cel_seq_pkg;
     COND_VARIANT_G = 5'd5,
     COND_MSG_EMPTY = 5'd6,
     COND_FAULT = 5'd7,  // the job ends with FAULT
-    COND_SLOT_SECRET = 5'd8,  // KEYGEN, SIGN or PRESIGN: the job holds the slot's secret
+    COND_SLOT_SECRET = 5'd8,  // KEYGEN, IMPORT_PK, SIGN or PRESIGN: the slot is zeroized in the clean-up
     COND_FIRST_ROUND = 5'd9,
     COND_TAIL_EMPTY = 5'd10,  // the write cursor has reached sig_bytes
     COND_VERIFY_AFTER = 5'd11,  // flag verify after sign

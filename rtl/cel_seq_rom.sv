@@ -648,7 +648,7 @@ module cel_seq_rom
       L_K_TAG + 14: word_o = u_tree_sign(TR_CLEAR);
       L_K_TAG + 15: word_o = u_end(ST_OK);
 
-      // clean-up of a KEYGEN that did not finish
+      // clean-up of a KEYGEN or IMPORT_PK that did not finish
       L_K_CLEAN + 0: word_o = u_key(KEY_ZEROIZE);
       L_K_CLEAN + 1: word_o = u_jump(COND_ALWAYS, 1'b0, L_S_CLEAN);
 
@@ -877,8 +877,8 @@ module cel_seq_rom
       L_S_CLEAN + 4: word_o = u_wait(M_WRITE);
       L_S_CLEAN + 5: word_o = u_jump(COND_ALWAYS, 1'b0, L_CLEAN + 3);
 
-      // A KEYGEN zeroizes its half-built slot. A signing job zeroizes its slot
-      // after a fault or an abort but keeps it after a bus error.
+      // A KEYGEN or IMPORT_PK always zeroizes its slot. A signing job zeroizes
+      // its slot after a fault or an abort but keeps it after a bus error.
       // A job register that fails its parity names no slot or buffer that can
       // be trusted, so only the working memories are cleared.
       L_SLOT_CLEAN + 0: word_o = u_jump(COND_JOB_BAD, 1'b0, L_CLEAN + 3);
