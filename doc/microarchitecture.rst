@@ -1572,4 +1572,7 @@ check of a job, or for each failed check with no job held. It stays high
 while a flagged job is offered, so cel_seq ends that job with FAULT once it
 takes it. cel_top ORs ``fault_o`` into the PARITY cause of the unit faults,
 so cel_seq decides as for any unit fault whether it ends a running job or is
-a fault outside a job. The interrupt coalescing registers have no check.
+a fault outside a job. The interrupt coalescing count, timer and timing flag
+carry one parity bit (``cel_par_check``). A mismatch raises the completion
+interrupt in the next cycle, clears the three registers and raises
+``fault_o`` for one cycle, and it never sets the record's FAULT.

@@ -649,6 +649,7 @@ module cel_jobq
   logic job_fault_error;
   logic fault_d;
   logic fault_q;
+  logic coal_error;
 
   assign tag_bad = (^tag_q) != tag_parity_q;
   assign field_error = (state != JOB_IDLE) &&
@@ -671,8 +672,9 @@ module cel_jobq
 
   // A fault flagged while the job is offered stays on fault_o until the
   // hand-over, so cel_seq ends the job with FAULT as it takes it.
+  // The coalescing check touches no record, so it raises PARITY only.
   assign fault_d = (check_error && !(job_fault_q && job_fault_copy_q)) ||
-      (job_fault && state == JOB_OFFER);
+      (job_fault && state == JOB_OFFER) || coal_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -778,12 +780,18 @@ module cel_jobq
   assign error_irq_o = error_irq_q;
 
   // INTERRUPT COALESCING
-  // An upset here moves or adds one interrupt and touches no record, so
-  // these registers are not checked.
+  // The count, timer and timing flag carry parity checked in every cycle. A
+  // mismatch raises the completion interrupt at once, so no completion
+  // counted so far goes unsignalled, and clears the three registers.
+  localparam int unsigned COAL_STATE_W = 8 + 16 + 1;
+
   logic [ 7:0] coal_q;
   logic [15:0] timer_q;
   logic        timing_q;
   logic        cpl_irq_q;
+  logic [ 7:0] coal_d;
+  logic [15:0] timer_d;
+  logic        timing_d;
   logic [ 7:0] coal_next;
   logic        count_hit;
   logic        timer_hit;
@@ -792,6 +800,19 @@ module cel_jobq
   assign count_hit = cpl_ok && (coal_next >= ((coal_count_i <= 8'd1) ? 8'd1 : coal_count_i));
   assign timer_hit = timing_q && (coal_timer_i != '0) && (timer_q + 1'b1 >= coal_timer_i);
 
+  always_comb begin
+    coal_d   = coal_next;
+    timer_d  = timer_q;
+    timing_d = timing_q;
+    if (timing_q) timer_d = timer_q + 1'b1;
+    else if (cpl_ok) timing_d = (coal_timer_i != '0);
+    if (ring_reset_i || count_hit || timer_hit || coal_error) begin
+      coal_d   = '0;
+      timer_d  = '0;
+      timing_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coal_q    <= '0;
@@ -799,18 +820,25 @@ module cel_jobq
       timing_q  <= 1'b0;
       cpl_irq_q <= 1'b0;
     end else begin
-      cpl_irq_q <= count_hit || timer_hit;
-      if (ring_reset_i || count_hit || timer_hit) begin
-        coal_q   <= '0;
-        timer_q  <= '0;
-        timing_q <= 1'b0;
-      end else begin
-        coal_q <= coal_next;
-        if (timing_q) timer_q <= timer_q + 1'b1;
-        else if (cpl_ok) timing_q <= (coal_timer_i != '0);
-      end
+      cpl_irq_q <= count_hit || timer_hit || coal_error;
+      coal_q    <= coal_d;
+      timer_q   <= timer_d;
+      timing_q  <= timing_d;
     end
   end
+
+  (* keep_hierarchy = "yes" *)
+  cel_par_check #(
+      .WIDTH  (COAL_STATE_W),
+      .GROUP_W(COAL_STATE_W)
+  ) u_coal_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .d_i    ({coal_d, timer_d, timing_d}),
+      .q_i    ({coal_q, timer_q, timing_q}),
+      .check_i(1'b1),
+      .error_o(coal_error)
+  );
 
   assign cpl_irq_o = cpl_irq_q;
 

@@ -1,6 +1,7 @@
 -f ${CEL_ROOT}/rtl/cel_dma.f
 ${CEL_ROOT}/dv/sram/cel_sram_models.sv
 ${CEL_ROOT}/rtl/prim/cel_d3_check.sv
+${CEL_ROOT}/rtl/prim/cel_par_check.sv
 ${CEL_ROOT}/rtl/cel_jobq_hold.sv
 ${CEL_ROOT}/rtl/cel_jobq_fetch.sv
 ${CEL_ROOT}/rtl/cel_jobq.sv
