@@ -913,7 +913,10 @@ raises the same fault in the cycle after the start. The chall1 read and its
 capture also use the round, after the start and in AR_RESPONSE and
 AR_VERIFY_ZERO, which start no e' vector. The take stage therefore compares
 the round with its parity in every cycle in which it holds a command, and a
-mismatch raises cel_arith's ``fault_o`` (SRAM_DED) at the next edge. The read pipeline also
+mismatch raises cel_arith's ``fault_o`` (SRAM_DED) at the next edge. The take
+stage's own state carries one parity bit compared in every cycle, idle
+included, because a state moved out of TakeIdle would take the previous
+command again. Its mismatch leaves on the same round error. The read pipeline also
 carries a copy of the word index beside each read, which sets the beat's
 element count and last flag. When the word leaves the decoder that copy must
 equal the word bits of the read address, which has just been compared with

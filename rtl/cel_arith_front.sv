@@ -841,7 +841,20 @@ module cel_arith_front
 
   logic ep_buffer;
 
-  assign round_error_o = (take_q != TakeIdle) && ((^round_q) != round_parity_q);
+  // The take state carries parity checked in every cycle, since an upset out
+  // of TakeIdle would start the previous command again. Its error leaves on
+  // the round error, which ends the job the same way.
+  (* keep *)
+  logic take_parity_q;
+  logic take_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) take_parity_q <= ^TakeIdle;
+    else take_parity_q <= ^take_d;
+  end
+
+  assign take_error = (^take_q) != take_parity_q;
+  assign round_error_o = ((take_q != TakeIdle) && ((^round_q) != round_parity_q)) || take_error;
 
   assign ep_start_o = take_start && (op_q inside {AR_COMMIT, AR_RESPONSE_STORED});
   assign ep_start_cfg_o = '{
