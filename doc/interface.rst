@@ -798,7 +798,10 @@ job at index x goes to entry x mod RING_SIZE.
   with ABORTED.
 * IRQ_STATUS.CPL is set when COAL_COUNT completions have been written since
   it was last set, or COAL_TIMER cycles after the first completion not yet
-  signalled.
+  signalled. It is also set when the job queue's coalescing count, timer or
+  timing flag fails its parity (see Faults and abort), so completions counted
+  before the upset are signalled at once and never lost. The count and timer
+  then start again from zero.
 
 Presign
 ~~~~~~~
@@ -837,6 +840,15 @@ parity as well, and a mismatch there is a parity error like the sequencer's
 (PARITY). A flipped bit of the output queue's level is flagged at the next
 clock edge, and no squeezed beat is offered to a unit from the cycle of the
 flip on.
+
+The sampler's squeeze FIFOs, command FIFOs and bit buffers carry parity too,
+and a mismatch is a parity error (PARITY). A FIFO word carries one parity bit
+per byte (per 16 bits for a command), written with the word and checked when
+the word reaches the head of its FIFO, before the sampler reads it. A word
+that fails the check is never offered, so the sampler stalls on it until the
+job is aborted. Each rejection and chall2 sampler checks its bit buffer (one
+parity bit per 16 bits) while it runs a command. The buffer is cleared at
+every start and end of a command, so it holds data only then.
 
 Storage that holds data is checked only while it does. An upset of a buffer
 word, queue entry, FIFO word or command register that holds nothing is no
@@ -915,12 +927,27 @@ a job (see below).
      - as core 0
      - core 1 is a second cel_shake with the same checks, and its shadow
        state runs in lockstep for the same kinds of command as core 0's
-   * - path 1's squeeze FIFOs, command FIFOs and bit buffers (PATHS = 2)
+   * - squeeze FIFO words and last flags, command FIFO words
      - cel_sample
-     - no check
-     - path 1's sampler is a second cel_sample and, like path 0's, carries
-       no check. An upset of a word that it still has to read changes the
-       sampled elements
+     - no
+     - a word is checked at the head of its FIFO while the level says the
+       FIFO holds data, so every word is checked before it is read
+   * - squeeze and command FIFO pointers and levels
+     - cel_sample
+     - yes
+     - they say which FIFO words hold data
+   * - bit buffers of the F_p, F_z and chall2 samplers
+     - cel_sample
+     - no
+     - checked while the sampler runs a command
+   * - sampler state and bit buffer level
+     - cel_sample
+     - yes
+     - state; they say whether the bit buffer holds data
+   * - path 1's sampler, every storage above (PATHS = 2)
+     - cel_sample
+     - as path 0
+     - path 1's sampler is a second cel_sample with the same checks
    * - command register payloads
      - cel_seq
      - no
@@ -993,6 +1020,11 @@ a job (see below).
      - cel_arith
      - no
      - checked while the take stage holds a command
+   * - take stage state (one parity bit)
+     - cel_arith
+     - yes
+     - state; an upset out of its idle state would take the previous command
+       again
    * - G tables and chall1 memory (SECDED)
      - cel_arith
      - no
@@ -1050,6 +1082,10 @@ a job (see below).
      - cel_jobq
      - yes
      - state and counts, and they say which storage holds data
+   * - interrupt coalescing count, timer and timing flag (one parity bit)
+     - cel_jobq
+     - yes
+     - counts; a mismatch also sets IRQ_STATUS.CPL at once and clears them
    * - matrix bank and e' store words (SECDED, written flags)
      - cel_mat
      - no
@@ -1154,11 +1190,10 @@ a job (see below).
      - no
      - checked when a word is read
 
-The sampler's squeeze FIFOs, command FIFOs and bit buffers, the packing unit,
-the register block, the AXI register slices and the DMA read buffer's level
-and pointers carry no check, so an upset of them is never flagged.
-An upset of a word that a sampler still has to read changes the sampled
-elements. With PATHS = 2 a failed check of cel_tree's two-path storage sets
+The packing unit, the register block, the AXI register slices and the DMA
+read buffer's level and pointers carry no check, so an upset of them is never
+flagged. A failed check of cel_arith's take stage state sets SRAM_DED, as the
+unit's other checks do. With PATHS = 2 a failed check of cel_tree's two-path storage sets
 ALARM_CAUSE.PARITY, and one of cel_arith's path pairs or v buffer indexes sets
 SRAM_DED.
 
@@ -1250,17 +1285,22 @@ response, so the record reads FAULT with zero output bytes once CPL_PROD
 passes it.
 
 The job queue checks its storage only while it holds data, as listed in the
-table of checked storage above. Its interrupt coalescing count and timer
-are not checked, because an upset there moves or adds one completion
-interrupt and touches no record.
+table of checked storage above. Its interrupt coalescing count, timer and
+timing flag carry one parity bit checked in every cycle. A mismatch sets
+ALARM_CAUSE.PARITY and ends a running job with FAULT as any fault does, and
+outside a job it is a fault outside a job. It never changes a record. It sets
+IRQ_STATUS.CPL for the completions counted so far and clears the count and
+timer.
 
 The DMA's read buffer is an SRAM like the others, so a double-bit error in a
 buffered read beat ends the job with FAULT (not BUS_ERROR), and its corrected
 single-bit errors count in SEC_COUNT. An abort stops every unit, lets the DMA
 drain (it accepts every outstanding R beat and B response and completes a
 started write burst with zero strobes), discards a parked presign, clears
-working memory (e' store, seed tree, e, v) and, for a signing job, zeroizes
-the job's key slot. If signature bytes were already written, the engine
+working memory (e' store, seed tree, e, v) and, for a signing job, a KEYGEN
+or an IMPORT_PK, zeroizes the job's key slot. An IMPORT_PK that ends with
+FAULT or ABORTED therefore leaves its slot empty, also when it had stored its
+key before the fault. If signature bytes were already written, the engine
 overwrites them with zeros and reports zero output bytes. The ring keeps
 running. When a bus error of a data transfer ends a SIGN or PRESIGN with
 BUS_ERROR, the engine clears working memory and overwrites the signature bytes

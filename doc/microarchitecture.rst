@@ -689,6 +689,18 @@ F_z. A command consumes exactly ``budget`` bytes from its FIFO, emits
 overrun raises ``fault_o``. ``chall2_o`` holds the last chall2 until the next
 SMP_CHALL2 starts.
 
+The squeeze FIFOs and the two-entry command FIFOs are built by
+``cel_sample_queue``, which stores a parity bit per byte (per 16 bits for a
+command) beside each word and checks the head word while the level is not
+zero. A head that fails the check is not offered, so the sampler stalls
+until the abort. The pointers and the level carry one parity bit checked in
+every cycle. Each sampler checks its bit buffer with ``cel_par_check`` while
+it is in its run state, and its state and buffer level in every cycle. Every
+failed check sets ``parity_fault_o``, which is held until the abort and
+ORed into the PARITY cause in cel_top, while ``fault_o`` stays the budget
+and framing fault. The checks sit beside the datapath and change no cycle
+count.
+
 cel_arith and cel_mat
 ---------------------
 

@@ -285,6 +285,30 @@ and raise SEC_COUNT.
        zeroized, the SIGN ends with KEY_POLICY), and the SHAKE phase moved
        out of idle or an empty command register's valid bit set between
        commands ends the SIGN in FAULT with PARITY and no signature byte
+   * - ``fault_sample_fifo_word_sign``, ``fault_sample_fifo_flag_sign``, ``fault_sample_cmd_queue_sign``, ``fault_sample_fifo_level_sign``
+     - in a SIGN without verify after sign, so that no later check can catch
+       it, a data bit of the newest F_p squeeze FIFO word, the last flag of
+       the newest F_z word and a bit of the head of the F_z command FIFO,
+       each still to be read, and the level of the empty F_p FIFO, each end
+       in FAULT with PARITY, no signature byte and the signing slot
+       zeroized, and a VERIFY under the other slot then passes
+   * - ``fault_sample_buffer_sign``, ``fault_sample_chall2_buffer_sign``
+     - the same for a bit below the level of the F_p sampler's bit buffer
+       and of the chall2 sampler's bit buffer while they run a command
+   * - ``fault_arith_take_state_sign``
+     - the same for cel_arith's take stage state flipped out of TakeIdle
+       after its third command, ending in FAULT with SRAM_DED
+   * - ``fault_import_status_lost``
+     - the held status flipped while the result of an IMPORT_PK that has
+       stored its key waits: FAULT with ILLEGAL_STATE, the import's slot
+       empty and the other slots kept, and the same key imported again
+       verifies
+   * - ``fault_coal_count_idle``, ``fault_coal_timer_idle``
+     - with COAL_COUNT at 8 and two completions counted, a bit of the
+       coalescing count, or of the timer while it runs, flipped between
+       jobs: IRQ_STATUS.CPL set within 200 cycles, PARITY, the count
+       cleared, every slot zeroized as for a fault outside a job, and then
+       seven completions raise no interrupt and the eighth does
    * - ``fault_shake_queue_phantom_sign``, ``fault_shake_queue_lost_sign``
      - the SHAKE output queue's level flipped from empty to one beat and from
        one beat to empty ends OK with the model's signature or in FAULT
