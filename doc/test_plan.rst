@@ -673,6 +673,11 @@ cycle figures, which these tests do not measure.
        of u'[1], flipped before the sampler reads it: the word fails its
        parity at the head of the FIFO, sampler 1 never takes it, and the
        SIGN ends in FAULT with PARITY, as above
+   * - ``fault_path1_sample_buffer_sign``
+     - none
+     - bit 3 of sampler 1's F_p bit buffer, flipped while the sampler runs
+       with more than 16 bits in it: the buffer fails its parity and the
+       SIGN ends in FAULT with PARITY alone, as above
    * - ``fault_path1_tree_cmt1_sign``, ``fault_path1_tree_hold_sign``
      - none
      - in cel_tree, a data bit of core 1's cmt_1 holding register while it

@@ -625,6 +625,27 @@ Register r_sample1_fifo("fault_path1_sample_fifo_sign", [](Env& env) {
               });
 });
 
+// Bit 3 of sampler 1's F_p bit buffer, flipped in the first cycle in which the
+// sampler runs with more than 16 bits in it: the buffer fails its parity and
+// the SIGN ends in FAULT with PARITY.
+Register r_sample1_buffer("fault_path1_sample_buffer_sign", [](Env& env) {
+  const std::string sampler = kPath1 + ".u_sample1.u_sampler_p.";
+  path1_upset(env, "bit 3 of sampler 1's F_p bit buffer flipped", CEL_ALARM_PARITY,
+              [sampler](Path1Rig& r) -> std::function<bool()> {
+                auto state = std::make_shared<fault::Signal>(sampler + "state_q");
+                auto level = std::make_shared<fault::Signal>(sampler + "level_q");
+                Env* env = &r.env;
+                return [=] {
+                  if (state->get()[0] != 1 || level->get()[0] <= 16) return false;
+                  fault::Signal buffer(sampler + "buf_q");
+                  buffer.flip(3);
+                  env->dut()->eval();
+                  std::printf("[%" PRIu64 "] flipped bit 3 of %sbuf_q\n", env->cycle, sampler.c_str());
+                  return true;
+                };
+              });
+});
+
 // cel_tree's cmt_1 holding register of core 1: bit 0 of its first word,
 // flipped in the first cycle in which the register holds core 1's cmt_1, ends
 // the SIGN in FAULT with PARITY.

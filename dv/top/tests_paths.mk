@@ -9,6 +9,7 @@ TOP_TESTS += top_p1_unrevealed_pair top_p1_odd_t top_p2_path1_ahead top_p4_malfo
 # after sign, and of the tree's cores register between jobs. Only the paths2
 # build has them, and they run in its fault harness (dv/params/params.mk).
 PATHS_FAULT_TESTS := fault_path1_keccak_main_sign fault_path1_keccak_shadow_sign fault_path1_sample_fifo_sign \
+                     fault_path1_sample_buffer_sign \
                      fault_path1_tree_cmt1_sign fault_path1_tree_hold_sign \
                      fault_path1_seq_shake_cmd_sign fault_path1_seq_shake_parity_sign \
                      fault_path1_seq_shake_valid_sign fault_path1_seq_sample_cmd_sign \
