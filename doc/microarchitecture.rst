@@ -440,7 +440,9 @@ Shake commands that absorb seed_sk or seed_e use ``secret = 1``.
    outlive the job. The result is OK with ``pk_bytes`` output bytes.
 
 For KEYGEN, the clean-up after a fault, an abort or a bus error also runs
-KEY_ZEROIZE on the job's slot. A bus error ends every other job without
+KEY_ZEROIZE on the job's slot, and for IMPORT_PK the clean-up after a fault
+or an abort does the same, so an import whose held status is lost after its
+key is stored leaves no key. A bus error ends every other job without
 clean-up.
 
 Late bus error of a slot write
@@ -687,6 +689,18 @@ F_z. A command consumes exactly ``budget`` bytes from its FIFO, emits
 overrun raises ``fault_o``. ``chall2_o`` holds the last chall2 until the next
 SMP_CHALL2 starts.
 
+The squeeze FIFOs and the two-entry command FIFOs are built by
+``cel_sample_queue``, which stores a parity bit per byte (per 16 bits for a
+command) beside each word and checks the head word while the level is not
+zero. A head that fails the check is not offered, so the sampler stalls
+until the abort. The pointers and the level carry one parity bit checked in
+every cycle. Each sampler checks its bit buffer with ``cel_par_check`` while
+it is in its run state, and its state and buffer level in every cycle. Every
+failed check sets ``parity_fault_o``, which is held until the abort and
+ORed into the PARITY cause in cel_top, while ``fault_o`` stays the budget
+and framing fault. The checks sit beside the datapath and change no cycle
+count.
+
 cel_arith and cel_mat
 ---------------------
 
@@ -911,7 +925,10 @@ raises the same fault in the cycle after the start. The chall1 read and its
 capture also use the round, after the start and in AR_RESPONSE and
 AR_VERIFY_ZERO, which start no e' vector. The take stage therefore compares
 the round with its parity in every cycle in which it holds a command, and a
-mismatch raises cel_arith's ``fault_o`` (SRAM_DED) at the next edge. The read pipeline also
+mismatch raises cel_arith's ``fault_o`` (SRAM_DED) at the next edge. The take
+stage's own state carries one parity bit compared in every cycle, idle
+included, because a state moved out of TakeIdle would take the previous
+command again. Its mismatch leaves on the same round error. The read pipeline also
 carries a copy of the word index beside each read, which sets the beat's
 element count and last flag. When the word leaves the decoder that copy must
 equal the word bits of the read address, which has just been compared with
@@ -1570,4 +1587,7 @@ check of a job, or for each failed check with no job held. It stays high
 while a flagged job is offered, so cel_seq ends that job with FAULT once it
 takes it. cel_top ORs ``fault_o`` into the PARITY cause of the unit faults,
 so cel_seq decides as for any unit fault whether it ends a running job or is
-a fault outside a job. The interrupt coalescing registers have no check.
+a fault outside a job. The interrupt coalescing count, timer and timing flag
+carry one parity bit (``cel_par_check``). A mismatch raises the completion
+interrupt in the next cycle, clears the three registers and raises
+``fault_o`` for one cycle, and it never sets the record's FAULT.

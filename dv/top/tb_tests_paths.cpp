@@ -594,12 +594,12 @@ Register r_core1_shadow("fault_path1_keccak_shadow_sign", [](Env& env) {
 // The first word that the job writes into sampler 1's F_p FIFO is the first
 // of u'[1], which the first loop samples for s'[1] and so for cmt_0[1], and
 // which the second loop squeezes again for y[1]. Bit 0 of that word, flipped
-// before the sampler reads it, changes u'[1][0] in the first loop only. The
-// FIFO carries no check, so verify after sign finds the signature inconsistent
-// and the SIGN ends FAULT with VERIFY_REJECT.
+// before the sampler reads it, would change u'[1][0] in the first loop only.
+// The word fails its parity at the head of the FIFO, so sampler 1 never takes
+// it and the SIGN ends FAULT with PARITY.
 Register r_sample1_fifo("fault_path1_sample_fifo_sign", [](Env& env) {
   const std::string fifo = kPath1 + ".u_sample1.u_fifo_p.u_words.";
-  path1_upset(env, "bit 0 of the first word of sampler 1's F_p FIFO flipped", CEL_ALARM_VERIFY_REJECT,
+  path1_upset(env, "bit 0 of the first word of sampler 1's F_p FIFO flipped", CEL_ALARM_PARITY,
               [fifo](Path1Rig& r) -> std::function<bool()> {
                 auto write = std::make_shared<fault::Signal>(fifo + "wr_ptr_q");
                 auto read = std::make_shared<fault::Signal>(fifo + "rd_ptr_q");
@@ -620,6 +620,27 @@ Register r_sample1_fifo("fault_path1_sample_fifo_sign", [](Env& env) {
                   env->dut()->eval();
                   std::printf("[%" PRIu64 "] flipped bit 0 of %s[%d] (was %s)\n", env->cycle, (fifo + "mem_q").c_str(),
                               *first, before.c_str());
+                  return true;
+                };
+              });
+});
+
+// Bit 3 of sampler 1's F_p bit buffer, flipped in the first cycle in which the
+// sampler runs with more than 16 bits in it: the buffer fails its parity and
+// the SIGN ends in FAULT with PARITY.
+Register r_sample1_buffer("fault_path1_sample_buffer_sign", [](Env& env) {
+  const std::string sampler = kPath1 + ".u_sample1.u_sampler_p.";
+  path1_upset(env, "bit 3 of sampler 1's F_p bit buffer flipped", CEL_ALARM_PARITY,
+              [sampler](Path1Rig& r) -> std::function<bool()> {
+                auto state = std::make_shared<fault::Signal>(sampler + "state_q");
+                auto level = std::make_shared<fault::Signal>(sampler + "level_q");
+                Env* env = &r.env;
+                return [=] {
+                  if (state->get()[0] != 1 || level->get()[0] <= 16) return false;
+                  fault::Signal buffer(sampler + "buf_q");
+                  buffer.flip(3);
+                  env->dut()->eval();
+                  std::printf("[%" PRIu64 "] flipped bit 3 of %sbuf_q\n", env->cycle, sampler.c_str());
                   return true;
                 };
               });
