@@ -70,7 +70,8 @@ elab-param_%:
 # each, longer than the rest of CI on eight cores, so they run in make
 # test-release on the release revision and not in CI or make test.
 RELEASE_TESTS := top_sign_large_g top_r3_sign_large_r
-CI_TESTS       = $(filter-out $(RELEASE_TESTS) $(JOB_END_EXTRA) $(addprefix param_paths2.,$(JOB_END_EXTRA)),$(TESTS))
+CI_TESTS       = $(filter-out $(RELEASE_TESTS) $(JOB_END_EXTRA) $(addprefix param_paths2.,$(JOB_END_EXTRA) $(PATHS2_REST)),\
+                   $(TESTS))
 
 # The harnesses build first, side by side, so no test spends its wall-clock
 # limit waiting on a build. A harness that fails to build fails its tests.

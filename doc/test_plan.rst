@@ -493,8 +493,9 @@ harness and a fault harness of its own. It runs every top-level test of the
 shipped build, both seeded runs of ``top_verify_random`` and every fault
 test, against the same model and under the names ``param_paths2.<test>``
 (``make test-param_paths2.<test>`` runs one, ``make test-param_paths2`` all
-of them). ``make ci`` and ``make test`` run those on the tiny and small sets.
-The four tests on the large sets (``top_r3_sign_large_r``,
+of them). ``make ci`` and ``make test`` run the subset ``PATHS2_CI`` below,
+and ``make test-paths2`` runs the other tests of the tiny and small sets
+outside CI. The four tests on the large sets (``top_r3_sign_large_r``,
 ``top_sign_large_g``, ``top_r4_shake_busy_large_r`` and
 ``top_r5_shake_busy_large_g``) take from minutes to a quarter of an hour each
 and run in ``make test-paths2-large``. The builds ``paths2_lanes4`` and
@@ -524,6 +525,37 @@ build it never lands where they expect it, and the build leaves them out:
        permutation. With two paths it falls in the first cycles of a new
        sponge command, before its first permutation, and the SIGN ends OK
        with the model's signature and no alarm
+
+The subset in CI reaches every job kind on an RSDP and an RSDP(G) set and
+odd t on both tree shapes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it reaches in the paths2 build
+   * - ``top_build_smoke``
+     - KEYGEN, SIGN with and without verify after sign, PRESIGN then SIGN,
+       VERIFY of valid and mutated signatures, IMPORT_PK and ZEROIZE_SLOT on
+       tiny-g-f128, and IMPORT_PK, VERIFY and ZEROIZE_SLOT on tiny-r-t128
+   * - ``top_verify_tiny_r_t128``, ``top_verify_tiny_g_f128``
+     - VERIFY of valid, mutated and wrong-length signatures, IMPORT_PK of
+       malformed keys
+   * - ``top_p1_odd_t``
+     - KEYGEN, SIGN with and without verify after sign, IMPORT_PK and VERIFY
+       of valid and changed signatures on four odd-t sets, RSDP and RSDP(G)
+       on the truncated and the fast tree
+   * - ``top_end_presign_tiny_r_t128``
+     - the job-end sweep: PRESIGN then SIGN on RSDP with a VERIFY between
+       them that ends INVALID, BUS_ERROR or ABORTED
+   * - ``top_sign_slverr``, ``top_keygen_cleanup``
+     - BUS_ERROR of a SIGN, BUS_ERROR and ABORTED of a KEYGEN on RSDP(G)
+   * - ``top_p1_unrevealed_pair``, ``top_p2_path1_ahead``,
+       ``top_p4_malformed_back_to_back``, ``top_p6_late_tree_leaf``
+     - review rows P1, P2, P4 and P6 (table below)
+   * - every ``fault_path1_*`` test
+     - the upsets of core 1, sampler 1 and the storage the second path
+       adds, and row P7
 
 The tests below cover the review rows of the second path. The top-level ones
 run in both builds, and the shipped build runs them in its coverage harness.
@@ -704,15 +736,16 @@ other runs, the 24 tests took 46 to 153 seconds each and 2,317 seconds in all
 in the shipped build (``make test-top_end_<...> TEST_BUILD=fast``), and 54 to
 145 seconds each and 2,403 seconds in all in ``paths2`` (``make
 test-param_paths2.top_end_<...>``).
-CI runs five of them in both builds (the malformed, abort, bus-error and
-presign sweeps on tiny-r-t128, and the malformed sweep on small-g-t192, whose
-t is odd), and ``make test-job-end`` runs the other nineteen in both builds.
+CI runs five of them in the shipped build (the malformed, abort, bus-error
+and presign sweeps on tiny-r-t128, and the malformed sweep on small-g-t192,
+whose t is odd) and the presign sweep on tiny-r-t128 in ``paths2``. ``make
+test-job-end`` runs the other nineteen in both builds, and ``make
+test-paths2`` the other four of ``paths2``.
 
 On revision da0d674, with two jobs on a machine shared with other runs, the
 two harnesses of ``paths2`` built in 23 and 40 seconds and its 216 tests
 passed in 33 minutes, 3,926 seconds of test time (2,367 seconds on 97413ef,
-under a lighter load), which is about five to eight minutes
-of ``make ci`` on eight cores. The longest test,
+under a lighter load). The longest test,
 ``top_stress_w_backpressure``, took 154 seconds. In ``make
 test-paths2-large`` on revision 97413ef ``top_r3_sign_large_r`` and
 ``top_sign_large_g`` pass, and the SHAKE-busy tests miss core 0's 85% target:

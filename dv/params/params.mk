@@ -13,7 +13,8 @@ PARAM_SKIP_slots4 := top_verify_tiny_r_t128
 # and the upsets of path 1 that only it has. Its fault tests run in a fault
 # harness of the same parameters. The tests on the large sets take from
 # minutes to a quarter of an hour each, so they run in make test-paths2-large
-# and not in CI.
+# and not in CI. Of the rest, CI runs the subset PATHS2_CI below and make
+# test-paths2 runs the others.
 PATHS2_LARGE := $(filter %_large_r %_large_g,$(TOP_TESTS))
 # Fault tests whose aim rests on the one-path schedule, so in the paths2 build
 # their upset never lands where they expect it:
@@ -30,6 +31,30 @@ PATHS2_SKIP  := fault_parity_round_verify fault_loop_verify fault_stale_write_ve
                 fault_phase_keccak_challenges_sign
 PARAM_TESTS_paths2 = $(filter-out $(PATHS2_LARGE) $(PATHS2_SKIP),\
                        $(TOP_TESTS) $(TOP_SEEDED) $(FAULT_TESTS) $(PATHS_FAULT_TESTS))
+
+# CI subset of the paths2 build
+# Every job kind on an RSDP and an RSDP(G) set, with odd t on both tree shapes
+# (top_p1_odd_t), the review rows P1, P2, P4, P6 and P7, one job-end sweep and
+# every upset of path 1 and of the storage the second path adds:
+# - top_build_smoke: KEYGEN, SIGN with and without verify after sign, PRESIGN
+#   then SIGN, VERIFY of valid and mutated signatures, IMPORT_PK and
+#   ZEROIZE_SLOT on tiny-g-f128, IMPORT_PK, VERIFY and ZEROIZE_SLOT on
+#   tiny-r-t128
+# - top_verify_tiny_r_t128, top_verify_tiny_g_f128: VERIFY of valid, mutated
+#   and wrong-length signatures, IMPORT_PK of malformed keys
+# - top_p1_odd_t: KEYGEN, SIGN, IMPORT_PK and VERIFY of valid and changed
+#   signatures on odd-t sets of both variants and both tree shapes
+# - top_end_presign_tiny_r_t128: PRESIGN then SIGN on RSDP with VERIFYs
+#   between them that end INVALID, BUS_ERROR or ABORTED
+# - top_sign_slverr, top_keygen_cleanup: BUS_ERROR and ABORTED on RSDP(G)
+PATHS2_CI := top_build_smoke top_verify_tiny_r_t128 top_verify_tiny_g_f128 \
+             top_p1_unrevealed_pair top_p1_odd_t top_p2_path1_ahead top_p4_malformed_back_to_back \
+             top_p6_late_tree_leaf top_end_presign_tiny_r_t128 top_sign_slverr top_keygen_cleanup \
+             $(PATHS_FAULT_TESTS)
+PATHS2_REST = $(filter-out $(PATHS2_CI),$(PARAM_TESTS_paths2))
+# a renamed test would drop out of CI unseen, so a name the build lacks stops make
+$(if $(filter-out $(PARAM_TESTS_paths2),$(PATHS2_CI)),\
+  $(error PATHS2_CI names tests the paths2 build does not run: $(filter-out $(PARAM_TESTS_paths2),$(PATHS2_CI))))
 
 # builds whose fault tests need a fault harness of their own
 PARAM_FAULT_BUILDS := paths2
@@ -91,6 +116,15 @@ $(foreach b,$(PARAM_FAULT_BUILDS),$(eval $(call param_fault_rule,$(b))))
 $(foreach t,$(PATHS2_LARGE),$(eval $(call param_test_rule,paths2,$(t))))
 
 TESTS += $(foreach b,$(PARAM_SIM_BUILDS),$(addprefix param_$(b).,$(call param_tests,$(b))))
+
+# the paths2 tests outside the CI subset, outside CI
+.PHONY: test-paths2
+test-paths2:
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) param-build_paths2 param-fault-build_paths2
+	@mkdir -p $(BUILD)/logs
+	python3 $(CEL_ROOT)/dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/logs \
+	  --times $(BUILD)/logs/times.txt --times-out $(BUILD)/logs/times.txt \
+	  $(addprefix param_paths2.,$(PATHS2_REST))
 
 # the large-set tests of the paths2 build, outside CI
 .PHONY: test-paths2-large
