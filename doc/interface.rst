@@ -130,7 +130,7 @@ Build parameters
 ----------------
 
 ``cel_top`` takes the build parameters below. No parameter changes a port, and
-HWCFG reports every one but PATHS. The shipped build uses the defaults.
+HWCFG reports every one. The shipped build uses the defaults.
 
 .. list-table::
    :header-rows: 1
@@ -207,7 +207,7 @@ complete in one wait state or none.
    * - 0x004
      - HWCFG
      - RO
-     - [4:0] LANES, [7:5] KECCAK_ROUNDS, [13:8] KEY_SLOTS, [17:14] DESC_PREFETCH, [20:18] PARAM_SETS
+     - [4:0] LANES, [7:5] KECCAK_ROUNDS, [13:8] KEY_SLOTS, [17:14] DESC_PREFETCH, [20:18] PARAM_SETS, [22:21] PATHS
    * - 0x008
      - CTRL
      - RW

@@ -46,7 +46,8 @@ Top-level tests
      - reset alone at every phase of a job, an access in the first cycle after
        reset, a load before the sweep ends, lifecycle changes
    * - ``top_desc_load``, ``top_regs``, ``top_slots``
-     - load results and derived sizes, the register map, job-start checks
+     - load results and derived sizes, the register map (HWCFG with the
+       build's PATHS), job-start checks
    * - ``top_secret_scan``
      - the scan flags a seed, a run of packed e and a hidden seed-tree node
        planted in the engine's write data, also when the node is learnt after
@@ -166,9 +167,10 @@ Top-level tests
        several start checks end with the first of BAD_JOB, KEY_POLICY and
        NO_PRESIGN
    * - ``top_build_smoke``
-     - in each parameter build, KEYGEN, SIGN with verify after sign and
-       VERIFY against the model, a ring of every job kind, the last slot and
-       slot KEY_SLOTS
+     - in each parameter build, HWCFG against the build's parameters
+       (PATHS included), KEYGEN, SIGN with verify after sign and VERIFY
+       against the model, a ring of every job kind, the last slot and slot
+       KEY_SLOTS
    * - ``top_lifecycle_slots``, ``top_seed_latch``
      - a lifecycle change while idle with every slot full and a presign
        parked, and the seed source latched at job start

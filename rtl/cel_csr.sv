@@ -6,7 +6,8 @@ module cel_csr
     parameter int unsigned LANES = LANES_DEFAULT,
     parameter int unsigned KECCAK_ROUNDS = KECCAK_ROUNDS_DEFAULT,
     parameter int unsigned KEY_SLOTS = KEY_SLOTS_DEFAULT,
-    parameter int unsigned DESC_PREFETCH = DESC_PREFETCH_DEFAULT
+    parameter int unsigned DESC_PREFETCH = DESC_PREFETCH_DEFAULT,
+    parameter int unsigned PATHS = PATHS_DEFAULT
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -89,7 +90,7 @@ module cel_csr
   `include "cel_assert.svh"
 
   localparam logic [31:0] HWCFG_VALUE = {
-    11'b0, 3'(PARAM_SETS), 4'(DESC_PREFETCH), 6'(KEY_SLOTS), 3'(KECCAK_ROUNDS), 5'(LANES)
+    9'b0, 2'(PATHS), 3'(PARAM_SETS), 4'(DESC_PREFETCH), 6'(KEY_SLOTS), 3'(KECCAK_ROUNDS), 5'(LANES)
   };
 
   // ---------------------------------------------------------------------------

@@ -376,7 +376,8 @@ module cel_top
       .LANES        (LANES),
       .KECCAK_ROUNDS(KECCAK_ROUNDS),
       .KEY_SLOTS    (KEY_SLOTS),
-      .DESC_PREFETCH(DESC_PREFETCH)
+      .DESC_PREFETCH(DESC_PREFETCH),
+      .PATHS        (PATHS)
   ) u_csr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

@@ -74,6 +74,8 @@
 #define CEL_HWCFG_DESC_PREFETCH_MASK   0xFu
 #define CEL_HWCFG_PARAM_SETS_SHIFT     18u
 #define CEL_HWCFG_PARAM_SETS_MASK      0x7u
+#define CEL_HWCFG_PATHS_SHIFT          21u
+#define CEL_HWCFG_PATHS_MASK           0x3u
 
 /* CTRL */
 #define CEL_CTRL_RING_EN        (1u << 0)

@@ -848,8 +848,11 @@ void top_regs(Env& env) {
   env.check(env.read(CEL_REG_ID | 1u, &slverr) == CEL_ID_VALUE && !slverr, "ID at an address with bits 1:0 set");
   uint32_t hw = env.read(CEL_REG_HWCFG);
   uint32_t want_hw = 8u << CEL_HWCFG_LANES_SHIFT | 2u << CEL_HWCFG_KECCAK_ROUNDS_SHIFT | 16u << CEL_HWCFG_KEY_SLOTS_SHIFT |
-                     4u << CEL_HWCFG_DESC_PREFETCH_SHIFT | 4u << CEL_HWCFG_PARAM_SETS_SHIFT;
-  env.check(hw == want_hw, "HWCFG " + hex32(hw) + ", shipped build " + hex32(want_hw));
+                     4u << CEL_HWCFG_DESC_PREFETCH_SHIFT | 4u << CEL_HWCFG_PARAM_SETS_SHIFT |
+                     env.paths() << CEL_HWCFG_PATHS_SHIFT;
+  env.check(env.paths() == 1 || env.paths() == 2, "build PATHS " + std::to_string(env.paths()));
+  env.check(hw == want_hw, "HWCFG " + hex32(hw) + ", shipped build with PATHS " + std::to_string(env.paths()) + " " +
+                               hex32(want_hw));
   uint32_t status = env.read(CEL_REG_STATUS);
   env.check(status == (CEL_STATUS_IDLE | CEL_STATUS_READY | CEL_STATUS_LC_TEST), "STATUS after boot " + hex32(status));
   env.check(env.read(CEL_REG_RUNNING) == 0, "RUNNING reads zero while idle");

@@ -740,9 +740,14 @@ void top_build_smoke(Env& env) {
   if (prefetch_given || !given)
     env.check(field(CEL_HWCFG_DESC_PREFETCH_SHIFT, CEL_HWCFG_DESC_PREFETCH_MASK) == prefetch, "HWCFG.DESC_PREFETCH " + hex32(hwcfg));
   env.check(field(CEL_HWCFG_PARAM_SETS_SHIFT, CEL_HWCFG_PARAM_SETS_MASK) == CEL_PARAM_SETS, "HWCFG.PARAM_SETS " + hex32(hwcfg));
-  std::printf("build: KEY_SLOTS %u LANES %u KECCAK_ROUNDS %u DESC_PREFETCH %u\n", slots, lanes,
+  env.check(field(CEL_HWCFG_PATHS_SHIFT, CEL_HWCFG_PATHS_MASK) == env.paths(),
+            "HWCFG.PATHS " + std::to_string(field(CEL_HWCFG_PATHS_SHIFT, CEL_HWCFG_PATHS_MASK)) + ", build " +
+                std::to_string(env.paths()));
+  env.check(hwcfg >> (CEL_HWCFG_PATHS_SHIFT + 2) == 0, "HWCFG reserved bits " + hex32(hwcfg));
+  std::printf("build: KEY_SLOTS %u LANES %u KECCAK_ROUNDS %u DESC_PREFETCH %u PATHS %u\n", slots, lanes,
               field(CEL_HWCFG_KECCAK_ROUNDS_SHIFT, CEL_HWCFG_KECCAK_ROUNDS_MASK),
-              field(CEL_HWCFG_DESC_PREFETCH_SHIFT, CEL_HWCFG_DESC_PREFETCH_MASK));
+              field(CEL_HWCFG_DESC_PREFETCH_SHIFT, CEL_HWCFG_DESC_PREFETCH_MASK),
+              field(CEL_HWCFG_PATHS_SHIFT, CEL_HWCFG_PATHS_MASK));
   unsigned last = slots - 1;
 
   // KEYGEN, SIGN with verify after sign, VERIFY, on slot 0 and the last slot

@@ -412,7 +412,7 @@ module tb;
     rd(12'h000, r);
     check("ID", r, 32'h43454C31);
     rd(12'h004, r);
-    check("HWCFG", r, {11'b0, 3'd4, 4'd4, 6'd16, 3'd2, 5'd8});
+    check("HWCFG", r, {9'b0, 2'd1, 3'd4, 4'd4, 6'd16, 3'd2, 5'd8});
     rd(12'h03C, r, 1'b1);
     rd(12'hFFC, r, 1'b1);
     wr(12'h074, 32'h1, 1'b1);
