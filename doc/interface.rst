@@ -1120,6 +1120,23 @@ a job (see below).
      - loaded as each tree command starts, TR_CLEAR included, and returned
        to core 0 with a matching parity by an abort, so an upset raises one
        fault
+   * - SeedLeaves and TreeRoot capture state of each core: active flag, node
+       address, last node, word count, chunk length, write slot valid flag
+       and address, owed command count, slot turn flag (one parity bit per
+       core, PATHS = 2)
+     - cel_tree
+     - yes
+     - the bit is written from the next state, so an upset is a mismatch in
+       the cycle after it, which the Sign side's fault flag holds until the
+       abort. With PATHS = 1 core 0's capture state has no check
+   * - node data of each core's capture and write slot, and the core of each
+       SeedLeaves step (PATHS = 2)
+     - cel_tree
+     - no check
+     - as core 0's capture data in either build. An upset of the data changes
+       a seed that is then stored with its memory check, unflagged. An upset
+       of a step's core runs that step on the other core; no upset of it was
+       injected
    * - own-output port register of each core and core 1's registered sponge
        done (PATHS = 2)
      - cel_tree

@@ -1205,16 +1205,25 @@ memory ends with the same words as with one path. With the SHAKE core
 (``make test-tree_shake_paths2``), at t = 1024 and lambda = 256 SeedLeaves
 takes 12,815 cycles for the truncated tree and 2,130 for the fast tree.
 
-Core 1's capture address, word count, write slot and owed-command count have
-no check bits, as core 0's have none. An upset there leaves a node unwritten
-or places it elsewhere, which the memory's written flag and address check find
-when the node is read (every node is read, by the build or by TR_ROUND_SEED),
-or it holds the build until the sequencer's watchdog ends the job.
+With two paths each core's capture state carries one parity bit: the active
+flag, node address, last node, word count and (core 0) chunk length of the
+capture, the write slot's valid flag and address, the owed-command count and
+(core 1) the slot turn flag. The bit is written from the next state in every
+cycle, so an upset shows as a mismatch in the cycle after it, and the Sign
+side's fault flag holds it until the abort or TR_CLEAR (ALARM_CAUSE.PARITY).
+The check covers TreeRoot's captures on core 0 as well. The node data in the
+assembly registers and write slots and the step's core register carry no
+check. With one path core 0's capture state has no check, so the shipped
+build is unchanged.
 
 The sequencer holds back only core 0 while TR_SEED_LEAVES is queued or
 running. This is enough, because the program waits for every unit before
 TR_SEED_LEAVES and the next sponge command after it goes to core 0, so no
-sequencer command reaches core 1 until the build has ended.
+sequencer command reaches core 1 until the build has ended. Two assertions
+of cel_seq check this: ``SeqExpansionCore1Empty`` (core 1 has no command
+outstanding when TR_SEED_LEAVES issues) and ``SeqExpansionNoCore1Command``
+(no sponge command is offered to core 1 while the expansion holds core 0
+back).
 
 Five suites of the unit testbench (small, fast, corrupt, sign_small and
 sign_faults) also run with two paths (``make test-tree_paths2_small`` and the
@@ -1227,11 +1236,19 @@ own-output flag of each core. It also flips each register of the cores of
 the running command while the unit is idle, and after the abort or TR_CLEAR
 that ends the fault, a capture and a fast-forward beat on each core must come
 out right with no fault. It does not upset the buffer pointers or the cmt_1
-valid pair. At the top level
+valid pair. The same suite flips the capture address, word count, owed count,
+write slot address, last node and parity bit of each core's capture while
+SeedLeaves runs (truncated and fast tree), and one of them while the unit is
+idle. Each must raise a fault, and after the abort a SeedLeaves must give the
+reference's round seeds. At the top level
 ``make test-param_paths2.fault_path1_tree_hold_sign`` and
 ``make test-param_paths2.fault_path1_tree_cmt1_sign`` flip a live word of core
 1's holding buffer and of its cmt_1 register during a SIGN with verify after
-sign, which must end with FAULT and PARITY alone.
+sign, which must end with FAULT and PARITY alone, as must
+``make test-param_paths2.fault_path1_tree_capture_sign`` and
+``make test-param_paths2.fault_path1_tree_capture_core0_sign``, which flip
+core 1's capture address and core 0's capture word count while the SIGN's
+SeedLeaves captures a step.
 ``make test-param_paths2.fault_path1_tree_cores_idle`` flips each register of
 the cores of the running command between jobs. That is a fault outside a job,
 so the SIGN behind it ends KEY_POLICY, and the KEYGEN, SIGN and VERIFY after

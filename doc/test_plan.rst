@@ -685,6 +685,12 @@ cycle figures, which these tests do not measure.
      - in cel_arith, the v buffer copy of result slot 2 or 3 while the slot
        holds a result of AR_COMMIT or AR_RESPONSE_STORED: FAULT with
        SRAM_DED alone, as above
+   * - ``fault_path1_tree_capture_sign``,
+       ``fault_path1_tree_capture_core0_sign``
+     - none
+     - in cel_tree's SeedLeaves, bit 0 of core 1's capture address or of
+       core 0's capture word count in the 40th cycle in which that core
+       captures: FAULT with PARITY alone, as above
    * - ``fault_path1_tree_cores_idle``
      - P7
      - each register of cel_tree's cores of the running command flipped

@@ -705,5 +705,28 @@ module cel_seq
   `CEL_ASSERT_HANDSHAKE(SeqResultHold, result_valid_o, result_ready_i, result_o, 1'b0)
   `CEL_ASSERT_KNOWN(SeqResultValidKnown, result_valid_o)
   `CEL_ASSERT_KNOWN(SeqAbortKnown, unit_abort_o)
+
+  // SEED TREE EXPANSION ON BOTH CORES
+  // Only core 0 is held back while a Sign-side TR_SEED_LEAVES is queued or running, although
+  // the expansion also hashes on core 1. The program must leave core 1 alone until it ends.
+  if (PATHS > 1) begin : g_expansion_check
+    logic expansion_issue;
+    logic expansion_q;
+
+    assign expansion_issue = issue && (word.unit == UNIT_TREE) && (word.side == TSIDE_SIGN) &&
+        (word.op == 4'(TR_SEED_LEAVES));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) expansion_q <= 1'b0;
+      else if (in_start || in_abort) expansion_q <= 1'b0;
+      else if (expansion_issue) expansion_q <= 1'b1;
+      else if (!sponge_pending[0]) expansion_q <= 1'b0;
+    end
+
+    `CEL_ASSERT_DIS(SeqExpansionCore1Empty, expansion_issue |-> empty[UNIT_SHAKE1], unit_abort_o)
+    `CEL_ASSERT_DIS(SeqExpansionNoCore1Command,
+                    (expansion_q && sponge_pending[0]) |-> !shake_cmd_valid_o[PATHS-1],
+                    unit_abort_o)
+  end
 `endif
 endmodule

@@ -46,7 +46,8 @@ module cel_tree_build
     input  logic                                 mem_rvalid_i,
     input  logic       [  DIGEST_W-1:0]          mem_rdata_i,
     // the Merkle root as it is written
-    output logic                                 root_we_o
+    output logic                                 root_we_o,
+    output logic                                 error_o             // capture state check
 );
   `include "cel_assert.svh"
 
@@ -432,6 +433,61 @@ module cel_tree_build
     asm_word_in[cap_word_q[2:0]*WORD_W+:WORD_W] = sqz_i.data;
   end
 
+  logic cap_active_d;
+  logic [NODE_IDX_W-1:0] cap_addr_d;
+  logic [NODE_IDX_W-1:0] cap_last_d;
+  logic [WCNT_W-1:0] cap_word_d;
+  logic [WCNT_W-1:0] cap_chunk_d;
+  logic wr_valid_d;
+  logic [NODE_IDX_W-1:0] wr_addr_d;
+  logic [BUDGET_W-1:0] owed_d;
+
+  always_comb begin
+    cap_active_d = cap_active_q;
+    cap_addr_d = cap_addr_q;
+    cap_last_d = cap_last_q;
+    cap_word_d = cap_word_q;
+    cap_chunk_d = cap_chunk_q;
+    wr_valid_d = wr_valid_q;
+    wr_addr_d = wr_addr_q;
+    owed_d = owed_q;
+    if (abort_i) begin
+      cap_active_d = 1'b0;
+      wr_valid_d = 1'b0;
+      owed_d = '0;
+    end else if (start_i) begin
+      cap_active_d = 1'b0;
+      cap_word_d = '0;
+      owed_d = '0;
+      // SeedLeaves first writes the root seed into node 0
+      wr_valid_d = !merkle_i;
+      wr_addr_d = '0;
+    end else begin
+      owed_d = owed_q + BUDGET_W'(cmd_fire && !cmd_core) -
+          BUDGET_W'(shake_done_i[0] && active_q && owed_q != '0);
+      if (core0_write) wr_valid_d = 1'b0;
+      if (sqz_fire) begin
+        cap_word_d = cap_chunk_end ? '0 : cap_word_q + 1'b1;
+        if (cap_chunk_end) begin
+          wr_valid_d = 1'b1;
+          wr_addr_d  = cap_addr_q;
+          cap_addr_d = cap_addr_q + 1'b1;
+          if (cap_addr_q == cap_last_q) cap_active_d = 1'b0;
+        end
+      end
+      // The last beat of a step reaches the capture through the unit's port register a cycle
+      // after the sponge hands it over, and the sponge may take the next command in that
+      // cycle. The next step's capture then starts as the last beat is written.
+      if (cmd_fire && !cmd_core) begin
+        cap_active_d = 1'b1;
+        cap_addr_d   = step_first;
+        cap_last_d   = step_last;
+        cap_word_d   = '0;
+        cap_chunk_d  = step_chunk;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_active_q <= 1'b0;
@@ -442,40 +498,15 @@ module cel_tree_build
       wr_valid_q <= 1'b0;
       wr_addr_q <= '0;
       owed_q <= '0;
-    end else if (abort_i) begin
-      cap_active_q <= 1'b0;
-      wr_valid_q <= 1'b0;
-      owed_q <= '0;
-    end else if (start_i) begin
-      cap_active_q <= 1'b0;
-      cap_word_q <= '0;
-      owed_q <= '0;
-      // SeedLeaves first writes the root seed into node 0
-      wr_valid_q <= !merkle_i;
-      wr_addr_q <= '0;
     end else begin
-      owed_q <= owed_q + BUDGET_W'(cmd_fire && !cmd_core) -
-          BUDGET_W'(shake_done_i[0] && active_q && owed_q != '0);
-      if (core0_write) wr_valid_q <= 1'b0;
-      if (sqz_fire) begin
-        cap_word_q <= cap_chunk_end ? '0 : cap_word_q + 1'b1;
-        if (cap_chunk_end) begin
-          wr_valid_q <= 1'b1;
-          wr_addr_q  <= cap_addr_q;
-          cap_addr_q <= cap_addr_q + 1'b1;
-          if (cap_addr_q == cap_last_q) cap_active_q <= 1'b0;
-        end
-      end
-      // The last beat of a step reaches the capture through the unit's port register a cycle
-      // after the sponge hands it over, and the sponge may take the next command in that
-      // cycle. The next step's capture then starts as the last beat is written.
-      if (cmd_fire && !cmd_core) begin
-        cap_active_q <= 1'b1;
-        cap_addr_q   <= step_first;
-        cap_last_q   <= step_last;
-        cap_word_q   <= '0;
-        cap_chunk_q  <= step_chunk;
-      end
+      cap_active_q <= cap_active_d;
+      cap_addr_q <= cap_addr_d;
+      cap_last_q <= cap_last_d;
+      cap_word_q <= cap_word_d;
+      cap_chunk_q <= cap_chunk_d;
+      wr_valid_q <= wr_valid_d;
+      wr_addr_q <= wr_addr_d;
+      owed_q <= owed_d;
     end
   end
 
@@ -536,6 +567,69 @@ module cel_tree_build
     assign split_mem_addr = slot1_addr_q;
     assign split_mem_data = DIGEST_W'(slot1_data_q);
 
+    logic active1_d;
+    logic [NODE_IDX_W-1:0] addr1_d;
+    logic [NODE_IDX_W-1:0] last1_d;
+    logic [WCNT_W-1:0] word1_d;
+    logic [BUDGET_W-1:0] owed1_d;
+    logic slot1_d;
+    logic [NODE_IDX_W-1:0] slot1_addr_d;
+    logic turn1_d;
+
+    always_comb begin
+      active1_d = active1_q;
+      addr1_d = addr1_q;
+      last1_d = last1_q;
+      word1_d = word1_q;
+      owed1_d = owed1_q;
+      slot1_d = slot1_q;
+      slot1_addr_d = slot1_addr_q;
+      turn1_d = turn1_q;
+      if (abort_i) begin
+        active1_d = 1'b0;
+        owed1_d   = '0;
+        slot1_d   = 1'b0;
+      end else if (start_i) begin
+        active1_d = 1'b0;
+        word1_d   = '0;
+        owed1_d   = '0;
+        slot1_d   = 1'b0;
+        turn1_d   = 1'b0;
+      end else begin
+        owed1_d = owed1_q + BUDGET_W'(cmd_fire && cmd_core) -
+            BUDGET_W'(shake_done_i[PATHS-1] && active_q && owed1_q != '0);
+        if (slot1_q && wr_valid_q) turn1_d = !turn1_q;
+        if (split_mem_write) slot1_d = 1'b0;
+        if (fire1) begin
+          word1_d = chunk_end1 ? '0 : word1_q + 1'b1;
+          if (chunk_end1) begin
+            slot1_d = 1'b1;
+            slot1_addr_d = addr1_q;
+            addr1_d = addr1_q + 1'b1;
+            if (addr1_q == last1_q) active1_d = 1'b0;
+          end
+        end
+        // as on core 0, the next step's capture may start with the last beat of the step before
+        if (cmd_fire && cmd_core) begin
+          active1_d = 1'b1;
+          addr1_d   = step_first;
+          last1_d   = step_last;
+          word1_d   = '0;
+        end
+      end
+    end
+
+    // CAPTURE STATE CHECK
+    // One parity bit per core over its capture, write slot and owed count, written from the
+    // next state. A flip shows for one cycle, in which the side's fault flag takes it.
+    logic [PATHS-1:0] cap_parity_d;
+    logic [PATHS-1:0] cap_parity_q;
+
+    assign cap_parity_d[0] = ^{cap_active_d, cap_addr_d, cap_last_d, cap_word_d, cap_chunk_d,
+                               wr_valid_d, wr_addr_d, owed_d};
+    assign cap_parity_d[PATHS-1] = ^{active1_d, addr1_d, last1_d, word1_d, owed1_d, slot1_d,
+                                     slot1_addr_d, turn1_d};
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         active1_q <= 1'b0;
@@ -546,39 +640,24 @@ module cel_tree_build
         slot1_q <= 1'b0;
         slot1_addr_q <= '0;
         turn1_q <= 1'b0;
-      end else if (abort_i) begin
-        active1_q <= 1'b0;
-        owed1_q   <= '0;
-        slot1_q   <= 1'b0;
-      end else if (start_i) begin
-        active1_q <= 1'b0;
-        word1_q   <= '0;
-        owed1_q   <= '0;
-        slot1_q   <= 1'b0;
-        turn1_q   <= 1'b0;
+        cap_parity_q <= '0;
       end else begin
-        owed1_q <= owed1_q + BUDGET_W'(cmd_fire && cmd_core) -
-            BUDGET_W'(shake_done_i[PATHS-1] && active_q && owed1_q != '0);
-        if (slot1_q && wr_valid_q) turn1_q <= !turn1_q;
-        if (split_mem_write) slot1_q <= 1'b0;
-        if (fire1) begin
-          word1_q <= chunk_end1 ? '0 : word1_q + 1'b1;
-          if (chunk_end1) begin
-            slot1_q <= 1'b1;
-            slot1_addr_q <= addr1_q;
-            addr1_q <= addr1_q + 1'b1;
-            if (addr1_q == last1_q) active1_q <= 1'b0;
-          end
-        end
-        // as on core 0, the next step's capture may start with the last beat of the step before
-        if (cmd_fire && cmd_core) begin
-          active1_q <= 1'b1;
-          addr1_q   <= step_first;
-          last1_q   <= step_last;
-          word1_q   <= '0;
-        end
+        active1_q <= active1_d;
+        addr1_q <= addr1_d;
+        last1_q <= last1_d;
+        word1_q <= word1_d;
+        owed1_q <= owed1_d;
+        slot1_q <= slot1_d;
+        slot1_addr_q <= slot1_addr_d;
+        turn1_q <= turn1_d;
+        cap_parity_q <= cap_parity_d;
       end
     end
+
+    assign error_o = (cap_parity_q[0] != ^{cap_active_q, cap_addr_q, cap_last_q, cap_word_q,
+                                           cap_chunk_q, wr_valid_q, wr_addr_q, owed_q}) ||
+        (cap_parity_q[PATHS-1] != ^{active1_q, addr1_q, last1_q, word1_q, owed1_q, slot1_q,
+                                    slot1_addr_q, turn1_q});
 
     always_ff @(posedge clk_i) begin
       if (fire1) asm1_q <= asm1_in;
@@ -615,6 +694,7 @@ module cel_tree_build
     assign split_mem_data = '0;
     assign split_hazard = 1'b0;
     assign split_busy = 1'b0;
+    assign error_o = 1'b0;
     assign unused_split = split_sqz_valid_i ^ (^split_sqz_i);
   end
 

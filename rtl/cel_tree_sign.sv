@@ -194,6 +194,7 @@ module cel_tree_sign
   logic build_rvalid;
   logic [DIGEST_W-1:0] build_rdata;
   logic build_root_we;
+  logic build_error;
 
   assign build_merkle = (cmd_q.op == TR_TREE_ROOT);
 
@@ -238,7 +239,8 @@ module cel_tree_sign
       .mem_wdata_o      (build_wdata),
       .mem_rvalid_i     (build_rvalid),
       .mem_rdata_i      (build_rdata),
-      .root_we_o        (build_root_we)
+      .root_we_o        (build_root_we),
+      .error_o          (build_error)
   );
 
   // TREE MEMORIES
@@ -615,8 +617,9 @@ module cel_tree_sign
 
   // FAULTS
   // Both flags stay until the next abort or TR_CLEAR: memory check failures on
-  // ded_o, illegal commands, a refused secret emit or release and a revealed
-  // round taken as hidden on fault_o. The abort that a raised flag causes
+  // ded_o, illegal commands, a refused secret emit or release, a revealed
+  // round taken as hidden and a failed check of the builder's capture state
+  // on fault_o. The abort that a raised flag causes
   // clears it, also when no job runs, so an upset flag raises one fault only.
   logic mem_fault;
 
@@ -632,7 +635,7 @@ module cel_tree_sign
     end else begin
       if (mem_fault) mem_fault_q <= 1'b1;
       if (illegal_op || refused || (release_bad && !mem_fault && !mem_fault_q) || hidden_bad ||
-          leak_bad) begin
+          leak_bad || build_error) begin
         fault_q <= 1'b1;
       end
     end

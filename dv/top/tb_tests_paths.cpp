@@ -810,6 +810,28 @@ Register r_tree_cores("fault_path1_tree_cores_sign", [](Env& env) {
               });
 });
 
+// The capture state of the seed tree's expansion over both cores: core 1's
+// node address and core 0's word count, each flipped while its core captures
+// a step of SeedLeaves.
+Register r_tree_capture("fault_path1_tree_capture_sign", [](Env& env) {
+  const std::string build = kDut + ".u_tree.u_sign.u_build.";
+  path1_upset(env, "bit 0 of core 1's capture address in cel_tree's SeedLeaves flipped", CEL_ALARM_PARITY,
+              [build](Path1Rig& r) {
+                auto active = std::make_shared<fault::Signal>(build + "g_split.active1_q");
+                return live_flip(r, build + "g_split.addr1_q", 0, 40, [=] { return active->bit(0); });
+              });
+});
+Register r_tree_capture_core0("fault_path1_tree_capture_core0_sign", [](Env& env) {
+  const std::string build = kDut + ".u_tree.u_sign.u_build.";
+  path1_upset(env, "bit 0 of core 0's capture word count in cel_tree's SeedLeaves flipped", CEL_ALARM_PARITY,
+              [build](Path1Rig& r) {
+                auto active = std::make_shared<fault::Signal>(build + "cap_active_q");
+                auto merkle = std::make_shared<fault::Signal>(build + "merkle_q");
+                return live_flip(r, build + "cap_word_q", 0, 40,
+                                 [=] { return active->bit(0) && !merkle->bit(0); });
+              });
+});
+
 // ARITHMETIC
 
 // The v buffer copy of result slot 2 or 3, slots that only the two-path

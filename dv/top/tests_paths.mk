@@ -14,4 +14,5 @@ PATHS_FAULT_TESTS := fault_path1_keccak_main_sign fault_path1_keccak_shadow_sign
                      fault_path1_seq_shake_valid_sign fault_path1_seq_sample_cmd_sign \
                      fault_path1_seq_sample_valid_sign fault_path1_count_shake_sign fault_path1_count_sample_sign \
                      fault_path1_tree_hold_pointer_sign fault_path1_tree_cmt1_valid_sign fault_path1_tree_cores_sign \
-                     fault_path1_arith_slot_v_sign fault_path1_tree_cores_idle
+                     fault_path1_arith_slot_v_sign fault_path1_tree_cores_idle \
+                     fault_path1_tree_capture_sign fault_path1_tree_capture_core0_sign

@@ -2400,6 +2400,106 @@ module tb #(
       $display("cores upset case: %s", errors == errors_before ? "ok" : "FAILED");
     endtask
 
+    // CAPTURE STATE OF THE SEED TREE EXPANSION
+    // One register of a core's capture, write slot or owed count, or the core's parity bit, is
+    // flipped while SeedLeaves runs and once while the unit is idle. Each raises a fault, the
+    // abort ends it, and a SeedLeaves after the clear must give the reference seeds.
+    task automatic flip_capture(input int core, input int which);
+      @(negedge clk_i);
+      if (core == 0) begin
+        unique case (which)
+          0: dut.u_sign.u_build.cap_addr_q[0] ^= 1'b1;
+          1: dut.u_sign.u_build.cap_word_q[0] ^= 1'b1;
+          2: dut.u_sign.u_build.owed_q[0] ^= 1'b1;
+          3: dut.u_sign.u_build.wr_addr_q[1] ^= 1'b1;
+          4: dut.u_sign.u_build.cap_last_q[0] ^= 1'b1;
+          default: dut.u_sign.u_build.g_split.cap_parity_q[0] ^= 1'b1;
+        endcase
+      end else begin
+        unique case (which)
+          0: dut.u_sign.u_build.g_split.addr1_q[0] ^= 1'b1;
+          1: dut.u_sign.u_build.g_split.word1_q[0] ^= 1'b1;
+          2: dut.u_sign.u_build.g_split.owed1_q[0] ^= 1'b1;
+          3: dut.u_sign.u_build.g_split.slot1_addr_q[1] ^= 1'b1;
+          4: dut.u_sign.u_build.g_split.last1_q[0] ^= 1'b1;
+          default: dut.u_sign.u_build.g_split.cap_parity_q[PATHS-1] ^= 1'b1;
+        endcase
+      end
+    endtask
+
+    function automatic bit capture_active(input int core);
+      if (core == 0) return dut.u_sign.u_build.cap_active_q;
+      return dut.u_sign.u_build.g_split.active1_q;
+    endfunction
+
+    task automatic capture_abort();
+      abort <= 1'b1;
+      flush <= 1'b1;
+      repeat (4) @(posedge clk_i);
+      abort <= 1'b0;
+      flush <= 1'b0;
+      flush_streams();
+      @(posedge clk_i);
+      done_count = 0;
+      $asserton(0, dut.u_sign.u_build);
+    endtask
+
+    task automatic run_capture_fault_case(input int fast, input int seed);
+      logic eq;
+      sign_expect_t e;
+      bit same;
+      int waited;
+      int errors_before = errors;
+      string names[6] = '{"capture address", "word count", "owed count", "write slot address",
+                          "last node", "parity bit"};
+      lb = 16;
+      sign_expect(fast, 16, 8, 0, seed, e);
+      sign_restore(e);
+      cfg.depth = TREE_DEPTH_W'(tb_ref_depth());
+      for (int c = 0; c < 2; c++) begin
+        for (int which = 0; which < 6; which++) begin
+          string what = $sformatf("core %0d %s", c, names[which]);
+          run(sign_cmd(TR_CLEAR), eq);
+          load_seed_salt(e);
+          $assertoff(0, dut.u_sign.u_build);
+          issue(sign_cmd(TR_SEED_LEAVES));
+          waited = 0;
+          while (!capture_active(c) && waited < 2000) begin
+            @(posedge clk_i);
+            waited++;
+          end
+          checks++;
+          if (!capture_active(c)) fail({what, ": the capture never started"});
+          repeat ($urandom_range(0, 2)) @(posedge clk_i);
+          flip_capture(c, which);
+          expect_fault({what, " flipped during SeedLeaves"}, 1'b1);
+          capture_abort();
+          run(sign_cmd(TR_CLEAR), eq);
+          expect_fault({what, ": after the abort and a clear"}, 1'b0);
+        end
+
+        // between commands, with the unit idle
+        $assertoff(0, dut.u_sign.u_build);
+        flip_capture(c, $urandom_range(0, 5));
+        expect_fault($sformatf("core %0d capture state flipped while idle", c), 1'b1);
+        capture_abort();
+        expect_fault($sformatf("core %0d capture state: after the abort", c), 1'b0);
+      end
+
+      // a clean SeedLeaves on both cores after the upsets
+      run(sign_cmd(TR_CLEAR), eq);
+      load_seed_salt(e);
+      run(sign_cmd(TR_SEED_LEAVES), eq);
+      for (int i = 0; i < 8; i++) begin
+        check_round_seed(e, i, same);
+        checks++;
+        if (!same) fail($sformatf("round seed %0d wrong after the capture upsets", i));
+      end
+      expect_fault("SeedLeaves after the capture upsets", 1'b0);
+      $display("capture upset case %s: %s", fast ? "fast" : "truncated",
+               errors == errors_before ? "ok" : "FAILED");
+    endtask
+
     // A core takes the tree's own sponge command while its holding buffer keeps a digest for a
     // later command, so the command's output must pass the buffer.
     for (genvar c = 0; c < PATHS; c++) begin : g_own_past_held
@@ -2425,6 +2525,10 @@ module tb #(
       run_cores_fault_case(920);
       stall_pct = 30;
       run_cores_fault_case(921);
+      stall_pct = 0;
+      run_capture_fault_case(0, 940);
+      stall_pct = 30;
+      run_capture_fault_case(1, 941);
       hold_finished = 1'b1;
     end
   end
