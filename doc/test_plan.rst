@@ -506,26 +506,31 @@ The testbench shell passes PATHS to ``cel_top``, and the harness reads core
 1's busy flag beside core 0's, so a hand-over ends at the first absorb of
 either core.
 
-Four fault tests aim their upset by the one-path schedule, so in the paths2
-build it never lands where they expect it, and the build leaves them out:
+Four fault tests aim their upset from the state of the build that runs them,
+because a cycle count of the one-path schedule misses their target with two
+paths:
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Reason
+     - Aim
    * - ``fault_parity_round_verify``, ``fault_loop_verify``
-     - the bit is flipped once the round register reads 1 or 3, and VERIFY's
-       loop over round pairs only reads even rounds
+     - the second and fourth pass of VERIFY's loop, read from the round
+       register: rounds 1 and 3 with one path, and with two paths rounds 2
+       and 6, since the loop over round pairs reads only even rounds
    * - ``fault_stale_write_verify``
-     - it replays a campaign upset at a fixed cycle of a one-path VERIFY,
-       which the paths2 VERIFY has finished before
-   * - ``fault_phase_keccak_challenges_sign``
-     - core 0's shadow state is flipped in the third lockstep cycle from 40
-       cycles after the second loop, which with one path falls in a
-       permutation. With two paths it falls in the first cycles of a new
-       sponge command, before its first permutation, and the SIGN ends OK
-       with the model's signature and no alarm
+     - the campaign's flip came 2,051 cycles into a one-path VERIFY, in round
+       14 of its loop. Both builds flip the bit once the round register reads
+       14, the one-path build from cycle 2,051 on and the paths2 build from
+       the doorbell
+   * - ``fault_phase_keccak_challenges_sign``, ``fault_phase_keccak_output_sign``, ``fault_phase_keccak_verify_sign``
+     - core 0's shadow state is flipped in the third cycle of a permutation
+       that runs in lockstep, read from the sponge's permutation counter.
+       A count of lockstep cycles fell before a new command's first
+       permutation with two paths, where the flipped state was never used
+
+A directed run aimed at a state fails if that state never comes.
 
 The tests below cover the review rows of the second path. The top-level ones
 run in both builds, and the shipped build runs them in its coverage harness.

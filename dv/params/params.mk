@@ -15,19 +15,8 @@ PARAM_SKIP_slots4 := top_verify_tiny_r_t128
 # minutes to a quarter of an hour each, so they run in make test-paths2-large
 # and not in CI.
 PATHS2_LARGE := $(filter %_large_r %_large_g,$(TOP_TESTS))
-# Fault tests whose aim rests on the one-path schedule, so in the paths2 build
-# their upset never lands where they expect it:
-# - fault_parity_round_verify and fault_loop_verify flip their bit once the
-#   round register reads 1 or 3, and with round pairs it only reads even rounds;
-# - fault_stale_write_verify replays a campaign upset at a fixed cycle of a
-#   one-path VERIFY, which the paths2 VERIFY has finished before;
-# - fault_phase_keccak_challenges_sign flips core 0's shadow state in the third
-#   lockstep cycle 40 cycles after the second loop, which with one path falls
-#   in a permutation; in the paths2 build it falls in the first cycles of a
-#   new sponge command, before its first permutation, and the SIGN ends OK
-#   with the model's signature and no alarm, so the flipped state was not used.
-PATHS2_SKIP  := fault_parity_round_verify fault_loop_verify fault_stale_write_verify \
-                fault_phase_keccak_challenges_sign
+# fault tests left out of the paths2 build
+PATHS2_SKIP  :=
 PARAM_TESTS_paths2 = $(filter-out $(PATHS2_LARGE) $(PATHS2_SKIP),\
                        $(TOP_TESTS) $(TOP_SEEDED) $(FAULT_TESTS) $(PATHS_FAULT_TESTS))
 

@@ -69,6 +69,12 @@ inline std::function<bool(Env&)> in_round(unsigned round) {
   return [signal, round](Env&) { return signal->get()[0] == round; };
 }
 
+// Pass p of a round loop, read from the round register. With two paths a pass runs a round
+// pair and the register reads only the pair's even round, so pass p reads round p * PATHS.
+inline std::function<bool(Env&)> in_pass(Env& env, unsigned pass) {
+  return in_round(pass * env.paths());
+}
+
 // true from the cycle in which the sequencer takes a job (valid and ready at
 // its job port), delayed by `cycles`
 inline std::function<bool(Env&)> after_take(unsigned cycles) {

@@ -284,12 +284,12 @@ Register r_pc_v("fault_pc_verify", [](Env& env) {
   seq_upset(env, CEL_OP_VERIFY, "u_pc.pc_q", fixed({9}), in_round(2), CEL_ALARM_ILLEGAL_STATE, "a PC bit flipped in round 2");
 });
 Register r_loop_v("fault_loop_verify", [](Env& env) {
-  seq_upset(env, CEL_OP_VERIFY, "loop_q", fixed({2}), in_round(3), CEL_ALARM_ILLEGAL_STATE,
-            "a loop state bit flipped in round 3");
+  seq_upset(env, CEL_OP_VERIFY, "loop_q", fixed({2}), in_pass(env, 3), CEL_ALARM_ILLEGAL_STATE,
+            "a loop state bit flipped in the loop's fourth pass");
 });
 Register r_round_v("fault_parity_round_verify", [](Env& env) {
-  seq_upset(env, CEL_OP_VERIFY, "round_q", fixed({3}), in_round(1), CEL_ALARM_PARITY,
-            "a round counter bit flipped in round 1");
+  seq_upset(env, CEL_OP_VERIFY, "round_q", fixed({3}), in_pass(env, 1), CEL_ALARM_PARITY,
+            "a round counter bit flipped in the loop's second pass");
 });
 Register r_board_kg("fault_parity_board_keygen", [](Env& env) {
   auto unit = std::make_shared<int>(-1);
@@ -1696,6 +1696,11 @@ std::string run_upsets(Env& env, const std::string& job_name, const std::string&
       flop.flip(u.bit);
       env.dut()->eval();
       std::printf("[%" PRIu64 "] flipped bit %u of %s (was %s)\n", env.cycle, u.bit, flop.name().c_str(), before.c_str());
+      std::printf("sequencer at the flip: state %s round %s loop %s pc %s\n",
+                  fault::hex(fault::Signal(kDut + ".u_seq.state_q").get()).c_str(),
+                  fault::hex(fault::Signal(kDut + ".u_seq.round_q").get()).c_str(),
+                  fault::hex(fault::Signal(kDut + ".u_seq.loop_q").get()).c_str(),
+                  fault::hex(fault::Signal(kDut + ".u_seq.u_pc.pc_q").get()).c_str());
       if (forker) {
         env.restart_wall_clock();
         env.wall_limit = forker->child_wall_limit;
@@ -1710,6 +1715,9 @@ std::string run_upsets(Env& env, const std::string& job_name, const std::string&
     std::printf("%s\n", f.what());
   }
   uint64_t length = env.cycle - start;
+  // a directed run aimed by the design's state must reach that state
+  if (!forker && !order.empty() && order[0]->when)
+    env.check(mine != nullptr, "the directed upset of " + order[0]->target + " never landed");
   bool parent = forker && !mine;
   if (parent) {
     for (; next < order.size(); ++next) std::printf("MISSED %u\n", order[next]->index);
@@ -1865,8 +1873,16 @@ void escape_case(Env& env, const Upset& u) {
 Register r_stale_read("fault_stale_read_sign", [](Env& env) {
   escape_case(env, {"sign", "tiny-r-t128", "valid", kDut + ".u_seq.u_issue.u_read_reg.valid_q", -1, 0, 5111});
 });
+// The campaign's flip came 2,051 cycles after the doorbell of a one-path
+// VERIFY, in round 14 of its loop. The paths2 VERIFY has left that loop by
+// then, so the flip waits for the round register to read 14 in both builds,
+// which with two paths is the pair of rounds 14 and 15.
 Register r_stale_write("fault_stale_write_verify", [](Env& env) {
-  escape_case(env, {"verify", "tiny-r-t128", "invalid", kDut + ".u_seq.u_issue.u_write_reg.valid_q", -1, 0, 2051});
+  auto round = in_round(14);
+  Upset u{"verify", "tiny-r-t128", "invalid", kDut + ".u_seq.u_issue.u_write_reg.valid_q", -1, 0, 2051};
+  if (env.paths() > 1) u.cycle = 0;
+  u.when = [round, &env] { return round(env); };
+  escape_case(env, u);
 });
 
 // SCOREBOARD COUNT AROUND THE TAKE

@@ -219,6 +219,8 @@ class Injector {
         kind_(kind),
         from_(std::move(from)),
         lockstep_(kDut + ".u_shake.lockstep_q"),
+        perm_(kDut + ".u_shake.u_ctrl.perm_q"),
+        perm_cycle_(kDut + ".u_shake.u_ctrl.cycle_q"),
         count_(kDut + ".u_seq.u_board.count_q") {}
 
   void poll() {
@@ -234,8 +236,10 @@ class Injector {
         bits = {3};
         break;
       case Upset::kKeccak:
-        // the third cycle in lockstep, so the shadow is part way through a permutation
-        if (!lockstep_.bit(0) || ++lockstep_seen_ < 3) return;
+        // Core 0's state is read, not a count of lockstep cycles: the third cycle of a
+        // permutation in lockstep, so the shadow is part way through it. With two paths the
+        // third lockstep cycle from the landmark falls before a new command's first permutation.
+        if (!lockstep_.bit(0) || !perm_.bit(0) || perm_cycle_.get()[0] != 2) return;
         name = kDut + ".u_shake.u_shadow.state_q";
         bits = {1234};
         break;
@@ -261,8 +265,7 @@ class Injector {
   Env& env_;
   Upset kind_;
   std::function<uint64_t()> from_;
-  fault::Signal lockstep_, count_;
-  unsigned lockstep_seen_ = 0;
+  fault::Signal lockstep_, perm_, perm_cycle_, count_;
   bool fired_ = false;
 };
 
