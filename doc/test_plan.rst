@@ -506,9 +506,9 @@ The testbench shell passes PATHS to ``cel_top``, and the harness reads core
 1's busy flag beside core 0's, so a hand-over ends at the first absorb of
 either core.
 
-Four fault tests aim their upset from the state of the build that runs them,
-because a cycle count of the one-path schedule misses their target with two
-paths:
+The fault tests below aim their upset from the state of the build that runs
+them, because a cycle count of the one-path schedule misses their target with
+two paths:
 
 .. list-table::
    :header-rows: 1
