@@ -130,7 +130,7 @@ Build parameters
 ----------------
 
 ``cel_top`` takes the build parameters below. No parameter changes a port, and
-HWCFG reports every one but PATHS. The shipped build uses the defaults.
+HWCFG reports every one. The shipped build uses the defaults.
 
 .. list-table::
    :header-rows: 1
@@ -207,7 +207,7 @@ complete in one wait state or none.
    * - 0x004
      - HWCFG
      - RO
-     - [4:0] LANES, [7:5] KECCAK_ROUNDS, [13:8] KEY_SLOTS, [17:14] DESC_PREFETCH, [20:18] PARAM_SETS
+     - [4:0] LANES, [7:5] KECCAK_ROUNDS, [13:8] KEY_SLOTS, [17:14] DESC_PREFETCH, [20:18] PARAM_SETS, [22:21] PATHS
    * - 0x008
      - CTRL
      - RW
@@ -1156,6 +1156,23 @@ a job (see below).
      - loaded as each tree command starts, TR_CLEAR included, and returned
        to core 0 with a matching parity by an abort, so an upset raises one
        fault
+   * - SeedLeaves and TreeRoot capture state of each core: active flag, node
+       address, last node, word count, chunk length, write slot valid flag
+       and address, owed command count, slot turn flag (one parity bit per
+       core, PATHS = 2)
+     - cel_tree
+     - yes
+     - the bit is written from the next state, so an upset is a mismatch in
+       the cycle after it, which the Sign side's fault flag holds until the
+       abort. With PATHS = 1 core 0's capture state has no check
+   * - node data of each core's capture and write slot, and the core of each
+       SeedLeaves step (PATHS = 2)
+     - cel_tree
+     - no check
+     - as core 0's capture data in either build. An upset of the data changes
+       a seed that is then stored with its memory check, unflagged. An upset
+       of a step's core runs that step on the other core; no upset of it was
+       injected
    * - own-output port register of each core and core 1's registered sponge
        done (PATHS = 2)
      - cel_tree

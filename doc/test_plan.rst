@@ -52,7 +52,8 @@ Top-level tests
      - reset alone at every phase of a job, an access in the first cycle after
        reset, a load before the sweep ends, lifecycle changes
    * - ``top_desc_load``, ``top_regs``, ``top_slots``
-     - load results and derived sizes, the register map, job-start checks
+     - load results and derived sizes, the register map (HWCFG with the
+       build's PATHS), job-start checks
    * - ``top_secret_scan``
      - the scan flags a seed, a run of packed e and a hidden seed-tree node
        planted in the engine's write data, also when the node is learnt after
@@ -219,9 +220,10 @@ Top-level tests
        several start checks end with the first of BAD_JOB, KEY_POLICY and
        NO_PRESIGN
    * - ``top_build_smoke``
-     - in each parameter build, KEYGEN, SIGN with verify after sign and
-       VERIFY against the model, a ring of every job kind, the last slot and
-       slot KEY_SLOTS
+     - in each parameter build, HWCFG against the build's parameters
+       (PATHS included), KEYGEN, SIGN with verify after sign and VERIFY
+       against the model, a ring of every job kind, the last slot and slot
+       KEY_SLOTS
    * - ``top_lifecycle_slots``, ``top_seed_latch``
      - a lifecycle change while idle with every slot full and a presign
        parked, and the seed source latched at job start
@@ -582,26 +584,31 @@ The testbench shell passes PATHS to ``cel_top``, and the harness reads core
 1's busy flag beside core 0's, so a hand-over ends at the first absorb of
 either core.
 
-Four fault tests aim their upset by the one-path schedule, so in the paths2
-build it never lands where they expect it, and the build leaves them out:
+The fault tests below aim their upset from the state of the build that runs
+them, because a cycle count of the one-path schedule misses their target with
+two paths:
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Reason
+     - Aim
    * - ``fault_parity_round_verify``, ``fault_loop_verify``
-     - the bit is flipped once the round register reads 1 or 3, and VERIFY's
-       loop over round pairs only reads even rounds
+     - the second and fourth pass of VERIFY's loop, read from the round
+       register: rounds 1 and 3 with one path, and with two paths rounds 2
+       and 6, since the loop over round pairs reads only even rounds
    * - ``fault_stale_write_verify``
-     - it replays a campaign upset at a fixed cycle of a one-path VERIFY,
-       which the paths2 VERIFY has finished before
-   * - ``fault_phase_keccak_challenges_sign``
-     - core 0's shadow state is flipped in the third lockstep cycle from 40
-       cycles after the second loop, which with one path falls in a
-       permutation. With two paths it falls in the first cycles of a new
-       sponge command, before its first permutation, and the SIGN ends OK
-       with the model's signature and no alarm
+     - the campaign's flip came 2,051 cycles into a one-path VERIFY, in round
+       14 of its loop. Both builds flip the bit once the round register reads
+       14, the one-path build from cycle 2,051 on and the paths2 build from
+       the doorbell
+   * - ``fault_phase_keccak_challenges_sign``, ``fault_phase_keccak_output_sign``, ``fault_phase_keccak_verify_sign``
+     - core 0's shadow state is flipped in the third cycle of a permutation
+       that runs in lockstep, read from the sponge's permutation counter.
+       A count of lockstep cycles fell before a new command's first
+       permutation with two paths, where the flipped state was never used
+
+A directed run aimed at a state fails if that state never comes.
 
 The subset in CI reaches every job kind on an RSDP and an RSDP(G) set and
 odd t on both tree shapes:
@@ -796,6 +803,12 @@ cycle figures, which these tests do not measure.
      - in cel_arith, the v buffer copy of result slot 2 or 3 while the slot
        holds a result of AR_COMMIT or AR_RESPONSE_STORED: FAULT with
        SRAM_DED alone, as above
+   * - ``fault_path1_tree_capture_sign``,
+       ``fault_path1_tree_capture_core0_sign``
+     - none
+     - in cel_tree's SeedLeaves, bit 0 of core 1's capture address or of
+       core 0's capture word count in the 40th cycle in which that core
+       captures: FAULT with PARITY alone, as above
    * - ``fault_path1_tree_cores_idle``
      - P7
      - each register of cel_tree's cores of the running command flipped
