@@ -126,6 +126,39 @@ AXI4 manager rules
 * The engine never drives a secret seed, an unrevealed seed-tree node or an
   error-vector element on the write data channel.
 
+Bus stall
+~~~~~~~~~
+
+The engine bounds every wait on the subordinate. It counts, for each of AR,
+AW and W, the cycles in which a request or beat is offered and not taken, and
+for each ID on R and on B, the cycles in which a burst of that ID is owed
+(from its address handshake until its last beat or its response) and nothing
+of that ID arrives. R is counted only while ``m_axi_rready_o`` is high. A
+count restarts at every handshake that it waits for. When one reaches
+BUS_BOUND, the bus is stalled:
+
+* ALARM_CAUSE.BUS_STALL is set, IRQ_STATUS.RING_ERROR is set and the ring
+  stops (STATUS.RING_STOPPED). RING_RESET does not restart it.
+* Every burst still owed is abandoned. The engine sends no further request
+  on AR or AW, and a request that it already offers stays offered. W still
+  carries the beats of every burst that AW has taken or offers, so a
+  subordinate that recovers sees whole bursts. ``m_axi_rready_o`` and ``m_axi_bready_o`` stay high,
+  and every R beat and B response that arrives later is taken and dropped.
+  An abandoned burst's ID is never used again, so a late beat never reaches a
+  later transfer. STATUS.ABANDONED is set while any abandoned burst is owed or
+  any request is still offered.
+* A job held by the engine ends with BUS_ERROR like one whose transfer failed
+  (working memory cleared, a key that a KEYGEN or IMPORT_PK was building is
+  not kept), but its completion record is not written and CPL_PROD does not
+  count it. A completion record not yet fully handed to the DMA is dropped.
+  No further job is taken.
+* Once no job is held, STATUS.IDLE is set while STATUS.ABANDONED may still be
+  set. Quiesce therefore reports idle with transfers abandoned.
+
+The only recovery from a stall is a reset of the engine together with its
+AXI subordinate (see Reset). BUS_BOUND applies from the cycle after its write
+to every count, including those already running.
+
 Build parameters
 ----------------
 
@@ -183,7 +216,9 @@ from the second cycle after reset. Until ``STATUS.READY`` is set:
 * a doorbell is recorded but no descriptor is fetched.
 
 For a reset of the engine alone (without the AXI subordinate), firmware first
-sets ``CTRL.QUIESCE`` and waits for ``STATUS.IDLE``. ``STATUS.IDLE`` is set when
+sets ``CTRL.QUIESCE`` and waits for ``STATUS.IDLE`` with ``STATUS.ABANDONED``
+clear. After a bus stall (ALARM_CAUSE.BUS_STALL), the engine and its
+subordinate are reset together. ``STATUS.IDLE`` is set when
 no job runs, no descriptor is prefetched and no AXI transfer is outstanding.
 
 Registers
@@ -215,7 +250,7 @@ complete in one wait state or none.
    * - 0x00C
      - STATUS
      - RO
-     - [0] IDLE, [1] READY, [2] RING_STOPPED, [3] JOB_ACTIVE, [4] LC_TEST, [5] LOAD_BUSY
+     - [0] IDLE, [1] READY, [2] RING_STOPPED, [3] JOB_ACTIVE, [4] LC_TEST, [5] LOAD_BUSY, [6] ABANDONED
    * - 0x010
      - RING_BASE_LO
      - RW
@@ -279,7 +314,7 @@ complete in one wait state or none.
    * - 0x050
      - ALARM_CAUSE
      - RW1C
-     - [0] KECCAK, [1] SRAM_DED, [2] ILLEGAL_STATE, [3] BUDGET, [4] WATCHDOG, [5] PARITY, [6] LC_CHANGE, [7] LC_INVALID, [8] VERIFY_REJECT
+     - [0] KECCAK, [1] SRAM_DED, [2] ILLEGAL_STATE, [3] BUDGET, [4] WATCHDOG, [5] PARITY, [6] LC_CHANGE, [7] LC_INVALID, [8] VERIFY_REJECT, [9] BUS_STALL
    * - 0x054
      - LC_STATE
      - RO
@@ -308,6 +343,14 @@ complete in one wait state or none.
      - CNT_CTRL
      - RW
      - [0] count enable, [1] clear both (write 1, reads 0)
+   * - 0x074
+     - BUS_BOUND
+     - RW
+     - [23:0] cycles an outstanding AXI transfer may wait before the bus is stalled, reset ``0x100000``
+   * - 0x078
+     - ENT_BOUND
+     - RW
+     - [23:0] cycles a job may wait for a TRNG word, reset ``0x100000``
    * - 0x080
      - PS_MODE
      - RW
@@ -385,6 +428,12 @@ when the two HI reads differ.
 
 TEST_SEED and TEST_SALT writes are accepted only while the lifecycle is TEST;
 otherwise they complete with ``pslverr_o``. Both read as zero.
+
+BUS_BOUND and ENT_BOUND store a write below ``0x1000`` as ``0x1000``, so no
+bound is shorter than 4,096 cycles. Each holds three copies that are compared
+in every cycle, and a copy that differs from the other two is written back to
+their value, so a single upset never changes the bound in use. Such a repair
+counts as a corrected upset.
 
 Load results (PS_STATUS[11:8]): 0 OK, 1 SET_BUSY (the running job uses the
 set), 2 RANGE (a field outside its legal range), 3 ORDER (g does not have
@@ -756,6 +805,9 @@ in ring order.
    * - 7
      - NO_PRESIGN
      - use presign with no parked presign bound to the slot, set and generation
+   * - 8
+     - NO_ENTROPY
+     - no TRNG word came for ENT_BOUND cycles while the job waited for one
 
 Checks at job start happen in this order: opcode, set, slot, buffer sizes
 (BAD_JOB), then the slot (KEY_POLICY), then the presign (NO_PRESIGN). KEYGEN
@@ -1307,9 +1359,14 @@ Entropy
 The TRNG port delivers 32-bit words, used low byte first in the order they
 arrive. KEYGEN takes 2 LB bytes, SIGN and PRESIGN take LB bytes for the seed
 and then 2 LB bytes for the salt. With CTRL.TEST_SEEDS set while the lifecycle
-is TEST, the test registers are used instead and the TRNG is not read. A job
-that waits for TRNG words waits for as long as they take; it never ends with
-FAULT for that, and an abort still ends it.
+is TEST, the test registers are used instead and the TRNG is not read.
+
+A job that waits for a TRNG word counts the cycles in which it waits, and the
+count restarts at every word the job takes. When it reaches ENT_BOUND, the job
+ends with NO_ENTROPY and zero output bytes, like an aborted job: its working
+memory is cleared, a KEYGEN leaves its slot empty, a PRESIGN parks nothing
+and a parked presign is discarded. No alarm is raised and the ring goes on
+with the next job. An abort still ends a waiting job with ABORTED.
 
 The seed source is taken from CTRL.TEST_SEEDS in the first cycle of a job,
 which is the first cycle in which RUNNING shows the job. A CTRL write whose

@@ -6,4 +6,5 @@ ${CEL_ROOT}/rtl/cel_csr_derive.sv
 ${CEL_ROOT}/rtl/cel_csr_count.sv
 ${CEL_ROOT}/rtl/cel_csr_sets.sv
 ${CEL_ROOT}/rtl/cel_csr_entropy.sv
+${CEL_ROOT}/rtl/cel_csr_bound.sv
 ${CEL_ROOT}/rtl/cel_csr.sv

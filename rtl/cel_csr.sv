@@ -67,6 +67,12 @@ module cel_csr
     input  logic                         cpl_irq_i,
     input  logic                         error_irq_i,
     input  logic                         ring_stopped_i,
+    // bus stall and the bursts it abandoned
+    input  logic                         bus_stall_i,
+    input  logic                         abandoned_i,
+    output logic       [    BOUND_W-1:0] bus_bound_o,
+    // no TRNG word for ENT_BOUND cycles while a job waits for one
+    output logic                         rng_starved_o,
     // status from the units
     input  logic                         engine_idle_i,
     input  logic                         sweep_done_i,
@@ -91,6 +97,11 @@ module cel_csr
   localparam logic [31:0] HWCFG_VALUE = {
     11'b0, 3'(PARAM_SETS), 4'(DESC_PREFETCH), 6'(KEY_SLOTS), 3'(KECCAK_ROUNDS), 5'(LANES)
   };
+
+  // wait bounds
+  logic [BOUND_W-1:0] ent_bound;
+  logic               bus_bound_corrected;
+  logic               ent_bound_corrected;
 
   // ---------------------------------------------------------------------------
   // APB FRONT END
@@ -240,7 +251,7 @@ module cel_csr
       REG_CTRL: rdata = {28'b0, ctrl_q.test_seeds, 1'b0, ctrl_q.quiesce, ctrl_q.ring_en};
       REG_STATUS:
       rdata = {
-        26'b0, sets_busy, lc_test, job_active_i, ring_stopped_i, sweep_done_i, engine_idle_i
+        25'b0, abandoned_i, sets_busy, lc_test, job_active_i, ring_stopped_i, sweep_done_i, engine_idle_i
       };
       REG_RING_BASE_LO: rdata = {ring_base_lo_q, 6'b0};
       REG_RING_BASE_HI: rdata = {24'b0, ring_base_hi_q};
@@ -266,6 +277,8 @@ module cel_csr
       REG_SHAKE_BUSY_LO: rdata = shake_busy[31:0];
       REG_SHAKE_BUSY_HI: rdata = shake_busy[63:32];
       REG_CNT_CTRL: rdata = {31'b0, count_enable};
+      REG_BUS_BOUND: rdata = 32'(bus_bound_o);
+      REG_ENT_BOUND: rdata = 32'(ent_bound);
       REG_PS_MODE: rdata = {28'b0, stage_q.lambda, stage_q.tree, stage_q.variant};
       REG_PS_P: rdata = {22'b0, stage_q.p};
       REG_PS_Z: rdata = {22'b0, stage_q.z};
@@ -509,13 +522,38 @@ module cel_csr
       .keys_o         (rng_keys_o),
       .tree_valid_o   (rng_tree_valid_o),
       .tree_ready_i   (rng_tree_ready_i),
-      .tree_o         (rng_tree_o)
+      .tree_o         (rng_tree_o),
+      .bound_i        (ent_bound),
+      .starved_o      (rng_starved_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // WAIT BOUNDS
+  // ---------------------------------------------------------------------------
+
+  cel_csr_bound u_bus_bound (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .write_i    (wr && (index == REG_BUS_BOUND)),
+      .wdata_i    (wdata[BOUND_W-1:0]),
+      .bound_o    (bus_bound_o),
+      .corrected_o(bus_bound_corrected)
+  );
+
+  cel_csr_bound u_ent_bound (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .write_i    (wr && (index == REG_ENT_BOUND)),
+      .wdata_i    (wdata[BOUND_W-1:0]),
+      .bound_o    (ent_bound),
+      .corrected_o(ent_bound_corrected)
   );
 
   // ---------------------------------------------------------------------------
   // ALARM AND INTERRUPTS
   // ---------------------------------------------------------------------------
   alarm_cause_t cause_set;
+  logic bus_stall_q;
   irq_t irq_set;
   alarm_cause_t alarm_clear;
   logic [3:0] irq_clear;
@@ -533,6 +571,7 @@ module cel_csr
       cause_set.verify_reject = fault_i.verify_reject;
     end
     if (lc_event) cause_set.lc_change = 1'b1;
+    if (bus_stall_i && !bus_stall_q) cause_set.bus_stall = 1'b1;
     if ((lc_event || lc_boot_invalid) && lc_class_in == LC_CLASS_INVALID) begin
       cause_set.lc_invalid = 1'b1;
     end
@@ -549,9 +588,11 @@ module cel_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      bus_stall_q   <= 1'b0;
       alarm_cause_q <= '0;
       irq_status_q  <= '0;
     end else begin
+      bus_stall_q   <= bus_stall_i;
       alarm_cause_q <= (alarm_cause_q & ~alarm_clear) | cause_set;
       irq_status_q  <= (irq_status_q & ~irq_clear) | irq_set;
     end
@@ -571,7 +612,7 @@ module cel_csr
       .clear_i       (wr && (index == REG_CNT_CTRL) && wdata[1]),
       .sec_write_i   (wr && (index == REG_SEC_COUNT)),
       .shake_busy_i  (shake_busy_i),
-      .sec_i         (sec_i),
+      .sec_i         ({bus_bound_corrected || ent_bound_corrected, sec_i}),
       .enable_o      (count_enable),
       .cycles_o      (cycles),
       .shake_busy_o  (shake_busy),

@@ -11,7 +11,7 @@ module cel_csr_count
     input  logic                   sec_write_i,
     // events counted
     input  logic                   shake_busy_i,
-    input  logic [SEC_SOURCES-1:0] sec_i,
+    input  logic [COUNT_SOURCES-1:0] sec_i,
     // register values
     output logic                   enable_o,
     output logic [           63:0] cycles_o,
@@ -27,7 +27,7 @@ module cel_csr_count
   logic                   cycles_carry_q;  // into bit 32, one cycle late
   logic [           63:0] shake_busy_q;
   logic                   shake_busy_carry_q;
-  logic [SEC_SOURCES-1:0] sec_q;
+  logic [COUNT_SOURCES-1:0] sec_q;
   logic [  SEC_SUM_W-1:0] sec_sum;
   logic [  SEC_SUM_W-1:0] sec_sum_q;
   logic [           32:0] sec_next;
@@ -49,7 +49,7 @@ module cel_csr_count
   // are registered, and so is their sum, before the saturating add.
   always_comb begin
     sec_sum = '0;
-    for (int unsigned i = 0; i < SEC_SOURCES; i++) sec_sum += SEC_SUM_W'(sec_q[i]);
+    for (int unsigned i = 0; i < COUNT_SOURCES; i++) sec_sum += SEC_SUM_W'(sec_q[i]);
   end
 
   assign sec_next = {1'b0, sec_count_q} + 33'(sec_sum_q);

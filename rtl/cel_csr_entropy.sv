@@ -29,7 +29,10 @@ module cel_csr_entropy
     output bs_beat_t                   keys_o,
     output logic                       tree_valid_o,
     input  logic                       tree_ready_i,
-    output bs_beat_t                   tree_o
+    output bs_beat_t                   tree_o,
+    // cycles a request may wait for a TRNG word, and its expiry
+    input  logic     [    BOUND_W-1:0] bound_i,
+    output logic                       starved_o
 );
   `include "cel_assert.svh"
 
@@ -231,6 +234,42 @@ module cel_csr_entropy
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // WAIT BOUND
+  // ---------------------------------------------------------------------------
+  // A request waits for the TRNG while it has bytes to place and the buffer
+  // is empty. The count restarts at every word taken from the buffer and
+  // its expiry holds until the job's end flushes the request. A count that
+  // fails its parity starts again from zero, so an upset never ends a job
+  // early and delays its end by one bound at most.
+  logic [BOUND_W-1:0] wait_q;
+  logic               wait_parity_q;
+  logic               wait_error;
+  logic               starved_q;
+  logic               waiting;
+
+  assign waiting = active_q && !use_test_q && (remain_q != '0) && !fifo_valid;
+  assign wait_error = (^wait_q) != wait_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q        <= '0;
+      wait_parity_q <= 1'b0;
+      starved_q     <= 1'b0;
+    end else if (flush_i || !waiting || wait_error) begin
+      wait_q        <= '0;
+      wait_parity_q <= 1'b0;
+      starved_q     <= starved_q && !flush_i;
+    end else if (wait_q < bound_i) begin
+      wait_q        <= wait_q + 1'b1;
+      wait_parity_q <= ^(wait_q + 1'b1);
+    end else begin
+      starved_q <= 1'b1;
+    end
+  end
+
+  assign starved_o = starved_q;
 
   // ---------------------------------------------------------------------------
   // OUTPUT BEAT

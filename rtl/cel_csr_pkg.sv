@@ -5,7 +5,9 @@ package cel_csr_pkg;
 
   // corrected-error pulses: arithmetic, matrix, trees, keys, DMA
   localparam int unsigned SEC_SOURCES = 5;
-  localparam int unsigned SEC_SUM_W = $clog2(SEC_SOURCES + 1);
+  // and the register block's own, the wait bound repairs
+  localparam int unsigned COUNT_SOURCES = SEC_SOURCES + 1;
+  localparam int unsigned SEC_SUM_W = $clog2(COUNT_SOURCES + 1);
 
   // ---------------------------------------------------------------------------
   // REGISTER WORD INDICES
@@ -37,6 +39,8 @@ package cel_csr_pkg;
   localparam logic [REG_IDX_W-1:0] REG_SHAKE_BUSY_LO = 10'h01A;
   localparam logic [REG_IDX_W-1:0] REG_SHAKE_BUSY_HI = 10'h01B;
   localparam logic [REG_IDX_W-1:0] REG_CNT_CTRL = 10'h01C;
+  localparam logic [REG_IDX_W-1:0] REG_BUS_BOUND = 10'h01D;
+  localparam logic [REG_IDX_W-1:0] REG_ENT_BOUND = 10'h01E;
   localparam logic [REG_IDX_W-1:0] REG_PS_MODE = 10'h020;
   localparam logic [REG_IDX_W-1:0] REG_PS_P = 10'h021;
   localparam logic [REG_IDX_W-1:0] REG_PS_Z = 10'h022;
@@ -86,6 +90,7 @@ package cel_csr_pkg;
   } irq_t;
 
   typedef struct packed {
+    logic bus_stall;
     logic verify_reject;
     logic lc_invalid;
     logic lc_change;

@@ -12,4 +12,5 @@ ${CEL_ROOT}/rtl/cel_dma_rd_client.sv
 ${CEL_ROOT}/rtl/cel_dma_rd_track.sv
 ${CEL_ROOT}/rtl/cel_dma_wr_client.sv
 ${CEL_ROOT}/rtl/cel_dma_wr_track.sv
+${CEL_ROOT}/rtl/cel_dma_watch.sv
 ${CEL_ROOT}/rtl/cel_dma.sv

@@ -6,6 +6,8 @@ module cel_dma
     input  logic                            rst_ni,
     // drop the running job's transfers and drain the bus
     input  logic                            abort_i,
+    // cycles a transfer may wait on the subordinate
+    input  logic           [   BOUND_W-1:0] bus_bound_i,
     // descriptor reads for cel_jobq (AXI ID 0)
     input  logic                            desc_cmd_valid_i,
     output logic                            desc_cmd_ready_o,
@@ -53,6 +55,9 @@ module cel_dma
     output logic                            bus_wait_o,
     // an R beat or B response that no data command of the job can take
     output logic                            bus_error_o,
+    // the subordinate stopped answering, and bursts it still owes
+    output logic                            stall_o,
+    output logic                            abandoned_o,
     // data read buffer: a corrected single-bit error, a double-bit error
     output logic                            sec_o,
     output logic                            fault_o,
@@ -107,6 +112,52 @@ module cel_dma
     if (!rst_ni) enable_q <= 1'b0;
     else enable_q <= 1'b1;
   end
+
+  // BUS WATCHDOG
+  // Each address and write data channel waits while it offers, and each ID
+  // on R and B while a burst of it is owed and the manager is ready.
+  localparam int unsigned WAIT_AR = 0;
+  localparam int unsigned WAIT_AW = 1;
+  localparam int unsigned WAIT_W = 2;
+  localparam int unsigned WAIT_R = 3;  // and 4, by ID
+  localparam int unsigned WAIT_B = 5;  // and 6, by ID
+  localparam int unsigned WAITS = 7;
+
+  logic       stalled;
+  logic [1:0] rd_owed;
+  logic [1:0] wr_owed;
+  logic [WAITS-1:0] bus_waits;
+  logic [WAITS-1:0] bus_moves;
+
+  always_comb begin
+    bus_waits = '0;
+    bus_moves = '0;
+    bus_waits[WAIT_AR] = m_axi_arvalid_o;
+    bus_moves[WAIT_AR] = m_axi_arready_i;
+    bus_waits[WAIT_AW] = m_axi_awvalid_o;
+    bus_moves[WAIT_AW] = m_axi_awready_i;
+    bus_waits[WAIT_W] = m_axi_wvalid_o;
+    bus_moves[WAIT_W] = m_axi_wready_i;
+    for (int unsigned id = 0; id < 2; id++) begin
+      bus_waits[WAIT_R+id] = rd_owed[id] && m_axi_rready_o;
+      bus_moves[WAIT_R+id] = m_axi_rvalid_i && (m_axi_rid_i == AXI_ID_W'(id));
+      bus_waits[WAIT_B+id] = wr_owed[id] && m_axi_bready_o;
+      bus_moves[WAIT_B+id] = m_axi_bvalid_i && (m_axi_bid_i == AXI_ID_W'(id));
+    end
+  end
+
+  cel_dma_watch #(
+      .WAITS(WAITS)
+  ) u_watch (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bound_i(bus_bound_i),
+      .wait_i (bus_waits),
+      .move_i (bus_moves),
+      .stall_o(stalled)
+  );
+
+  assign stall_o = stalled;
 
   // READ CLIENTS
   logic      [           1:0]                  rd_req_valid;
@@ -215,6 +266,8 @@ module cel_dma
       .beat_error_o   (rd_beat_error),
       .stray_o        (rd_stray),
       .idle_o         (rd_track_idle),
+      .stall_i        (stalled),
+      .owed_o         (rd_owed),
       .m_axi_arid_o   (m_axi_arid_o),
       .m_axi_araddr_o (m_axi_araddr_o),
       .m_axi_arlen_o  (m_axi_arlen_o),
@@ -323,6 +376,8 @@ module cel_dma
       .data_pending_o (wr_data_pending),
       .data_idle_o    (wr_data_idle),
       .idle_o         (wr_track_idle),
+      .stall_i        (stalled),
+      .owed_o         (wr_owed),
       .m_axi_awid_o   (m_axi_awid_o),
       .m_axi_awaddr_o (m_axi_awaddr_o),
       .m_axi_awlen_o  (m_axi_awlen_o),
@@ -376,13 +431,16 @@ module cel_dma
   assign bus_error_o = bus_error_q;
 
   // IDLE
-  assign wr_idle_o = data_wr_idle && wr_data_idle;
-  assign idle_o = desc_idle && data_rd_idle && rd_track_idle && cpl_idle && data_wr_idle &&
-      wr_track_idle;
+  // Abandoned transfers never end, so a stall counts as idle for the
+  // sequencer's abort and the engine's quiesce.
+  assign wr_idle_o = (data_wr_idle && wr_data_idle) || stalled;
+  assign idle_o = (desc_idle && data_rd_idle && rd_track_idle && cpl_idle && data_wr_idle &&
+                   wr_track_idle) || stalled;
+  assign abandoned_o = stalled && !(rd_track_idle && wr_track_idle);
 
   // A read beat held for its consumer, or a write waiting for its bytes, is
   // a wait on a unit, so the sequencer's watchdog counts through it.
-  assign bus_wait_o = (data_rd_busy && !data_valid) || !wr_data_idle;
+  assign bus_wait_o = ((data_rd_busy && !data_valid) || !wr_data_idle) && !stalled;
 
   // ASSERTIONS
   `CEL_ASSERT(
@@ -393,5 +451,5 @@ module cel_dma
   `CEL_ASSERT_HANDSHAKE(DescOutHold, desc_valid_o, desc_ready_i, desc_o, 1'b0)
   `CEL_ASSERT_HANDSHAKE(ShakeOutHold, rd_shake_valid_o, rd_shake_ready_i, rd_shake_o, abort_i)
   `CEL_ASSERT_HANDSHAKE(PackOutHold, rd_pack_valid_o, rd_pack_ready_i, rd_pack_o, abort_i)
-  `CEL_ASSERT(IdleMeansQuiet, idle_o |-> !(m_axi_arvalid_o || m_axi_awvalid_o || m_axi_wvalid_o))
+  `CEL_ASSERT(IdleMeansQuiet, (idle_o && !stalled) |-> !(m_axi_arvalid_o || m_axi_awvalid_o || m_axi_wvalid_o))
 endmodule

@@ -10,6 +10,8 @@ module cel_dma_rd_track
     input  logic                                   rst_ni,
     // drops every outstanding data burst (ID 1)
     input  logic                                   abort_i,
+    // bus stalled: no further burst, every late beat dropped
+    input  logic                                   stall_i,
     // burst requests, index = AXI ID
     input  logic [   CLIENTS-1:0]                  req_valid_i,
     output logic [   CLIENTS-1:0]                  req_ready_o,
@@ -22,6 +24,8 @@ module cel_dma_rd_track
     // an R beat that no outstanding burst expects
     output logic                                   stray_o,
     output logic                                   idle_o,
+    // bursts of each ID taken on AR and not yet ended
+    output logic [   CLIENTS-1:0]                  owed_o,
     // AXI4 read channels
     output logic [  AXI_ID_W-1:0]                  m_axi_arid_o,
     output logic [AXI_ADDR_W-1:0]                  m_axi_araddr_o,
@@ -63,7 +67,8 @@ module cel_dma_rd_track
   logic                   burst_end;
 
   assign request = req_valid_i & {!abort_i, 1'b1};
-  assign ar_load = ar_in_ready && (request != '0) && (outstanding_q < OUT_W'(AXI_MAX_READS));
+  assign ar_load = ar_in_ready && (request != '0) && (outstanding_q < OUT_W'(AXI_MAX_READS)) &&
+      !stall_i;
 
   // round robin between descriptor and data bursts
   always_comb begin
@@ -206,7 +211,7 @@ module cel_dma_rd_track
   assign r_last_error = (r_beat.last != r_expect_last);
   assign r_drop = r_id && (drop_q != '0);
   assign burst_end = r_end;
-  assign stray_o = r_take && !r_known;
+  assign stray_o = r_take && !r_known && !stall_i;
 
   for (genvar id = 0; id < CLIENTS; id++) begin : gen_pop
     assign track_pop[id] = r_end && (r_id == 1'(id));
@@ -223,6 +228,7 @@ module cel_dma_rd_track
     end else if (r_take && r_known && !r_drop) begin
       beat_valid_o[r_id] = !(abort_i && r_id);
     end
+    if (stall_i) beat_valid_o = '0;
   end
 
   // Every data burst outstanding while abort is high is dropped, including
@@ -260,6 +266,10 @@ module cel_dma_rd_track
   end
 
   assign idle_o = (outstanding_q == '0) && !padding && !r_valid;
+
+  for (genvar id = 0; id < CLIENTS; id++) begin : gen_owed
+    assign owed_o[id] = (accepted_q[id] != '0) || ar_accept_q[id];
+  end
 
   // ASSERTIONS
   `CEL_ASSERT(RdOutstandingMax, outstanding_q <= OUT_W'(AXI_MAX_READS))

@@ -10,6 +10,8 @@ module cel_dma_wr_track
     input  logic                                   rst_ni,
     // drops the responses of every outstanding data burst (ID 1)
     input  logic                                   abort_i,
+    // bus stalled: no further burst, every late response dropped
+    input  logic                                   stall_i,
     // burst requests, index = AXI ID
     input  logic [   CLIENTS-1:0]                  req_valid_i,
     output logic [   CLIENTS-1:0]                  req_ready_o,
@@ -31,6 +33,8 @@ module cel_dma_wr_track
     // no data burst outstanding
     output logic                                   data_idle_o,
     output logic                                   idle_o,
+    // bursts of each ID taken on AW and without their response
+    output logic [   CLIENTS-1:0]                  owed_o,
     // AXI4 write channels
     output logic [  AXI_ID_W-1:0]                  m_axi_awid_o,
     output logic [AXI_ADDR_W-1:0]                  m_axi_awaddr_o,
@@ -93,7 +97,7 @@ module cel_dma_wr_track
   logic                   grant;
 
   assign request = req_valid_i & {!abort_i, 1'b1} & track_room;
-  assign aw_load = aw_in_ready && order_room && (request != '0);
+  assign aw_load = aw_in_ready && order_room && (request != '0) && !stall_i;
 
   always_comb begin
     grant = request[1];
@@ -333,12 +337,12 @@ module cel_dma_wr_track
   assign b_known = (b_resp_q.id < AXI_ID_W'(CLIENTS)) && (accepted_q[b_id] != '0);
   assign b_error = (b_resp_q.resp != AXI_RESP_OKAY);
   assign b_drop = b_id && (drop_q != '0);
-  assign stray_o = b_take && !b_known;
+  assign stray_o = b_take && !b_known && !stall_i;
 
   always_comb begin
     done_o  = '0;
     error_o = '0;
-    if (b_take && b_known && !b_drop && track_last[b_id]) begin
+    if (b_take && b_known && !b_drop && track_last[b_id] && !stall_i) begin
       done_o[b_id]  = !(abort_i && b_id);
       error_o[b_id] = !(abort_i && b_id) && (acc_error_q[b_id] || b_error);
     end
@@ -369,6 +373,10 @@ module cel_dma_wr_track
 
   assign data_pending_o = (track_level[DATA_ID] != drop_q);
   assign data_idle_o = (track_level[DATA_ID] == '0);
+
+  for (genvar id = 0; id < CLIENTS; id++) begin : gen_owed
+    assign owed_o[id] = (accepted_q[id] != '0) || aw_accept_q[id];
+  end
   assign idle_o = !m_axi_awvalid_o && !order_valid && !w_out_valid_q && !w_skid_valid_q &&
       !b_valid_q && (track_level[0] == '0) && (track_level[1] == '0);
 

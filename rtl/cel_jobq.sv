@@ -45,6 +45,8 @@ module cel_jobq
     input  logic                            wr_idle_i,
     // an R beat or B response that no data command took
     input  logic                            bus_error_i,
+    // the bus is stalled: the ring stops for good and no record is written
+    input  logic                            bus_stall_i,
     // the job taken by cel_seq is to end with BUS_ERROR
     output logic                            job_bus_error_o,
     // jobs to cel_seq
@@ -480,6 +482,11 @@ module cel_jobq
           state_d = rewrite ? JOB_CPL_WAIT : JOB_IDLE;
           send_d  = '0;
         end
+        // a record that a stalled bus cannot take is dropped
+        if (bus_stall_i) begin
+          state_d = JOB_IDLE;
+          send_d  = '0;
+        end
       end
       default: state_d = JOB_IDLE;
     endcase
@@ -506,6 +513,8 @@ module cel_jobq
     end
     // a stray response that meets a ring reset still stops the new ring
     if (bus_error_i && !job_running) flags_d.stopped = 1'b1;
+    // a stall outlasts every ring reset
+    if (bus_stall_i) flags_d.stopped = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -768,7 +777,7 @@ module cel_jobq
       error_irq_q <= 1'b0;
     end else begin
       error_irq_q <= (!ring_reset_i && cpl_failed_done && !flags.stopped) ||
-          (ring_bus_error && (!flags.stopped || ring_reset_i));
+          (ring_bus_error && (!flags.stopped || ring_reset_i)) || (bus_stall_i && !flags.stopped);
     end
   end
 
@@ -815,8 +824,9 @@ module cel_jobq
   assign cpl_irq_o = cpl_irq_q;
 
   // IDLE
-  assign idle_o = fetch_idle && (state == JOB_IDLE) && (cpl_count.out == '0) &&
-      (cpl_count.stale == '0);
+  // after a stall the fetch and completion writes still owed are abandoned
+  assign idle_o = (state == JOB_IDLE) &&
+      (bus_stall_i || (fetch_idle && (cpl_count.out == '0) && (cpl_count.stale == '0)));
 
   // ASSERTIONS
   logic [AXI_ADDR_W-1:4] cpl_addr_of_job;

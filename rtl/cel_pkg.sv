@@ -151,8 +151,14 @@ package cel_pkg;
     ST_BUS_ERROR = 8'd4,
     ST_BAD_JOB = 8'd5,
     ST_KEY_POLICY = 8'd6,
-    ST_NO_PRESIGN = 8'd7
+    ST_NO_PRESIGN = 8'd7,
+    ST_NO_ENTROPY = 8'd8
   } job_status_e;
+
+  // bus and entropy wait bounds, in cycles
+  localparam int unsigned BOUND_W = 24;
+  localparam logic [BOUND_W-1:0] BOUND_RESET = 24'h100000;
+  localparam logic [BOUND_W-1:0] BOUND_FLOOR = 24'h001000;
 
   localparam int unsigned JOB_FLAG_VERIFY_AFTER_SIGN = 0;
   localparam int unsigned JOB_FLAG_USE_PRESIGN = 1;

@@ -13,6 +13,8 @@ module cel_seq
     output logic                            job_ready_o,
     input  job_t                            job_i,
     input  logic                            abort_i,
+    input  logic                            rng_starved_i,       // no TRNG word for ENT_BOUND cycles
+    input  logic                            bus_stall_i,         // the subordinate stopped answering
     input  logic                            job_bus_error_i,     // the job queue ends the job with BUS_ERROR
     output logic                            result_valid_o,
     input  logic                            result_ready_i,
@@ -414,7 +416,7 @@ module cel_seq
       .round_i       (round_q),
       .path_i        (word.path),
       .back_i        (word.prev && word.restart),
-      .written_i     (written),
+      .written_i     (written && !bus_stall_i),
       .tail_empty_i  (tail_empty),
       .condition_o   (condition),
       .armed_o       (result_armed),
@@ -430,6 +432,7 @@ module cel_seq
   logic stop_fault;
   logic stop_bus;
   logic stop_abort;
+  logic stop_entropy;
 
   logic exec_illegal;
   logic run_parity_error;
@@ -487,11 +490,14 @@ module cel_seq
       .rd_error_i            (rd_error_i),
       .wr_error_i            (wr_error_i),
       .abort_i               (abort_i),
+      .rng_starved_i         (rng_starved_i),
+      .bus_stall_i           (bus_stall_i),
       .own_fault_o           (own_fault),
       .any_fault_o           (any_fault),
       .stop_fault_o          (stop_fault),
       .stop_bus_o            (stop_bus),
       .stop_abort_o          (stop_abort),
+      .stop_entropy_o        (stop_entropy),
       .fault_valid_o         (fault_valid_o),
       .fault_outside_o       (fault_outside_o),
       .fault_o               (fault_o)
@@ -610,6 +616,7 @@ module cel_seq
       .stop_fault_i    (stop_fault),
       .stop_bus_i      (stop_bus),
       .stop_abort_i    (stop_abort),
+      .stop_entropy_i  (stop_entropy),
       .wr_idle_i       (wr_idle_i),
       .fault_outside_i (fault_outside_o),
       .next_state_o    (state_d),

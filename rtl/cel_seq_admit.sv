@@ -85,7 +85,7 @@ module cel_seq_admit
   // PRESIGN parks nothing and its working memory is scrubbed.
   assign presign_bus_error = job_bus_error_i && (job_i.opcode == 8'(OP_PRESIGN));
   assign presign_discard = presign_start_discard || lc_change_i || fault_outside_i ||
-      presign_bus_error || (aborting_i && (status_i inside {ST_FAULT, ST_ABORTED}));
+      presign_bus_error || (aborting_i && (status_i inside {ST_FAULT, ST_ABORTED, ST_NO_ENTROPY}));
   // discards after which no job clears the parked working memory
   assign scrub_set_o = presign_dropped || (presign_valid_o && (lc_change_i || fault_outside_i)) ||
       (presign_start_discard && (job_i.opcode == 8'(OP_ZEROIZE_SLOT))) ||

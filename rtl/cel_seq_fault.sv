@@ -33,11 +33,14 @@ module cel_seq_fault
     input  logic   rd_error_i,
     input  logic   wr_error_i,
     input  logic   abort_i,
+    input  logic   rng_starved_i,
+    input  logic   bus_stall_i,
     output logic   own_fault_o,
     output logic   any_fault_o,
     output logic   stop_fault_o,
     output logic   stop_bus_o,
     output logic   stop_abort_o,
+    output logic   stop_entropy_o,
     output logic   fault_valid_o,
     output logic   fault_outside_o,
     output fault_t fault_o
@@ -76,8 +79,9 @@ module cel_seq_fault
   // start cycle, when the job is already active, so it stops that job too.
   assign stop_fault_o = ((in_start_i || in_run_i) && (any_fault || lc_change_i)) ||
       (in_start_i && fault_valid_q);
-  assign stop_bus_o = (in_start_i || in_run_i) && (rd_error_i || wr_error_i);
+  assign stop_bus_o = (in_start_i || in_run_i) && (rd_error_i || wr_error_i || bus_stall_i);
   assign stop_abort_o = (in_start_i || in_run_i) && abort_i;
+  assign stop_entropy_o = (in_start_i || in_run_i) && rng_starved_i;
 
   always_comb begin
     fault_d = unit_fault_i;

@@ -28,6 +28,7 @@ module cel_seq_state
     input  logic                      stop_fault_i,
     input  logic                      stop_bus_i,
     input  logic                      stop_abort_i,
+    input  logic                      stop_entropy_i,
     input  logic                      wr_idle_i,
     input  logic                      fault_outside_i,
     output job_state_e                next_state_o,
@@ -127,7 +128,7 @@ module cel_seq_state
   always_comb begin
     status_q = ST_FAULT;
     status_illegal = 1'b1;
-    for (int unsigned i = 0; i < 8; i++) begin
+    for (int unsigned i = 0; i < 9; i++) begin
       if (status_code_q == D3_CODE[i+1]) begin
         status_q = job_status_e'(i);
         status_illegal = 1'b0;
@@ -265,12 +266,13 @@ module cel_seq_state
     endcase
 
     // a stop wins over the micro-instruction of the same cycle
-    if (stop_fault_i || stop_bus_i || stop_abort_i) begin
+    if (stop_fault_i || stop_bus_i || stop_abort_i || stop_entropy_i) begin
       state_d = JOB_ABORT;
       kill_o  = 1'b1;
       if (stop_fault_i) status_d = ST_FAULT;
       else if (stop_bus_i) status_d = ST_BUS_ERROR;
-      else status_d = ST_ABORTED;
+      else if (stop_abort_i) status_d = ST_ABORTED;
+      else status_d = ST_NO_ENTROPY;
     end
 
     // an illegal job state ends a held job with FAULT, else returns to idle

@@ -64,6 +64,7 @@ ${CEL_ROOT}/rtl/cel_dma_rd_client.sv
 ${CEL_ROOT}/rtl/cel_dma_rd_track.sv
 ${CEL_ROOT}/rtl/cel_dma_wr_client.sv
 ${CEL_ROOT}/rtl/cel_dma_wr_track.sv
+${CEL_ROOT}/rtl/cel_dma_watch.sv
 ${CEL_ROOT}/rtl/cel_dma.sv
 ${CEL_ROOT}/rtl/cel_jobq_hold.sv
 ${CEL_ROOT}/rtl/cel_jobq_fetch.sv
@@ -73,6 +74,7 @@ ${CEL_ROOT}/rtl/cel_csr_derive.sv
 ${CEL_ROOT}/rtl/cel_csr_count.sv
 ${CEL_ROOT}/rtl/cel_csr_sets.sv
 ${CEL_ROOT}/rtl/cel_csr_entropy.sv
+${CEL_ROOT}/rtl/cel_csr_bound.sv
 ${CEL_ROOT}/rtl/cel_csr.sv
 ${CEL_ROOT}/rtl/cel_seq_pkg.sv
 ${CEL_ROOT}/rtl/cel_seq_rom.sv

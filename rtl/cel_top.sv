@@ -77,6 +77,10 @@ module cel_top
   logic                     [     MAX_T-1:0]                           chall2;
   logic                                                                seq_idle;
   logic                                                                dma_idle;
+  logic                                                                bus_stall;
+  logic                                                                abandoned;
+  logic                                                [  BOUND_W-1:0] bus_bound;
+  logic                                                                rng_starved;
   logic                                                                jobq_idle;
   fault_t                                                              unit_fault;
   fault_t                                                              seq_fault;
@@ -431,6 +435,10 @@ module cel_top
       .cpl_irq_i(cpl_irq),
       .error_irq_i(error_irq),
       .ring_stopped_i(ring_stopped),
+      .bus_stall_i(bus_stall),
+      .abandoned_i(abandoned),
+      .bus_bound_o(bus_bound),
+      .rng_starved_o(rng_starved),
       .engine_idle_i(seq_idle & dma_idle & jobq_idle),
       .sweep_done_i(sweep_done),
       .fault_i(seq_fault),
@@ -487,6 +495,7 @@ module cel_top
       .cpl_error_i     (cpl_error),
       .wr_idle_i       (wr_idle),
       .bus_error_i     (dma_bus_error),
+      .bus_stall_i     (bus_stall),
       .job_bus_error_o (job_bus_error),
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),
@@ -502,6 +511,7 @@ module cel_top
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .abort_i         (unit_abort),
+      .bus_bound_i     (bus_bound),
       .desc_cmd_valid_i(desc_cmd_valid),
       .desc_cmd_ready_o(desc_cmd_ready),
       .desc_cmd_i      (desc_cmd),
@@ -539,6 +549,8 @@ module cel_top
       .wr_error_o      (wr_error),
       .wr_idle_o       (wr_idle),
       .bus_error_o     (dma_bus_error),
+      .stall_o         (bus_stall),
+      .abandoned_o     (abandoned),
       .sec_o           (dma_sec),
       .fault_o         (dma_fault),
       .idle_o          (dma_idle),
@@ -597,6 +609,8 @@ module cel_top
       .rng_req_valid_o   (rng_req_valid),
       .rng_req_ready_i   (rng_req_ready),
       .rng_req_o         (rng_req),
+      .rng_starved_i     (rng_starved),
+      .bus_stall_i       (bus_stall),
       .unit_abort_o      (unit_abort),
       .key_cmd_valid_o   (key_cmd_valid),
       .key_cmd_ready_i   (key_cmd_ready),

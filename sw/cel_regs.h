@@ -30,6 +30,8 @@
 #define CEL_REG_SHAKE_BUSY_LO   0x068u
 #define CEL_REG_SHAKE_BUSY_HI   0x06Cu
 #define CEL_REG_CNT_CTRL        0x070u
+#define CEL_REG_BUS_BOUND       0x074u
+#define CEL_REG_ENT_BOUND       0x078u
 #define CEL_REG_PS_MODE         0x080u
 #define CEL_REG_PS_P            0x084u
 #define CEL_REG_PS_Z            0x088u
@@ -88,6 +90,7 @@
 #define CEL_STATUS_JOB_ACTIVE   (1u << 3)
 #define CEL_STATUS_LC_TEST      (1u << 4)
 #define CEL_STATUS_LOAD_BUSY    (1u << 5)
+#define CEL_STATUS_ABANDONED    (1u << 6)
 
 /* RING AND COMPLETION REGISTERS */
 #define CEL_RING_BASE_LO_MASK   0xFFFFFFC0u
@@ -121,6 +124,12 @@
 #define CEL_ALARM_LC_CHANGE     (1u << 6)
 #define CEL_ALARM_LC_INVALID    (1u << 7)
 #define CEL_ALARM_VERIFY_REJECT (1u << 8)
+#define CEL_ALARM_BUS_STALL     (1u << 9)
+
+/* BUS_BOUND AND ENT_BOUND */
+#define CEL_BOUND_MASK          0xFFFFFFu
+#define CEL_BOUND_RESET         0x100000u
+#define CEL_BOUND_FLOOR         0x1000u
 
 /* LIFECYCLE */
 #define CEL_LC_STATE_MASK       0xFFu
@@ -244,5 +253,6 @@
 #define CEL_ST_BAD_JOB          5u
 #define CEL_ST_KEY_POLICY       6u
 #define CEL_ST_NO_PRESIGN       7u
+#define CEL_ST_NO_ENTROPY       8u
 
 #endif

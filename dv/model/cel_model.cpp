@@ -559,9 +559,9 @@ LoadResult check_load(const ParamSet& ps) {
 }
 
 const char* status_name(Status s) {
-  static const char* names[] = {"OK", "INVALID", "FAULT", "ABORTED", "BUS_ERROR", "BAD_JOB", "KEY_POLICY", "NO_PRESIGN"};
+  static const char* names[] = {"OK", "INVALID", "FAULT", "ABORTED", "BUS_ERROR", "BAD_JOB", "KEY_POLICY", "NO_PRESIGN", "NO_ENTROPY"};
   unsigned v = static_cast<unsigned>(s);
-  return v < 8 ? names[v] : "UNKNOWN";
+  return v < 9 ? names[v] : "UNKNOWN";
 }
 
 // SHAKE

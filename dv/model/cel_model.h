@@ -85,7 +85,8 @@ enum class Status : uint8_t {
   kBusError = 4,
   kBadJob = 5,
   kKeyPolicy = 6,
-  kNoPresign = 7
+  kNoPresign = 7,
+  kNoEntropy = 8
 };
 const char* status_name(Status s);
 

@@ -22,6 +22,8 @@ module tb;
   bs_beat_t cpl_beat;
   logic wr_cmd_valid, wr_cmd_ready, wr_valid, wr_ready, wr_done, wr_error, wr_idle, idle;
   logic bus_error;
+  logic [BOUND_W-1:0] bus_bound = BOUND_RESET;
+  logic stall, abandoned;
   logic buf_sec, buf_fault;
   dma_write_cmd_t wr_cmd;
   bs_beat_t wr_beat;
@@ -38,6 +40,7 @@ module tb;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .abort_i         (abort),
+      .bus_bound_i     (bus_bound),
       .desc_cmd_valid_i(desc_cmd_valid),
       .desc_cmd_ready_o(desc_cmd_ready),
       .desc_cmd_i      (desc_cmd),
@@ -77,6 +80,8 @@ module tb;
       .idle_o          (idle),
       .bus_wait_o      (),
       .bus_error_o     (bus_error),
+      .stall_o         (stall),
+      .abandoned_o     (abandoned),
       .sec_o           (buf_sec),
       .fault_o         (buf_fault),
       .m_axi_awid_o    (awid),
@@ -1272,6 +1277,111 @@ module tb;
     end
   endtask
 
+  // BUS STALL
+  // Port handshakes and client beats, counted from reset.
+  int unsigned ar_shakes, aw_shakes, w_shakes, r_shakes, b_shakes, client_beats;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_shakes = 0;
+      aw_shakes = 0;
+      w_shakes = 0;
+      r_shakes = 0;
+      b_shakes = 0;
+      client_beats = 0;
+    end else begin
+      if (arvalid && arready) ar_shakes++;
+      if (awvalid && awready) aw_shakes++;
+      if (wvalid && wready) w_shakes++;
+      if (rvalid && rready) r_shakes++;
+      if (bvalid && bready) b_shakes++;
+      if ((desc_valid && desc_ready) || (rd_shake_valid && rd_shake_ready) ||
+          (rd_pack_valid && rd_pack_ready))
+        client_beats++;
+    end
+  end
+
+  // The subordinate stops answering reads (R), then write data (W) and
+  // write responses, each mid-burst with bursts outstanding. The
+  // stall comes BUS_BOUND cycles after the last handshake, no new burst is
+  // offered (W still completes the bursts that AW holds), late responses are taken and reach no client, and after a
+  // reset of the DMA and the memory together every transfer is exact.
+  task automatic test_stall();
+    for (int round = 0; round < 2; round++) begin
+      int unsigned waited;
+      int unsigned ar_at, aw_at, beats_at;
+      set_pressure(0);
+      u_mem.rd_latency = 30;
+      bus_bound = BOUND_FLOOR;
+      if (round == 0) begin
+        add_read(1, 4000);
+        add_read(0, 64);
+        while (r_shakes < 40) @(posedge clk);
+        u_mem.r_valid_pct = 0;
+      end else begin
+        u_mem.wr_latency = 60;
+        add_write(1, 3000);
+        add_write(0, 16);
+        while (w_shakes < 70) @(posedge clk);
+        u_mem.w_ready_pct = 0;
+        u_mem.b_valid_pct = 0;
+      end
+      // the subordinate may finish the beat it offers
+      repeat (3) @(posedge clk);
+      waited  = 0;
+      while (!stall && waited < 2 * BOUND_FLOOR) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!stall) begin
+        fail($sformatf("round %0d: no stall %0d cycles after the subordinate stopped", round, waited));
+        return;
+      end
+      if (waited < BOUND_FLOOR - 8 || waited > BOUND_FLOOR + 16)
+        fail($sformatf("round %0d: stall after %0d cycles, bound %0d", round, waited, BOUND_FLOOR));
+      @(posedge clk);
+      if (!idle || !wr_idle) fail($sformatf("round %0d: not idle after the stall", round));
+      if (!abandoned) fail($sformatf("round %0d: nothing abandoned", round));
+
+      // the subordinate answers again, late
+      ar_at = ar_shakes + (arvalid ? 1 : 0);
+      aw_at = aw_shakes + (awvalid ? 1 : 0);
+      beats_at = client_beats;
+      u_mem.r_valid_pct = 100;
+      u_mem.b_valid_pct = 100;
+      u_mem.w_ready_pct = 100;
+      waited = 0;
+      while (abandoned && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (abandoned) fail($sformatf("round %0d: late responses not all taken", round));
+      if (ar_shakes > ar_at || aw_shakes > aw_at)
+        fail($sformatf("round %0d: new bursts after the stall", round));
+      if (client_beats != beats_at)
+        fail($sformatf("round %0d: %0d late beats reached a client", round, client_beats - beats_at));
+      if (bus_errors != 0) fail($sformatf("round %0d: late responses reported as stray", round));
+      if (!stall) fail($sformatf("round %0d: stall cleared without reset", round));
+
+      // joint reset, then clean transfers under the floor bound
+      #1 rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      for (int c = 0; c < 2; c++) begin
+        rd_todo[c].delete();
+        rd_live[c].delete();
+        wr_todo[c].delete();
+        wr_live[c].delete();
+        wr_stream[c].delete();
+      end
+      @(negedge clk);
+      rst_n = 1'b1;
+      @(posedge clk);
+      if (stall || abandoned) fail($sformatf("round %0d: stall kept over reset", round));
+      random_traffic(30, 3000);
+      wait_drain();
+      if (stall) fail($sformatf("round %0d: stall on a healthy bus", round));
+    end
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -1305,6 +1415,7 @@ module tb;
       "slice": test_slice();
       "wready": test_wready();
       "stray_slice": test_stray_slice();
+      "stall": test_stall();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += u_mem.errors;

@@ -1,6 +1,6 @@
 DMA_DIR   := $(CEL_ROOT)/dv/unit/dma
 DMA_BUILD := $(BUILD)/dma
-DMA_CASES := random outstanding errors abort protocol isolation reset buffer slice wready stray_slice
+DMA_CASES := random outstanding errors abort protocol isolation reset buffer slice wready stray_slice stall
 
 TESTS += $(addprefix dma_,$(DMA_CASES)) dma_random_seed2 dma_abort_seed2 dma_verilator
 
@@ -29,3 +29,4 @@ test-dma_verilator:
 	$(DMA_BUILD)/verilator/tb_dma +test=slice +seed=1
 	$(DMA_BUILD)/verilator/tb_dma +test=wready +seed=1
 	$(DMA_BUILD)/verilator/tb_dma +test=stray_slice +seed=1
+	$(DMA_BUILD)/verilator/tb_dma +test=stall +seed=1
