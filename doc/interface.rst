@@ -147,11 +147,11 @@ BUS_BOUND, the bus is stalled:
   An abandoned burst's ID is never used again, so a late beat never reaches a
   later transfer. STATUS.ABANDONED is set while any abandoned burst is owed or
   any request is still offered.
-* A job held by the engine ends with BUS_ERROR like one whose transfer failed
-  (working memory cleared, a key that a KEYGEN or IMPORT_PK was building is
-  not kept), but its completion record is not written and CPL_PROD does not
-  count it. A completion record not yet fully handed to the DMA is dropped.
-  No further job is taken.
+* The job that the engine holds, if any, gets no completion record and
+  CPL_PROD does not count it. A program still running stops with BUS_ERROR
+  and clears its working memory, and output bytes it wrote stay as they are.
+  A completion record not yet fully handed to the DMA is dropped. No further
+  job is taken.
 * Once no job is held, STATUS.IDLE is set while STATUS.ABANDONED may still be
   set. Quiesce therefore reports idle with transfers abandoned.
 

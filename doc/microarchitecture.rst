@@ -188,8 +188,11 @@ Every wait, and every command that its unit does not take, has a watchdog of
 65,536 cycles. The count pauses only while the DMA waits on the bus
 (``bus_wait_o`` of cel_dma: a data read with no beat held for its consumer, or
 a data write burst waiting for its address, data or response) or while random
-bytes are due, so a slow bus or a TRNG that stops never ends a job, while a
-unit that stops consuming a read is caught. Any of these faults, or a unit
+bytes are due, so a slow bus or a slow TRNG never ends a job with FAULT, while
+a unit that stops consuming a read is caught. Those two waits have bounds of
+their own instead. A TRNG that offers no word for ENT_BOUND cycles ends the
+job with NO_ENTROPY through the same stop as a firmware abort, and a stalled
+bus ends it with BUS_ERROR (see cel_dma). Any of these faults, or a unit
 fault, ends the job with FAULT.
 
 On a fault, a firmware abort or a bus error, cel_seq raises ``unit_abort_o``
@@ -1370,6 +1373,32 @@ it counts, which still comes before any response to that burst leaves its
 slice. A response whose ID has no such burst is stray, also when bursts of
 that ID wait in the address slice, and those bursts complete when the bus
 takes and answers them.
+
+The bus watchdog (cel_dma_watch) keeps seven wait counts: one each for AR,
+AW and W while a request or beat is offered, and one per ID on R and on B
+while the tracker holds a burst of that ID that the bus has taken and not
+ended (R only while R ready is high). A count restarts at the handshake it
+waits for, and one that reaches BUS_BOUND sets the stall, held in three
+voting copies until reset. Each count has a parity bit, and a count that
+fails it restarts from zero, so an upset delays a stall by one bound at most
+and never declares one. With the stall set the trackers grant no new burst,
+hand no beat to a client, report no stray and sign no write done, while R
+and B ready stay high, so late responses drain into the trackers. W still
+sends the beats of bursts already granted, since their AW is taken or
+offered, and an abort turns the data beats among them into zero strobes.
+``idle_o`` and ``wr_idle_o`` read high, and ``abandoned_o`` stays high until
+both trackers are empty. cel_seq stops the held job with BUS_ERROR and skips
+the zero overwrite of its output, and cel_jobq stops the ring, drops the
+record in progress and reads idle with no job held. The stall comes from a
+count alone, never from firmware, and only a reset clears it.
+
+The bounds themselves (cel_csr_bound) are three copies of 24 bits with a
+bitwise vote. Every cycle writes the vote back, a copy that differed pulses
+the corrected-upset count, and the value in use is held at the floor of
+4,096 as well, so even a double upset cannot bring it below the floor. The
+entropy wait count in cel_csr_entropy runs while a request has bytes to
+place and the TRNG buffer is empty, restarts at every word taken and, like
+the bus counts, restarts on a parity error.
 
 One case is not caught. An R beat that waits in the R slice while the tracker
 pads a burst cut short by an early RLAST is decoded only after the padding,

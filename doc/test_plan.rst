@@ -47,6 +47,19 @@ Top-level tests
        reset, a load before the sweep ends, lifecycle changes
    * - ``top_desc_load``, ``top_regs``, ``top_slots``
      - load results and derived sizes, the register map, job-start checks
+   * - ``top_bound_regs``, ``top_trng_stop``
+     - BUS_BOUND and ENT_BOUND reset values and floor; a TRNG that offers
+       nothing ends a KEYGEN with NO_ENTROPY after ENT_BOUND cycles, with no
+       alarm, the slot empty and the ring going on, and a KEYGEN from the
+       first words after the TRNG runs again matches the model
+   * - ``top_bus_stall_read``, ``top_bus_stall_write``
+     - the subordinate stops R (a VERIFY's message reads), or W and B (a
+       SIGN's signature writes), mid-burst with data bursts outstanding:
+       BUS_STALL, RING_ERROR and ABANDONED within BUS_BOUND and 200 cycles of
+       the last handshake, quiesce reports idle with ABANDONED set, RING_RESET
+       leaves the ring stopped, late responses clear ABANDONED and write no
+       completion record, and after the joint reset the same jobs match the
+       model
    * - ``top_secret_scan``
      - the scan flags a seed, a run of packed e and a hidden seed-tree node
        planted in the engine's write data, also when the node is learnt after
@@ -806,6 +819,12 @@ rules, WLAST and the hold of every presented payload.
        slice: reported on ``bus_error_o`` with no data transfer running, or
        failing the data transfer that runs, while the held burst completes
        cleanly once the bus takes it
+   * - ``dma_stall``
+     - R, then W and B, stop mid-burst with bursts outstanding: the stall
+       comes BUS_BOUND cycles after the last handshake, the DMA reads idle
+       with transfers abandoned, no new burst is offered, late responses
+       reach no client and report no stray, and after a reset of the DMA and
+       the memory together random traffic completes exactly
 
 Cover points
 ------------

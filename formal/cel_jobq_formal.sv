@@ -127,6 +127,7 @@ module cel_jobq_formal
       .cpl_error_i     (cpl_error),
       .wr_idle_i       (wr_idle),
       .bus_error_i     (stray),
+      .bus_stall_i     (1'b0),
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),
       .job_o           (job),

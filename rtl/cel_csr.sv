@@ -73,6 +73,7 @@ module cel_csr
     output logic       [    BOUND_W-1:0] bus_bound_o,
     // no TRNG word for ENT_BOUND cycles while a job waits for one
     output logic                         rng_starved_o,
+    output logic                         rng_fault_o,
     // status from the units
     input  logic                         engine_idle_i,
     input  logic                         sweep_done_i,
@@ -524,7 +525,8 @@ module cel_csr
       .tree_ready_i   (rng_tree_ready_i),
       .tree_o         (rng_tree_o),
       .bound_i        (ent_bound),
-      .starved_o      (rng_starved_o)
+      .starved_o      (rng_starved_o),
+      .fault_o        (rng_fault_o)
   );
 
   // ---------------------------------------------------------------------------

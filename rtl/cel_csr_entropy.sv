@@ -32,7 +32,9 @@ module cel_csr_entropy
     output bs_beat_t                   tree_o,
     // cycles a request may wait for a TRNG word, and its expiry
     input  logic     [    BOUND_W-1:0] bound_i,
-    output logic                       starved_o
+    output logic                       starved_o,
+    // a destination that fails its check, within a job
+    output logic                       fault_o
 );
   `include "cel_assert.svh"
 
@@ -274,6 +276,27 @@ module cel_csr_entropy
   // ---------------------------------------------------------------------------
   // OUTPUT BEAT
   // ---------------------------------------------------------------------------
+  // Both destinations are held with a complement. A beat whose destination
+  // fails the check is offered to neither consumer, because a seed_sk beat
+  // must never reach the tree, and the job ends with a parity fault.
+  rng_dst_e dst_copy_q;
+  rng_dst_e out_dst_copy_q;
+  logic     dst_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dst_copy_q     <= rng_dst_e'(~RNG_TO_KEYS);
+      out_dst_copy_q <= rng_dst_e'(~RNG_TO_KEYS);
+    end else begin
+      if (!flush_i && accept) dst_copy_q <= rng_dst_e'(~req_i.dst);
+      if (!flush_i && emit) out_dst_copy_q <= rng_dst_e'(~dst_q);
+    end
+  end
+
+  assign dst_error = (active_q && (dst_q != rng_dst_e'(~dst_copy_q))) ||
+      (out_valid_q && (out_dst_q != rng_dst_e'(~out_dst_copy_q)));
+  assign fault_o = dst_error && !flush_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -295,8 +318,8 @@ module cel_csr_entropy
     end
   end
 
-  assign keys_valid_o = out_valid_q && (out_dst_q == RNG_TO_KEYS);
-  assign tree_valid_o = out_valid_q && (out_dst_q == RNG_TO_TREE);
+  assign keys_valid_o = out_valid_q && (out_dst_q == RNG_TO_KEYS) && !dst_error;
+  assign tree_valid_o = out_valid_q && (out_dst_q == RNG_TO_TREE) && !dst_error;
   // seed_sk bytes never show on the tree stream
   assign keys_o = keys_valid_o ? out_q : '0;
   assign tree_o = tree_valid_o ? out_q : '0;

@@ -81,6 +81,7 @@ module cel_top
   logic                                                                abandoned;
   logic                                                [  BOUND_W-1:0] bus_bound;
   logic                                                                rng_starved;
+  logic                                                                rng_fault;
   logic                                                                jobq_idle;
   fault_t                                                              unit_fault;
   fault_t                                                              seq_fault;
@@ -361,7 +362,7 @@ module cel_top
     unit_fault.keccak_mismatch = |shake_fault;
     unit_fault.budget = |sample_fault;
     unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault | tree_ded;
-    unit_fault.parity = tree_fault | (|shake_parity_fault) | jobq_fault;  // tree, sponge and queue parity
+    unit_fault.parity = tree_fault | (|shake_parity_fault) | jobq_fault | rng_fault;  // tree, sponge, queue and entropy parity
   end
 
   // a request or a unit waiting for random bytes
@@ -439,6 +440,7 @@ module cel_top
       .abandoned_i(abandoned),
       .bus_bound_o(bus_bound),
       .rng_starved_o(rng_starved),
+      .rng_fault_o(rng_fault),
       .engine_idle_i(seq_idle & dma_idle & jobq_idle),
       .sweep_done_i(sweep_done),
       .fault_i(seq_fault),

@@ -857,7 +857,7 @@ void top_regs(Env& env) {
   env.check(env.read(CEL_REG_SEC_COUNT) == 0, "SEC_COUNT zero after reset");
 
   // unmapped addresses and partial strobes
-  for (uint32_t addr : {0x03Cu, 0x05Cu, 0x074u, 0x07Cu, 0x0D8u, 0x0FCu, 0x18Cu, 0x194u, 0x200u, 0xFFCu}) {
+  for (uint32_t addr : {0x03Cu, 0x05Cu, 0x07Cu, 0x0D8u, 0x0FCu, 0x18Cu, 0x194u, 0x200u, 0xFFCu}) {
     env.read(addr, &slverr);
     env.check(slverr, "read of unmapped " + hex32(addr) + " without PSLVERR");
     env.check(env.write(addr, 0xFFFFFFFFu), "write of unmapped " + hex32(addr) + " without PSLVERR");

@@ -111,6 +111,11 @@ module tb;
       .cpl_irq_i       (1'b0),
       .error_irq_i     (1'b0),
       .ring_stopped_i  (1'b0),
+      .bus_stall_i     (1'b0),
+      .abandoned_i     (1'b0),
+      .bus_bound_o     (),
+      .rng_starved_o   (),
+      .rng_fault_o     (),
       .engine_idle_i   (1'b1),
       .sweep_done_i    (sweep_done),
       .fault_i         (fault),
@@ -415,7 +420,7 @@ module tb;
     check("HWCFG", r, {11'b0, 3'd4, 4'd4, 6'd16, 3'd2, 5'd8});
     rd(12'h03C, r, 1'b1);
     rd(12'hFFC, r, 1'b1);
-    wr(12'h074, 32'h1, 1'b1);
+    wr(12'h07C, 32'h1, 1'b1);
     begin
       logic e;
       apb(1'b1, 12'h048, 32'h55, 4'h3, r, e);
@@ -824,7 +829,7 @@ module tb;
   logic [11:0] unmapped_addrs[] = '{
       12'h03C,
       12'h05C,
-      12'h074,
+      12'h07C,
       12'h0D8,
       12'h0FC,
       12'h18C,
