@@ -217,9 +217,10 @@ from the second cycle after reset. Until ``STATUS.READY`` is set:
 
 For a reset of the engine alone (without the AXI subordinate), firmware first
 sets ``CTRL.QUIESCE`` and waits for ``STATUS.IDLE`` with ``STATUS.ABANDONED``
-clear. After a bus stall (ALARM_CAUSE.BUS_STALL), the engine and its
-subordinate are reset together. ``STATUS.IDLE`` is set when
-no job runs, no descriptor is prefetched and no AXI transfer is outstanding.
+clear. ``STATUS.IDLE`` is set when no job runs, no descriptor is prefetched
+and no AXI transfer is outstanding, or, after a bus stall, when no job is
+held. After a bus stall (ALARM_CAUSE.BUS_STALL) the engine and its
+subordinate are reset together (see Bus stall).
 
 Registers
 ---------
