@@ -168,4 +168,4 @@ Rows Q1 to Q5 are its cases.
      - Eight bursts are outstanding, the subordinate returns five and stops, the bus bound expires and the ring stops with three owed. Quiesce waits for no transfer outstanding and never reports idle, and if the DMA forgot the bursts, a recovered subordinate's late beats on the same ID are taken by the next job. One upset of an unchecked bound (to 0) stops the ring on a healthy bus.
      - high
      - Owed bursts are kept as abandoned, their IDs retired and their late responses dropped. Quiesce reports idle with abandoned transfers, and the block is reset only with its subordinate port. BUS_BOUND and ENT_BOUND hold three voting copies that repair one another, with a floor of 4,096 cycles, and the wait counts restart on a parity error.
-     - ``dma_stall`` (unit: R, then W and B, stop mid-burst with bursts outstanding, late responses reach no client, reset and clean traffic); ``top_bus_stall_read`` and ``top_bus_stall_write`` (stall, quiesce, the joint reset and byte-exact jobs); ``top_trng_stop``; ``top_bound_regs``
+     - ``dma_stall`` (unit: R, then W and B, stop mid-burst with bursts outstanding, late responses reach no client, reset and clean traffic); ``top_bus_stall_read`` and ``top_bus_stall_write`` (stall, quiesce, the joint reset and byte-exact jobs); ``top_trng_stop``; ``top_bound_regs``; ``fault_bound_toward_zero`` (a bound copy flipped toward zero is repaired and counted, the jobs byte-exact); ``fault_bus_wait_count_verify``

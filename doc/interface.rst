@@ -1103,6 +1103,33 @@ a job (see below).
      - cel_jobq
      - yes
      - state and counts, and they say which storage holds data
+   * - BUS_BOUND and ENT_BOUND (three copies)
+     - cel_csr
+     - yes
+     - a copy that differs from the other two is written back and counted
+       as a corrected upset
+   * - entropy request and beat destinations (complementary pairs)
+     - cel_csr
+     - no
+     - checked while a request is active or a beat is offered; a failed
+       check offers the beat to neither consumer and is a parity error
+   * - TRNG staging valid (two copies)
+     - cel_csr
+     - yes
+     - the staged word enters the buffer only when both copies are set
+   * - entropy wait count and bus wait counts (parity)
+     - cel_csr, cel_dma
+     - yes
+     - a count that fails its parity restarts from zero
+   * - bus stall flag (three copies)
+     - cel_dma
+     - yes
+     - the copies vote and are written back in every cycle
+   * - outstanding counts, burst trackers and address slices
+     - cel_dma
+     - no check
+     - an upset there can send a burst elsewhere or leave a client waiting
+       for beats that no burst owes
    * - matrix bank and e' store words (SECDED, written flags)
      - cel_mat
      - no

@@ -227,6 +227,21 @@ and raise SEC_COUNT.
      - a scoreboard count raised together with its parity bit, so a wait never
        ends, ends in FAULT with WATCHDOG, also in Verify's round loop with the
        signature read open; a read latency of 70,000 cycles alone does not
+   * - ``fault_bound_toward_zero``
+     - the one set bit of a copy of BUS_BOUND (at its floor) and of ENT_BOUND
+       (at reset) cleared during a KEYGEN: both registers read as written,
+       two corrected upsets counted, no alarm, and the KEYGEN and a SIGN match
+       the model
+   * - ``fault_bus_wait_count_verify``
+     - the top bit of a running bus wait count set, then one copy of the stall
+       flag: no stall, no alarm, and the VERIFY ends OK
+   * - ``fault_entropy_dst_beat_keygen``, ``fault_entropy_dst_request_sign``
+     - the destination of the offered random beat (KEYGEN's seed) or of the
+       request (SIGN's seed) flipped: FAULT with PARITY and the slot empty,
+       then a KEYGEN and a SIGN that match the model
+   * - ``fault_trng_valid_keygen``
+     - the TRNG staging valid raised with the TRNG silent: a KEYGEN from the
+       TRNG once it runs uses exactly the words the TRNG gave
    * - ``fault_budget_keygen``, ``fault_budget_sign``
      - an e or e' budget one byte below what the model needs ends in FAULT
        with BUDGET

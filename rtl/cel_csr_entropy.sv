@@ -52,6 +52,8 @@ module cel_csr_entropy
 
   logic stage_ready_q;
   logic stage_valid_q;
+  logic stage_valid_copy_q;
+  logic stage_push;
   logic [31:0] stage_word_q;
   logic word_taken;
   logic [CREDIT_W-1:0] committed;
@@ -63,16 +65,24 @@ module cel_csr_entropy
   logic [LEVEL_W-1:0] fifo_level;
 
   assign word_taken = entropy_valid_i && stage_ready_q;
-  assign committed  = CREDIT_W'(fifo_level) + CREDIT_W'(stage_valid_q) + CREDIT_W'(stage_ready_q);
+  assign committed  = CREDIT_W'(fifo_level) + CREDIT_W'(stage_valid_q || stage_valid_copy_q) +
+      CREDIT_W'(stage_ready_q);
+
+  // The staged word enters the buffer only when both valid copies agree. A
+  // flip that raises one copy would otherwise pass the previous word on a
+  // second time, while a word dropped by a flip is only a lost TRNG word.
+  assign stage_push = stage_valid_q && stage_valid_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_ready_q <= 1'b0;
-      stage_valid_q <= 1'b0;
-      stage_word_q  <= '0;
+      stage_ready_q      <= 1'b0;
+      stage_valid_q      <= 1'b0;
+      stage_valid_copy_q <= 1'b0;
+      stage_word_q       <= '0;
     end else begin
-      stage_ready_q <= (committed < CREDIT_W'(BUFFER_WORDS));
-      stage_valid_q <= word_taken;
+      stage_ready_q      <= (committed < CREDIT_W'(BUFFER_WORDS));
+      stage_valid_q      <= word_taken;
+      stage_valid_copy_q <= word_taken;
       if (word_taken) stage_word_q <= entropy_data_i;
     end
   end
@@ -89,7 +99,7 @@ module cel_csr_entropy
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
-      .in_valid_i (stage_valid_q),
+      .in_valid_i (stage_push),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (stage_word_q),
       .out_valid_o(fifo_valid),

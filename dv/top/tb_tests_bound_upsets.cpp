@@ -180,6 +180,48 @@ void entropy_destination(Env& env, bool offered) {
 Register r_dst_beat("fault_entropy_dst_beat_keygen", [](Env& env) { entropy_destination(env, true); });
 Register r_dst_request("fault_entropy_dst_request_sign", [](Env& env) { entropy_destination(env, false); });
 
+// TRNG STAGING VALID
+
+// With the TRNG silent from reset, one copy of the staging register's valid
+// is raised. The staged word (zero since reset) must not enter the buffer,
+// so a KEYGEN from the TRNG once it runs takes exactly the words the TRNG
+// gave and matches the model.
+void trng_valid_flip(Env& env) {
+  const cel::ParamSet& ps = cel::test_set("tiny-r-t128");
+  cel::Derived d = cel::derive(ps);
+  env.dut()->contextp()->assertOn(false);
+  env.trng.valid_pct = 0;
+  env.boot();
+  env.check(env.load_set(0, ps) == cel::LoadResult::kOk, "load of " + ps.name + " into set 0");
+  env.ring_setup(16);
+  std::string what = "a raised TRNG staging valid";
+
+  fault::Signal valid(kDut + ".u_csr.u_entropy.stage_valid_q");
+  env.check(!valid.bit(0), what + ": the staging register holds a word with the TRNG silent");
+  valid.flip(0);
+  env.dut()->eval();
+  std::printf("[%" PRIu64 "] flipped %s\n", env.cycle, valid.name().c_str());
+  env.run(50);
+
+  env.trng.valid_pct = 60;
+  size_t from = env.trng.first_since_reset;
+  Job job = plain_job(env, CEL_OP_KEYGEN, 0, 0);
+  job.pk_addr = env.alloc(d.pk_bytes);
+  job.pk_len = d.pk_bytes;
+  Expect e = expect_status(Status::kOk, "KEYGEN from the TRNG after " + what, d.pk_bytes);
+  uint64_t addr = job.pk_addr;
+  Env* envp = &env;
+  e.check = [envp, ps, addr, from, d, what] {
+    cel::Key key = cel::keygen(ps, envp->trng.bytes_from(from, 2 * d.lb));
+    envp->check(envp->mem.read(addr, key.pk.size()) == key.pk,
+                "KEYGEN after " + what + ": public key differs from the model of the TRNG words");
+  };
+  env.post(job, e);
+  run_with(env, [] {});
+  expect_no_alarm(env, what);
+}
+Register r_trng_valid("fault_trng_valid_keygen", trng_valid_flip);
+
 }  // namespace
 }  // namespace tb
 
