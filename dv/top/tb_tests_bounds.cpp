@@ -151,6 +151,15 @@ Register r_trng_stop("top_trng_stop", top_trng_stop);
 
 // BUS STALL
 
+// Removes the hooks a test added, also when a wait throws, since they refer
+// to its locals.
+struct HookGuard {
+  Env& env;
+  size_t keep;
+  explicit HookGuard(Env& e) : env(e), keep(e.hooks.size()) {}
+  ~HookGuard() { env.hooks.resize(keep); }
+};
+
 // Waits for the stall after the subordinate stopped at `stopped`, checks
 // what the registers show, quiesces, lets the late responses in, and resets
 // the engine with its subordinate. A wait that began up to `early` cycles
@@ -217,6 +226,7 @@ void top_bus_stall_read(Env& env) {
   env.mem.cfg.read_latency = 80;
   uint64_t stopped = 0;
   Vcel_top_tb* dut = env.dut();
+  HookGuard guard(env);
   env.hooks.push_back([&] {
     if (stopped || !dut->m_axi_rvalid_i || !dut->m_axi_rready_o || dut->m_axi_rlast_i || dut->m_axi_rid_i != 1) return;
     if (env.mem.reads_outstanding(1) < 3) return;
@@ -228,7 +238,7 @@ void top_bus_stall_read(Env& env) {
   env.doorbell();
   env.wait_until([&] { return stopped != 0; }, 400000, "R beats of the VERIFY's message");
   stall_and_recover(env, stopped, 0, cpl_before, "read stall", [&] { env.mem.cfg.r_valid_pct = 100; });
-  env.hooks.clear();
+  env.hooks.resize(guard.keep);
   env.mem.cfg.read_latency = 20;
 
   env.load_set(0, ps);
@@ -263,6 +273,7 @@ void top_bus_stall_write(Env& env) {
   env.mem.cfg.write_latency = 40;
   uint64_t stopped = 0;
   Vcel_top_tb* dut = env.dut();
+  HookGuard guard(env);
   env.hooks.push_back([&] {
     if (stopped || !dut->m_axi_wvalid_o || !dut->m_axi_wready_i || dut->m_axi_wlast_o) return;
     if (env.mem.writes_unanswered(1) < 2) return;
@@ -278,7 +289,7 @@ void top_bus_stall_write(Env& env) {
     env.mem.cfg.w_ready_pct = 100;
     env.mem.cfg.b_valid_pct = 100;
   });
-  env.hooks.clear();
+  env.hooks.resize(guard.keep);
   env.mem.cfg.write_latency = 6;
 
   env.load_set(0, ps);
