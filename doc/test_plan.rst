@@ -242,6 +242,10 @@ and raise SEC_COUNT.
    * - ``fault_trng_valid_keygen``
      - the TRNG staging valid raised with the TRNG silent: a KEYGEN from the
        TRNG once it runs uses exactly the words the TRNG gave
+   * - ``fault_dma_count_verify``
+     - a data read's count of bursts on the bus raised during a VERIFY should
+       end it with FAULT and PARITY and leave the ring running; it fails
+       today and is a known issue, since the count has no check
    * - ``fault_budget_keygen``, ``fault_budget_sign``
      - an e or e' budget one byte below what the model needs ends in FAULT
        with BUDGET

@@ -128,6 +128,43 @@ void watch_count_flip(Env& env) {
 }
 Register r_watch_count("fault_bus_wait_count_verify", watch_count_flip);
 
+// DMA COUNT
+
+// A data read's count of bursts on the bus raised while a VERIFY's
+// message reads run. The count must carry a check, so the VERIFY should end
+// with FAULT and PARITY and the ring go on; today the count has none.
+void dma_count_flip(Env& env) {
+  FaultBench b(env, cel::test_set("tiny-r-t128"), 71);
+  env.write(CEL_REG_BUS_BOUND, 0);
+  std::string what = "a DMA read count raised";
+  b.keygen(0, Status::kOk, "KEYGEN");
+  run_with(env, [] {});
+  Bytes msg = cel::test_bytes(env.seed * 100 + 72, 2000);
+  Bytes sig = cel::sign(b.ps, b.key, cel::test_bytes(env.seed * 100 + 73, b.d.lb),
+                        cel::test_bytes(env.seed * 100 + 74, 2 * b.d.lb), msg);
+  env.mem.cfg.read_latency = 80;
+  env.verify_job(0, 0, msg, sig, Status::kFault, "VERIFY with " + what);
+
+  // accepted_q is two counts of four bits, ID 0 in the low bits
+  fault::Signal accepted(kDut + ".u_dma.u_rd_track.accepted_q");
+  bool flipped = false;
+  run_with(env, [&] {
+    if (flipped) return;
+    uint32_t data = (accepted.get()[0] >> 4) & 0xFu;
+    if (data == 0 || data > 3) return;
+    unsigned bit = data == 1 ? 5 : 6;
+    accepted.flip(bit);
+    env.dut()->eval();
+    flipped = true;
+    std::printf("[%" PRIu64 "] raised the data read count from %u\n", env.cycle, data);
+  }, 200000);
+  env.mem.cfg.read_latency = 20;
+  env.check(flipped, what + ": no data read was on the bus");
+  expect_alarm(env, CEL_ALARM_PARITY, what);
+  env.check(!(env.read(CEL_REG_STATUS) & CEL_STATUS_RING_STOPPED), what + ": ring stopped");
+}
+Register r_dma_count("fault_dma_count_verify", dma_count_flip);
+
 // ENTROPY DESTINATION
 
 // A flip of the random bytes' destination, of the beat offered (KEYGEN's
