@@ -54,6 +54,19 @@ Top-level tests
    * - ``top_desc_load``, ``top_regs``, ``top_slots``
      - load results and derived sizes, the register map (HWCFG with the
        build's PATHS), job-start checks
+   * - ``top_bound_regs``, ``top_trng_stop``
+     - BUS_BOUND and ENT_BOUND reset values and floor; a TRNG that offers
+       nothing ends a KEYGEN with NO_ENTROPY after ENT_BOUND cycles, with no
+       alarm, the slot empty and the ring going on, and a KEYGEN from the
+       first words after the TRNG runs again matches the model
+   * - ``top_bus_stall_read``, ``top_bus_stall_write``
+     - the subordinate stops R (a VERIFY's message reads), or W and B (a
+       SIGN's signature writes), mid-burst with data bursts outstanding:
+       BUS_STALL, RING_ERROR and ABANDONED within BUS_BOUND and 200 cycles of
+       the last handshake, quiesce reports idle with ABANDONED set, RING_RESET
+       leaves the ring stopped, late responses clear ABANDONED and write no
+       completion record, and after the joint reset the same jobs match the
+       model
    * - ``top_secret_scan``
      - the scan flags a seed, a run of packed e and a hidden seed-tree node
        planted in the engine's write data, also when the node is learnt after
@@ -269,6 +282,25 @@ and raise SEC_COUNT.
      - a scoreboard count raised together with its parity bit, so a wait never
        ends, ends in FAULT with WATCHDOG, also in Verify's round loop with the
        signature read open; a read latency of 70,000 cycles alone does not
+   * - ``fault_bound_toward_zero``
+     - the one set bit of a copy of BUS_BOUND (at its floor) and of ENT_BOUND
+       (at reset) cleared during a KEYGEN: both registers read as written,
+       two corrected upsets counted, no alarm, and the KEYGEN and a SIGN match
+       the model
+   * - ``fault_bus_wait_count_verify``
+     - the top bit of a running bus wait count set, then one copy of the stall
+       flag: no stall, no alarm, and the VERIFY ends OK
+   * - ``fault_entropy_dst_beat_keygen``, ``fault_entropy_dst_request_sign``
+     - the destination of the offered random beat (KEYGEN's seed) or of the
+       request (SIGN's seed) flipped: FAULT with PARITY and the slot empty,
+       then a KEYGEN and a SIGN that match the model
+   * - ``fault_trng_valid_keygen``
+     - the TRNG staging valid raised with the TRNG silent: a KEYGEN from the
+       TRNG once it runs uses exactly the words the TRNG gave
+   * - ``fault_dma_count_verify``
+     - a data read's count of bursts on the bus raised during a VERIFY should
+       end it with FAULT and PARITY and leave the ring running; it fails
+       today and is a known issue, since the count has no check
    * - ``fault_budget_keygen``, ``fault_budget_sign``
      - an e or e' budget one byte below what the model needs ends in FAULT
        with BUDGET
@@ -933,6 +965,12 @@ rules, WLAST and the hold of every presented payload.
        slice: reported on ``bus_error_o`` with no data transfer running, or
        failing the data transfer that runs, while the held burst completes
        cleanly once the bus takes it
+   * - ``dma_stall``
+     - R, then W and B, stop mid-burst with bursts outstanding: the stall
+       comes BUS_BOUND cycles after the last handshake, the DMA reads idle
+       with transfers abandoned, no new burst is offered, late responses
+       reach no client and report no stray, and after a reset of the DMA and
+       the memory together random traffic completes exactly
 
 Cover points
 ------------

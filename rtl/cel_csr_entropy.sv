@@ -29,7 +29,12 @@ module cel_csr_entropy
     output bs_beat_t                   keys_o,
     output logic                       tree_valid_o,
     input  logic                       tree_ready_i,
-    output bs_beat_t                   tree_o
+    output bs_beat_t                   tree_o,
+    // cycles a request may wait for a TRNG word, and its expiry
+    input  logic     [    BOUND_W-1:0] bound_i,
+    output logic                       starved_o,
+    // a destination that fails its check, within a job
+    output logic                       fault_o
 );
   `include "cel_assert.svh"
 
@@ -47,6 +52,8 @@ module cel_csr_entropy
 
   logic stage_ready_q;
   logic stage_valid_q;
+  logic stage_valid_copy_q;
+  logic stage_push;
   logic [31:0] stage_word_q;
   logic word_taken;
   logic [CREDIT_W-1:0] committed;
@@ -58,16 +65,24 @@ module cel_csr_entropy
   logic [LEVEL_W-1:0] fifo_level;
 
   assign word_taken = entropy_valid_i && stage_ready_q;
-  assign committed  = CREDIT_W'(fifo_level) + CREDIT_W'(stage_valid_q) + CREDIT_W'(stage_ready_q);
+  assign committed  = CREDIT_W'(fifo_level) + CREDIT_W'(stage_valid_q || stage_valid_copy_q) +
+      CREDIT_W'(stage_ready_q);
+
+  // The staged word enters the buffer only when both valid copies agree. A
+  // flip that raises one copy would otherwise pass the previous word on a
+  // second time, while a word dropped by a flip is only a lost TRNG word.
+  assign stage_push = stage_valid_q && stage_valid_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_ready_q <= 1'b0;
-      stage_valid_q <= 1'b0;
-      stage_word_q  <= '0;
+      stage_ready_q      <= 1'b0;
+      stage_valid_q      <= 1'b0;
+      stage_valid_copy_q <= 1'b0;
+      stage_word_q       <= '0;
     end else begin
-      stage_ready_q <= (committed < CREDIT_W'(BUFFER_WORDS));
-      stage_valid_q <= word_taken;
+      stage_ready_q      <= (committed < CREDIT_W'(BUFFER_WORDS));
+      stage_valid_q      <= word_taken;
+      stage_valid_copy_q <= word_taken;
       if (word_taken) stage_word_q <= entropy_data_i;
     end
   end
@@ -84,7 +99,7 @@ module cel_csr_entropy
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
-      .in_valid_i (stage_valid_q),
+      .in_valid_i (stage_push),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (stage_word_q),
       .out_valid_o(fifo_valid),
@@ -233,8 +248,65 @@ module cel_csr_entropy
   end
 
   // ---------------------------------------------------------------------------
+  // WAIT BOUND
+  // ---------------------------------------------------------------------------
+  // A request waits for the TRNG while it has bytes to place and the buffer
+  // is empty. The count restarts at every word taken from the buffer and
+  // its expiry holds until the job's end flushes the request. A count that
+  // fails its parity starts again from zero, so an upset never ends a job
+  // early and delays its end by one bound at most.
+  logic [BOUND_W-1:0] wait_q;
+  logic               wait_parity_q;
+  logic               wait_error;
+  logic               starved_q;
+  logic               waiting;
+
+  assign waiting = active_q && !use_test_q && (remain_q != '0) && !fifo_valid;
+  assign wait_error = (^wait_q) != wait_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q        <= '0;
+      wait_parity_q <= 1'b0;
+      starved_q     <= 1'b0;
+    end else if (flush_i || !waiting || wait_error) begin
+      wait_q        <= '0;
+      wait_parity_q <= 1'b0;
+      starved_q     <= starved_q && !flush_i;
+    end else if (wait_q < bound_i) begin
+      wait_q        <= wait_q + 1'b1;
+      wait_parity_q <= ^(wait_q + 1'b1);
+    end else begin
+      starved_q <= 1'b1;
+    end
+  end
+
+  assign starved_o = starved_q;
+
+  // ---------------------------------------------------------------------------
   // OUTPUT BEAT
   // ---------------------------------------------------------------------------
+  // Both destinations are held with a complement. A beat whose destination
+  // fails the check is offered to neither consumer, because a seed_sk beat
+  // must never reach the tree, and the job ends with a parity fault.
+  rng_dst_e dst_copy_q;
+  rng_dst_e out_dst_copy_q;
+  logic     dst_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dst_copy_q     <= rng_dst_e'(~RNG_TO_KEYS);
+      out_dst_copy_q <= rng_dst_e'(~RNG_TO_KEYS);
+    end else begin
+      if (!flush_i && accept) dst_copy_q <= rng_dst_e'(~req_i.dst);
+      if (!flush_i && emit) out_dst_copy_q <= rng_dst_e'(~dst_q);
+    end
+  end
+
+  assign dst_error = (active_q && (dst_q != rng_dst_e'(~dst_copy_q))) ||
+      (out_valid_q && (out_dst_q != rng_dst_e'(~out_dst_copy_q)));
+  assign fault_o = dst_error && !flush_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -256,8 +328,8 @@ module cel_csr_entropy
     end
   end
 
-  assign keys_valid_o = out_valid_q && (out_dst_q == RNG_TO_KEYS);
-  assign tree_valid_o = out_valid_q && (out_dst_q == RNG_TO_TREE);
+  assign keys_valid_o = out_valid_q && (out_dst_q == RNG_TO_KEYS) && !dst_error;
+  assign tree_valid_o = out_valid_q && (out_dst_q == RNG_TO_TREE) && !dst_error;
   // seed_sk bytes never show on the tree stream
   assign keys_o = keys_valid_o ? out_q : '0;
   assign tree_o = tree_valid_o ? out_q : '0;
