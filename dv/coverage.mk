@@ -139,7 +139,7 @@ COV_UNIT_RUNS :=
 
 ifeq ($(filter arith_verilator,$(COV_KNOWN)),)
 $(eval $(call cov_unit_rule,arith,--timescale 1ns/1ps --top-module tb_arith -GLANES=8 $(ARITH_SRC),\
-  $(ARITH_DV)/tb_arith.sv $(wildcard $(ARITH_DV)/*.svh $(CEL_ROOT)/rtl/cel_arith*.sv) $(CEL_ROOT)/rtl/cel_mat.sv))
+  $(ARITH_DV)/tb_arith.sv $(wildcard $(ARITH_DV)/*.svh $(CEL_ROOT)/rtl/cel_arith*.sv $(CEL_ROOT)/rtl/cel_mat*.sv)))
 $(eval $(call cov_run_rule,arith,short,+test=short +seed=$(ARITH_SEED),))
 endif
 

@@ -96,6 +96,13 @@ package cel_arith_pkg;
     return MAX_N / (lanes * COLS_PER_GROUP);
   endfunction
 
+  // element sources of the matrix bank's row writer
+  typedef enum logic [1:0] {
+    SrcP,
+    SrcZ,
+    SrcS
+  } mat_src_e;
+
   // ---------------------------------------------------------------------------
   // E' STORE
   // ---------------------------------------------------------------------------

@@ -10,4 +10,5 @@ ${CEL_ROOT}/rtl/cel_arith_elem_in.sv
 ${CEL_ROOT}/rtl/prim/cel_fifo.sv
 ${CEL_ROOT}/rtl/prim/cel_par_check.sv
 ${CEL_ROOT}/rtl/cel_mat_estore.sv
+${CEL_ROOT}/rtl/cel_mat_rowwr.sv
 ${CEL_ROOT}/rtl/cel_mat.sv

@@ -61,8 +61,6 @@ module cel_mat
 );
   `include "cel_assert.svh"
 
-  localparam int unsigned HALF_COLS = LANES * COLS_PER_GROUP;
-  localparam int unsigned HALF_SHIFT = $clog2(HALF_COLS);
   localparam int unsigned DEPTH = bank_depth(LANES);
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned LANE_W = $clog2(LANES);
@@ -78,12 +76,6 @@ module cel_mat
     MatLoadV,
     MatClear
   } mat_state_e;
-
-  typedef enum logic [1:0] {
-    SrcP,
-    SrcZ,
-    SrcS
-  } mat_src_e;
 
   mat_state_e state_q, state_d;
   logic idle_q;  // state_q == MatIdle
@@ -108,7 +100,6 @@ module cel_mat
   // command, so it is registered here and no port reaches the row or address logic.
   set_cfg_t cfg_q;
   logic [SET_W-1:0] set_q;
-  logic [ADDR_W-1:0] s_base_q;  // first word of the s row
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,8 +166,7 @@ module cel_mat
   logic [2:0][EPB_W-1:0] take;
   logic [2:0] in_valid, in_ready;
   es_beat_t [2:0] in_beat;
-  mat_src_e src_q;
-  logic [2:0] src_on_q;  // one-hot source of the running write command
+  logic [2:0] src_on;  // one-hot source of the running write command
   logic [2:0] port_valid_q;
   es_beat_t [2:0] port_beat_q;
   logic [2:0] port_open;
@@ -190,7 +180,7 @@ module cel_mat
   // buffers stay empty and the row writer ORs the three instead of selecting one by the source.
   assign port_in_valid = {s_valid_i, fz_valid_i, fp_valid_i};
   assign port_in_beat = {s_i, fz_i, fp_i};
-  assign port_open = src_on_q & (~port_valid_q | in_ready);
+  assign port_open = src_on & (~port_valid_q | in_ready);
   assign fp_ready_o = port_open[SrcP] || abort_i;
   assign fz_ready_o = port_open[SrcZ] || abort_i;
   assign s_ready_o = port_open[SrcS] || abort_i;
@@ -198,7 +188,7 @@ module cel_mat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) port_valid_q <= '0;
     else if (kill) port_valid_q <= '0;
-    else port_valid_q <= (port_in_valid & port_open) | (port_valid_q & ~(in_ready & src_on_q));
+    else port_valid_q <= (port_in_valid & port_open) | (port_valid_q & ~(in_ready & src_on));
   end
 
   always_ff @(posedge clk_i) begin
@@ -207,7 +197,7 @@ module cel_mat
     end
   end
 
-  assign in_valid = port_valid_q & src_on_q;
+  assign in_valid = port_valid_q & src_on;
   assign in_beat  = port_beat_q;
 
   for (genvar i = 0; i < 3; i++) begin : g_in
@@ -225,202 +215,41 @@ module cel_mat
   end
 
   // ---------------------------------------------------------------------------
-  // ROW WRITER: 16 columns of one row into one lane and half per word
+  // ROW WRITER
   // ---------------------------------------------------------------------------
-  logic [N_W-1:0] rows_q, cols_q;
-  logic [2:0] chunks_q;
-  logic dual_q;
-  logic home_half_q;
-  logic [N_W-1:0] row_q;
-  logic [N_W-1:0] left_q;  // columns left in the row
-  logic [COL_W:0] pos_q;
-  logic [COL_W:0] room_q;  // columns the next beat may fill
-  logic [LANE_W:0] lane_q;
-  logic half_q;
-  logic [2:0] chunk_q;
-  logic [ADDR_W-1:0] row_base_q;
-  elem_t [COLS_PER_GROUP-1:0] word_q, word_d;
-  logic wr_valid_q;
-  logic wr_half_q;
-  logic [LANE_W:0] wr_lane_q;
-  logic [ADDR_W-1:0] wr_addr_q;
-  elem_t [COLS_PER_GROUP-1:0] wr_word_q;
-  logic [BANK_CHECK_W-1:0] wr_check;
-  logic [EPB_W-1:0] src_avail;
-  elem_t [ELEMS_PER_BEAT-1:0] src_elem;
-  logic [EPB_W-1:0] wr_take;
-  logic flush, row_end;
-  logic [N_W-1:0] n_minus_k;
-  logic [2:0] chunks_v, chunks_w;
-  logic [ADDR_W-1:0] s_base;
-  logic [N_W-1:0] cmd_cols;
-  logic [N_W-1:0] left_after;
+  logic last_row_end;
+  logic wr_valid;
+  logic wr_half;
+  logic [LANE_W:0] wr_lane;
+  logic [ADDR_W-1:0] wr_addr;
+  logic [BANK_WORD_W-1:0] wr_word;
+  logic [ADDR_W-1:0] s_base;  // first word of the s row
 
-  assign n_minus_k = cfg_q.n_minus_k;
-  assign chunks_v = rsdpg ? 3'((32'(n_minus_k) + HALF_COLS - 1) >> HALF_SHIFT) :
-      3'((32'(n_minus_k) + 2 * HALF_COLS - 1) >> (HALF_SHIFT + 1));
-  assign chunks_w = 3'((32'(cfg_q.n_minus_m) + HALF_COLS - 1) >> HALF_SHIFT);
-  assign s_base = ADDR_W'(cfg_q.desc.k * chunks_v);
-
-  always_comb begin
-    src_avail = '0;
-    src_elem  = '0;
-    for (int unsigned i = 0; i < 3; i++) begin
-      src_avail = src_avail | avail[i];
-      for (int unsigned j = 0; j < ELEMS_PER_BEAT; j++) begin
-        if (j < 32'(avail[i])) src_elem[j] = src_elem[j] | elems[i][j];
-      end
-    end
-  end
-
-  function automatic logic [COL_W:0] beat_room(input logic [COL_W:0] pos,
-                                               input logic [N_W-1:0] left);
-    logic [N_W-1:0] word_room;
-    word_room = N_W'(COLS_PER_GROUP) - N_W'(pos);
-    return (COL_W + 1)'((left < word_room) ? left : word_room);
-  endfunction
-
-  // The room of a beat is kept in a register, so the write decode starts from flops.
-  assign cmd_cols   = (cmd_q.op == MAT_EXPAND_W) ? cfg_q.n_minus_m : n_minus_k;
-  assign left_after = left_q - N_W'(wr_take);
-
-  // The first MatWrite cycle takes nothing, because the source is switched on only at the
-  // command and no beat can have arrived. That cycle loads the row base from registers.
-  always_comb begin
-    wr_take = !take_on_q ? '0 : ((COL_W + 1)'(src_avail) < room_q) ? src_avail : EPB_W'(room_q);
-    for (int unsigned i = 0; i < 3; i++) take[i] = src_on_q[i] ? wr_take : '0;
-    word_d = word_q;
-    for (int unsigned c = 0; c < COLS_PER_GROUP; c++) begin
-      for (int unsigned i = 0; i < ELEMS_PER_BEAT; i++) begin
-        if ((i < 32'(wr_take)) && (c == 32'(pos_q) + i)) word_d[c] = src_elem[i];
-      end
-    end
-    row_end = (wr_take != '0) && (N_W'(wr_take) == left_q);
-    flush   = (wr_take != '0) && ((COL_W + 1)'(wr_take) == room_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rows_q <= '0;
-      cols_q <= '0;
-      chunks_q <= '0;
-      dual_q <= 1'b0;
-      home_half_q <= 1'b0;
-      src_q <= SrcP;
-      src_on_q <= '0;
-      row_q <= '0;
-      left_q <= '0;
-      pos_q <= '0;
-      room_q <= '0;
-      lane_q <= '0;
-      half_q <= 1'b0;
-      chunk_q <= '0;
-      wr_valid_q <= 1'b0;
-    end else begin
-      wr_valid_q <= flush && !kill;
-      if (state_d == MatWriteEnd) src_on_q <= '0;
-      if (cmd_fire) begin
-        unique case (cmd_q.op)
-          MAT_EXPAND_V: src_on_q <= 3'b001 << SrcP;
-          MAT_EXPAND_W: src_on_q <= 3'b001 << SrcZ;
-          MAT_LOAD_S: src_on_q <= 3'b001 << SrcS;
-          default: src_on_q <= '0;
-        endcase
-        row_q   <= '0;
-        left_q  <= cmd_cols;
-        pos_q   <= '0;
-        room_q  <= beat_room('0, cmd_cols);
-        lane_q  <= '0;
-        chunk_q <= '0;
-        unique case (cmd_q.op)
-          MAT_EXPAND_W: begin
-            src_q <= SrcZ;
-            rows_q <= cfg_q.desc.m;
-            cols_q <= cfg_q.n_minus_m;
-            chunks_q <= chunks_w;
-            dual_q <= 1'b0;
-            home_half_q <= 1'b0;
-            half_q <= 1'b0;
-          end
-          MAT_LOAD_S: begin
-            src_q <= SrcS;
-            rows_q <= N_W'(1);
-            cols_q <= n_minus_k;
-            chunks_q <= chunks_v;
-            dual_q <= !rsdpg;
-            home_half_q <= rsdpg;
-            half_q <= rsdpg;
-          end
-          default: begin
-            src_q <= SrcP;
-            rows_q <= cfg_q.desc.k;
-            cols_q <= n_minus_k;
-            chunks_q <= chunks_v;
-            dual_q <= !rsdpg;
-            home_half_q <= rsdpg;
-            half_q <= rsdpg;
-          end
-        endcase
-      end else if (take_on_q) begin
-        pos_q  <= flush ? '0 : pos_q + (COL_W + 1)'(wr_take);
-        left_q <= row_end ? cols_q : left_after;
-        if (row_end) room_q <= beat_room('0, cols_q);
-        else if (flush) room_q <= beat_room('0, left_after);
-        else room_q <= room_q - (COL_W + 1)'(wr_take);
-        if (row_end) begin
-          row_q   <= row_q + 1'b1;
-          lane_q  <= '0;
-          chunk_q <= '0;
-          half_q  <= home_half_q;
-        end else if (flush) begin
-          if (lane_q == (LANE_W + 1)'(LANES - 1)) begin
-            lane_q <= '0;
-            if (dual_q && !half_q) begin
-              half_q <= 1'b1;
-            end else begin
-              half_q  <= dual_q ? 1'b0 : half_q;
-              chunk_q <= chunk_q + 1'b1;
-            end
-          end else begin
-            lane_q <= lane_q + 1'b1;
-          end
-        end
-      end
-      if (kill) begin
-        wr_valid_q <= 1'b0;
-        src_on_q   <= '0;
-      end
-    end
-  end
-
-  // The row base is loaded from registers only, so no command port or state decode reaches it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s_base_q   <= '0;
-      row_base_q <= '0;
-    end else begin
-      s_base_q <= s_base;
-      if (write_start_q) row_base_q <= src_on_q[SrcS] ? s_base_q : '0;
-      else if (row_end) row_base_q <= row_base_q + ADDR_W'(chunks_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cmd_fire || flush) word_q <= '0;
-    else if (take_on_q) word_q <= word_d;
-    if (flush) begin
-      wr_word_q <= word_d;
-      wr_half_q <= half_q;
-      wr_lane_q <= lane_q;
-      wr_addr_q <= row_base_q + ADDR_W'(chunk_q);
-    end
-  end
-
-  cel_secded_enc #(
-      .DATA_W(BANK_DATA_W)
-  ) u_enc (
-      .data_i (wr_word_q),
-      .check_o(wr_check)
+  cel_mat_rowwr #(
+      .LANES(LANES)
+  ) u_rowwr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .kill_i        (kill),
+      .cfg_i         (cfg_q),
+      .rsdpg_i       (rsdpg),
+      .cmd_fire_i    (cmd_fire),
+      .cmd_op_i      (cmd_q.op),
+      .write_start_i (write_start_q),
+      .take_on_i     (take_on_q),
+      .write_end_i   (state_d == MatWriteEnd),
+      .last_row_end_o(last_row_end),
+      .avail_i       (avail),
+      .elems_i       (elems),
+      .take_o        (take),
+      .src_on_o      (src_on),
+      .wr_valid_o    (wr_valid),
+      .wr_half_o     (wr_half),
+      .wr_lane_o     (wr_lane),
+      .wr_addr_o     (wr_addr),
+      .wr_word_o     (wr_word),
+      .s_base_o      (s_base),
+      .read_s_i      (row_req_i && row_s_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -439,15 +268,15 @@ module cel_mat
   // controls, which the placer keeps near the lane's macros. Writes pass the same stage as
   // reads, so the two stay in order.
   always_ff @(posedge clk_i) begin
-    bank_wdata_q <= !sweep_done_q ? '0 : {wr_check, wr_word_q};
+    bank_wdata_q <= !sweep_done_q ? '0 : wr_word;
   end
 
   for (genvar h = 0; h < 2; h++) begin : g_half
-    assign rd_addr[h] = row_s_i ? s_base_q + ADDR_W'(row_addr_i[h]) : ADDR_W'(row_addr_i[h]);
+    assign rd_addr[h] = row_s_i ? s_base + ADDR_W'(row_addr_i[h]) : ADDR_W'(row_addr_i[h]);
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       logic write;
       assign write = !sweep_done_q ||
-          (wr_valid_q && (wr_half_q == 1'(h)) && (wr_lane_q == (LANE_W + 1)'(l)));
+          (wr_valid && (wr_half == 1'(h)) && (wr_lane == (LANE_W + 1)'(l)));
 
       // REQUEST STAGE
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -458,7 +287,7 @@ module cel_mat
         end else begin
           bank_req_q[h][l]  <= write || row_req_i;
           bank_we_q[h][l]   <= write;
-          bank_addr_q[h][l] <= !sweep_done_q ? ADDR_W'(sweep_q) : write ? wr_addr_q : rd_addr[h];
+          bank_addr_q[h][l] <= !sweep_done_q ? ADDR_W'(sweep_q) : write ? wr_addr : rd_addr[h];
         end
       end
 
@@ -739,7 +568,7 @@ module cel_mat
         end
       end
       MatReply: state_d = MatIdle;
-      MatWrite: if (row_end && (row_q == rows_q - 1'b1)) state_d = MatWriteEnd;
+      MatWrite: if (last_row_end) state_d = MatWriteEnd;
       MatWriteEnd: state_d = MatIdle;
       MatLoadV: if (v_last) state_d = MatIdle;
       MatClear: if (!est_sweep_busy) state_d = MatReply;
@@ -832,37 +661,23 @@ module cel_mat
   // ---------------------------------------------------------------------------
   `CEL_ASSERT(MatBuiltOp, cmd_fire |-> op_built)
   `CEL_ASSERT(MatSetSettled, cmd_fire |-> (cfg_q == cfg_i) && (set_q == cfg_set_i))
-  `CEL_ASSERT(MatSBaseSettled, (write_start_q || (row_req_i && row_s_i)) |-> (s_base_q == s_base))
   `CEL_ASSERT(MatIdleFlag, idle_q == (state_q == MatIdle))
   `CEL_ASSERT(
       MatWriteFlags,
       ((state_q == MatWrite) == (take_on_q || write_start_q)) && !(take_on_q && write_start_q))
-  `CEL_ASSERT(MatStartEmpty, write_start_q |-> (src_avail == '0))
   `CEL_ASSERT(MatOneSourceFull, $onehot0({avail[2] != '0, avail[1] != '0, avail[0] != '0}))
-  `CEL_ASSERT(MatSourceOn, (src_on_q != '0) |-> (src_on_q == (3'b001 << src_q)))
   `CEL_ASSERT(MatOneEpSource, !(ep_wr_valid_q && ep_rd_valid_o && ep_rd_ready_i))
   `CEL_ASSERT(MatNoEpDuringClear, (ep_start_q || ep_wr_valid_q) |-> (state_q != MatClear))
   `CEL_ASSERT_DIS(MatEIndex, ep_beat |-> (e_index_q == e_offset + ep_pos_q), kill)
-  `CEL_ASSERT_DIS(MatWriteRoom, (state_q == MatWrite) |-> (room_q == beat_room(pos_q, left_q)),
-                  kill)
   `CEL_ASSERT(MatEBelowZ, (e_we_i && e_write_i.valid[0]) |-> (e_write_i.elem[0] < cfg_q.desc.z))
   `CEL_ASSERT_DIS(
       MatEpLast,
       ep_wr_valid_q |-> (ep_wr_q.last == (ep_pos_q + N_W'(ep_wr_q.count) == cfg_q.v_count)), kill)
   `CEL_ASSERT_DIS(MatEpBelowZ, ep_wr_valid_q |-> (ep_wr_q.elem[0] < cfg_q.desc.z), kill)
-  `CEL_ASSERT(MatNoReadDuringWrite, !(row_req_i && wr_valid_q))
+  `CEL_ASSERT(MatNoReadDuringWrite, !(row_req_i && wr_valid))
   `CEL_ASSERT(MatNoReadBeforeSweep, row_req_i |-> sweep_done_q)
   `CEL_ASSERT(MatReadInBank, row_req_i |-> (32'(rd_addr[0]) < DEPTH) && (32'(rd_addr[1]) < DEPTH))
-  `CEL_ASSERT(MatWriteInBank, flush |-> (32'(row_base_q) + 32'(chunk_q) < DEPTH))
   `CEL_ASSERT(MatOneBankOp, !(bank_we_q != '0 && rd_valid_q[0]))
-  `CEL_ASSERT_DIS(
-      MatExpandPBelowP,
-      ((state_q == MatWrite) && (src_q == SrcP) && (wr_take != '0)) |-> (src_elem[0] < cfg_q.desc.p),
-      kill)
-  `CEL_ASSERT_DIS(
-      MatExpandZBelowZ,
-      ((state_q == MatWrite) && (src_q == SrcZ) && (wr_take != '0)) |-> (src_elem[0] < cfg_q.desc.z),
-      kill)
   `CEL_ASSERT_DIS(
       MatVBeatFits,
       v_port_valid_q |-> ((v_pos_q + N_W'(v_port_count_q) <= cfg_q.v_count) && (v_port_last_q == (v_pos_q + N_W'(v_port_count_q) == cfg_q.v_count))),
@@ -870,13 +685,11 @@ module cel_mat
   `CEL_ASSERT_DIS(MatVPortInLoad, v_port_valid_q |-> (state_q == MatLoadV), kill)
   `CEL_ASSERT_DIS(MatVClosedAtLast, v_last |-> v_port_end_q && !v_take, kill)
   `CEL_ASSERT(MatVOpenFlag, v_open_q == ((state_q == MatLoadV) && !v_port_end_q))
-  `CEL_ASSERT(MatPortOnlyRunning, (port_valid_q & ~src_on_q) == '0)
+  `CEL_ASSERT(MatPortOnlyRunning, (port_valid_q & ~src_on) == '0)
   `CEL_ASSERT(MatLoadBufferInRange,
               (cmd_fire && (cmd_q.op == MAT_LOAD_V)) |-> (32'(cmd_q.buffer) < VBUFS))
   `CEL_ASSERT(MatShowBufferInRange, v_show_i |-> (32'(v_show_buffer_i) < VBUFS))
   if (PATHS > 1) begin : g_ep_buffer_check
     `CEL_ASSERT(MatEpBufferRound, ep_start_q |-> (ep_start_cfg_q.buffer == ep_start_cfg_q.round[0]))
   end
-  `CEL_ASSERT(MatChunks, cmd_fire |-> (32'(chunks_v) <= acc_slots(LANES
-                         )) && (!rsdpg || (32'(chunks_w) <= acc_slots(LANES))))
 endmodule

@@ -37,6 +37,7 @@ ${CEL_ROOT}/rtl/cel_arith_front.sv
 ${CEL_ROOT}/rtl/cel_arith_slots.sv
 ${CEL_ROOT}/rtl/cel_arith.sv
 ${CEL_ROOT}/rtl/cel_mat_estore.sv
+${CEL_ROOT}/rtl/cel_mat_rowwr.sv
 ${CEL_ROOT}/rtl/cel_mat.sv
 ${CEL_ROOT}/rtl/cel_tree_pkg.sv
 ${CEL_ROOT}/rtl/cel_tree_stack.sv

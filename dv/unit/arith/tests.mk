@@ -30,7 +30,7 @@ ARITH_VL_FLAGS := --binary --build-jobs 2 --timing --assert --timescale 1ns/1ps 
 
 $(ARITH_BUILD)/vl/Vtb_arith: $(ARITH_DV)/tb_arith.sv $(wildcard $(ARITH_DV)/*.svh) \
     $(CEL_ROOT)/rtl/cel_arith.f $(CEL_ROOT)/rtl/cel_mat.f $(wildcard $(CEL_ROOT)/rtl/cel_arith*.sv) \
-    $(CEL_ROOT)/rtl/cel_mat.sv
+    $(wildcard $(CEL_ROOT)/rtl/cel_mat*.sv)
 	@mkdir -p $(ARITH_BUILD)/vl
 	$(VERILATOR) $(ARITH_VL_FLAGS) -Mdir $(ARITH_BUILD)/vl $(ARITH_SRC)
 
