@@ -27,7 +27,7 @@ PARAM_paths2    := PATHS=2
 PARAM_paths2_lanes4  := PATHS=2 LANES=4
 PARAM_paths2_lanes16 := PATHS=2 LANES=16
 # builds that CI checks with lint and elaboration only; their harness is built on demand
-PARAM_CHECK_ONLY := paths2_lanes4 paths2_lanes16
+PARAM_CHECK_ONLY := paths2_lanes4
 PARAM_SIM_BUILDS  = $(filter-out $(PARAM_CHECK_ONLY),$(PARAM_BUILDS))
 
 TESTS :=

@@ -497,9 +497,19 @@ of them). ``make ci`` and ``make test`` run those on the tiny and small sets.
 The four tests on the large sets (``top_r3_sign_large_r``,
 ``top_sign_large_g``, ``top_r4_shake_busy_large_r`` and
 ``top_r5_shake_busy_large_g``) take from minutes to a quarter of an hour each
-and run in ``make test-paths2-large``. The builds ``paths2_lanes4`` and
-``paths2_lanes16`` pass lint and the elaboration checks in CI, and their
-harnesses are built only on demand (``make param-build_paths2_lanes16``).
+and run in ``make test-paths2-large``. The build ``paths2_lanes4`` passes
+lint and the elaboration checks in CI, and its harness is built only on
+demand (``make param-build_paths2_lanes4``).
+
+Both LANES = 16 builds, ``lanes16`` with one path and ``paths2_lanes16``
+with two, run the same list in CI: ``top_build_smoke``, ``top_keygen``,
+``top_ring`` (the mixed ring), and ``top_sign_<set>`` and
+``top_verify_<set>`` on each tiny and small set. ``top_sign_<set>`` runs
+KEYGEN, SIGN with and without verify after sign from the test seeds and from
+the TRNG, and a VERIFY of every signature the engine made.
+``top_verify_<set>`` verifies valid signatures, every mutant of the model
+(the truncated and extended signatures among them) and a wrong length. Each
+job must end as the model says, byte for byte.
 The testbench shell passes PATHS to ``cel_top``, and the harness reads core
 1's busy flag beside core 0's, so a hand-over ends at the first absorb of
 either core.

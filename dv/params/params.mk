@@ -3,6 +3,15 @@ PARAM_BUILD := $(BUILD)/params
 # the smoke test of the parameter builds, and two tests that ran there before it was written
 PARAM_TESTS := $(filter top_build_smoke,$(TOP_TESTS)) top_keygen top_verify_tiny_r_t128
 
+# LANES = 16, ONE PATH AND TWO
+# Both builds run KEYGEN, SIGN with verify after sign, VERIFY of valid, mutated
+# and truncated signatures on every tiny and small set, and the mixed ring.
+LANES16_SETS := tiny_r_t128 tiny_g_f128 small_r_f192 small_g_t192 small_r_t256 small_g_f256
+LANES16_TESTS := top_build_smoke top_keygen top_ring $(addprefix top_sign_,$(LANES16_SETS)) \
+                 $(addprefix top_verify_,$(LANES16_SETS))
+PARAM_TESTS_lanes16 = $(LANES16_TESTS)
+PARAM_TESTS_paths2_lanes16 = $(LANES16_TESTS)
+
 # The small Verify test names slot 5 as an empty slot, which a four-slot build
 # rightly refuses with BAD_JOB, so that build leaves it to top_build_smoke.
 PARAM_SKIP_slots4 := top_verify_tiny_r_t128
