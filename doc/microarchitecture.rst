@@ -860,17 +860,20 @@ With one path the v buffer is the slot's, as before.
      - 282 / 282
      - ``make test-arith2_large_pairs_l8``, ``_l16``
    * - AR_COMMIT, large-g, either order
-     - 328 / 328
+     - 328 / 320
      - ``make test-arith2_large_pairs_l8``, ``_l16``
    * - AR_RESPONSE_STORED, large-g
-     - 330 / 330
+     - 330 / 282
      - ``make test-arith2_large_pairs_l8``, ``_l16``
 
 Both paths deliver four elements a cycle, with each round's e' and u' side
-by side or with each e' whole before its u', as the shake squeezes them. The
-figures do not change with LANES, because from eight lanes on a row takes one
-cycle and each product reads its rows at one a cycle. The test fails at eight
-lanes or more when a pair takes more than two SHAKE rounds (380 cycles).
+by side or with each e' whole before its u', as the shake squeezes them. From
+eight lanes on a row takes one cycle. At LANES = 16 the W products run two
+rows a cycle (Row pairs at LANES = 16 below), so large-g's pairs take
+large-r's time. What binds both sets there is the H^T product, which still
+takes one row a cycle and passes its n elements through the g^x tables at
+two a cycle. The test fails at eight lanes or more when a pair takes more
+than two SHAKE rounds (380 cycles).
 
 The row interface addresses one word per half and chunk: ``row_addr_o[h]``
 is the word address in half h and advances once per chunk of a row. With
@@ -975,6 +978,86 @@ one after the other, so the store keeps one write port and one read port, and
 the row read rate is the one-path rate. MAT_CLEAR and the sweep after reset
 clear all four buffers, so the clean-up that clears working memory after a job
 covers both paths.
+
+Row pairs at LANES = 16
+~~~~~~~~~~~~~~~~~~~~~~~
+
+At LANES = 16 a large-g row (n - k = n - m = 128 columns) fills only the
+lower eight lanes of its half, so a product that issues one row a cycle
+leaves half of the multipliers idle. The LANES = 16 build therefore issues two
+rows a cycle wherever a row fits in the lower eight lanes of one half (128
+columns). The lower eight lanes take row r with its element and the upper
+eight lanes take row r + 1 with the next element. Both accumulate into the
+same output columns, and the two partial sums of a column are added once, at
+the drain. No matrix read port or macro is added. The mode exists at
+LANES = 16 only (``pairs_built`` in ``cel_arith_pkg``), and the LANES 4 and 8
+builds keep their cycles and results.
+
+This revision runs the W products in pairs: e'_G W of AR_COMMIT and the
+responses, v_G W of AR_VERIFY_ZERO and e_G W of AR_KEYGEN_SYN, all on pass A
+and half A. A W pass pairs its rows when n - m <= 128, which every tiny,
+small and large RSDP(G) set meets. The decision is taken from the set's
+n - m, which is derived when the set is loaded, both by cel_mat at
+MAT_EXPAND_W and by cel_arith when the pass starts. A set whose rows do not
+fit keeps the one-row mode, its layout and its cycles.
+
+Layout. At MAT_EXPAND_W cel_mat writes rows r and r + 1 (r even) at one bank
+address, row r in lanes 0 to 7 and row r + 1 in lanes 8 to 15 of half A. A
+pair row has one chunk, so the row base steps by one after every odd row.
+Each lane of each half is its own macro with its own SECDED word, so the
+writes of row r + 1 leave the word of row r intact. The cache tag names the
+set and its generation, and a set reload bumps the generation, so a bank
+written in one layout is never read in the other.
+
+Issue. A pair pass takes the elements of rows r and r + 1 from zvec (or from
+v) in one cycle, writes both into zvec as the one-row pass writes one, steps
+its row count by two and issues one address per pair. The row metadata
+carries both elements under one valid bit through the three cycles of the
+bank read. The lower eight lanes multiply by the first element and the upper
+eight by the second. The first pair of a pass overwrites every accumulator
+of its half, upper lanes included. Pass A's element is ready once both
+elements of the pair have arrived.
+
+Drain. Lane l (l < 8) of a half adds the accumulator of lane l + 8 to its own
+before the reducer. Lane l + 8's drained value is registered in its own lane,
+as in the one-row mode, then carried to lane l in one more register, and the
+sum is registered ahead of the reducer. The sum is formed like an accumulate
+step: bits 19 to 0 of both values plus the fold of bits 21 and 20 of each.
+That stays below 2^21 + 2^13, inside the reducer's 22-bit input. The two
+registers add two cycles to the drain of a pair pass. A one-row pass
+bypasses them, so its cycles at LANES = 16 are unchanged, and its pass
+takes its write-back from the shorter delay line. The mode of a half holds
+from the start of its pass until the last column is written back. In a pair
+pass only lanes 0 to 7 hold result columns, at the positions of the one-row
+layout.
+
+Odd row counts. With an odd count of rows the last pair holds one row. Its
+upper lanes take the element zero, so whatever their bank word holds (the
+sweep's zero word or a word of an earlier set, each a valid codeword) adds
+nothing.
+
+Abort. ``kill`` clears a pass, its issued metadata and its write-back
+pipeline, so both rows of a pair in flight are dropped together and nothing
+that the drain registers still hold is written back. The next pass's first
+pair overwrites every accumulator that it reads.
+
+``make test-arith_row_pairs_l16`` checks the W products in pairs against
+the testbench's reference on two sets with an odd m (m = 7 with 17 columns,
+m = 127 with 128 columns) and on small-g-t192, checks that the passes issued
+pairs (and none at LANES 4 and 8, ``_l4``, ``_l8``), and aborts pass A once
+among its rows and once in its drain, each followed by exact rounds.
+
+Not built yet. The H^T products (pass B) still issue one row a cycle. Their
+pair mode needs the V^T layout above on half B (half A for RSDP), the s row
+of VERIFY at address ceil(k / 2) issued alone with a zero upper element (it
+is loaded per job and the matrix is cached, so it never shares the last
+word of an odd k), and a u FIFO that pops two entries a cycle. Those
+elements come from the g^x pipeline, whose two lookups a cycle already bind
+an H^T product at n / 2 cycles. The plan is a second g^x table pair per set
+at LANES = 16, written at descriptor load beside the first with the same
+words, for four lookups and four y sums a cycle. A product then takes the
+largest of its rows over two, n over four and n over the sampler's element
+rate, plus its hand-over, about 110 cycles on large-g.
 
 cel_tree
 --------

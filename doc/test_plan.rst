@@ -788,6 +788,16 @@ waiting descriptor read address. Each unit also runs in a Verilator build,
 which the coverage target reuses.
 ``formal_twin_*`` run the SVA twins of the proofs in ``formal/``.
 
+``arith_row_pairs_l16`` runs the W products two rows a cycle against the
+testbench's reference on small-g-t192 and on two sets with an odd m (m = 7
+with 17 columns, m = 127 with 128 columns), so the last pair holds one row.
+It fails when a set issues no pair at LANES = 16 or any pair at LANES 4 and
+8 (``_l4``, ``_l8``). It then aborts pass A among its rows on both odd sets
+and in its drain on the m = 7 set, and the rounds after each abort must be
+exact. Every other
+``arith_*_l16`` and ``arith2_*_l16`` test runs the RSDP(G) W products in
+pairs too, ``arith2_pairs_l16`` with both paths' elements back to back.
+
 The DMA tests run against an AXI subordinate model that checks the burst
 rules, WLAST and the hold of every presented payload.
 

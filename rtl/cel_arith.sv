@@ -529,8 +529,10 @@ module cel_arith
   elem_t [MAX_N-1:0] a_v;
   elem_t b_s_elem_q;
   logic a_elem_valid, a_elem_take, b_elem_valid, b_elem_take;
-  elem_t a_elem, b_elem;
+  elem_t a_elem, a_elem_hi, b_elem;
   logic [N_W-1:0] a_row_index;
+  logic [N_W-1:0] a_need;  // last row index of the issue, the upper row of a pair
+  logic a_hi_take;  // a pair takes the element of row a_row_index + 1 as well
   logic [MAX_N-1:0] a_wb_en, b_wb_en;
   elem_t [MAX_N-1:0] a_wb_data, b_wb_data;
   logic [UFIFO_W-1:0] upair_q;
@@ -547,17 +549,30 @@ module cel_arith
     assign unused_buffer = ^take_buffer;
   end
 
+  // Pass A pairs rows whenever the W rows fit in the lower eight lanes, and the take then
+  // writes both rows' elements into zvec.
+  if (pairs_built(LANES)) begin : g_a_pair
+    assign a_hi_take = row_pairs(LANES, n_minus_m) && (a_row_index + 1'b1 < cfg_q.desc.m);
+    assign a_need = a_hi_take ? a_row_index + 1'b1 : a_row_index;
+  end else begin : g_a_single
+    assign a_hi_take = 1'b0;
+    assign a_need = a_row_index;
+  end
+
   // pass A: x_G of the take stage's command, x_G W into its zvec
   always_comb begin
     if (op == AR_VERIFY_ZERO) begin
       a_elem_valid = 1'b1;
       a_elem = pick(a_v, 32'(a_row_index));
+      a_elem_hi = pick(a_v, 32'(a_row_index) + 1);
     end else if (op == AR_COMMIT) begin
-      a_elem_valid = (a_row_index < v_written_q);
+      a_elem_valid = (a_need < v_written_q);
       a_elem = pick(a_v, 32'(a_row_index));
+      a_elem_hi = pick(a_v, 32'(a_row_index) + 1);
     end else begin
-      a_elem_valid = (a_row_index < zin_pos);
+      a_elem_valid = (a_need < zin_pos);
       a_elem = pick(zvec_q[a_slot_q[0]], 32'(n_minus_m) + 32'(a_row_index));
+      a_elem_hi = pick(zvec_q[a_slot_q[0]], 32'(n_minus_m) + 32'(a_row_index) + 1);
     end
   end
 
@@ -610,6 +625,7 @@ module cel_arith
       .a_done_o      (a_done),
       .a_elem_valid_i(a_elem_valid),
       .a_elem_i      (a_elem),
+      .a_elem_hi_i   (a_elem_hi),
       .a_elem_take_o (a_elem_take),
       .a_row_index_o (a_row_index),
       .b_start_i     (b_start),
@@ -657,6 +673,9 @@ module cel_arith
       // W pass: the x_G part of x M, then the reduced x_G W columns
       if (a_elem_take && (c == 32'(n_minus_m) + 32'(a_row_index))) begin
         zvec_q[a_slot_q[0]][c] <= a_elem;
+      end
+      if (a_elem_take && a_hi_take && (c == 32'(n_minus_m) + 32'(a_row_index) + 1)) begin
+        zvec_q[a_slot_q[0]][c] <= a_elem_hi;
       end
       if (a_wb_en[c]) zvec_q[a_slot_q[0]][c] <= a_wb_data[c];
       if (b_wb_en[c]) sbank_q[b_slot_q][c] <= b_wb_data[c];

@@ -517,6 +517,7 @@ module cel_arith_front
           a_cfg.rows = cfg_i.desc.m;
           a_cfg.chunks = chunks_w;
           a_cfg.cols = n_minus_m;
+          a_cfg.pair = row_pairs(LANES, n_minus_m);
           take_d = TakeWWait;
         end
       end

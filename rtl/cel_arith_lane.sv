@@ -4,7 +4,8 @@ module cel_arith_lane
   import cel_arith_pkg::*;
 #(
     parameter int unsigned SLOTS = 2,
-    parameter int unsigned ACC_SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
+    parameter int unsigned ACC_SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
+    parameter bit PAIRS = 1'b0  // drain adds the upper lane's sum in a row-pair pass
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -20,6 +21,10 @@ module cel_arith_lane
     input  logic  [1:0]                                 drain_valid_i,
     input  logic  [1:0][    ACC_SLOT_W-1:0]             drain_slot_i,
     input  logic  [1:0][         COL_W-1:0]             drain_col_i,
+    // row pairs: this lane's drained sums, the upper lane's, and the pair mode per half
+    output logic  [1:0][      RED_IN_W-1:0]             drain_value_o,
+    input  logic  [1:0][      RED_IN_W-1:0]             partner_i,
+    input  logic  [1:0]                                 pair_i,
     input  logic  [1:0][        ELEM_W-1:0]             modulus_i,
     input  logic  [1:0][      RED_MU_W-1:0]             mu_i,
     output logic  [1:0]                                 red_valid_o,
@@ -139,14 +144,73 @@ module cel_arith_lane
     chunks_q <= chunks_i;
   end
 
+  assign drain_value_o = drain_value_q;
+
+  // PAIR ADD
+  // Both values are below 2^21 + 3 * 2^10, so their low bits and the folds of bits 21:20 stay
+  // inside the reducer's input.
+  function automatic logic [RED_IN_W-1:0] pair_sum(input logic [RED_IN_W-1:0] own,
+                                                   input logic [RED_IN_W-1:0] partner,
+                                                   input logic [2:0][FOLD_W-1:0] fold);
+    logic [1:0][  FOLD_W-1:0] high;
+    logic [1:0][RED_IN_W-1:0] value;
+    value = {partner, own};
+    for (int unsigned i = 0; i < 2; i++) begin
+      unique case (value[i][RED_IN_W-1:FOLD_SHIFT])
+        2'd1: high[i] = fold[0];
+        2'd2: high[i] = fold[1];
+        2'd3: high[i] = fold[2];
+        default: high[i] = '0;
+      endcase
+    end
+    return RED_IN_W'(own[FOLD_SHIFT-1:0]) + RED_IN_W'(partner[FOLD_SHIFT-1:0]) +
+        RED_IN_W'(high[0]) + RED_IN_W'(high[1]);
+  endfunction
+
+  logic [1:0] red_in_valid;
+  logic [1:0][RED_IN_W-1:0] red_in;
+
+  if (PAIRS) begin : g_pair_add
+    logic [1:0] own_valid_q, sum_valid_q;
+    logic [1:0][RED_IN_W-1:0] own_q, partner_q, sum_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        own_valid_q <= '0;
+        sum_valid_q <= '0;
+      end else begin
+        own_valid_q <= drain_valid_q;
+        sum_valid_q <= own_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      own_q <= drain_value_q;
+      partner_q <= partner_i;
+      for (int unsigned h = 0; h < 2; h++) sum_q[h] <= pair_sum(own_q[h], partner_q[h], fold_q[h]);
+    end
+
+    // The one-row mode skips the two stages, so its drain keeps its cycles. The mode of a half
+    // holds from the pass start until its last column is written back.
+    for (genvar h = 0; h < 2; h++) begin : g_pick
+      assign red_in_valid[h] = pair_i[h] ? sum_valid_q[h] : drain_valid_q[h];
+      assign red_in[h] = pair_i[h] ? sum_q[h] : drain_value_q[h];
+    end
+  end else begin : g_no_pair_add
+    logic unused_pair;
+    assign unused_pair = ^{partner_i, pair_i};
+    assign red_in_valid = drain_valid_q;
+    assign red_in = drain_value_q;
+  end
+
   for (genvar h = 0; h < 2; h++) begin : g_reduce
     cel_arith_barrett #(
         .TAG_W(1)
     ) u_reduce (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .valid_i  (drain_valid_q[h]),
-        .value_i  (drain_value_q[h]),
+        .valid_i  (red_in_valid[h]),
+        .value_i  (red_in[h]),
         .modulus_i(modulus_q[h]),
         .mu_i     (mu_q[h]),
         .tag_i    (1'b0),

@@ -16,6 +16,7 @@ module cel_arith_mac
     output logic                                            a_done_o,
     input  logic                                            a_elem_valid_i,
     input  elem_t                                           a_elem_i,
+    input  elem_t                                           a_elem_hi_i,
     output logic                                            a_elem_take_o,
     output logic      [  N_W-1:0]                           a_row_index_o,
     // pass B: half B, or both halves with dual set (the H^T products)
@@ -66,6 +67,7 @@ module cel_arith_mac
   logic [DRAIN_W-1:0] a_wb_index, b_wb_index;
   pass_red_t a_red_q, b_red_q;
   logic half0_b;  // pass B owns half A
+  logic a_pair, b_pair;
 
   // Pass A waits while pass B reads the s row, because the s-row offset applies to both halves.
   cel_arith_pass #(
@@ -80,11 +82,13 @@ module cel_arith_mac
       .cols_o       (a_cols),
       .dual_o       (),
       .reduce_z_o   (),
+      .pair_o       (a_pair),
       .busy_o       (a_busy_o),
       .done_o       (a_done_o),
       .hold_i       (b_row_s),
       .elem_valid_i (a_elem_valid_i),
       .elem_i       (a_elem_i),
+      .elem_hi_i    (a_elem_hi_i),
       .elem_take_o  (a_elem_take_o),
       .row_index_o  (a_row_index_o),
       .s_elem_i     ('0),
@@ -111,11 +115,13 @@ module cel_arith_mac
       .cols_o       (b_cols),
       .dual_o       (b_dual),
       .reduce_z_o   (),
+      .pair_o       (b_pair),
       .busy_o       (b_busy_o),
       .done_o       (b_done_o),
       .hold_i       (1'b0),
       .elem_valid_i (b_elem_valid_i),
       .elem_i       (b_elem_i),
+      .elem_hi_i    ('0),
       .elem_take_o  (b_elem_take_o),
       .row_index_o  (),
       .s_elem_i     (s_elem_i),
@@ -160,6 +166,8 @@ module cel_arith_mac
   elem_t [1:0][HALF_COLS-1:0] lane_row;
   logic [LANES-1:0][1:0] red_valid;
   elem_t [LANES-1:0][1:0] red;
+  logic [LANES-1:0][1:0][RED_IN_W-1:0] drain_value;
+  logic [1:0] half_pair;
 
   always_comb begin
     meta[0] = half0_b ? b_meta : a_meta;
@@ -170,6 +178,8 @@ module cel_arith_mac
     drain_valid[1] = b_drain;
     drain_index[0] = half0_b ? b_drain_index : a_drain_index;
     drain_index[1] = b_drain_index;
+    half_pair[0] = half0_b ? b_pair : a_pair;
+    half_pair[1] = b_pair;
     for (int unsigned h = 0; h < 2; h++) begin
       pass_red_t half_red;
       half_red = ((h == 1) || half0_b) ? b_red_q : a_red_q;
@@ -201,17 +211,29 @@ module cel_arith_mac
     elem_t [1:0] lane_elem;
     logic [1:0][ACC_SLOT_W-1:0] lane_drain_slot;
     logic [1:0][COL_W-1:0] lane_drain_col;
+    logic [1:0][RED_IN_W-1:0] lane_partner;
     for (genvar h = 0; h < 2; h++) begin : g_half
       assign lane_chunk[h] = lane_row[h][l*COLS_PER_GROUP+:COLS_PER_GROUP];
       assign lane_valid[h] = meta[h].valid;
       assign lane_first[h] = meta[h].first;
-      assign lane_elem[h] = meta[h].elem;
+      // the upper lanes of a pair take the next row's element
+      if (pairs_built(LANES) && (l >= LANES / 2)) begin : g_upper
+        assign lane_elem[h] = meta[h].pair ? meta[h].elem_hi : meta[h].elem;
+        assign lane_partner[h] = '0;
+      end else if (pairs_built(LANES)) begin : g_lower
+        assign lane_elem[h] = meta[h].elem;
+        assign lane_partner[h] = drain_value[l+LANES/2][h];
+      end else begin : g_single
+        assign lane_elem[h] = meta[h].elem;
+        assign lane_partner[h] = '0;
+      end
       assign lane_drain_slot[h] = ACC_SLOT_W'(drain_index[h] >> COL_W);
-      assign lane_drain_col[h] = drain_index[h][COL_W-1:0];
+      assign lane_drain_col[h]  = drain_index[h][COL_W-1:0];
     end
 
     cel_arith_lane #(
-        .SLOTS(SLOTS)
+        .SLOTS(SLOTS),
+        .PAIRS(pairs_built(LANES))
     ) u_lane (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -224,11 +246,19 @@ module cel_arith_mac
         .drain_valid_i(drain_valid),
         .drain_slot_i (lane_drain_slot),
         .drain_col_i  (lane_drain_col),
+        .drain_value_o(drain_value[l]),
+        .partner_i    (lane_partner),
+        .pair_i       (half_pair),
         .modulus_i    (modulus),
         .mu_i         (mu),
         .red_valid_o  (red_valid[l]),
         .red_o        (red[l])
     );
+  end
+
+  if (!pairs_built(LANES)) begin : g_no_pairs
+    logic unused_drain;
+    assign unused_drain = ^drain_value;
   end
 
   // ---------------------------------------------------------------------------

@@ -16,6 +16,7 @@ module cel_arith_pass
     output logic       [        N_W-1:0] cols_o,
     output logic                         dual_o,
     output logic                         reduce_z_o,
+    output logic                         pair_o,
     output logic                         busy_o,
     output logic                         done_o,
     // no row issue in this cycle
@@ -23,6 +24,7 @@ module cel_arith_pass
     // broadcast elements of the matrix rows
     input  logic                         elem_valid_i,
     input  elem_t                        elem_i,
+    input  elem_t                        elem_hi_i,
     output logic                         elem_take_o,
     output logic       [        N_W-1:0] row_index_o,
     // s-row element and identity row
@@ -45,6 +47,7 @@ module cel_arith_pass
 
   localparam int unsigned SLOTS = acc_slots(LANES);
   localparam int unsigned SETTLE = 5;
+  localparam int unsigned WB_DELAY = RED_DELAY + pair_stages(LANES);  // drain to write-back
 
   typedef enum logic [2:0] {
     PassIdle,
@@ -65,11 +68,18 @@ module cel_arith_pass
   logic [DRAIN_W-1:0] drain_q;
   pass_meta_t issue, meta1_q, meta2_q, meta3_q;
   logic last_chunk;
+  logic last_row;
+  logic pair;
+  logic wb_pending;  // drained columns not yet written back
   logic drain_valid;
-  logic [RED_DELAY-1:0] wb_valid_q;
-  logic [RED_DELAY-1:0][DRAIN_W-1:0] wb_index_q;
+  logic [WB_DELAY-1:0] wb_valid_q;
+  logic [WB_DELAY-1:0][DRAIN_W-1:0] wb_index_q;
 
   assign last_chunk = (chunk_q == cfg_q.chunks - 3'd1);
+  assign pair = pairs_built(LANES) && cfg_q.pair;
+  assign last_row = pair ? (row_q + N_W'(2) >= cfg_q.rows) : (row_q == cfg_q.rows - 1'b1);
+  // a one-row pass writes back from the shorter delay line, so its flush does not wait longer
+  assign wb_pending = pair ? (wb_valid_q != '0) : (wb_valid_q[RED_DELAY-1:0] != '0);
 
   // ---------------------------------------------------------------------------
   // SEQUENCE
@@ -89,9 +99,12 @@ module cel_arith_pass
       PassRows: begin
         if (elem_valid_i && !hold_i) begin
           issue.valid = 1'b1;
+          issue.pair  = pair;
+          // the last pair of an odd row count leaves the upper lanes at zero
+          if (pair && (row_q + 1'b1 < cfg_q.rows)) issue.elem_hi = elem_hi_i;
           row_req_o   = 1'b1;
           elem_take_o = last_chunk;
-          if (last_chunk && (row_q == cfg_q.rows - 1'b1)) begin
+          if (last_chunk && last_row) begin
             state_d = cfg_q.s_row ? PassSRow : cfg_q.id_row ? PassIdRow : PassSettle;
           end
         end
@@ -118,7 +131,7 @@ module cel_arith_pass
         drain_valid = 1'b1;
         if (drain_q == {cfg_q.chunks - 3'd1, {COL_W{1'b1}}}) state_d = PassFlush;
       end
-      PassFlush: if (wb_valid_q == '0) state_d = PassIdle;
+      PassFlush: if (!wb_pending) state_d = PassIdle;
       default: state_d = PassIdle;
     endcase
     if (kill_i) begin
@@ -148,7 +161,7 @@ module cel_arith_pass
       meta1_q <= issue;
       meta2_q <= meta1_q;
       meta3_q <= meta2_q;
-      wb_valid_q <= {wb_valid_q[RED_DELAY-2:0], drain_valid};
+      wb_valid_q <= {wb_valid_q[WB_DELAY-2:0], drain_valid};
       if ((state_q == PassIdle) && start_i) begin
         cfg_q   <= cfg_i;
         row_q   <= '0;
@@ -159,7 +172,7 @@ module cel_arith_pass
         chunk_q <= last_chunk ? '0 : chunk_q + 3'd1;
         if (state_q == PassRows) begin
           addr_q <= addr_q + 1'b1;
-          if (last_chunk) row_q <= row_q + 1'b1;
+          if (last_chunk) row_q <= row_q + (pair ? N_W'(2) : N_W'(1));
         end
       end
       settle_q <= (state_q == PassSettle) ? settle_q + 3'd1 : '0;
@@ -174,7 +187,7 @@ module cel_arith_pass
   end
 
   always_ff @(posedge clk_i) begin
-    wb_index_q <= {wb_index_q[RED_DELAY-2:0], drain_q};
+    wb_index_q <= {wb_index_q[WB_DELAY-2:0], drain_q};
   end
 
   // ---------------------------------------------------------------------------
@@ -184,15 +197,17 @@ module cel_arith_pass
   assign cols_o = cfg_q.cols;
   assign dual_o = cfg_q.dual;
   assign reduce_z_o = cfg_q.reduce_z;
+  assign pair_o = pair;
   assign row_addr_o = row_s_o ? BANK_ADDR_W'(chunk_q) : addr_q;
   assign row_index_o = row_q;
   assign busy_o = (state_q != PassIdle);
-  assign done_o = (state_q == PassFlush) && (wb_valid_q == '0) && !kill_i;
+  assign done_o = (state_q == PassFlush) && !wb_pending && !kill_i;
   assign meta_o = meta3_q;
   assign drain_valid_o = drain_valid;
   assign drain_index_o = drain_q;
-  assign wb_valid_o = wb_valid_q[RED_DELAY-1];
-  assign wb_index_o = wb_index_q[RED_DELAY-1];
+  // a pair pass adds the two stages of the lanes' pair add to its drain
+  assign wb_valid_o = pair ? wb_valid_q[WB_DELAY-1] : wb_valid_q[RED_DELAY-1];
+  assign wb_index_o = pair ? wb_index_q[WB_DELAY-1] : wb_index_q[RED_DELAY-1];
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -201,4 +216,11 @@ module cel_arith_pass
       PassChunks,
       start_i |-> (cfg_i.chunks != '0) && (32'(cfg_i.chunks) <= SLOTS) && (cfg_i.rows != '0))
   `CEL_ASSERT(PassStartIdle, start_i |-> (state_q == PassIdle))
+  if (pairs_built(LANES)) begin : g_pair_check
+    `CEL_ASSERT(PassPairShape,
+                (start_i && cfg_i.pair) |-> (cfg_i.chunks == 3'd1) && !cfg_i.s_row
+                               && !cfg_i.id_row && !cfg_i.dual)
+  end else begin : g_pair_check
+    `CEL_ASSERT(PassNoPairs, start_i |-> !cfg_i.pair)
+  end
 endmodule

@@ -45,6 +45,7 @@ package cel_arith_pkg;
     logic s_row;  // one more row: s times the s-row element
     logic id_row;  // one more row: the identity part, times 1
     logic [N_W-1:0] cols;  // result columns
+    logic pair;  // two rows a cycle, LANES = 16 only
   } pass_cfg_t;
 
   // row issued by a pass, as it meets the bank data
@@ -54,10 +55,31 @@ package cel_arith_pkg;
     logic first;
     logic [2:0] slot;
     elem_t elem;
+    logic pair;  // the upper lanes take the next row
+    elem_t elem_hi;  // element of the upper lanes' row
   } pass_meta_t;
 
   localparam int unsigned RED_STAGES = 5;  // Barrett reducer
   localparam int unsigned RED_DELAY = RED_STAGES + 1;  // drain to reduced column
+
+  // ROW PAIRS
+  // At 16 lanes a row of up to 128 columns fills the lower eight lanes of a half, so the upper
+  // eight take the next row and the two partial sums are added at the drain.
+  localparam int unsigned PAIR_LANES = 16;
+  localparam int unsigned PAIR_COLS = PAIR_LANES / 2 * COLS_PER_GROUP;
+
+  function automatic bit pairs_built(input int unsigned lanes);
+    return lanes == PAIR_LANES;
+  endfunction
+
+  // drain add: lane value registered, the upper lane's value carried over, then the sum
+  function automatic int unsigned pair_stages(input int unsigned lanes);
+    return pairs_built(lanes) ? 2 : 0;
+  endfunction
+
+  function automatic logic row_pairs(input int unsigned lanes, input logic [N_W-1:0] cols);
+    return pairs_built(lanes) && (32'(cols) <= PAIR_COLS);
+  endfunction
 
   // where the element pipeline sends a result pair
   localparam logic [1:0] DEST_FIFO = 2'd0;  // u of a matrix row, to the row broadcast

@@ -82,6 +82,11 @@ module cel_mat_rowwr
   assign chunks_w = 3'((32'(cfg_i.n_minus_m) + HALF_COLS - 1) >> HALF_SHIFT);
   assign s_base = ADDR_W'(cfg_i.desc.k * chunks_v);
 
+  // W rows in pairs: row r in lanes 0 to 7 and row r + 1 in lanes 8 to 15 of one word address
+  logic pair_q;
+  logic pair_open;  // the row ending now is the lower row of a pair
+  assign pair_open = pair_q && !row_q[0];
+
   always_comb begin
     src_avail = '0;
     src_elem  = '0;
@@ -129,6 +134,7 @@ module cel_mat_rowwr
       src_q <= SrcP;
       src_on_q <= '0;
       row_q <= '0;
+      pair_q <= 1'b0;
       left_q <= '0;
       pos_q <= '0;
       room_q <= '0;
@@ -147,6 +153,7 @@ module cel_mat_rowwr
           default: src_on_q <= '0;
         endcase
         row_q   <= '0;
+        pair_q  <= (cmd_op_i == MAT_EXPAND_W) && row_pairs(LANES, cfg_i.n_minus_m);
         left_q  <= cmd_cols;
         pos_q   <= '0;
         room_q  <= beat_room('0, cmd_cols);
@@ -189,7 +196,7 @@ module cel_mat_rowwr
         else room_q <= room_q - (COL_W + 1)'(wr_take);
         if (row_end) begin
           row_q   <= row_q + 1'b1;
-          lane_q  <= '0;
+          lane_q  <= pair_open ? (LANE_W + 1)'(LANES / 2) : '0;
           chunk_q <= '0;
           half_q  <= home_half_q;
         end else if (flush) begin
@@ -221,7 +228,7 @@ module cel_mat_rowwr
     end else begin
       s_base_q <= s_base;
       if (write_start_i) row_base_q <= src_on_q[SrcS] ? s_base_q : '0;
-      else if (row_end) row_base_q <= row_base_q + ADDR_W'(chunks_q);
+      else if (row_end && !pair_open) row_base_q <= row_base_q + ADDR_W'(chunks_q);
     end
   end
 

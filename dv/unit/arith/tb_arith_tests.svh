@@ -10,6 +10,9 @@ localparam tset_t LARGE_G = '{"large-g", 1'b1, 1019, 509, 4, 256, 128, 128, 1024
 localparam tset_t EDGE_R = '{"edge-r-k1", 1'b0, 1019, 509, 4, 256, 1, 0, 8};
 localparam tset_t EDGE_G = '{"edge-g-k127", 1'b1, 1019, 509, 4, 256, 127, 127, 8};
 localparam tset_t EDGE_G2 = '{"edge-g-m1", 1'b1, 1019, 509, 4, 255, 200, 1, 8};
+// odd W row counts whose rows fit in eight lanes, so the last pair holds one row at LANES = 16
+localparam tset_t ODD_G = '{"small-g-m7", 1'b1, 509, 127, 16, 24, 12, 7, 8};
+localparam tset_t EDGE_G3 = '{"edge-g-m127", 1'b1, 1019, 509, 4, 255, 128, 127, 8};
 localparam tset_t BAD_G = '{"bad-g", 1'b0, 127, 7, 3, 16, 8, 0, 16};
 localparam tset_t UNIT_G = '{"unit-g", 1'b0, 127, 7, 1, 16, 8, 0, 16};
 
@@ -387,6 +390,62 @@ task automatic test_edge();
   end
 endtask
 
+// ROW PAIRS
+// Pass A issues two W rows a cycle at LANES = 16 and one elsewhere. Odd row counts, an abort
+// while pass A issues rows and one while it drains must each leave the next rounds exact.
+int pair_issues = 0;
+always @(posedge clk) begin
+  if (u_arith.u_mac.u_pass_a.issue.valid && u_arith.u_mac.u_pass_a.issue.pair) pair_issues++;
+end
+
+task automatic abort_pass_a(tset_t s, int set, bit in_drain);
+  int fault_before;
+  expand_bank(s, set);
+  run_rounds(s, set, 1, 1'b1);
+  fault_before  = fault_count;
+  check_results = 1'b0;
+  fork
+    run_rounds(s, set, 2, 1'b0);
+    begin
+      if (in_drain) while (!u_arith.u_mac.u_pass_a.drain_valid_o) @(posedge clk);
+      else while (!(u_arith.u_mac.u_pass_a.issue.valid && (u_arith.u_mac.u_pass_a.row_q >= 2))) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  pulse_abort();
+  check_results = 1'b1;
+  if (fault_count != fault_before) begin
+    $error("%s: fault raised by an abort of pass A", s.name);
+    errors++;
+  end
+  run_rounds(s, set, 4, 1'b1);
+  $display("%s: rounds exact after an abort of pass A %s", s.name, in_drain ? "in its drain" :
+           "in its rows");
+endtask
+
+task automatic test_row_pairs();
+  tset_t sets[3] = '{ODD_G, EDGE_G3, SMALL_G};
+  int issues_before;
+  load_and_check(1, ODD_G);
+  load_and_check(3, EDGE_G3);
+  load_and_check(2, SMALL_G);
+  foreach (sets[i]) begin
+    int set;
+    set = (i == 0) ? 1 : (i == 1) ? 3 : 2;
+    issues_before = pair_issues;
+    expand_bank(sets[i], set);
+    run_rounds(sets[i], set, 4, 1'b1);
+    if ((LANES == 16) != (pair_issues > issues_before)) begin
+      $error("%s: %0d row-pair issues at LANES=%0d", sets[i].name, pair_issues - issues_before, LANES);
+      errors++;
+    end
+  end
+  abort_pass_a(ODD_G, 1, 1'b0);
+  abort_pass_a(ODD_G, 1, 1'b1);
+  abort_pass_a(EDGE_G3, 3, 1'b0);
+  $display("row pairs: %0d pair issues at LANES=%0d", pair_issues, LANES);
+endtask
+
 // Loading one set while another set's rounds run leaves the running set's table intact.
 task automatic test_r1();
   load_and_check(0, TINY_R);
@@ -487,7 +546,8 @@ initial begin
         "unbuilt",
         "sign",
         "large_sign",
-        "ep_first"
+        "ep_first",
+        "row_pairs"
     };
     // the Verilator build runs the small sets only
     "short": begin
@@ -507,6 +567,7 @@ initial begin
       "sign": test_sign();
       "large_sign": test_sign_large();
       "ep_first": test_ep_first();
+      "row_pairs": test_row_pairs();
       "pairs": g_two.test_pairs();
       "large_pairs": g_two.test_large_pairs();
       default: begin

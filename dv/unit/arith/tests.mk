@@ -3,7 +3,7 @@ ARITH_BUILD := $(BUILD)/arith
 ARITH_SEED  ?= 1
 ARITH_SRC   := -f $(CEL_ROOT)/rtl/cel_arith.f -f $(CEL_ROOT)/rtl/cel_mat.f \
   $(CEL_ROOT)/dv/sram/cel_sram_models.sv +incdir+$(ARITH_DV) $(ARITH_DV)/tb_arith.sv
-ARITH_CASES := basic large edge r1 secded sign large_sign ep_first
+ARITH_CASES := basic large edge r1 secded sign large_sign ep_first row_pairs
 ARITH_LANES := 4 8 16
 
 # $(call arith_sim,test,lanes,paths if two)
