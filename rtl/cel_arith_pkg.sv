@@ -36,8 +36,12 @@ package cel_arith_pkg;
     return red;
   endfunction
 
+  // The row-pair fields lead this struct and the next, so the other fields keep their bits in
+  // every build.
+
   // one pass of row broadcasts through the lanes, then a drain
   typedef struct packed {
+    logic pair;  // two rows a cycle, LANES = 16 only
     logic dual;  // row columns split over both halves
     logic reduce_z;  // reduces modulo z
     logic [N_W-1:0] rows;  // matrix rows
@@ -45,18 +49,17 @@ package cel_arith_pkg;
     logic s_row;  // one more row: s times the s-row element
     logic id_row;  // one more row: the identity part, times 1
     logic [N_W-1:0] cols;  // result columns
-    logic pair;  // two rows a cycle, LANES = 16 only
   } pass_cfg_t;
 
   // row issued by a pass, as it meets the bank data
   typedef struct packed {
+    logic pair;  // the upper lanes take the next row
+    elem_t elem_hi;  // element of the upper lanes' row
     logic valid;
     logic id_row;
     logic first;
     logic [2:0] slot;
     elem_t elem;
-    logic pair;  // the upper lanes take the next row
-    elem_t elem_hi;  // element of the upper lanes' row
   } pass_meta_t;
 
   localparam int unsigned RED_STAGES = 5;  // Barrett reducer
