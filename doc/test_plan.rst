@@ -609,9 +609,19 @@ and ``make test-paths2`` runs the other tests of the tiny and small sets
 outside CI. The four tests on the large sets (``top_r3_sign_large_r``,
 ``top_sign_large_g``, ``top_r4_shake_busy_large_r`` and
 ``top_r5_shake_busy_large_g``) take from minutes to a quarter of an hour each
-and run in ``make test-paths2-large``. The builds ``paths2_lanes4`` and
-``paths2_lanes16`` pass lint and the elaboration checks in CI, and their
-harnesses are built only on demand (``make param-build_paths2_lanes16``).
+and run in ``make test-paths2-large``. The build ``paths2_lanes4`` passes
+lint and the elaboration checks in CI, and its harness is built only on
+demand (``make param-build_paths2_lanes4``).
+
+Both LANES = 16 builds, ``lanes16`` with one path and ``paths2_lanes16``
+with two, run the same list in CI: ``top_build_smoke``, ``top_keygen``,
+``top_ring`` (the mixed ring), and ``top_sign_<set>`` and
+``top_verify_<set>`` on each tiny and small set. ``top_sign_<set>`` runs
+KEYGEN, SIGN with and without verify after sign from the test seeds and from
+the TRNG, and a VERIFY of every signature the engine made.
+``top_verify_<set>`` verifies valid signatures, every mutant of the model
+(the truncated and extended signatures among them) and a wrong length. Each
+job must end as the model says, byte for byte.
 The testbench shell passes PATHS to ``cel_top``, and the harness reads core
 1's busy flag beside core 0's, so a hand-over ends at the first absorb of
 either core.
@@ -936,6 +946,16 @@ prefetched descriptor at the head, and flips either copy of an offered or
 waiting descriptor read address. Each unit also runs in a Verilator build,
 which the coverage target reuses.
 ``formal_twin_*`` run the SVA twins of the proofs in ``formal/``.
+
+``arith_row_pairs_l16`` runs the W products two rows a cycle against the
+testbench's reference on small-g-t192 and on two sets with an odd m (m = 7
+with 17 columns, m = 127 with 128 columns), so the last pair holds one row.
+It fails when a set issues no pair at LANES = 16 or any pair at LANES 4 and
+8 (``_l4``, ``_l8``). It then aborts pass A among its rows on both odd sets
+and in its drain on the m = 7 set, and the rounds after each abort must be
+exact. Every other
+``arith_*_l16`` and ``arith2_*_l16`` test runs the RSDP(G) W products in
+pairs too, ``arith2_pairs_l16`` with both paths' elements back to back.
 
 The DMA tests run against an AXI subordinate model that checks the burst
 rules, WLAST and the hold of every presented payload.

@@ -36,8 +36,12 @@ package cel_arith_pkg;
     return red;
   endfunction
 
+  // The row-pair fields lead this struct and the next, so the other fields keep their bits in
+  // every build.
+
   // one pass of row broadcasts through the lanes, then a drain
   typedef struct packed {
+    logic pair;  // two rows a cycle, LANES = 16 only
     logic dual;  // row columns split over both halves
     logic reduce_z;  // reduces modulo z
     logic [N_W-1:0] rows;  // matrix rows
@@ -49,6 +53,8 @@ package cel_arith_pkg;
 
   // row issued by a pass, as it meets the bank data
   typedef struct packed {
+    logic pair;  // the upper lanes take the next row
+    elem_t elem_hi;  // element of the upper lanes' row
     logic valid;
     logic id_row;
     logic first;
@@ -58,6 +64,25 @@ package cel_arith_pkg;
 
   localparam int unsigned RED_STAGES = 5;  // Barrett reducer
   localparam int unsigned RED_DELAY = RED_STAGES + 1;  // drain to reduced column
+
+  // ROW PAIRS
+  // At 16 lanes a row of up to 128 columns fills the lower eight lanes of a half, so the upper
+  // eight take the next row and the two partial sums are added at the drain.
+  localparam int unsigned PAIR_LANES = 16;
+  localparam int unsigned PAIR_COLS = PAIR_LANES / 2 * COLS_PER_GROUP;
+
+  function automatic bit pairs_built(input int unsigned lanes);
+    return lanes == PAIR_LANES;
+  endfunction
+
+  // drain add: lane value registered, the upper lane's value carried over, then the sum
+  function automatic int unsigned pair_stages(input int unsigned lanes);
+    return pairs_built(lanes) ? 2 : 0;
+  endfunction
+
+  function automatic logic row_pairs(input int unsigned lanes, input logic [N_W-1:0] cols);
+    return pairs_built(lanes) && (32'(cols) <= PAIR_COLS);
+  endfunction
 
   // where the element pipeline sends a result pair
   localparam logic [1:0] DEST_FIFO = 2'd0;  // u of a matrix row, to the row broadcast
@@ -95,6 +120,13 @@ package cel_arith_pkg;
   function automatic int unsigned acc_slots(input int unsigned lanes);
     return MAX_N / (lanes * COLS_PER_GROUP);
   endfunction
+
+  // element sources of the matrix bank's row writer
+  typedef enum logic [1:0] {
+    SrcP,
+    SrcZ,
+    SrcS
+  } mat_src_e;
 
   // ---------------------------------------------------------------------------
   // E' STORE

@@ -3,7 +3,7 @@ ARITH_BUILD := $(BUILD)/arith
 ARITH_SEED  ?= 1
 ARITH_SRC   := -f $(CEL_ROOT)/rtl/cel_arith.f -f $(CEL_ROOT)/rtl/cel_mat.f \
   $(CEL_ROOT)/dv/sram/cel_sram_models.sv +incdir+$(ARITH_DV) $(ARITH_DV)/tb_arith.sv
-ARITH_CASES := basic large edge r1 secded sign large_sign ep_first
+ARITH_CASES := basic large edge r1 secded sign large_sign ep_first row_pairs
 ARITH_LANES := 4 8 16
 
 # $(call arith_sim,test,lanes,paths if two)
@@ -30,7 +30,7 @@ ARITH_VL_FLAGS := --binary --build-jobs 2 --timing --assert --timescale 1ns/1ps 
 
 $(ARITH_BUILD)/vl/Vtb_arith: $(ARITH_DV)/tb_arith.sv $(wildcard $(ARITH_DV)/*.svh) \
     $(CEL_ROOT)/rtl/cel_arith.f $(CEL_ROOT)/rtl/cel_mat.f $(wildcard $(CEL_ROOT)/rtl/cel_arith*.sv) \
-    $(CEL_ROOT)/rtl/cel_mat.sv
+    $(wildcard $(CEL_ROOT)/rtl/cel_mat*.sv)
 	@mkdir -p $(ARITH_BUILD)/vl
 	$(VERILATOR) $(ARITH_VL_FLAGS) -Mdir $(ARITH_BUILD)/vl $(ARITH_SRC)
 
