@@ -268,7 +268,7 @@ Earlier revisions
 
 Earlier in this release, tiny-r-t128 ran all 2,000 upsets with four parallel
 jobs on the revision before the job queue's window for stray responses, its
-registered record address and the registered input sum of SEC_COUNT, whose
+registered record address and the registered input sum of CORR_COUNT, whose
 SIGN was 8,415 cycles long. Of these, 1,999 were handled (99.95%). By group,
 as ok / fault / escape, they gave Keccak state 223 / 276 / 1, matrix memories
 500 / 0 / 0, tree memories 500 / 0 / 0 and sequencer flops 247 / 253 / 0.

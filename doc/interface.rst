@@ -285,9 +285,9 @@ complete in one wait state or none.
      - RO
      - [7:0] lifecycle value last seen
    * - 0x058
-     - SEC_COUNT
+     - CORR_COUNT
      - RW
-     - [31:0] corrected single-bit SRAM errors, saturating, a write clears it
+     - [31:0] corrected upsets (see Corrected upsets), saturating, a write clears it
    * - 0x060
      - CYCLES_LO
      - RO
@@ -637,8 +637,9 @@ it, even when the bus error comes after the key was stored (see AXI4 manager
 rules). A slot is used by SIGN, PRESIGN and VERIFY only when it is valid,
 its policy allows the use, its set equals the job's set and its generation
 equals the set's current generation; otherwise the job ends with
-``KEY_POLICY``. A lifecycle change, a fault outside a job and the abort of a
-job that used the slot for signing zeroize slots as described under faults.
+``KEY_POLICY``. A lifecycle change, a failed check of the key slots outside a
+job and the abort of a job that used the slot for signing zeroize slots as
+described under faults.
 
 Jobs
 ----
@@ -851,7 +852,7 @@ and whether it is checked while it holds nothing. It also lists all the
 storage that a PATHS = 2 build adds, with "no check" where that storage has
 none. A checked state register, count or level holds a value in every cycle,
 so it is always checked. A check that fires outside a job is a fault outside
-a job (see below).
+a job (see below), unless the upset is corrected (see Corrected upsets).
 
 .. list-table::
    :header-rows: 1
@@ -1168,8 +1169,10 @@ decided. Any fault in that time, including one raised during the start
 checks, ends the job with FAULT, whatever the checks would have found.
 A fault raised before that cycle, or after the status is decided while the
 result waits to be written as a completion, is a fault outside a job (see
-below). It zeroizes every slot and discards the presign, so a SIGN, PRESIGN or
-VERIFY taken after it ends with KEY_POLICY. A decided status is kept. The
+below). It discards the presign, and it zeroizes every slot only when it comes
+from a check of the key slots, so a SIGN, PRESIGN or VERIFY taken after such a
+fault ends with KEY_POLICY. An upset that is corrected is no fault (see
+Corrected upsets). A decided status is kept. The
 job's output bytes are then in host memory with every write response, so the
 completion reports the decided status and output byte count, and the bytes
 are not overwritten. An upset of the decided status itself is an illegal
@@ -1215,7 +1218,8 @@ A failed check sets ALARM_CAUSE.PARITY and has these further effects.
      - Slots and presign
    * - with no job held
      - no job is affected
-     - a fault outside a job
+     - a fault outside a job, unless the copy pair or the state repaired
+       itself (see Corrected upsets)
    * - when the job is taken from the prefetch buffer (descriptor parity)
      - FAULT, zero output bytes
      - a fault outside a job, and the job never reaches the sequencer
@@ -1256,7 +1260,7 @@ interrupt and touches no record.
 
 The DMA's read buffer is an SRAM like the others, so a double-bit error in a
 buffered read beat ends the job with FAULT (not BUS_ERROR), and its corrected
-single-bit errors count in SEC_COUNT. An abort stops every unit, lets the DMA
+single-bit errors count in CORR_COUNT. An abort stops every unit, lets the DMA
 drain (it accepts every outstanding R beat and B response and completes a
 started write burst with zero strobes), discards a parked presign, clears
 working memory (e' store, seed tree, e, v) and, for a signing job, zeroizes
@@ -1281,12 +1285,17 @@ upset of a tree between jobs is no fault either.
 A lifecycle change (``lc_state_i`` moving between TEST and PROD, or to an
 invalid value) aborts the running job with FAULT, discards the presign and
 zeroizes every slot, and sets LC_CHANGE (and LC_INVALID for an invalid value)
-in ALARM_CAUSE. A fault outside a job does the same. The seed source is
-latched when a job starts.
+in ALARM_CAUSE. A fault outside a job sets its ALARM_CAUSE bit and discards
+the presign. Outside a job only the key slots' own checks (a double-bit error
+in the key store) and the lifecycle zeroize slots, so a fault outside a job
+from any other check keeps every key. The seed source is latched when a job
+starts.
 
 After a fault outside a job the engine also aborts every unit for four
 cycles before it takes the next job or scrubs a discarded presign, which
-clears the fault flags that a unit holds until an abort. STATUS.IDLE reads
+clears the fault flags that a unit holds until an abort. A corrected parity
+flag of the SHAKE unit or the trees takes the same abort (see Corrected
+upsets). STATUS.IDLE reads
 zero in those cycles and RUNNING does not change. The next job therefore
 runs normally once the fault is gone. A fault that persists is raised again
 and sets its ALARM_CAUSE bit again. The recorded cause stays until firmware
@@ -1300,6 +1309,52 @@ seeds are written only when that check accepts; if it rejects, the job ends
 with FAULT like any other fault of a signing job: the bytes written are
 overwritten with zeros, zero output bytes are reported, the job's slot is
 zeroized and ALARM_CAUSE.VERIFY_REJECT is set.
+
+Corrected upsets
+~~~~~~~~~~~~~~~~
+
+An upset that a check corrects is counted in CORR_COUNT and is no fault. It
+raises no alarm, aborts no job, zeroizes no slot and leaves a parked presign
+in place. Each corrected upset adds one to the count, and corrections in the
+same cycle are added together. The count saturates at 2^32 - 1 and a write of
+any value clears it. These are corrected:
+
+* a single-bit error in a SECDED word of an SRAM, counted at every read that
+  corrects it, in a job or between jobs;
+* between jobs, a checked copy pair of the job queue (the ring pointers and
+  bases, the record progress, the flags, the completion counts and the
+  prefetch positions) that repairs itself, and a job queue state one bit from
+  its code, which is read as that code and written back;
+* between jobs, the sequencer's job state one bit from the idle code, which
+  returns to it;
+* between jobs, a sequencer command register whose valid pair is not
+  complementary, and a scoreboard count that fails its parity. Both are held
+  at their idle values (no command, count zero) between jobs;
+* between jobs, a parity flag raised by the SHAKE unit (its control
+  registers, its context valid bits and its lockstep flag) or by the trees'
+  fault flag. The engine aborts every unit for four cycles, which returns
+  their control storage to its idle value, and STATUS.IDLE reads zero in those
+  cycles. This counts once per abort.
+
+Between jobs means while the sequencer is idle with no job held, also while
+the job queue fetches or offers the next job, but not in the cycle in which
+the sequencer takes a job, nor while it scrubs a discarded presign or revokes
+a slot. Inside a job the checks keep the rules above: a sequencer state or
+micro-address that is not a code is an illegal state, a failed command,
+scoreboard or SHAKE check ends the job with FAULT, and a failed check of the
+job queue while it holds a job makes that job's record FAULT.
+
+A double upset is not corrected. A sequencer job state two bits from the
+idle code between jobs, for example, is an illegal state outside a job
+(ILLEGAL_STATE): the presign is discarded and the units are aborted, and the
+slots are kept. The micro-address is not checked between jobs and is loaded
+again when the next job starts.
+
+A failed check of the parked presign's binding discards the presign only,
+with no alarm. The parameter-set table, the key slots' information and policy
+and the presign binding must carry correcting checks, so that an upset of
+them between jobs is corrected and counted like the storage above. The
+current RTL does not meet this yet (see the known issues).
 
 Entropy
 -------

@@ -116,8 +116,9 @@ is checked only while the pair reads valid, which includes the cycle in which
 the unit takes the command. An idle register's payload is stale and never
 offered, so an upset in it raises nothing, and the next load overwrites it.
 The registers are cleared in an abort and while the sequencer is idle, so a
-flipped valid pair between jobs is reported as a fault outside a job and does
-not end the next one.
+flipped valid pair between jobs is back to its idle value at the next edge.
+It is counted as a corrected upset rather than raised (see the idle
+corrections below).
 
 The start and abort counts, the watchdog count and the cursor-moved flags
 carry a parity bit as well. The start count is checked in the start cycles,
@@ -142,10 +143,10 @@ are therefore marked to be kept.
 A fault ends the job with FAULT from the cycle in which cel_seq takes it.
 The fault alarm is registered, so a fault raised in that cycle reaches
 cel_csr in the first start cycle, when the job already shows as running. The
-sequencer stops the job on that report as well, and cel_csr does not treat
-it as a fault outside a job. A fault raised before that cycle is one outside
-a job, and its zeroize of every slot can fall into the start checks of the
-job that follows. That job then finds its slot empty.
+sequencer stops the job on that report as well. A fault raised before that
+cycle is one outside a job. When it comes from the key store, its zeroize of
+every slot can fall into the start checks of the job that follows, which
+then finds its slot empty.
 
 The job ends its running time when its status is decided, in the step into
 JOB_RESULT, but RUNNING (``job_active_o``) still shows it until the job queue
@@ -153,11 +154,25 @@ takes the result. cel_seq therefore decides for itself whether a fault is
 outside a job. A job counts as running in the cycle that takes it, in the
 start, run, abort and clean-up states, in an illegal job state while a job is
 held, and in JOB_RESULT while the held status fails its check. A fault raised
-in any other cycle sets ``fault_outside_o``, registered beside the alarm. The
-flag zeroizes every slot (ORed into the key store's zeroize in cel_top) and
-discards the presign, which also schedules the scrub of its working memory.
-cel_csr still zeroizes on its own for a fault while RUNNING is low, which
-covers the same idle cases.
+in any other cycle sets the fault-outside flag, registered beside the alarm.
+The flag discards the presign, which also schedules the scrub of its working
+memory. Only a key store fault (``key_fault_i``) registered in the same way
+reaches cel_csr as ``slot_fault_i`` and zeroizes every slot, so a fault
+outside a job from any other check keeps the keys.
+
+Idle corrections. Between jobs (JOB_IDLE and not the cycle that takes a job)
+the command registers and the scoreboard are held clear, so a failed pair or
+count parity there is counted on ``corrected_o`` instead of raised. A job
+state one bit from JOB_IDLE with no job held is illegal, returns to JOB_IDLE
+as before, and is counted rather than raised; the codes are three bits apart,
+so such a value is one bit from no other code. The sponge's parity flags and
+the trees' command fault flag come in on ``unit_repair_i`` rather than as
+PARITY. In JOB_IDLE they start the same abort with no job as a fault outside
+a job, counted once as the abort starts, and they are masked from the alarm
+until that abort has cleared them. In a scrub or a job they are PARITY
+faults as before. The presign binding is held twice, each copy with its own
+parity. One copy that fails is rewritten from the other and counted, and a
+binding that cannot be resolved discards the presign with no alarm.
 
 Several units hold their fault flags until ``abort_i`` (the sponge's mismatch
 and parity flags, a sampler's fault state, the reference-tree parity flag),
@@ -463,7 +478,7 @@ or KEY_COMMIT_SIGN by then. cel_seq handles this with a revoke:
 * The slot comes from the job copies, so the job register does not load
   while a revoke is due, and a parity error of either copy while the
   KEY_ZEROIZE waits to issue stops the program. That is a fault outside a
-  job, which zeroizes every slot.
+  job, which raises its alarm.
 * Both flags are held in three copies voted two of three, like the held and
   scrub flags, so an upset is corrected and raises no alarm. The scrub flag
   clears when its own program is loaded, so a scrub that falls due during a
@@ -1300,7 +1315,7 @@ cel_keys
 Slot valid, policy, set and generation are reset flops. seed_sk, seed_pk and
 s are stored in SECDED-protected RAM, behind ``cel_keys_mem``, and
 ``cel_keys_gather`` packs the s elements of a store into words of four.
-``zeroize_all_i`` (a lifecycle change, or a fault outside a job) clears every
+``zeroize_all_i`` (a lifecycle change, or a key store fault outside a job) clears every
 slot's flags at once, drops the running command, its queued read words and
 the word still in flight from the RAM, and sweeps both RAMs to zero, whether a
 job runs or not. A KEY_ZEROIZE that it cuts short still reports done, because
@@ -1329,12 +1344,12 @@ only once every B response has arrived. The data read buffer holds 128 beats
 in a two-port RAM with SECDED, so eight 16-beat bursts can be outstanding
 while the consumer keeps up, and credits keep a stalled consumer from
 blocking descriptor reads. A word is checked as it leaves the RAM. A corrected
-word pulses ``sec_o``, which SEC_COUNT counts like the other memories. A word
+word pulses ``sec_o``, which CORR_COUNT counts like the other memories. A word
 with a double-bit error is delivered as a failed beat and pulses ``fault_o``
 at least one cycle before the ``rd_done_o`` of its command, so cel_seq stops
 the job with FAULT (cause SRAM_DED) before it can see a bus error. With no job
-running the same pulse is a fault outside a job, and cel_csr zeroizes every
-slot. The descriptor buffer (16 beats) is in flops and has no check. A stray response that no data command takes, or
+running the same pulse is a fault outside a job, which raises the alarm and
+keeps the slots. The descriptor buffer (16 beats) is in flops and has no check. A stray response that no data command takes, or
 one during an abort, is reported on ``bus_error_o``; cel_jobq then stops the
 ring, or ends the held job with BUS_ERROR. On a bus error the read client still
 delivers the rest of the command's bytes as zeros and pulses ``rd_error_o``
@@ -1568,6 +1583,8 @@ kept off the record output, because the record is sent only from
 JOB_CPL_SEND. ``fault_o`` is registered and pulses once for the first failed
 check of a job, or for each failed check with no job held. It stays high
 while a flagged job is offered, so cel_seq ends that job with FAULT once it
-takes it. cel_top ORs ``fault_o`` into the PARITY cause of the unit faults,
+takes it. cel_top passes ``fault_o`` as the PARITY cause of the unit faults,
 so cel_seq decides as for any unit fault whether it ends a running job or is
-a fault outside a job. The interrupt coalescing registers have no check.
+a fault outside a job. With no job held (JOB_IDLE) a copy pair that repairs
+itself, or a state one bit from its code, pulses ``corrected_o`` instead of
+``fault_o``; a state further from every code is still a fault. The interrupt coalescing registers have no check.

@@ -187,7 +187,7 @@ job's slot erased, every slot after a lifecycle change), that no presign
 stays parked, that e, both v buffers, the e' store and both tree memories are
 back to their swept state, and that a KEYGEN and a VERIFY after it match the
 model. A corrected error must leave the output byte-identical to the model's
-and raise SEC_COUNT.
+and raise CORR_COUNT.
 
 .. list-table::
    :header-rows: 1
@@ -203,7 +203,7 @@ and raise SEC_COUNT.
        buffer, between its write and its read, end in FAULT with SRAM_DED
    * - ``fault_sec_<memory>_<job>``
      - one bit flipped in the same places gives the model's output and a
-       SEC_COUNT of one or more
+       CORR_COUNT of one or more
    * - ``fault_state_*``, ``fault_pc_*``, ``fault_loop_verify``
      - one bit of the job state, the PC or the loop state ends in FAULT with
        ILLEGAL_STATE
@@ -237,9 +237,10 @@ and raise SEC_COUNT.
        FAULT, with the jobs after it ending normally
    * - ``fault_count_start_verify``
      - the campaign's scoreboard count upset 8 cycles after a VERIFY's
-       doorbell, which lands before the sequencer takes the VERIFY: a fault
-       outside a job with PARITY, every slot zeroized, the VERIFY ends
-       KEY_POLICY and the jobs after it end normally
+       doorbell, which lands before the sequencer takes the VERIFY: the count
+       is restored and CORR_COUNT reads one, no alarm, the slot is kept, the
+       VERIFY of a mutated signature ends INVALID as the model says and the
+       jobs after it end normally
    * - ``fault_count_taken_verify``
      - the same count bit flipped 8 cycles after the sequencer takes the
        VERIFY ends it in FAULT with PARITY and zero output bytes, the key slot
@@ -269,7 +270,8 @@ and raise SEC_COUNT.
    * - ``fault_idle_valid``
      - every command register's valid bit, and the complementary bit of the
        read register, flipped while idle: no AXI request in the next 400
-       cycles, PARITY, every slot zeroized
+       cycles, no alarm, the key kept, and CORR_COUNT one higher after each
+       flip
    * - ``fault_empty_squeeze_sign``, ``fault_empty_squeeze_run_sign``, ``fault_empty_absorb_sign``, ``fault_empty_shake_cmd_sign``, ``fault_empty_seq_cmd_sign``, ``fault_empty_seq_cursor_sign``, ``fault_empty_sample_fifo_sign``
      - an upset of storage that holds nothing ends the SIGN with verify after
        sign OK with the model's signature byte for byte, no alarm and both
@@ -281,8 +283,9 @@ and raise SEC_COUNT.
        behind its write pointer while the FIFO is empty
    * - ``fault_empty_guard_squeeze_full_sign``, ``fault_empty_guard_shake_phase_sign``, ``fault_empty_guard_seq_cmd_sign``
      - the flag that guards empty storage is still checked: the squeeze full
-       flag set before the take is a fault outside a job (PARITY, every slot
-       zeroized, the SIGN ends with KEY_POLICY), and the SHAKE phase moved
+       flag set before the take is a corrected upset (the abort with no job
+       clears it, CORR_COUNT one, no alarm, both slots kept and the SIGN ends
+       OK with the model's signature), and the SHAKE phase moved
        out of idle or an empty command register's valid bit set between
        commands ends the SIGN in FAULT with PARITY and no signature byte
    * - ``fault_shake_queue_phantom_sign``, ``fault_shake_queue_lost_sign``
@@ -306,9 +309,11 @@ and raise SEC_COUNT.
        signature, never with another one
    * - ``fault_tree_flag_idle``, ``fault_tree_ded_flag_idle``
      - the Sign-side tree's command fault flag or memory fault flag flipped
-       between jobs: exactly one abort with no job, PARITY or SRAM_DED with
-       ``alarm_o``, every slot zeroized and the flag cleared; a new KEYGEN and
-       the next SIGN then match the model byte for byte with no alarm
+       between jobs: exactly one abort with no job, which clears the flag, and
+       the key kept. The command fault flag is a corrected upset (CORR_COUNT
+       one, no alarm), the memory fault flag a fault outside a job (SRAM_DED
+       with ``alarm_o``). The next SIGN then matches the model byte for byte
+       with no alarm
    * - ``fault_tree_header_seed_sign``
      - the register select of the Sign-side tree's header emit of dig_chall2
        to the packer turned to the root seed (one bit) in the first cycle of
@@ -336,20 +341,33 @@ and raise SEC_COUNT.
      - a unit's count raised with its parity bit in the challenges, the output
        writes or verify after sign ends in FAULT with WATCHDOG
    * - ``fault_idle_state``
-     - the job state flipped to an illegal code between jobs, with a presign
-       parked, is a fault outside a job: ILLEGAL_STATE, no bus request and no
-       completion, every slot zeroized, the presign discarded and scrubbed
+     - the job state flipped in two bits between jobs, with a presign parked,
+       is a fault outside a job: ILLEGAL_STATE, no bus request and no
+       completion, every key kept, the presign discarded and scrubbed
    * - ``fault_idle_lockstep``
      - the sponge's lockstep flag flipped between jobs, after a VERIFY left the
-       main and shadow states apart, is a parity fault outside a job handled
-       as in ``fault_idle_state``, and the next KEYGEN ends OK
+       main and shadow states apart, is a corrected upset: the abort with no
+       job clears it, CORR_COUNT one, no alarm, no bus request, every key and
+       the presign kept, and the next jobs end as the model says
    * - ``fault_idle_scrub_watchdog``
      - a count raised with its parity bit in the scrub that a load of the
        bound set starts ends that scrub with WATCHDOG as a fault outside a job
        handled as in ``fault_idle_state``
    * - ``fault_idle_lifecycle_invalid``
      - TEST to an invalid lifecycle value between jobs sets LC_CHANGE and
-       LC_INVALID and is handled as in ``fault_idle_state``
+       LC_INVALID, zeroizes every slot and discards the presign
+   * - ``corr_idle_seq_state``, ``corr_idle_cmd_valid``, ``corr_idle_cmd_valid_n``, ``corr_idle_board_count``, ``corr_idle_jobq_state``, ``corr_idle_jobq_cpl_count``, ``corr_idle_jobq_fetch_count``, ``corr_idle_presign_valid``, ``corr_idle_presign_binding``, ``corr_idle_shake_ctx_valid``, ``corr_idle_slot_policy``, ``corr_idle_param_set``
+     - with a KEYGEN key in slot 0, an imported key in slot 3 and a presign
+       parked for slot 0, one bit flipped between jobs: the sequencer's job
+       state (bit 3), a SHAKE command valid bit and the read register's
+       complement bit, a scoreboard count, the job queue's state (bit 4),
+       a completion count copy and a prefetch count, a copy of the presign
+       valid bit, the presign binding, a clear SHAKE context valid bit, slot
+       0's policy and set 0's sig_bytes. No bus request and no completion
+       follows, no alarm, both keys and the presign are kept, CORR_COUNT reads
+       exactly one, and the SIGN on the presign, a VERIFY of its message and a
+       VERIFY under slot 3 end as the model says, with CORR_COUNT still one
+       (design-review row Q2)
    * - ``fault_jobq_held_status_sign``
      - a bit of the status the job queue holds for a SIGN's record, flipped
        in the first cycle after the decision in which the queue holds the
