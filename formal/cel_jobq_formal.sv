@@ -60,6 +60,8 @@ module cel_jobq_formal
   logic                            stopped;
   logic                            idle;
   logic                            jobq_fault;
+  logic                            jobq_corrected;
+  logic                            jobq_record_fault;
   logic                            desc_cmd_valid;
   logic                            desc_cmd_ready;
   dma_read_cmd_t                   desc_cmd;
@@ -134,7 +136,9 @@ module cel_jobq_formal
       .result_valid_i  (result_valid),
       .result_ready_o  (result_ready),
       .result_i        (result_i),
-      .fault_o         (jobq_fault)
+      .fault_o         (jobq_fault),
+      .corrected_o     (jobq_corrected),
+      .record_fault_o  (jobq_record_fault)
   );
 
   // ---------------------------------------------------------------------------

@@ -75,7 +75,9 @@ module cel_csr
     input  logic                         shake_busy_i,
     // one pulse per corrected word, any number in a cycle
     input  logic       [SEC_SOURCES-1:0] sec_i,
-    // lifecycle change or fault outside a job
+    // a key slot check failed outside a job
+    input  logic                         slot_fault_i,
+    // lifecycle change or key slot fault outside a job
     output logic                         lc_change_o,
     output logic                         zeroize_all_o,
     output logic                         quiesce_o,
@@ -260,7 +262,7 @@ module cel_csr
       REG_COAL_TIMER: rdata = {16'b0, coal_timer_q};
       REG_ALARM_CAUSE: rdata = 32'(alarm_cause_q);
       REG_LC_STATE: rdata = {24'b0, lc_q};
-      REG_SEC_COUNT: rdata = sec_count;
+      REG_CORR_COUNT: rdata = sec_count;
       REG_CYCLES_LO: rdata = cycles[31:0];
       REG_CYCLES_HI: rdata = cycles[63:32];
       REG_SHAKE_BUSY_LO: rdata = shake_busy[31:0];
@@ -462,7 +464,7 @@ module cel_csr
       lc_live_q <= live_q;
       lc_class_q <= lc_class_in;
       lc_change_q <= lc_event;
-      zeroize_q <= lc_event || (fault_valid_i && !job_active_i);
+      zeroize_q <= lc_event || slot_fault_i;
     end
   end
 
@@ -569,7 +571,7 @@ module cel_csr
       .enable_write_i(wr && (index == REG_CNT_CTRL)),
       .enable_i      (wdata[0]),
       .clear_i       (wr && (index == REG_CNT_CTRL) && wdata[1]),
-      .sec_write_i   (wr && (index == REG_SEC_COUNT)),
+      .sec_write_i   (wr && (index == REG_CORR_COUNT)),
       .shake_busy_i  (shake_busy_i),
       .sec_i         (sec_i),
       .enable_o      (count_enable),

@@ -4,7 +4,7 @@ module cel_csr_count
 (
     input  logic                   clk_i,
     input  logic                   rst_ni,
-    // CNT_CTRL and SEC_COUNT writes
+    // CNT_CTRL and CORR_COUNT writes
     input  logic                   enable_write_i,
     input  logic                   enable_i,
     input  logic                   clear_i,

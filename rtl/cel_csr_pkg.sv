@@ -3,8 +3,8 @@ package cel_csr_pkg;
 
   localparam int unsigned REG_IDX_W = 10;  // word index, paddr[11:2]
 
-  // corrected-error pulses: arithmetic, matrix, trees, keys, DMA
-  localparam int unsigned SEC_SOURCES = 5;
+  // corrected-upset pulses: arithmetic, matrix, trees, keys, DMA, job queue, sequencer
+  localparam int unsigned SEC_SOURCES = 7;
   localparam int unsigned SEC_SUM_W = $clog2(SEC_SOURCES + 1);
 
   // ---------------------------------------------------------------------------
@@ -31,7 +31,7 @@ package cel_csr_pkg;
   localparam logic [REG_IDX_W-1:0] REG_COAL_TIMER = 10'h013;
   localparam logic [REG_IDX_W-1:0] REG_ALARM_CAUSE = 10'h014;
   localparam logic [REG_IDX_W-1:0] REG_LC_STATE = 10'h015;
-  localparam logic [REG_IDX_W-1:0] REG_SEC_COUNT = 10'h016;
+  localparam logic [REG_IDX_W-1:0] REG_CORR_COUNT = 10'h016;
   localparam logic [REG_IDX_W-1:0] REG_CYCLES_LO = 10'h018;
   localparam logic [REG_IDX_W-1:0] REG_CYCLES_HI = 10'h019;
   localparam logic [REG_IDX_W-1:0] REG_SHAKE_BUSY_LO = 10'h01A;

@@ -56,7 +56,11 @@ module cel_jobq
     output logic                            result_ready_o,
     input  job_result_t                     result_i,
     // a check of the held job or of the ring pointers failed
-    output logic                            fault_o
+    output logic                            fault_o,
+    // a pair or the state repaired itself while no job is held
+    output logic                            corrected_o,
+    // the held job's record is to read FAULT
+    output logic                            record_fault_o
 );
   `include "cel_assert.svh"
 
@@ -184,6 +188,7 @@ module cel_jobq
   logic                    head_parity_error;
   logic                    head_tag_error;
   logic                    fetch_error;
+  logic                    fetch_repaired;
   logic                    fetch_idle;
   logic   [RING_IDX_W-1:0] cons;
   flags_t                  flags;
@@ -216,6 +221,7 @@ module cel_jobq
       .desc_done_i        (desc_done_i),
       .desc_error_i       (desc_error_i),
       .error_o            (fetch_error),
+      .repaired_o         (fetch_repaired),
       .idle_o             (fetch_idle)
   );
 
@@ -225,6 +231,7 @@ module cel_jobq
   job_state_e                     state;
   job_state_e                     state_d;
   logic                           state_illegal;
+  logic                           state_near;
   send_t                          send;
   send_t                          send_d;
   logic                           send_error;
@@ -292,6 +299,16 @@ module cel_jobq
       .state_i  (state_q),
       .illegal_o(state_illegal)
   );
+
+  // one bit from a code, so state_of gives that code
+  always_comb begin
+    logic [D3_W-1:0] diff;
+    state_near = 1'b0;
+    for (int unsigned i = 1; i <= JOB_STATES; i++) begin
+      diff = state_q ^ D3_CODE[i];
+      if ((diff != '0) && ((diff & (diff - 1'b1)) == '0)) state_near = 1'b1;
+    end
+  end
 
   assign entry_free = ((cons - cpl_cons_i) <= RING_IDX_W'(ring_mask));
   assign can_start = (state == JOB_IDLE) && head_valid && enable_i && !flags.stopped &&
@@ -649,6 +666,9 @@ module cel_jobq
   logic job_fault_error;
   logic fault_d;
   logic fault_q;
+  logic idle_repaired;
+  logic idle_repair_error;
+  logic corrected_q;
 
   assign tag_bad = (^tag_q) != tag_parity_q;
   assign field_error = (state != JOB_IDLE) &&
@@ -661,10 +681,21 @@ module cel_jobq
   assign take_error = can_start && head_parity_error;
   assign job_fault = job_fault_q || job_fault_copy_q;
   assign job_fault_error = job_fault_q != job_fault_copy_q;
+  // IDLE REPAIR
+  // With no job held the pairs and the state repair themselves and touch no
+  // record, so a failed check there is counted as corrected. A state more
+  // than one bit from every code, or any other check, is still a fault.
+  assign idle_repair_error = (state_illegal && state_near) || cpl_sum_wait_error || send_error ||
+      flags_error || cpl_count_error || fetch_repaired || ring_base_error || cpl_base_error ||
+      ring_mask_error || cons_error || cpl_prod_error || job_fault_error;
+  assign idle_repaired = (state == JOB_IDLE) && idle_repair_error &&
+      !(state_illegal && !state_near) && !(fetch_error && !fetch_repaired) && !sum_error &&
+      !offer_error && !field_error;
+
   assign held_check_error = field_error || control_error || sum_error || offer_error ||
       ring_base_error || cpl_base_error || ring_mask_error || cons_error || cpl_prod_error ||
       job_fault_error;
-  assign check_error = held_check_error || take_error;
+  assign check_error = (held_check_error && !idle_repaired) || take_error;
   // The record is sent only from JOB_CPL_SEND, so the check at the take stays off its path.
   assign record_fault = job_fault || held_check_error;
   assign job_fault_d = (state_d != JOB_IDLE) && (job_fault || check_error);
@@ -686,7 +717,15 @@ module cel_jobq
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) corrected_q <= 1'b0;
+    else corrected_q <= idle_repaired;
+  end
+
   assign fault_o = fault_q;
+  assign corrected_o = corrected_q;
+  // only a job that reached cel_seq, as for the bus error above
+  assign record_fault_o = job_fault && flags.taken && (state != JOB_IDLE) && (state != JOB_OFFER);
 
   // A tag that fails its check is reported as zero, like the tag of a failed
   // descriptor read.

@@ -33,6 +33,7 @@ module cel_jobq_fetch
     input  logic                           desc_error_i,
     // a check of the fetch counters or of the read address failed
     output logic                           error_o,
+    output logic                           repaired_o,           // a count pair repaired itself
     output logic                           idle_o
 );
   `include "cel_assert.svh"
@@ -298,6 +299,7 @@ module cel_jobq_fetch
   );
 
   assign error_o = count_error || req_addr_error || withdraw;
+  assign repaired_o = count_error;
 
   // fields of a beat, byte 8 k of the descriptor at bit 0, each group with its parity
   always_ff @(posedge clk_i) begin

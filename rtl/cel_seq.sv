@@ -88,8 +88,12 @@ module cel_seq
     input  logic                            rng_wait_i,
     // faults
     input  fault_t                          unit_fault_i,
+    input  logic                            unit_repair_i,       // sponge and tree parity flags
+    input  logic                            key_fault_i,         // a check of the key slots
+    input  logic                            record_fault_i,      // the job queue's record reads FAULT
+    output logic                            zeroize_outside_o,   // key slot fault outside a job
     output logic                            fault_valid_o,
-    output logic                            fault_outside_o,     // raised while no job runs
+    output logic                            corrected_o,         // an idle value restored
     output fault_t                          fault_o,
     output logic                            idle_o,
     // KeyGen's syndrome output is dropped while a SIGN or PRESIGN rebuilds e
@@ -191,6 +195,8 @@ module cel_seq
   // CODED STATE CHECKS
   // ---------------------------------------------------------------------------
   logic state_illegal;
+  logic between_jobs;
+  logic fault_outside;  // raised while no job runs
   logic loop_illegal;
   logic pc_illegal;
 
@@ -274,7 +280,7 @@ module cel_seq
   ) u_board (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .clear_i         (in_start || in_abort),
+      .clear_i         (in_start || in_abort || between_jobs),
       .issue_i         (issue),
       .issue_unit_i    (word.unit),
       .issue_sponge_i  (sponge_op),
@@ -346,6 +352,8 @@ module cel_seq
   pc_digits_t                entry_digits;
   logic        [UADDR_W-1:0] entry_addr;
   logic                      presign_parity_error;
+  logic                      presign_repaired;
+  logic                      flags_repaired;
   logic                      presign_park;
 
   // a stop or an illegal job state in the end cycle overrides the OK
@@ -367,7 +375,7 @@ module cel_seq
       .aborting_i            (in_abort),
       .status_i              (status_q),
       .lc_change_i           (lc_change_i),
-      .fault_outside_i       (fault_outside_o),
+      .fault_outside_i       (fault_outside),
       .job_bus_error_i       (job_bus_error_i),
       .park_i                (presign_park),
       .status_o              (check_status_q),
@@ -376,6 +384,7 @@ module cel_seq
       .entry_addr_o          (entry_addr),
       .scrub_set_o           (scrub_set),
       .presign_parity_error_o(presign_parity_error),
+      .presign_repaired_o    (presign_repaired),
       .presign_valid_o       (presign_valid_o),
       .presign_slot_o        (presign_slot_o),
       .presign_set_o         (presign_set_o)
@@ -459,6 +468,48 @@ module cel_seq
   // the only program end with FAULT inside a running job
   assign verify_reject = in_run && advance && (word.kind == UOP_END) && (word.status == ST_FAULT);
 
+  // IDLE CORRECTION
+  // Between jobs the command registers and the scoreboard are held at their
+  // idle values and a job state one bit from JOB_IDLE goes back to it, so a
+  // failed check there is counted as corrected rather than raised. The cycle
+  // that takes a job already belongs to the job.
+  logic [D3_W-1:0] idle_distance;
+  logic state_near_idle;
+  logic state_corrected;
+  logic idle_corrected;
+  logic corrected_q;
+
+  assign between_jobs = (state_q == JOB_IDLE) && !(job_valid_i && job_ready_o);
+  assign idle_distance = state_q ^ JOB_IDLE;
+  assign state_near_idle = (idle_distance != '0) &&
+      ((idle_distance & (idle_distance - 1'b1)) == '0);
+  assign state_corrected = state_illegal && !held && state_near_idle;
+  assign idle_corrected = between_jobs && (issue_parity_error || board_parity_error);
+
+  // The sponge's and the trees' parity flags stay up until an abort. With no
+  // job held they take the abort with no job, and they are masked until it
+  // has cleared them.
+  logic   repair_window;
+  logic   repair_request;
+  fault_t unit_fault;
+
+  assign repair_window  = !held && (between_jobs || in_abort);
+  assign repair_request = unit_repair_i && (state_q == JOB_IDLE);
+
+  always_comb begin
+    unit_fault = unit_fault_i;
+    unit_fault.parity = unit_fault_i.parity || (unit_repair_i && !repair_window);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) corrected_q <= 1'b0;
+    else
+      corrected_q <= state_corrected || idle_corrected || presign_repaired || flags_repaired ||
+          (unit_reset && !fault_outside);
+  end
+
+  assign corrected_o = corrected_q;
+
   cel_seq_fault u_fault (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -466,13 +517,13 @@ module cel_seq
       .in_run_i              (in_run),
       .executing_i           (executing),
       .running_i             (running),
-      .state_illegal_i       (state_illegal),
+      .state_illegal_i       (state_illegal && !state_corrected),
       .exec_illegal_i        (exec_illegal),
       .count_error_i         (board_count_error),
       .status_illegal_i      (status_illegal),
       .result_illegal_i      (result_illegal),
-      .board_parity_error_i  (board_parity_error),
-      .cmd_parity_error_i    (issue_parity_error),
+      .board_parity_error_i  (board_parity_error && !between_jobs),
+      .cmd_parity_error_i    (issue_parity_error && !between_jobs),
       .presign_parity_error_i(presign_parity_error),
       .run_parity_error_i    (run_parity_error),
       .check_parity_error_i  (check_parity_error),
@@ -482,7 +533,8 @@ module cel_seq
       .dma_bus_wait_i        (dma_bus_wait_i),
       .rng_wait_i            (rng_wait_i),
       .verify_reject_i       (verify_reject),
-      .unit_fault_i          (unit_fault_i),
+      .unit_fault_i          (unit_fault),
+      .key_fault_i           (key_fault_i),
       .lc_change_i           (lc_change_i),
       .rd_error_i            (rd_error_i),
       .wr_error_i            (wr_error_i),
@@ -493,7 +545,8 @@ module cel_seq
       .stop_bus_o            (stop_bus),
       .stop_abort_o          (stop_abort),
       .fault_valid_o         (fault_valid_o),
-      .fault_outside_o       (fault_outside_o),
+      .fault_outside_o       (fault_outside),
+      .zeroize_outside_o     (zeroize_outside_o),
       .fault_o               (fault_o)
   );
 
@@ -586,6 +639,8 @@ module cel_seq
   // a stop or an illegal job state wins over the micro-instruction of the same cycle
   assign issue = issue_word && !kill;
 
+  // A job queue fault after a KEYGEN or IMPORT_PK committed its slot turns
+  // its record to FAULT, so the slot is revoked as for a late bus error.
   cel_seq_state #(
       .PATHS(PATHS)
   ) u_state (
@@ -597,7 +652,7 @@ module cel_seq
       .result_ready_i  (result_ready_i),
       .scrub_set_i     (scrub_set),
       .slot_commit_i   (slot_commit),
-      .job_bus_error_i (job_bus_error_i),
+      .job_bus_error_i (job_bus_error_i || record_fault_i),
       .slot_secret_i   (op_keygen || op_sign || op_presign),
       .check_status_i  (check_status_q),
       .entry_digits_i  (entry_digits),
@@ -611,7 +666,8 @@ module cel_seq
       .stop_bus_i      (stop_bus),
       .stop_abort_i    (stop_abort),
       .wr_idle_i       (wr_idle_i),
-      .fault_outside_i (fault_outside_o),
+      .fault_outside_i (fault_outside),
+      .repair_i        (repair_request),
       .next_state_o    (state_d),
       .status_o        (status_q),
       .status_illegal_o(status_illegal),
@@ -624,7 +680,8 @@ module cel_seq
       .pc_load_digits_o(pc_load_digits),
       .pc_load_addr_o  (pc_load_addr),
       .kill_o          (kill),
-      .count_error_o   (count_parity_error)
+      .count_error_o   (count_parity_error),
+      .repaired_o      (flags_repaired)
   );
 
   // Also held clear while idle, so an upset between jobs is reported as a fault

@@ -24,6 +24,7 @@ module cel_seq_admit
     output logic        [   UADDR_W-1:0] entry_addr_o,
     output logic                         scrub_set_o,
     output logic                         presign_parity_error_o,
+    output logic                         presign_repaired_o,
     output logic                         presign_valid_o,
     output logic        [    SLOT_W-1:0] presign_slot_o,
     output logic        [     SET_W-1:0] presign_set_o
@@ -103,6 +104,7 @@ module cel_seq_admit
       .match_o       (presign_match),
       .dropped_o     (presign_dropped),
       .parity_error_o(presign_parity_error_o),
+      .repaired_o    (presign_repaired_o),
       .valid_o       (presign_valid_o),
       .slot_o        (presign_slot_o),
       .set_o         (presign_set_o)

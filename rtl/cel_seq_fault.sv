@@ -29,6 +29,7 @@ module cel_seq_fault
     // events
     input  logic   verify_reject_i,
     input  fault_t unit_fault_i,
+    input  logic   key_fault_i,
     input  logic   lc_change_i,
     input  logic   rd_error_i,
     input  logic   wr_error_i,
@@ -40,6 +41,7 @@ module cel_seq_fault
     output logic   stop_abort_o,
     output logic   fault_valid_o,
     output logic   fault_outside_o,
+    output logic   zeroize_outside_o,       // of the fault outside a job, one from a key slot check
     output fault_t fault_o
 );
 
@@ -59,6 +61,7 @@ module cel_seq_fault
   fault_t        fault_q;
   logic          fault_valid_q;
   logic          fault_outside_q;
+  logic          zeroize_outside_q;
 
   assign own_illegal = state_illegal_i || (executing_i && exec_illegal_i) ||
                        (executing_i && count_error_i) || status_illegal_i || result_illegal_i;
@@ -106,12 +109,14 @@ module cel_seq_fault
       fault_q           <= '0;
       fault_valid_q     <= 1'b0;
       fault_outside_q   <= 1'b0;
+      zeroize_outside_q <= 1'b0;
     end else begin
       watchdog_q        <= watchdog_d;
       watchdog_parity_q <= ^watchdog_d;
       fault_q           <= fault_d;
       fault_valid_q     <= (fault_d != '0);
       fault_outside_q   <= (fault_d != '0) && !running_i;
+      zeroize_outside_q <= key_fault_i && !running_i;
     end
   end
 
@@ -119,8 +124,10 @@ module cel_seq_fault
   assign any_fault_o = any_fault;
   assign fault_valid_o = fault_valid_q;
   assign fault_outside_o = fault_outside_q;
+  assign zeroize_outside_o = zeroize_outside_q;
   assign fault_o = fault_q;
 
   `CEL_ASSERT_KNOWN(SeqFaultValidKnown, fault_valid_o)
   `CEL_ASSERT(SeqFaultOutsideValid, fault_outside_o |-> fault_valid_o)
+  `CEL_ASSERT(SeqZeroizeOutsideFault, zeroize_outside_o |-> fault_outside_o)
 endmodule

@@ -30,6 +30,7 @@ module cel_seq_state
     input  logic                      stop_abort_i,
     input  logic                      wr_idle_i,
     input  logic                      fault_outside_i,
+    input  logic                      repair_i,          // unit flag cleared by an idle abort
     output job_state_e                next_state_o,
     output job_status_e               status_o,
     output logic                      status_illegal_o,
@@ -42,7 +43,8 @@ module cel_seq_state
     output pc_digits_t                pc_load_digits_o,
     output logic        [UADDR_W-1:0] pc_load_addr_o,
     output logic                      kill_o,            // no command issues this cycle
-    output logic                      count_error_o      // start or abort count fails its parity
+    output logic                      count_error_o,     // start or abort count fails its parity
+    output logic                      repaired_o         // a flag copy voted out and rewritten
 );
 
   `include "cel_assert.svh"
@@ -96,6 +98,10 @@ module cel_seq_state
       (committed_q[1] & committed_q[2]);
   assign revoke = (revoke_q[0] & revoke_q[1]) | (revoke_q[0] & revoke_q[2]) |
       (revoke_q[1] & revoke_q[2]);
+
+  // every write sets all three copies, so copies that differ were upset
+  assign repaired_o = (held_q != {3{held}}) || (scrub_q != {3{scrub}}) ||
+      (committed_q != {3{committed}}) || (revoke_q != {3{revoke}});
   assign in_start = (state_i == JOB_START);
   assign in_abort = (state_i == JOB_ABORT);
   assign in_scrub = (state_i == JOB_SCRUB);
@@ -142,8 +148,10 @@ module cel_seq_state
   // aborts the units from idle before a scrub or a job starts. The first
   // idle cycle after that abort does not abort again, so a fault that an
   // abort cannot clear (the job queue's flag on the job it offers) is left
-  // to the next job and never holds the engine in aborts.
-  assign unit_reset   = fault_outside_i && !reset_done_q;
+  // to the next job and never holds the engine in aborts. A parity flag of
+  // the sponge or the trees raised between jobs takes the same abort, which
+  // returns their control storage to its idle value, with no alarm.
+  assign unit_reset   = (fault_outside_i || repair_i) && !reset_done_q;
   assign reset_done_d = in_abort && !held && (state_d == JOB_IDLE);
 
   // ---------------------------------------------------------------------------

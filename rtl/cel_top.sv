@@ -81,7 +81,10 @@ module cel_top
   fault_t                                                              unit_fault;
   fault_t                                                              seq_fault;
   logic                                                                seq_fault_valid;
-  logic                                                                seq_fault_outside;
+  logic                                                                seq_corrected;
+  logic                                                                seq_zeroize_outside;
+  logic                                                                jobq_corrected;
+  logic                                                                jobq_record_fault;
 
   // ---------------------------------------------------------------------------
   // JOB QUEUE AND DMA SIGNALS
@@ -357,7 +360,7 @@ module cel_top
     unit_fault.keccak_mismatch = |shake_fault;
     unit_fault.budget = |sample_fault;
     unit_fault.sram_ded = arith_fault | mat_fault | keys_fault | dma_fault | tree_ded;
-    unit_fault.parity = tree_fault | (|shake_parity_fault) | jobq_fault;  // tree, sponge and queue parity
+    unit_fault.parity = jobq_fault;  // queue parity, the sponge's and trees' come as unit_repair
   end
 
   // a request or a unit waiting for random bytes
@@ -436,8 +439,9 @@ module cel_top
       .fault_i(seq_fault),
       .fault_valid_i(seq_fault_valid),
       .shake_busy_i(shake_busy[0]),
-      .sec_i({dma_sec, keys_sec, tree_sec, mat_sec, arith_sec}),
+      .sec_i({seq_corrected, jobq_corrected, dma_sec, keys_sec, tree_sec, mat_sec, arith_sec}),
       .lc_change_o(lc_change),
+      .slot_fault_i(seq_zeroize_outside),
       .zeroize_all_o(zeroize_all),
       .quiesce_o(quiesce),
       .test_mode_o(test_mode),
@@ -495,7 +499,9 @@ module cel_top
       .result_valid_i  (result_valid),
       .result_ready_o  (result_ready),
       .result_i        (result),
-      .fault_o         (jobq_fault)
+      .fault_o         (jobq_fault),
+      .corrected_o     (jobq_corrected),
+      .record_fault_o  (jobq_record_fault)
   );
 
   cel_dma u_dma (
@@ -647,8 +653,12 @@ module cel_top
       .dma_bus_wait_i    (dma_bus_wait),
       .rng_wait_i        (rng_wait),
       .unit_fault_i      (unit_fault),
+      .unit_repair_i     (tree_fault | (|shake_parity_fault)),
+      .key_fault_i       (keys_fault),
+      .record_fault_i    (jobq_record_fault),
+      .zeroize_outside_o (seq_zeroize_outside),
       .fault_valid_o     (seq_fault_valid),
-      .fault_outside_o   (seq_fault_outside),
+      .corrected_o       (seq_corrected),
       .fault_o           (seq_fault),
       .idle_o            (seq_idle),
       .drop_syndrome_o   (drop_syndrome),
@@ -670,7 +680,7 @@ module cel_top
       .done_o           (key_done),
       // The sequencer also flags a fault raised while a decided result waits
       // for the job queue, when RUNNING still shows the job.
-      .zeroize_all_i    (zeroize_all || seq_fault_outside),
+      .zeroize_all_i    (zeroize_all),
       .slot_info_o      (slot_info),
       .pack_valid_i     (parse_keys_valid),
       .pack_ready_o     (parse_keys_ready),

@@ -24,7 +24,7 @@
 #define CEL_REG_COAL_TIMER      0x04Cu
 #define CEL_REG_ALARM_CAUSE     0x050u
 #define CEL_REG_LC_STATE        0x054u
-#define CEL_REG_SEC_COUNT       0x058u
+#define CEL_REG_CORR_COUNT      0x058u
 #define CEL_REG_CYCLES_LO       0x060u
 #define CEL_REG_CYCLES_HI       0x064u
 #define CEL_REG_SHAKE_BUSY_LO   0x068u

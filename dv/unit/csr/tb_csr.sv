@@ -45,6 +45,7 @@ module tb;
   logic [cel_csr_pkg::SEC_SOURCES-1:0] sec = '0;
   fault_t fault = '0;
   logic fault_valid = 1'b0;
+  logic slot_fault = 1'b0;
   logic lc_change;
   logic zeroize_all;
   logic test_mode;
@@ -115,6 +116,7 @@ module tb;
       .sweep_done_i    (sweep_done),
       .fault_i         (fault),
       .fault_valid_i   (fault_valid),
+      .slot_fault_i    (slot_fault),
       .shake_busy_i    (1'b1),
       .sec_i           (sec),
       .lc_change_o     (lc_change),
@@ -589,7 +591,7 @@ module tb;
     // corrected errors: every source counts, several in one cycle too
     wr(12'h058, 32'h0);
     rd(12'h058, r);
-    check("SEC_COUNT cleared", r, 0);
+    check("CORR_COUNT cleared", r, 0);
     @(negedge clk);
     sec = '1;
     @(negedge clk);
@@ -599,26 +601,38 @@ module tb;
     @(negedge clk);
     sec = '0;
     rd(12'h058, r);
-    check("SEC_COUNT", r, cel_csr_pkg::SEC_SOURCES + 3);
+    check("CORR_COUNT", r, cel_csr_pkg::SEC_SOURCES + 3);
 
-    // a fault outside a job zeroizes every slot and sets its cause, one
-    // inside a job sets the cause only
+    // a key slot fault outside a job zeroizes every slot, and any fault sets
+    // its cause; another fault outside a job or one inside a job does not
+    // zeroize
     wr(12'h050, 32'hFF);
     fork
       begin
         @(posedge clk);
         @(negedge clk);
-        check("zeroize after a fault outside a job", zeroize_all, 1);
+        check("zeroize after a key slot fault outside a job", zeroize_all, 1);
       end
     join_none
     @(negedge clk);
     fault = '0;
     fault.sram_ded = 1'b1;
     fault_valid = 1'b1;
+    slot_fault = 1'b1;
     @(negedge clk);
     fault_valid = 1'b0;
+    slot_fault = 1'b0;
     rd(12'h050, r);
     check("SRAM_DED outside a job", r, 8'h02);
+    wr(12'h050, 32'hFF);
+    @(negedge clk);
+    fault_valid = 1'b1;
+    @(negedge clk);
+    fault_valid = 1'b0;
+    @(negedge clk);
+    check("no zeroize for another fault outside a job", zeroize_all, 0);
+    rd(12'h050, r);
+    check("SRAM_DED of another fault outside a job", r, 8'h02);
     wr(12'h050, 32'hFF);
     job_active <= 1'b1;
     repeat (2) @(posedge clk);

@@ -24,7 +24,7 @@ module tb #(
   logic [          15:0] coal_timer;
   logic [RING_IDX_W-1:0] ring_cons;
   logic [RING_IDX_W-1:0] cpl_prod;
-  logic cpl_irq, error_irq, stopped, jobq_idle, jobq_fault;
+  logic cpl_irq, error_irq, stopped, jobq_idle, jobq_fault, jobq_corrected, jobq_record_fault;
 
   // JOBQ TO DMA
   logic desc_cmd_valid, desc_cmd_ready, desc_valid, desc_ready, desc_done, desc_error;
@@ -102,7 +102,9 @@ module tb #(
       .result_valid_i  (result_valid),
       .result_ready_o  (result_ready),
       .result_i        (result),
-      .fault_o         (jobq_fault)
+      .fault_o         (jobq_fault),
+      .corrected_o     (jobq_corrected),
+      .record_fault_o  (jobq_record_fault)
   );
 
   cel_dma u_dma (
@@ -843,9 +845,11 @@ module tb #(
   // idle). The job must complete with FAULT and zero bytes in its own entry,
   // the fault output must pulse once, and the next jobs must complete as usual.
   int unsigned fault_pulses;
+  int unsigned corrected_pulses;
   int unsigned offer_upsets;
   always @(posedge clk) begin
     if (rst_n && jobq_fault) fault_pulses++;
+    if (rst_n && jobq_corrected) corrected_pulses++;
     // a job flagged while offered is handed over with the fault raised
     if (rst_n && job_valid && job_ready && ring[job.ring_idx].upset && !jobq_fault)
       fail($sformatf("job %0d flagged while offered, handed over without a fault", job.ring_idx));
@@ -1140,16 +1144,24 @@ module tb #(
       fail($sformatf("offered upset %s bit %0d: no fault", which.name(), b));
   endtask
 
+  // With no job held a pair repairs itself and a state one bit from its code
+  // is read as that code, so the upset is one corrected pulse and no fault.
   task automatic upset_idle(input upset_e which, input int unsigned b);
     int unsigned pulses_before;
+    int unsigned corrected_before;
     wait_all();
     @(negedge clk);
     pulses_before = fault_pulses;
+    corrected_before = corrected_pulses;
     flip(which, b);
     repeat (5) @(posedge clk);
-    if (fault_pulses != pulses_before + 1)
+    if (fault_pulses != pulses_before || corrected_pulses != corrected_before + 1)
       fail($sformatf(
-           "idle upset %s bit %0d: %0d fault pulses", which.name(), b, fault_pulses - pulses_before
+           "idle upset %s bit %0d: %0d fault and %0d corrected pulses",
+           which.name(),
+           b,
+           fault_pulses - pulses_before,
+           corrected_pulses - corrected_before
            ));
   endtask
 
