@@ -1239,7 +1239,9 @@ index, in ring order, and its tag reads zero when the tag or its parity bit
 failed the check. The ring then goes on with the next job, so every accepted
 job still gets exactly one completion. This is the one fault outside a job
 that replaces a decided status, because the status or byte count may be the
-bit that was upset. The bytes that the job wrote before its status was
+bit that was upset. When the job was a KEYGEN or IMPORT_PK that had stored its
+key, its slot is zeroized before the next job starts, as after a late bus
+error, so the slot is empty as the FAULT record says. Other slots are kept. The bytes that the job wrote before its status was
 decided are in host memory with every write response and are not
 overwritten, so the output buffer of such a completion may still hold a
 signature or public key. Firmware must not use it.
@@ -1315,9 +1317,10 @@ Corrected upsets
 
 An upset that a check corrects is counted in CORR_COUNT and is no fault. It
 raises no alarm, aborts no job, zeroizes no slot and leaves a parked presign
-in place. Each corrected upset adds one to the count, and corrections in the
-same cycle are added together. The count saturates at 2^32 - 1 and a write of
-any value clears it. These are corrected:
+in place. Each corrected upset adds one to the count, and corrections
+reported by different units in the same cycle are added together. The count
+saturates at 2^32 - 1 and a write of any value clears it. These are
+corrected:
 
 * a single-bit error in a SECDED word of an SRAM, counted at every read that
   corrects it, in a job or between jobs;
@@ -1332,9 +1335,12 @@ any value clears it. These are corrected:
   at their idle values (no command, count zero) between jobs;
 * between jobs, a parity flag raised by the SHAKE unit (its control
   registers, its context valid bits and its lockstep flag) or by the trees'
-  fault flag. The engine aborts every unit for four cycles, which returns
-  their control storage to its idle value, and STATUS.IDLE reads zero in those
-  cycles. This counts once per abort.
+  command fault flag. The engine aborts every unit for four cycles, which
+  returns their control storage to its idle value, and STATUS.IDLE reads zero
+  in those cycles. This counts once per abort;
+* in a job or between jobs, one copy of the parked presign's binding or of
+  its valid bit, or of the sequencer's held, scrub, committed and revoke
+  flags (three copies each), rewritten from the others.
 
 Between jobs means while the sequencer is idle with no job held, also while
 the job queue fetches or offers the next job, but not in the cycle in which

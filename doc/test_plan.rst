@@ -226,8 +226,8 @@ and raise CORR_COUNT.
      - a command register's valid pair broken in the one cycle in which a
        decided result waits for the job queue is a fault outside a job: the
        PRESIGN or SIGN keeps OK (the SIGN with the model's signature), PARITY
-       is set, every slot is zeroized and the parked presign is discarded and
-       scrubbed
+       is set, both keys are kept and the parked presign is discarded and
+       scrubbed, so a SIGN with use presign ends NO_PRESIGN
    * - ``fault_result_status_sign``
      - the decided status flipped in that cycle ends the SIGN in FAULT with
        ILLEGAL_STATE, zero output bytes and the signature overwritten
@@ -356,11 +356,12 @@ and raise CORR_COUNT.
    * - ``fault_idle_lifecycle_invalid``
      - TEST to an invalid lifecycle value between jobs sets LC_CHANGE and
        LC_INVALID, zeroizes every slot and discards the presign
-   * - ``corr_idle_seq_state``, ``corr_idle_cmd_valid``, ``corr_idle_cmd_valid_n``, ``corr_idle_board_count``, ``corr_idle_jobq_state``, ``corr_idle_jobq_cpl_count``, ``corr_idle_jobq_fetch_count``, ``corr_idle_presign_valid``, ``corr_idle_presign_binding``, ``corr_idle_shake_ctx_valid``, ``corr_idle_slot_policy``, ``corr_idle_param_set``
+   * - ``corr_idle_seq_state``, ``corr_idle_cmd_valid``, ``corr_idle_cmd_valid_n``, ``corr_idle_board_count``, ``corr_idle_seq_held_copy``, ``corr_idle_jobq_state``, ``corr_idle_jobq_cpl_count``, ``corr_idle_jobq_fetch_count``, ``corr_idle_presign_valid``, ``corr_idle_presign_binding``, ``corr_idle_shake_ctx_valid``, ``corr_idle_slot_policy``, ``corr_idle_param_set``
      - with a KEYGEN key in slot 0, an imported key in slot 3 and a presign
        parked for slot 0, one bit flipped between jobs: the sequencer's job
        state (bit 3), a SHAKE command valid bit and the read register's
-       complement bit, a scoreboard count, the job queue's state (bit 4),
+       complement bit, a scoreboard count, a copy of the sequencer's held
+       flag, the job queue's state (bit 4),
        a completion count copy and a prefetch count, a copy of the presign
        valid bit, the presign binding, a clear SHAKE context valid bit, slot
        0's policy and set 0's sig_bytes. No bus request and no completion
@@ -372,8 +373,8 @@ and raise CORR_COUNT.
      - a bit of the status the job queue holds for a SIGN's record, flipped
        in the first cycle after the decision in which the queue holds the
        record, gives FAULT with zero output bytes in the SIGN's own entry,
-       PARITY, every slot zeroized, the model's signature left in the buffer,
-       and the KEYGEN behind it ends OK
+       PARITY, the keys kept, the model's signature left in the buffer, and
+       the KEYGEN behind it ends OK
    * - ``fault_jobq_held_out_bytes_sign``
      - the same with a bit of the held output byte count
    * - ``fault_jobq_held_tag_sign``
@@ -385,7 +386,8 @@ and raise CORR_COUNT.
      - a bit of the job queue's coded state flipped in the first cycle a
        KEYGEN's completion waits, and again for the next KEYGEN between its
        record's two beats: each ends FAULT with zero output bytes in its own
-       entry, PARITY, every slot zeroized; the second record's first write
+       entry, PARITY, the KEYGEN's own slot revoked and every other key kept;
+       the second record's first write
        reads OK and it is written again with FAULT; then a KEYGEN and a VERIFY
        end OK with no alarm
    * - ``fault_jobq_send_keygen``, ``fault_jobq_flags_keygen``,
@@ -412,12 +414,13 @@ and raise CORR_COUNT.
    * - ``fault_jobq_desc_pk_addr_keygen``, ``fault_jobq_desc_pk_addr_high_keygen``
      - bit 12 (or 33) of a KEYGEN's public key address flipped in the prefetch
        buffer while the KEYGEN ahead runs: FAULT with zero output bytes and
-       its own tag, PARITY, every slot zeroized, neither that buffer nor the
-       one at the flipped address written, and the ring goes on
+       its own tag, PARITY, the key of the KEYGEN ahead kept, neither that
+       buffer nor the one at the flipped address written, and the ring goes
+       on
    * - ``fault_jobq_desc_read_addr_keygen``
      - bit 20 of a KEYGEN's descriptor read address flipped while the read
        request waits and no job is held: the read still goes to the ring
-       entry, PARITY is set as a fault outside a job (slot 0 zeroized), the
+       entry, PARITY is set as a fault outside a job (slot 0 kept), the
        KEYGEN ends OK with the model's public key, and the ring goes on
    * - ``fault_shake_level_lost_sign``
      - the SHAKE output queue's level flipped from one beat to none in round
@@ -704,10 +707,9 @@ cycle figures, which these tests do not measure.
    * - ``fault_path1_tree_cores_idle``
      - P7
      - each register of cel_tree's cores of the running command flipped
-       between jobs: PARITY, every slot zeroized and the SIGN behind it ends
-       KEY_POLICY with its buffer untouched. A KEYGEN, a SIGN with verify
-       after sign and a VERIFY after it then match the model and raise no
-       alarm, so the fault was raised once
+       between jobs: the abort with no job restores it, CORR_COUNT reads one,
+       no alarm and the key kept. A SIGN with verify after sign and a VERIFY
+       after it then match the model and raise no alarm
 
 After each ring the ``top_end_*`` tests also check that neither SHAKE core
 was busy in the cycle of a completion's AW handshake or the cycle before

@@ -854,7 +854,7 @@ void top_regs(Env& env) {
   env.check(status == (CEL_STATUS_IDLE | CEL_STATUS_READY | CEL_STATUS_LC_TEST), "STATUS after boot " + hex32(status));
   env.check(env.read(CEL_REG_RUNNING) == 0, "RUNNING reads zero while idle");
   env.check(env.read(CEL_REG_PRESIGN) == 0, "PRESIGN reads zero with nothing parked");
-  env.check(env.read(CEL_REG_SEC_COUNT) == 0, "SEC_COUNT zero after reset");
+  env.check(env.read(CEL_REG_CORR_COUNT) == 0, "CORR_COUNT zero after reset");
 
   // unmapped addresses and partial strobes
   for (uint32_t addr : {0x03Cu, 0x05Cu, 0x074u, 0x07Cu, 0x0D8u, 0x0FCu, 0x18Cu, 0x194u, 0x200u, 0xFFCu}) {
@@ -931,9 +931,9 @@ void top_regs(Env& env) {
   env.write(CEL_REG_CNT_CTRL, CEL_CNT_CTRL_CLEAR);
   env.check(env.read(CEL_REG_SHAKE_BUSY_LO) == 0 && env.read(CEL_REG_CYCLES_LO) == 0, "both counters cleared");
 
-  // SEC_COUNT: a write clears it
-  env.write(CEL_REG_SEC_COUNT, 0x12345678u);
-  env.check(env.read(CEL_REG_SEC_COUNT) == 0, "SEC_COUNT reads zero after a write");
+  // CORR_COUNT: a write clears it
+  env.write(CEL_REG_CORR_COUNT, 0x12345678u);
+  env.check(env.read(CEL_REG_CORR_COUNT) == 0, "CORR_COUNT reads zero after a write");
 
   // ABORT naming a job that does not run
   env.write(CEL_REG_ABORT, 5);

@@ -192,22 +192,24 @@ Register r_sample_fifo("fault_empty_sample_fifo_sign", [](Env& env) {
 // GUARDS
 
 // The squeeze buffer's full flag set while the buffer is empty, before the
-// take: a parity error outside a job, so every slot is zeroized, the SIGN
-// ends with KEY_POLICY and the ring runs on.
+// take: a parity flag of the SHAKE unit between jobs, which the abort with no
+// job clears. It is a corrected upset, counted with no alarm, and the SIGN
+// then ends OK with the model's signature and both slots keep their keys.
 Register r_guard_full("fault_empty_guard_squeeze_full_sign", [](Env& env) {
   Rig r(env, "tiny-r-t128");
   std::string what = "squeeze full flag set before the take";
-  Job job = r.sign(cel::test_bytes(env.seed * 10 + 46, 97));
+  env.write(CEL_REG_CORR_COUNT, 0);
+  Bytes msg = cel::test_bytes(env.seed * 10 + 46, 97);
+  Job job = r.sign(msg);
+  Bytes want = r.model_sig(msg);
   Upset u{kDut + ".u_shake.u_squeeze.part_q", -1, squeeze_full_bit(), 9};
   u.when = bit_is(u.target, u.bit, false);
-  sign_with(r, u, job, expect_status(Status::kKeyPolicy, "SIGN after the " + what));
-  expect_alarm(env, CEL_ALARM_PARITY, what);
-  expect_slots(env, 0, what);
-  Bytes got = env.mem.read(job.sig_addr, job.sig_len);
-  env.check(std::all_of(got.begin(), got.end(), [](uint8_t x) { return x == 0xEE; }),
-            what + ": the SIGN wrote to its buffer");
-  env.import_pk(0, 3, r.other().pk, Status::kOk, what + ": IMPORT_PK again");
-  ring_and_drain(env);
+  sign_with(r, u, job, expect_status(Status::kOk, "SIGN after the " + what, r.d.sig_bytes));
+  env.check(env.mem.read(job.sig_addr, want.size()) == want, what + ": signature differs from the model");
+  expect_no_alarm(env, what);
+  expect_slots(env, 1u | 1u << 3, what);
+  uint32_t count = env.read(CEL_REG_CORR_COUNT);
+  env.check(count == 1, what + ": CORR_COUNT " + std::to_string(count) + ", expected 1");
   expect_next_verify(r, what);
 });
 

@@ -97,24 +97,24 @@ Register r_keccak_main("fault_keccak_main_keygen", [](Env& env) { keccak_keygen(
 // SRAM ERRORS IN KEYGEN
 
 // A KEYGEN with bits flipped in the first word written to the arrays. Two bits must end
-// in FAULT, one bit in the model's public key with SEC_COUNT counting it.
+// in FAULT, one bit in the model's public key with CORR_COUNT counting it.
 void sram_keygen(Env& env, std::vector<fault::Target> (*group)(), const std::string& within, const std::string& what,
                  std::vector<unsigned> bits) {
   Bench b(env, "tiny-r-t128");
   WriteTrap trap(env, first_of(group(), within), bits);
-  env.write(CEL_REG_SEC_COUNT, 0);
+  env.write(CEL_REG_CORR_COUNT, 0);
   bool ded = bits.size() == 2;
   b.keygen(0, 0, ded ? Status::kFault : Status::kOk, "KEYGEN with bits " + bits_text(bits) + " flipped in " + what);
   trap.arm();
   run_with(env, [&] { trap.poll(); });
   env.check(trap.fired(), what + ": no word written during KEYGEN");
-  uint32_t sec = env.read(CEL_REG_SEC_COUNT);
+  uint32_t sec = env.read(CEL_REG_CORR_COUNT);
   if (ded) {
     expect_alarm(env, CEL_ALARM_SRAM_DED, what);
     expect_slots(env, 0, what);
     expect_cleared(b, what);
   } else {
-    env.check(sec >= 1, what + ": SEC_COUNT " + std::to_string(sec) + " after a corrected error");
+    env.check(sec >= 1, what + ": CORR_COUNT " + std::to_string(sec) + " after a corrected error");
     expect_no_alarm(env, what);
     expect_slots(env, 1, what);
   }
@@ -153,18 +153,18 @@ void sram_verify(Env& env, std::vector<fault::Target> (*group)(), const std::str
   } else {
     ring_and_drain(env);
   }
-  env.write(CEL_REG_SEC_COUNT, 0);
+  env.write(CEL_REG_CORR_COUNT, 0);
   env.verify_job(0, 2, s.msg, s.sig, ded ? Status::kFault : Status::kOk,
                  "VERIFY with bits " + bits_text(bits) + " flipped in " + what);
   if (phase == Phase::kVerify) trap.arm();
   run_with(env, [&] { trap.poll(); });
   env.check(trap.fired(), what + ": no word written");
-  uint32_t sec = env.read(CEL_REG_SEC_COUNT);
+  uint32_t sec = env.read(CEL_REG_CORR_COUNT);
   if (ded) {
     expect_alarm(env, CEL_ALARM_SRAM_DED, what);
     expect_cleared(b, what);
   } else {
-    env.check(sec >= 1, what + ": SEC_COUNT " + std::to_string(sec) + " after a corrected error");
+    env.check(sec >= 1, what + ": CORR_COUNT " + std::to_string(sec) + " after a corrected error");
     expect_no_alarm(env, what);
   }
   // a VERIFY's slot stays, as only signing jobs zeroize theirs
@@ -200,7 +200,7 @@ void gx_errors(Env& env, uint8_t op, std::vector<unsigned> bits) {
   }
   std::printf("flipped bits %s in %zu g^x table words\n", bits_text(bits).c_str(), written.size());
   bool ded = bits.size() == 2;
-  env.write(CEL_REG_SEC_COUNT, 0);
+  env.write(CEL_REG_CORR_COUNT, 0);
   std::string what = std::string(op == CEL_OP_KEYGEN ? "KEYGEN" : "VERIFY") + " on set 1 with bits " +
                      bits_text(bits) + " flipped in its g^x table";
   if (op == CEL_OP_KEYGEN) {
@@ -211,13 +211,13 @@ void gx_errors(Env& env, uint8_t op, std::vector<unsigned> bits) {
     env.verify_job(1, 0, s.msg, s.sig, ded ? Status::kFault : Status::kOk, what);
   }
   ring_and_drain(env);
-  uint32_t sec = env.read(CEL_REG_SEC_COUNT);
+  uint32_t sec = env.read(CEL_REG_CORR_COUNT);
   if (ded) {
     expect_alarm(env, CEL_ALARM_SRAM_DED, what);
     expect_slots(env, op == CEL_OP_KEYGEN ? 0 : 1, what);
     expect_cleared(b, what);
   } else {
-    env.check(sec >= 1, what + ": SEC_COUNT " + std::to_string(sec) + " after corrected errors");
+    env.check(sec >= 1, what + ": CORR_COUNT " + std::to_string(sec) + " after corrected errors");
     expect_no_alarm(env, what);
     expect_slots(env, 1, what);
   }
@@ -383,7 +383,7 @@ struct Injection {
 
 // KEYGEN into slot 0 and a key imported into slot 3, then a SIGN with verify
 // after sign under the injection. cause 0 means a corrected error: the SIGN
-// must match the model and SEC_COUNT count it.
+// must match the model and CORR_COUNT count it.
 // a cause for sign_fault: OK with the model's signature or FAULT with any cause, both handled
 const uint32_t kEither = 0xFFFFFFFFu;
 
@@ -400,7 +400,7 @@ void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::fu
   if (presign)
     env.check(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED, what + ": no presign parked after the PRESIGN");
   if (inj.before) inj.before();
-  env.write(CEL_REG_SEC_COUNT, 0);
+  env.write(CEL_REG_CORR_COUNT, 0);
 
   SignedMsg s = b.message(env.seed * 10 + 14, 211);
   Job job = plain_job(env, CEL_OP_SIGN, inj.set, 0);
@@ -432,7 +432,7 @@ void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::fu
               any_read(env, ar_from, job.sig_addr, job.sig_len) ? "some" : "no");
   env.check(!inj.fired || inj.fired(), what + ": the injection never happened");
 
-  uint32_t sec = env.read(CEL_REG_SEC_COUNT);
+  uint32_t sec = env.read(CEL_REG_CORR_COUNT);
   if (either) {
     const Completion& c = env.completions.back();
     bool faulted = static_cast<Status>(c.status) == Status::kFault;
@@ -461,7 +461,7 @@ void sign_fault(Env& env, const std::string& what, uint32_t cause, const std::fu
     env.check(!(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED), what + ": a presign is still parked");
     expect_cleared(b, what);
   } else if (!either) {
-    env.check(sec >= 1, what + ": SEC_COUNT " + std::to_string(sec) + " after a corrected error");
+    env.check(sec >= 1, what + ": CORR_COUNT " + std::to_string(sec) + " after a corrected error");
     expect_no_alarm(env, what);
     expect_slots(env, 1u | 1u << 3, what);
   }
@@ -971,16 +971,19 @@ Register r_uword("fault_uword_sign", [](Env& env) { uaddr_flip(env, "u_pc.word_q
 Register r_uword_parity("fault_uword_parity_sign", [](Env& env) { uaddr_flip(env, "u_pc.word_parity_q", 0); });
 
 // Each command register's valid bit set while the sequencer is idle: no unit
-// takes it, no bus request follows, and it is a fault outside a job.
+// takes it, no bus request follows, and the pair is restored to its idle
+// value and counted in CORR_COUNT with no alarm. The key is kept.
 Register r_idle_valid("fault_idle_valid", [](Env& env) {
   Bench b(env, "tiny-r-t128");
   std::vector<std::pair<std::string, unsigned>> flips;
   for (const fault::Target& t : command_valids()) flips.push_back({t.name, 0});
   flips.push_back({kDut + ".u_seq.u_issue.u_read_reg.valid_n_q", 0});
   env.check(flips.size() > 3, "no command registers found");
+  b.keygen(0, 0, Status::kOk, "KEYGEN before the flips");
+  ring_and_drain(env);
+  env.write(CEL_REG_CORR_COUNT, 0);
+  uint32_t corrected = 0;
   for (auto [name, bit] : flips) {
-    b.keygen(0, 0, Status::kOk, "KEYGEN before " + name);
-    ring_and_drain(env);
     env.run(50);
     size_t reads = env.mem.ar_log.size(), writes = env.mem.write_log.size();
     fault::Signal flop(name);
@@ -988,10 +991,14 @@ Register r_idle_valid("fault_idle_valid", [](Env& env) {
     env.dut()->eval();
     std::printf("[%" PRIu64 "] flipped bit %u of %s while idle\n", env.cycle, bit, name.c_str());
     env.run(400);
+    ++corrected;
     env.check(env.mem.ar_log.size() == reads && env.mem.write_log.size() == writes,
               name + " while idle: the engine went to the bus");
-    expect_alarm(env, CEL_ALARM_PARITY, name + " while idle");
-    expect_slots(env, 0, name + " while idle");
+    expect_no_alarm(env, name + " while idle");
+    expect_slots(env, 1, name + " while idle");
+    uint32_t count = env.read(CEL_REG_CORR_COUNT);
+    env.check(count == corrected,
+              name + " while idle: CORR_COUNT " + std::to_string(count) + ", expected " + std::to_string(corrected));
   }
   expect_next_jobs(b, 1, "after the idle flips");
 });
@@ -1415,8 +1422,9 @@ Register r_pattern("fault_pattern_sign", [](Env& env) {
 // RESULT WAITING FOR THE JOB QUEUE
 
 // A command register's valid pair broken while a PRESIGN's result waits: the
-// PRESIGN keeps its OK, and the fault is one outside a job, so every slot and
-// the just parked presign go, and the presign's working memory is scrubbed.
+// PRESIGN keeps its OK, and the fault is one outside a job, so the just
+// parked presign goes and its working memory is scrubbed. The fault comes from
+// no key slot check, so both keys are kept.
 Register r_result_presign("fault_result_wait_presign", [](Env& env) {
   Bench b(env, "tiny-r-t128");
   b.keygen(0, 0, Status::kOk, "KEYGEN");
@@ -1429,7 +1437,7 @@ Register r_result_presign("fault_result_wait_presign", [](Env& env) {
   run_with(env, [&] { upset.poll(); });
   env.check(upset.fired(), "the PRESIGN's result never waited");
   expect_alarm(env, CEL_ALARM_PARITY, "parity upset while the PRESIGN result waits");
-  expect_slots(env, 0, "parity upset while the PRESIGN result waits");
+  expect_slots(env, 1u | 1u << 3, "parity upset while the PRESIGN result waits");
   env.check(!(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED), "the presign is still parked after the upset");
   env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_IDLE) != 0; }, 20000, "STATUS.IDLE after the scrub");
   expect_cleared(b, "parity upset while the PRESIGN result waits");
@@ -1437,14 +1445,14 @@ Register r_result_presign("fault_result_wait_presign", [](Env& env) {
   sign.flags = CEL_FLAG_USE_PRESIGN;
   sign.sig_len = b.d.sig_bytes;
   sign.sig_addr = env.alloc(sign.sig_len);
-  env.post(sign, expect_status(Status::kKeyPolicy, "SIGN with use presign into the zeroized slot"));
+  env.post(sign, expect_status(Status::kNoPresign, "SIGN with use presign after the discard"));
   ring_and_drain(env);
   expect_next_jobs(b, 1, "after the upset in the PRESIGN result");
 });
 
 // The same upset while a SIGN's result waits: the signature is in host memory
-// with every write response, so the SIGN keeps its OK and its bytes, and every
-// slot is zeroized.
+// with every write response, so the SIGN keeps its OK and its bytes, and both
+// keys are kept.
 Register r_result_sign("fault_result_wait_sign", [](Env& env) {
   Bench b(env, "tiny-r-t128");
   b.keygen(0, 0, Status::kOk, "KEYGEN");
@@ -1471,7 +1479,7 @@ Register r_result_sign("fault_result_wait_sign", [](Env& env) {
   run_with(env, [&] { upset.poll(); });
   env.check(upset.fired(), "the SIGN's result never waited");
   expect_alarm(env, CEL_ALARM_PARITY, "parity upset while the SIGN result waits");
-  expect_slots(env, 0, "parity upset while the SIGN result waits");
+  expect_slots(env, 1u | 1u << 3, "parity upset while the SIGN result waits");
   expect_next_jobs(b, 1, "after the upset in the SIGN result");
 });
 
@@ -1908,18 +1916,20 @@ std::pair<uint64_t, uint64_t> count_verify(Bench& b, Status want, const std::fun
 }
 
 // The campaign's aim, 8 cycles after the VERIFY's doorbell, lands while the
-// descriptor is still on its way to the sequencer. That is a fault outside a
-// job: every slot is zeroized, so the VERIFY ends KEY_POLICY.
+// descriptor is still on its way to the sequencer, which is between jobs. The
+// scoreboard is held at zero there, so the count is restored and counted in
+// CORR_COUNT with no alarm, and the VERIFY ends with the model's verdict.
 Register r_count_start("fault_count_start_verify", [](Env& env) {
   const std::string what = "a scoreboard count bit flipped 8 cycles after the doorbell";
   Bench b(env, "tiny-r-t128");
-  auto [flipped, taken] = count_verify(b, Status::kKeyPolicy, after(8), what);
+  env.write(CEL_REG_CORR_COUNT, 0);
+  auto [flipped, taken] = count_verify(b, Status::kInvalid, after(8), what);
   env.check(flipped < taken, what + ": the upset came after the take");
-  expect_alarm(env, CEL_ALARM_PARITY, what);
-  expect_slots(env, 0, what);
-  expect_not_parked(env, what);
+  expect_no_alarm(env, what);
+  expect_slots(env, 1, what);
+  uint32_t count = env.read(CEL_REG_CORR_COUNT);
+  env.check(count == 1, what + ": CORR_COUNT " + std::to_string(count) + ", expected 1");
   env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_IDLE) != 0; }, 20000, what + ": STATUS.IDLE");
-  expect_cleared(b, what);
   expect_next_jobs(b, 1, what);
 });
 

@@ -162,9 +162,11 @@ uint32_t keygen_with_flip(Rig& r, const std::string& flop, unsigned bit, Moment 
     return slots;
   }
   expect_alarm(env, CEL_ALARM_PARITY, what);
-  // a fault outside a job zeroizes every slot
-  expect_slots(env, 0, what);
-  return 0;
+  // A fault outside a job keeps the other keys. A KEYGEN whose record reads
+  // FAULT after it committed its slot has the slot revoked.
+  uint32_t slots = slots_before & ~(1u << slot);
+  expect_slots(env, slots, what);
+  return slots;
 }
 
 // One KEYGEN flipped while its completion waits and one between its record's
@@ -236,9 +238,9 @@ Register r_offered("fault_jobq_job_parity_offered_keygen", [](Env& env) { offere
 // A KEYGEN whose descriptor waits in the prefetch buffer behind a running
 // KEYGEN gets bit `bit` of its public key buffer address flipped there. When
 // the queue takes it, the descriptor fails its parity: the job ends with
-// FAULT, zero bytes and its own tag, PARITY is set, every slot is zeroized
-// (a fault outside a job), neither the buffer nor the one at the flipped
-// address is written, and the ring runs on.
+// FAULT, zero bytes and its own tag, PARITY is set as a fault outside a job,
+// the key of the KEYGEN ahead is kept, neither the buffer nor the one at the
+// flipped address is written, and the ring runs on.
 void descriptor_flip(Env& env, unsigned bit) {
   Rig r(env);
   std::string what = "KEYGEN with bit " + std::to_string(bit) + " of its prefetched public key address flipped";
@@ -278,7 +280,7 @@ void descriptor_flip(Env& env, unsigned bit) {
   });
   env.check(flipped != 0, what + ": the descriptor never waited in the prefetch buffer");
   expect_alarm(env, CEL_ALARM_PARITY, what);
-  expect_slots(env, 0, what);
+  expect_slots(env, 1u, what);
   Bytes untouched(r.d.pk_bytes, 0xEE);
   env.check(env.mem.read(job.pk_addr, r.d.pk_bytes) == untouched, what + ": the public key buffer was written");
   env.check(env.mem.read(other, r.d.pk_bytes) == untouched, what + ": the buffer at the flipped address was written");
@@ -289,8 +291,8 @@ Register r_desc_high("fault_jobq_desc_pk_addr_high_keygen", [](Env& env) { descr
 
 // The read address of a KEYGEN's descriptor flipped while its read request
 // is offered and no job is held: the read still goes to the ring entry, the
-// upset is a fault outside a job (PARITY, slot 0 zeroized), and the KEYGEN
-// then ends OK.
+// upset is a fault outside a job (PARITY, slot 0 kept), and the KEYGEN then
+// ends OK.
 void read_address_flip(Env& env, unsigned bit) {
   Rig r(env);
   Job first = r.keygen_job(0);
@@ -323,7 +325,7 @@ void read_address_flip(Env& env, unsigned bit) {
   });
   env.check(flipped != 0, what + ": the read request never waited");
   expect_alarm(env, CEL_ALARM_PARITY, what);
-  expect_slots(env, 1u << 1, what);
+  expect_slots(env, 1u | 1u << 1, what);
   expect_next_jobs(r, 2, what);
 }
 Register r_read_addr("fault_jobq_desc_read_addr_keygen", [](Env& env) { read_address_flip(env, 20); });

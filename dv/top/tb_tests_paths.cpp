@@ -845,10 +845,10 @@ Register r_arith_slot_v("fault_path1_arith_slot_v_sign", [](Env& env) {
 
 // The cores of the running tree command (which holding buffer a capture reads,
 // which fast-forward register is written, and their parity), each flipped
-// between jobs: a fault outside a job, so PARITY is set, every slot is
-// zeroized and the SIGN behind it ends KEY_POLICY. The abort after the fault
-// restores the register, so the fault is raised once, and a KEYGEN, a SIGN
-// with verify after sign and a VERIFY after it match the model with no alarm.
+// between jobs. The tree's parity flag takes the abort with no job, which
+// restores the register: a corrected upset, counted once in CORR_COUNT with no
+// alarm and the key kept. A SIGN with verify after sign and a VERIFY after it
+// match the model with no alarm.
 Register r_tree_cores_idle("fault_path1_tree_cores_idle", [](Env& env) {
   if (env.paths() != 2)
     throw Fatal("fault_path1_tree_cores_idle: runs in the paths2 build only, this build has " +
@@ -861,38 +861,32 @@ Register r_tree_cores_idle("fault_path1_tree_cores_idle", [](Env& env) {
   for (const char* reg : {"run_core_q", "ff_core_q", "core_parity_q"}) {
     std::string what = std::string("cel_tree's ") + reg + " flipped between jobs";
     expect_slots(env, 1u, what + ": before the upset");
+    env.write(CEL_REG_CORR_COUNT, 0);
 
     fault::Signal flop(cores + reg);
     flop.flip(0);
     env.dut()->eval();
     std::printf("[%" PRIu64 "] flipped %s\n", env.cycle, flop.name().c_str());
     env.run(50);
-    expect_alarm(env, CEL_ALARM_PARITY, what);
-    expect_slots(env, 0, what);
+    expect_no_alarm(env, what);
+    expect_slots(env, 1u, what);
+    uint32_t count = env.read(CEL_REG_CORR_COUNT);
+    env.check(count == 1, what + ": CORR_COUNT " + std::to_string(count) + ", expected 1");
 
     Bytes msg = cel::test_bytes(env.seed * 10 + 64 + n, 57);
-    Job job = r.sign_job(0, CEL_FLAG_VERIFY_AFTER_SIGN, msg);
-    env.post(job, expect_status(Status::kKeyPolicy, what + ": SIGN behind it"));
-    ring_and_drain(env);
-    Bytes got = env.mem.read(job.sig_addr, job.sig_len);
-    env.check(std::all_of(got.begin(), got.end(), [](uint8_t x) { return x == 0xEE; }),
-              what + ": the SIGN behind it wrote to its buffer");
-    expect_no_alarm(env, what + ": SIGN behind it");
-
-    r.keygen(0, Status::kOk, what + ": KEYGEN again");
     Bytes want = r.model_sig(msg);
-    Job again = r.sign_job(0, CEL_FLAG_VERIFY_AFTER_SIGN, msg);
-    Expect e = expect_status(Status::kOk, what + ": SIGN with verify after sign again", r.d.sig_bytes);
-    uint64_t addr = again.sig_addr;
+    Job job = r.sign_job(0, CEL_FLAG_VERIFY_AFTER_SIGN, msg);
+    Expect e = expect_status(Status::kOk, what + ": SIGN with verify after sign behind it", r.d.sig_bytes);
+    uint64_t addr = job.sig_addr;
     Env* envp = &env;
     e.check = [envp, addr, want, what] {
       envp->check(envp->mem.read(addr, want.size()) == want, what + ": signature differs from the model");
     };
-    env.post(again, e);
+    env.post(job, e);
     SignedMsg s = r.message(env.seed * 10 + 70 + n, 45);
     env.verify_job(0, 0, s.msg, s.sig, Status::kOk, what + ": VERIFY");
     ring_and_drain(env);
-    expect_no_alarm(env, what + ": jobs after the fault");
+    expect_no_alarm(env, what + ": jobs after the upset");
     expect_slots(env, 1u, what + ": after the jobs");
     ++n;
   }

@@ -369,9 +369,9 @@ void idle_bench(Bench& b) {
   env.run(200);
 }
 
-// A fault outside a job: no bus request and no completion follows it, every
-// slot is zeroized, the presign is discarded and its working memory scrubbed,
-// and the ring goes on.
+// A fault outside a job from a check other than the key slots': no bus
+// request and no completion follows it, every key is kept, the presign is
+// discarded and its working memory scrubbed, and the ring goes on.
 void expect_outside(Bench& b, size_t reads, size_t writes, size_t completions, uint32_t cause, const std::string& what,
                     bool short_run = false) {
   Env& env = b.env;
@@ -380,14 +380,16 @@ void expect_outside(Bench& b, size_t reads, size_t writes, size_t completions, u
   env.check(env.completions.size() == completions, what + ": a completion was written with no job");
   expect_cover_phase(env, Phase::kIdle, what);
   expect_alarm(env, cause, what);
-  expect_slots(env, 0, what);
+  expect_slots(env, 1u | 1u << 3, what);
   env.check(!(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED), what + ": the presign is still parked");
   env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_IDLE) != 0; }, 200000, what + ": STATUS.IDLE");
   expect_cleared(b, what);
   expect_next_jobs(b, what, short_run);
 }
 
-// The job state flipped to an illegal code while no job is held.
+// The job state flipped in two bits while no job is held, two bits from the
+// idle code and so no correction: an illegal state outside a job. One bit is
+// corrected, as corr_idle_seq_state shows.
 Register r_idle_state("fault_idle_state", [](Env& env) {
   Bench b(env);
   idle_bench(b);
@@ -395,16 +397,19 @@ Register r_idle_state("fault_idle_state", [](Env& env) {
   fault::Signal state(kDut + ".u_seq.state_q");
   std::string before = fault::hex(state.get());
   state.flip(3);
+  state.flip(5);
   env.dut()->eval();
-  std::printf("[%" PRIu64 "] flipped bit 3 of %s (was %s) while idle\n", env.cycle, state.name().c_str(), before.c_str());
+  std::printf("[%" PRIu64 "] flipped bits 3 and 5 of %s (was %s) while idle\n", env.cycle, state.name().c_str(),
+              before.c_str());
   env.run(400);
   expect_outside(b, reads, writes, completions, CEL_ALARM_ILLEGAL_STATE, "job state upset while idle");
 });
 
 // The sponge's lockstep flag set while idle, after a VERIFY left the main and
-// shadow states apart. The flag carries parity checked in every cycle, so
-// the upset is a parity fault outside a job rather than a compare with no
-// command running.
+// shadow states apart. The flag carries parity checked in every cycle, and
+// between jobs the parity flag takes an abort of the units with no job, which
+// clears the lockstep flag: a corrected upset with no alarm, every key and the
+// presign kept.
 Register r_idle_lockstep("fault_idle_lockstep", [](Env& env) {
   Bench b(env);
   idle_bench(b);
@@ -412,13 +417,24 @@ Register r_idle_lockstep("fault_idle_lockstep", [](Env& env) {
   env.verify_job(0, 0, s.msg, s.sig, Status::kOk, "VERIFY before the upset");
   ring_and_drain(env);
   env.run(200);
+  env.write(CEL_REG_CORR_COUNT, 0);
+  const std::string what = "lockstep flag upset while idle";
   size_t reads = env.mem.ar_log.size(), writes = env.mem.write_log.size(), completions = env.completions.size();
   fault::Signal lockstep(kDut + ".u_shake.u_ctrl.lockstep_q");
   lockstep.flip(0);
   env.dut()->eval();
   std::printf("[%" PRIu64 "] flipped %s while idle\n", env.cycle, lockstep.name().c_str());
   env.run(400);
-  expect_outside(b, reads, writes, completions, CEL_ALARM_PARITY, "lockstep flag upset while idle");
+  env.check(env.mem.ar_log.size() == reads && env.mem.write_log.size() == writes,
+            what + ": the engine went to the bus with no job");
+  env.check(env.completions.size() == completions, what + ": a completion was written with no job");
+  env.check(lockstep.zero(), what + ": the lockstep flag is still set");
+  expect_no_alarm(env, what);
+  expect_slots(env, 1u | 1u << 3, what);
+  env.check(env.read(CEL_REG_PRESIGN) & CEL_PRESIGN_PARKED, what + ": the presign was discarded");
+  uint32_t count = env.read(CEL_REG_CORR_COUNT);
+  env.check(count == 1, what + ": CORR_COUNT " + std::to_string(count) + ", expected 1");
+  expect_next_jobs(b, what);
 });
 
 // A load of the bound set discards the parked presign, and the scrub of its

@@ -28,10 +28,12 @@ void post_sign(FaultBench& b, unsigned slot, uint64_t msg_seed, const std::strin
   b.env.post(job, e);
 }
 
-// A Sign-side fault flag of cel_tree flipped while no job runs. The flag is a fault outside a
-// job: the alarm with its cause, every slot zeroized and exactly one abort with no job, which
-// clears the flag. After a new KEYGEN the next SIGN matches the model.
-void idle_flag(Env& env, const std::string& flag, uint32_t cause) {
+// A Sign-side fault flag of cel_tree flipped while no job runs, which takes
+// exactly one abort with no job that clears the flag, and keeps the key. The
+// parity flag is a corrected upset, counted with no alarm. The SRAM_DED flag
+// is a fault outside a job with its cause, and only a key slot check would
+// zeroize the slots. The next SIGN on the same key matches the model.
+void idle_flag(Env& env, const std::string& flag, uint32_t cause, bool corrected) {
   std::string what = "tree flag " + flag + " flipped between jobs";
   FaultBench b(env, cel::test_set("tiny-r-t128"), 51);
   b.keygen(0, Status::kOk, "KEYGEN");
@@ -40,6 +42,7 @@ void idle_flag(Env& env, const std::string& flag, uint32_t cause) {
   env.run(200);
   expect_no_alarm(env, what + ": before the upset");
   expect_slots(env, 1u, what + ": before the upset");
+  env.write(CEL_REG_CORR_COUNT, 0);
 
   fault::Signal target(kDut + ".u_tree.u_sign." + flag);
   fault::Signal unit_abort(kDut + ".u_seq.unit_abort_o");
@@ -62,18 +65,25 @@ void idle_flag(Env& env, const std::string& flag, uint32_t cause) {
   env.check(aborts == 1, what + ": " + std::to_string(aborts) + " aborts with no job, expected exactly one");
   env.check(high >= 4, what + ": the abort lasted " + std::to_string(high) + " cycles");
   env.check(target.zero(), what + ": the flag is still set after the abort");
-  expect_alarm(env, cause, what);
-  expect_slots(env, 0, what + ": a fault outside a job");
+  uint32_t count = env.read(CEL_REG_CORR_COUNT);
+  if (corrected) {
+    expect_no_alarm(env, what);
+    env.check(count == 1, what + ": CORR_COUNT " + std::to_string(count) + ", expected 1");
+  } else {
+    expect_alarm(env, cause, what);
+    env.check(count == 0, what + ": CORR_COUNT " + std::to_string(count) + " for a fault");
+  }
+  expect_slots(env, 1u, what + ": the key is kept");
 
-  // the slot was zeroized, so the key is made again before the SIGN
-  b.keygen(0, Status::kOk, what + ": KEYGEN after the fault");
-  post_sign(b, 0, env.seed * 10 + 2, what + ": SIGN after the fault");
+  post_sign(b, 0, env.seed * 10 + 2, what + ": SIGN after the upset");
   ring_and_drain(env);
   expect_no_alarm(env, what + ": after the next SIGN");
 }
 
-Register r_fault_flag("fault_tree_flag_idle", [](Env& env) { idle_flag(env, "fault_q", CEL_ALARM_PARITY); });
-Register r_ded_flag("fault_tree_ded_flag_idle", [](Env& env) { idle_flag(env, "mem_fault_q", CEL_ALARM_SRAM_DED); });
+Register r_fault_flag("fault_tree_flag_idle",
+                      [](Env& env) { idle_flag(env, "fault_q", CEL_ALARM_PARITY, true); });
+Register r_ded_flag("fault_tree_ded_flag_idle",
+                    [](Env& env) { idle_flag(env, "mem_fault_q", CEL_ALARM_SRAM_DED, false); });
 
 }  // namespace
 }  // namespace tb

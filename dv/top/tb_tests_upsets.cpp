@@ -95,8 +95,9 @@ unsigned completions_taken_while_held(Env& env, unsigned slot) {
 // so its completion waits to be written, one bit of a field held for the
 // record is flipped. The job's own entry gets FAULT with zero output bytes (a
 // zero tag when the tag was hit), PARITY is set, the fault is one outside a
-// job, so every slot is zeroized, the signature written before the decision
-// stays in host memory, and the KEYGEN behind the SIGN runs.
+// job from no key slot check, so every key is kept, the signature written
+// before the decision stays in host memory, and the KEYGEN behind the SIGN
+// runs.
 void held_field(Env& env, const std::string& flop, unsigned bit, bool tag_hit) {
   Rig r(env, cel::test_set("tiny-r-t128"));
   std::string what = "job queue " + flop + " bit " + std::to_string(bit) + " flipped while the SIGN's completion waits";
@@ -141,8 +142,8 @@ void held_field(Env& env, const std::string& flop, unsigned bit, bool tag_hit) {
   env.check(c && c->aw_cycle > flipped, what + ": the completion's address was taken before the flip");
 
   expect_alarm(env, CEL_ALARM_PARITY, what);
-  // zeroized by the fault outside a job, then filled again by the KEYGEN behind the SIGN
-  expect_slots(env, 1u << 1, what);
+  // both keys kept, and slot 1 filled by the KEYGEN behind the SIGN
+  expect_slots(env, 1u | 1u << 1 | 1u << 3, what);
   expect_not_parked(env, what);
   env.check(env.mem.read(job.sig_addr, want.size()) == want,
             what + ": the signature written before the decision is not the model's");
