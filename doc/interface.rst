@@ -1340,7 +1340,12 @@ corrected:
   in those cycles. This counts once per abort;
 * in a job or between jobs, one copy of the parked presign's binding or of
   its valid bit, or of the sequencer's held, scrub, committed and revoke
-  flags (three copies each), rewritten from the others.
+  flags (three copies each), rewritten from the others;
+* in a job or between jobs, one copy of a key slot's information (valid bit,
+  policy, set and generation), which is held twice with a parity bit on each
+  copy and rewritten from the copy that passes. Copies that cannot be
+  resolved (both failing, or both passing while they differ) make the slot
+  read empty, with no alarm.
 
 Between jobs means while the sequencer is idle with no job held, also while
 the job queue fetches or offers the next job, but not in the cycle in which
@@ -1356,11 +1361,11 @@ idle code between jobs, for example, is an illegal state outside a job
 slots are kept. The micro-address is not checked between jobs and is loaded
 again when the next job starts.
 
-A failed check of the parked presign's binding discards the presign only,
-with no alarm. The parameter-set table, the key slots' information and policy
-and the presign binding must carry correcting checks, so that an upset of
-them between jobs is corrected and counted like the storage above. The
-current RTL does not meet this yet (see the known issues).
+A failed check of the parked presign's binding that cannot be resolved
+discards the presign only, with no alarm. The parameter-set table must carry
+a correcting check as well, so that an upset of it between jobs is corrected
+and counted like the storage above. The current RTL does not meet this yet
+(see the known issues).
 
 Entropy
 -------

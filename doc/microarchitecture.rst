@@ -1312,7 +1312,10 @@ Assertions check each core's handshake (``ShakeHold``), one stream at a time
 cel_keys
 --------
 
-Slot valid, policy, set and generation are reset flops. seed_sk, seed_pk and
+Slot valid, policy, set and generation are reset flops, held twice with a
+parity bit on each copy. A copy that fails its parity is rewritten from the
+other and pulses ``sec_o``, and copies that cannot be resolved make the slot
+read empty. seed_sk, seed_pk and
 s are stored in SECDED-protected RAM, behind ``cel_keys_mem``, and
 ``cel_keys_gather`` packs the s elements of a store into words of four.
 ``zeroize_all_i`` (a lifecycle change, or a key store fault outside a job) clears every

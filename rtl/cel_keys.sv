@@ -121,7 +121,17 @@ module cel_keys
   logic                       elem_arith_q;  // s comes from cel_arith
   logic                       pending_q;  // read data arrives next cycle
   logic                       zeroize_all_q;
+  (* keep *)
   slot_info_t [KEY_SLOTS-1:0] info_q;
+  (* keep *)
+  slot_info_t [KEY_SLOTS-1:0] info_copy_q;
+  (* keep *)
+  logic       [KEY_SLOTS-1:0] info_parity_q;
+  (* keep *)
+  logic       [KEY_SLOTS-1:0] info_copy_parity_q;
+  slot_info_t [KEY_SLOTS-1:0] info;
+  slot_info_t [KEY_SLOTS-1:0] info_d;
+  logic                       info_repaired;
   logic       [ DIGEST_W-1:0] seed_pk_q;
   logic                       done_q;
   logic                       fault_q;
@@ -480,35 +490,75 @@ module cel_keys
   // ---------------------------------------------------------------------------
   // SLOT FLAGS AND SELECTED SEED_PK
   // ---------------------------------------------------------------------------
+  // The flags of each slot are held twice, each copy with a parity bit. One
+  // copy that fails its parity is rewritten from the other and counted as
+  // corrected. Both failing, or both passing while they differ, cannot be
+  // resolved, and the slot reads empty.
+  logic [KEY_SLOTS-1:0] info_fixed;
+
+  for (genvar k = 0; k < KEY_SLOTS; k++) begin : g_info_check
+    logic first_bad;
+    logic copy_bad;
+    logic unresolved;
+
+    assign first_bad = (^info_q[k]) != info_parity_q[k];
+    assign copy_bad = (^info_copy_q[k]) != info_copy_parity_q[k];
+    assign unresolved = (first_bad && copy_bad) ||
+        (!first_bad && !copy_bad && (info_q[k] != info_copy_q[k]));
+    assign info[k] = unresolved ? '0 : first_bad ? info_copy_q[k] : info_q[k];
+    assign info_fixed[k] = !unresolved && (first_bad || copy_bad);
+  end
+
+  assign info_repaired = |info_fixed;
+
+  always_comb begin
+    info_d = info;
+    if (zeroize_all_i || zeroize_all_q) begin
+      info_d = '0;
+    end else if (take_cmd) begin
+      unique case (cmd_i.op)
+        KEY_IMPORT, KEY_STORE_SK, KEY_ZEROIZE: info_d[cmd_i.slot[SLOT_BITS-1:0]] = '0;
+        KEY_COMMIT, KEY_COMMIT_SIGN: begin
+          info_d[cmd_i.slot[SLOT_BITS-1:0]] = '{
+              valid: 1'b1,
+              policy: (cmd_i.op == KEY_COMMIT_SIGN) ? POLICY_SIGN_VERIFY : POLICY_VERIFY,
+              set: cmd_i.set,
+              gen: cmd_i.gen
+          };
+        end
+        default: ;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      info_q    <= '0;
-      seed_pk_q <= '0;
-    end else if (zeroize_all_i || zeroize_all_q) begin
-      info_q <= '0;
+      info_q             <= '0;
+      info_copy_q        <= '0;
+      info_parity_q      <= '0;
+      info_copy_parity_q <= '0;
     end else begin
-      if (take_cmd) begin
-        unique case (cmd_i.op)
-          KEY_IMPORT, KEY_STORE_SK, KEY_ZEROIZE: info_q[cmd_i.slot[SLOT_BITS-1:0]] <= '0;
-          KEY_COMMIT, KEY_COMMIT_SIGN: begin
-            info_q[cmd_i.slot[SLOT_BITS-1:0]] <= '{
-                valid: 1'b1,
-                policy: (cmd_i.op == KEY_COMMIT_SIGN) ? POLICY_SIGN_VERIFY : POLICY_VERIFY,
-                set: cmd_i.set,
-                gen: cmd_i.gen
-            };
-          end
-          KEY_SELECT: seed_pk_q <= '0;
-          default: ;
-        endcase
+      info_q      <= info_d;
+      info_copy_q <= info_d;
+      for (int unsigned k = 0; k < KEY_SLOTS; k++) begin
+        info_parity_q[k]      <= ^info_d[k];
+        info_copy_parity_q[k] <= ^info_d[k];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_pk_q <= '0;
+    end else if (!(zeroize_all_i || zeroize_all_q)) begin
+      if (take_cmd && (cmd_i.op == KEY_SELECT)) seed_pk_q <= '0;
       if (pending_q && (kind_q == READ_SELECT)) begin
         seed_pk_q[recv_q[SEED_WORD_W-2:0]*64+:64] <= seed_rdata;
       end
     end
   end
 
-  assign slot_info_o = info_q;
+  assign slot_info_o = info;
   assign seed_pk_o   = seed_pk_q;
 
   // ---------------------------------------------------------------------------
@@ -539,7 +589,7 @@ module cel_keys
                  (zeroize_all_q && (state_q == KS_ZERO)));
       // an unknown operation faults instead of completing
       fault_q <= (pending_q && (read_s_ram ? s_double : seed_double)) || (take_cmd && !cmd_built);
-      sec_q <= pending_q && (read_s_ram ? s_single : seed_single);
+      sec_q <= (pending_q && (read_s_ram ? s_single : seed_single)) || info_repaired;
     end
   end
 
