@@ -167,8 +167,8 @@ key through them, was reviewed the same way. Rows Q1 to Q5 are its cases.
    * - Q2
      - Idle engine; one upset turns a command valid pair from (0,1) to (1,1), or flips a scoreboard count or a context valid bit. The check only detects, so it was a fault outside a job: every slot was zeroized and the next VERIFY ended KEY_POLICY.
      - high
-     - Between jobs the command registers and scoreboard are held at their idle values, the job state one bit from idle returns to it, and a parity flag of the SHAKE unit or the trees takes the abort with no job, which returns their control storage to idle. Each is counted in CORR_COUNT with no alarm. The job queue's copy pairs and coded state count their repairs while it holds no job, and the presign binding and each key slot's information are checked copy pairs. A presign binding that cannot be repaired discards only the presign, and outside a job only the key slots' checks and the lifecycle zeroize slots.
-     - the ``corr_idle_*`` tests (each element flipped between jobs, keys and presign kept, CORR_COUNT one, the next SIGN on the presign and VERIFYs as the model says); ``fault_idle_valid``, ``fault_idle_lockstep``, ``fault_tree_flag_idle``, ``fault_count_start_verify``, ``fault_empty_guard_squeeze_full_sign``. The parameter-set table carries no correcting check yet (``corr_idle_param_set`` is a known issue)
+     - Between jobs the command registers and scoreboard are held at their idle values, the job state one bit from idle returns to it, and a parity flag of the SHAKE unit or the trees takes the abort with no job, which returns their control storage to idle. Each is counted in CORR_COUNT with no alarm. The job queue's copy pairs and coded state count their repairs while it holds no job, and the presign binding, each key slot's information and each parameter-set table entry are checked copy pairs. A presign binding that cannot be repaired discards only the presign, and outside a job only the key slots' checks and the lifecycle zeroize slots.
+     - the ``corr_idle_*`` tests (each element flipped between jobs, keys and presign kept, CORR_COUNT one, the next SIGN on the presign and VERIFYs as the model says); ``fault_idle_valid``, ``fault_idle_lockstep``, ``fault_tree_flag_idle``, ``fault_count_start_verify``, ``fault_empty_guard_squeeze_full_sign``
    * - Q5
      - One flip in a seed_sk word is corrected at every read but never rewritten. Years later a second flip in the same word gives a double error, the SIGN ends FAULT and the slot is zeroized. A g^x table word is rewritten only by a set load, and the count grows at every read of one flip.
      - medium

@@ -1361,11 +1361,14 @@ idle code between jobs, for example, is an illegal state outside a job
 slots are kept. The micro-address is not checked between jobs and is loaded
 again when the next job starts.
 
+* in a job or between jobs, one copy of a parameter-set table entry (the
+  loaded descriptor with its derived values and generation), held twice with
+  a parity bit on each copy. Copies that cannot be resolved clear the entry
+  and take the set out of the loaded sets, so a job on it ends with BAD_JOB
+  until the set is loaded again, with no alarm.
+
 A failed check of the parked presign's binding that cannot be resolved
-discards the presign only, with no alarm. The parameter-set table must carry
-a correcting check as well, so that an upset of it between jobs is corrected
-and counted like the storage above. The current RTL does not meet this yet
-(see the known issues).
+discards the presign only, with no alarm.
 
 Entropy
 -------

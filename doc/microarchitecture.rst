@@ -414,12 +414,13 @@ discarded:
   blocked or dropped and a scrub is queued for the working memory;
 * on a lifecycle change;
 * when the bound set leaves the loaded sets, which every reload does;
-* on a parity error of the binding.
+* when both copies of the binding fail their check, or both pass and differ.
 
 The binding is valid in three copies voted two of three, and slot, set and
-generation carry one parity bit. A discard that no job follows with a
-clean-up (a set load, a lifecycle change, a parity error, ZEROIZE_SLOT of the
-bound slot) marks a scrub as due. cel_seq then runs a short program in the
+generation are held twice with a parity bit on each copy. A copy that fails
+its parity is rewritten from the other and counted as corrected. A discard
+that no job follows with a clean-up (a set load, a lifecycle change, an
+unresolved binding, ZEROIZE_SLOT of the bound slot) marks a scrub as due. cel_seq then runs a short program in the
 JOB_SCRUB state before it takes the next job: MAT_CLEAR and a Sign-side
 TR_CLEAR, with ``idle_o`` low and no result.
 
@@ -1416,7 +1417,9 @@ its scrub, and a KEYGEN or IMPORT_PK that has committed its slot gets its
 revoke (see Late bus error of a slot write), before the job queue can offer
 the next job. cel_csr holds the register file, the descriptor table with derived
 values and generations, the entropy buffer that serves ``rng_req_t``
-requests, the alarm and the counters.
+requests, the alarm and the counters. Each table entry is held twice in
+``cel_csr_sets`` with a parity bit on each copy, and a copy that fails is
+rewritten from the other and counted in CORR_COUNT.
 
 Every APB, TRNG and lifecycle input of the top reaches a flop in cel_csr
 before any decode, because the inputs arrive a third of the clock period late.

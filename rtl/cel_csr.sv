@@ -408,6 +408,8 @@ module cel_csr
     end
   end
 
+  logic sets_corrected;
+
   cel_csr_sets u_sets (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -431,7 +433,8 @@ module cel_csr
       .info_set_i      (ps_sel_q),
       .info_gen_o      (info_gen),
       .info_sig_bytes_o(info_sig_bytes),
-      .info_pk_bytes_o (info_pk_bytes)
+      .info_pk_bytes_o (info_pk_bytes),
+      .corrected_o     (sets_corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -573,7 +576,7 @@ module cel_csr
       .clear_i       (wr && (index == REG_CNT_CTRL) && wdata[1]),
       .sec_write_i   (wr && (index == REG_CORR_COUNT)),
       .shake_busy_i  (shake_busy_i),
-      .sec_i         (sec_i),
+      .sec_i         ({sets_corrected, sec_i}),
       .enable_o      (count_enable),
       .cycles_o      (cycles),
       .shake_busy_o  (shake_busy),

@@ -2,37 +2,37 @@
 module cel_csr_count
   import cel_csr_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     // CNT_CTRL and CORR_COUNT writes
-    input  logic                   enable_write_i,
-    input  logic                   enable_i,
-    input  logic                   clear_i,
-    input  logic                   sec_write_i,
+    input  logic                     enable_write_i,
+    input  logic                     enable_i,
+    input  logic                     clear_i,
+    input  logic                     sec_write_i,
     // events counted
-    input  logic                   shake_busy_i,
-    input  logic [SEC_SOURCES-1:0] sec_i,
+    input  logic                     shake_busy_i,
+    input  logic [COUNT_SOURCES-1:0] sec_i,
     // register values
-    output logic                   enable_o,
-    output logic [           63:0] cycles_o,
-    output logic [           63:0] shake_busy_o,
-    output logic [           31:0] sec_count_o
+    output logic                     enable_o,
+    output logic [             63:0] cycles_o,
+    output logic [             63:0] shake_busy_o,
+    output logic [             31:0] sec_count_o
 );
   `include "cel_assert.svh"
 
-  logic                   count_enable_q;
-  logic                   count_clear_q;
-  logic                   busy_q;
-  logic [           63:0] cycles_q;
-  logic                   cycles_carry_q;  // into bit 32, one cycle late
-  logic [           63:0] shake_busy_q;
-  logic                   shake_busy_carry_q;
-  logic [SEC_SOURCES-1:0] sec_q;
-  logic [  SEC_SUM_W-1:0] sec_sum;
-  logic [  SEC_SUM_W-1:0] sec_sum_q;
-  logic [           32:0] sec_next;
-  logic [           31:0] sec_count_q;
-  logic                   sec_write;
+  logic                     count_enable_q;
+  logic                     count_clear_q;
+  logic                     busy_q;
+  logic [             63:0] cycles_q;
+  logic                     cycles_carry_q;  // into bit 32, one cycle late
+  logic [             63:0] shake_busy_q;
+  logic                     shake_busy_carry_q;
+  logic [COUNT_SOURCES-1:0] sec_q;
+  logic [    SEC_SUM_W-1:0] sec_sum;
+  logic [    SEC_SUM_W-1:0] sec_sum_q;
+  logic [             32:0] sec_next;
+  logic [             31:0] sec_count_q;
+  logic                     sec_write;
 
   assign sec_write = sec_write_i;
 
@@ -49,7 +49,7 @@ module cel_csr_count
   // are registered, and so is their sum, before the saturating add.
   always_comb begin
     sec_sum = '0;
-    for (int unsigned i = 0; i < SEC_SOURCES; i++) sec_sum += SEC_SUM_W'(sec_q[i]);
+    for (int unsigned i = 0; i < COUNT_SOURCES; i++) sec_sum += SEC_SUM_W'(sec_q[i]);
   end
 
   assign sec_next = {1'b0, sec_count_q} + 33'(sec_sum_q);

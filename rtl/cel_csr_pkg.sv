@@ -5,7 +5,9 @@ package cel_csr_pkg;
 
   // corrected-upset pulses: arithmetic, matrix, trees, keys, DMA, job queue, sequencer
   localparam int unsigned SEC_SOURCES = 7;
-  localparam int unsigned SEC_SUM_W = $clog2(SEC_SOURCES + 1);
+  // and the parameter-set table inside the register block
+  localparam int unsigned COUNT_SOURCES = SEC_SOURCES + 1;
+  localparam int unsigned SEC_SUM_W = $clog2(COUNT_SOURCES + 1);
 
   // ---------------------------------------------------------------------------
   // REGISTER WORD INDICES

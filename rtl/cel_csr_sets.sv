@@ -29,7 +29,9 @@ module cel_csr_sets
     input  logic         [     SET_W-1:0] info_set_i,
     output logic         [     GEN_W-1:0] info_gen_o,
     output logic         [     LEN_W-1:0] info_sig_bytes_o,
-    output logic         [          15:0] info_pk_bytes_o
+    output logic         [          15:0] info_pk_bytes_o,
+    // a table copy repaired from the other
+    output logic                          corrected_o
 );
   `include "cel_assert.svh"
 
@@ -55,7 +57,19 @@ module cel_csr_sets
   load_result_e result_q, result_d;
   logic finish_q, finish_d;
 
+  (* keep *)
   set_cfg_t [PARAM_SETS-1:0] table_q;
+  (* keep *)
+  set_cfg_t [PARAM_SETS-1:0] table_copy_q;
+  (* keep *)
+  logic [PARAM_SETS-1:0] table_parity_q;
+  (* keep *)
+  logic [PARAM_SETS-1:0] table_copy_parity_q;
+  set_cfg_t [PARAM_SETS-1:0] entries;
+  set_cfg_t [PARAM_SETS-1:0] table_d;
+  logic [PARAM_SETS-1:0] table_fixed;
+  logic [PARAM_SETS-1:0] table_lost;
+  logic corrected_q;
   logic [PARAM_SETS-1:0] loaded_q;
   logic [PARAM_SETS-1:0] mask;
   set_cfg_t cfg_q;
@@ -178,27 +192,57 @@ module cel_csr_sets
   // ---------------------------------------------------------------------------
   // TABLE
   // ---------------------------------------------------------------------------
+  // Each entry is held twice with a parity bit on each copy. A copy that fails
+  // its parity is rewritten from the other and counted as corrected. Copies
+  // that cannot be resolved (both failing, or both passing while they differ)
+  // clear the entry and take the set out of the loaded sets.
+  for (genvar k = 0; k < PARAM_SETS; k++) begin : g_table_check
+    logic first_bad;
+    logic copy_bad;
+
+    assign first_bad = (^table_q[k]) != table_parity_q[k];
+    assign copy_bad = (^table_copy_q[k]) != table_copy_parity_q[k];
+    assign table_lost[k] = (first_bad && copy_bad) ||
+        (!first_bad && !copy_bad && (table_q[k] != table_copy_q[k]));
+    assign entries[k] = table_lost[k] ? '0 : first_bad ? table_copy_q[k] : table_q[k];
+    assign table_fixed[k] = !table_lost[k] && (first_bad || copy_bad);
+  end
+
   // The entry is written before the table build, so a set that ends with
   // ORDER shows the sizes of its last descriptor.
+  always_comb begin
+    table_d = entries;
+    if (table_write) table_d[set_q] = new_entry;
+    if (build_end) table_d[set_q].gen = entries[set_q].gen + GEN_W'(1);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_q  <= '0;
-      loaded_q <= '0;
+      table_q             <= '0;
+      table_copy_q        <= '0;
+      table_parity_q      <= '0;
+      table_copy_parity_q <= '0;
+      loaded_q            <= '0;
+      corrected_q         <= 1'b0;
     end else begin
-      if (table_write) begin
-        table_q[set_q]  <= new_entry;
-        loaded_q[set_q] <= 1'b0;
+      if (table_write || build_end || (table_fixed != '0) || (table_lost != '0)) begin
+        table_q      <= table_d;
+        table_copy_q <= table_d;
+        for (int unsigned k = 0; k < PARAM_SETS; k++) begin
+          table_parity_q[k]      <= ^table_d[k];
+          table_copy_parity_q[k] <= ^table_d[k];
+        end
       end
-      if (build_end) begin
-        table_q[set_q].gen <= table_q[set_q].gen + GEN_W'(1);
-        loaded_q[set_q] <= load_ok_i;
-      end
+      loaded_q <= loaded_q & ~table_lost;
+      if (table_write) loaded_q[set_q] <= 1'b0;
+      if (build_end) loaded_q[set_q] <= load_ok_i;
+      corrected_q <= table_fixed != '0;
     end
   end
 
   always_comb begin
     new_entry = derive_cfg;
-    new_entry.gen = table_q[set_q].gen;
+    new_entry.gen = entries[set_q].gen;
   end
 
   // a set under load reads as not loaded from the cycle after PS_LOAD
@@ -207,7 +251,7 @@ module cel_csr_sets
     if (state_q != LD_IDLE) mask[set_q] = 1'b1;
   end
 
-  assign running_entry  = table_q[job_set_i];
+  assign running_entry  = entries[job_set_i];
   assign running_loaded = set_loaded_o[job_set_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -228,9 +272,10 @@ module cel_csr_sets
   assign load_set_o = set_q;
   assign load_desc_o = desc_q;
 
-  assign info_gen_o = table_q[info_set_i].gen;
-  assign info_sig_bytes_o = table_q[info_set_i].sig_bytes;
-  assign info_pk_bytes_o = table_q[info_set_i].pk_bytes;
+  assign info_gen_o = entries[info_set_i].gen;
+  assign info_sig_bytes_o = entries[info_set_i].sig_bytes;
+  assign info_pk_bytes_o = entries[info_set_i].pk_bytes;
+  assign corrected_o = corrected_q;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
