@@ -83,7 +83,9 @@ module cel_csr
     input  logic                         shake_busy_i,
     // one pulse per corrected word, any number in a cycle
     input  logic       [SEC_SOURCES-1:0] sec_i,
-    // lifecycle change or fault outside a job
+    // a key slot check failed outside a job
+    input  logic                         slot_fault_i,
+    // lifecycle change or key slot fault outside a job
     output logic                         lc_change_o,
     output logic                         zeroize_all_o,
     output logic                         quiesce_o,
@@ -273,7 +275,7 @@ module cel_csr
       REG_COAL_TIMER: rdata = {16'b0, coal_timer_q};
       REG_ALARM_CAUSE: rdata = 32'(alarm_cause_q);
       REG_LC_STATE: rdata = {24'b0, lc_q};
-      REG_SEC_COUNT: rdata = sec_count;
+      REG_CORR_COUNT: rdata = sec_count;
       REG_CYCLES_LO: rdata = cycles[31:0];
       REG_CYCLES_HI: rdata = cycles[63:32];
       REG_SHAKE_BUSY_LO: rdata = shake_busy[31:0];
@@ -421,6 +423,8 @@ module cel_csr
     end
   end
 
+  logic sets_corrected;
+
   cel_csr_sets u_sets (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -444,7 +448,8 @@ module cel_csr
       .info_set_i      (ps_sel_q),
       .info_gen_o      (info_gen),
       .info_sig_bytes_o(info_sig_bytes),
-      .info_pk_bytes_o (info_pk_bytes)
+      .info_pk_bytes_o (info_pk_bytes),
+      .corrected_o     (sets_corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -477,7 +482,7 @@ module cel_csr
       lc_live_q <= live_q;
       lc_class_q <= lc_class_in;
       lc_change_q <= lc_event;
-      zeroize_q <= lc_event || (fault_valid_i && !job_active_i);
+      zeroize_q <= lc_event || slot_fault_i;
     end
   end
 
@@ -613,9 +618,9 @@ module cel_csr
       .enable_write_i(wr && (index == REG_CNT_CTRL)),
       .enable_i      (wdata[0]),
       .clear_i       (wr && (index == REG_CNT_CTRL) && wdata[1]),
-      .sec_write_i   (wr && (index == REG_SEC_COUNT)),
+      .sec_write_i   (wr && (index == REG_CORR_COUNT)),
       .shake_busy_i  (shake_busy_i),
-      .sec_i         ({bus_bound_corrected || ent_bound_corrected, sec_i}),
+      .sec_i         ({bus_bound_corrected || ent_bound_corrected, sets_corrected, sec_i}),
       .enable_o      (count_enable),
       .cycles_o      (cycles),
       .shake_busy_o  (shake_busy),
