@@ -42,7 +42,7 @@ struct BoundFlip {
 void bound_toward_zero(Env& env) {
   FaultBench b(env, cel::test_set("tiny-r-t128"), 61);
   env.write(CEL_REG_BUS_BOUND, 0);
-  uint32_t count_before = env.read(CEL_REG_SEC_COUNT);
+  uint32_t count_before = env.read(CEL_REG_CORR_COUNT);
   std::string what = "bounds flipped toward zero";
   b.keygen(0, Status::kOk, "KEYGEN while " + what);
   Bytes msg = cel::test_bytes(env.seed * 100 + 62, 300);
@@ -73,7 +73,7 @@ void bound_toward_zero(Env& env) {
   expect_no_alarm(env, what);
   env.check(env.read(CEL_REG_BUS_BOUND) == CEL_BOUND_FLOOR, what + ": BUS_BOUND reads " + hex32(env.read(CEL_REG_BUS_BOUND)));
   env.check(env.read(CEL_REG_ENT_BOUND) == CEL_BOUND_RESET, what + ": ENT_BOUND reads " + hex32(env.read(CEL_REG_ENT_BOUND)));
-  uint32_t counted = env.read(CEL_REG_SEC_COUNT) - count_before;
+  uint32_t counted = env.read(CEL_REG_CORR_COUNT) - count_before;
   env.check(counted == 2, what + ": " + std::to_string(counted) + " corrected upsets counted, want 2");
   env.check(!(env.read(CEL_REG_STATUS) & (CEL_STATUS_RING_STOPPED | CEL_STATUS_ABANDONED)), what + ": ring stopped");
 }

@@ -108,7 +108,7 @@ void top_bound_regs(Env& env) {
     env.write(reg, 0xFF123456u);
     env.check(env.read(reg) == 0x123456u, name + " written 0xFF123456 reads " + hex32(env.read(reg)));
   }
-  env.check(env.read(CEL_REG_SEC_COUNT) == 0, "no corrected upset counted by bound writes");
+  env.check(env.read(CEL_REG_CORR_COUNT) == 0, "no corrected upset counted by bound writes");
 }
 Register r_bound_regs("top_bound_regs", top_bound_regs);
 
