@@ -717,7 +717,10 @@ in ring order.
      - 1
      - [6:0] ring index, [7] phase (bit 6 of the free-running index)
    * - 0x06
-     - 2
+     - 1
+     - status complement (bitwise NOT of the status byte)
+   * - 0x07
+     - 1
      - zero
    * - 0x08
      - 4
@@ -725,6 +728,10 @@ in ring order.
    * - 0x0C
      - 4
      - zero
+
+Every record the engine writes carries the status complement, FAULT rewrites
+included. Firmware should take a record whose byte 0x06 is not the
+complement of byte 0x04 as corrupted on its way to memory.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -785,7 +792,8 @@ job at index x goes to entry x mod RING_SIZE.
   while a job waits in the ring is seen by that job.
 * The completion write waits until every data write of the job has its
   response, so firmware and the next job see the output. The next job may
-  start once the completion write has been issued.
+  start once both beats of the completion record have been taken on the
+  write data channel.
 * CPL_PROD counts a completion once the OKAY response of its write has
   arrived. A record that the engine writes again (see Faults and abort) is
   counted once, after the OKAY response of its last write.
@@ -1153,10 +1161,16 @@ a job (see below).
      - cel_dma
      - no
      - checked when a word is read
+   * - write beat buffers and W slice entries (data and strobe parity, WLAST
+       copy)
+     - cel_dma
+     - no
+     - a beat is checked in the slice from its load until it is taken; an
+       upset in a write client's buffer is found there
 
 The sampler's squeeze FIFOs, command FIFOs and bit buffers, the packing unit,
-the register block, the AXI register slices and the DMA read buffer's level
-and pointers carry no check, so an upset of them is never flagged.
+the register block, the AR, AW and R register slices and the DMA read buffer's
+level and pointers carry no check, so an upset of them is never flagged.
 An upset of a word that a sampler still has to read changes the sampled
 elements. With PATHS = 2 a failed check of cel_tree's two-path storage sets
 ALARM_CAUSE.PARITY, and one of cel_arith's path pairs or v buffer indexes sets
@@ -1178,9 +1192,9 @@ running job does, and its signature bytes are overwritten.
 
 The job queue holds a job from the cycle in which it starts the job (RING_CONS
 moves past it) until its completion write has been issued, and it checks in
-every cycle what it holds for the record. The tag, the status and the output
-byte count carry one parity bit each, and the job's bus error flag is held
-twice. The ring index of the job, RING_CONS, CPL_PROD, and RING_BASE,
+every cycle what it holds for the record. The tag and the output byte count
+carry one parity bit each, the status is held together with its complement,
+and the job's bus error flag is held twice. The ring index of the job, RING_CONS, CPL_PROD, and RING_BASE,
 CPL_BASE and RING_SIZE as sampled at RING_RESET are held twice with parity on
 one copy. So are the queue's counters and flags: the progress of the record
 write, the completion writes in flight, the stale, stopped and failed-write
@@ -1248,6 +1262,29 @@ is then written again with FAULT and zero output bytes. The first write is
 not counted in CPL_PROD, and the next completion command waits for its
 response, so the record reads FAULT with zero output bytes once CPL_PROD
 passes it.
+
+Every beat on the write data channel carries one parity bit over its data
+and one over its strobes, formed where the DMA packs the beat, and a copy of
+its WLAST, formed where the beat enters the W register slice. Both entries
+of the slice are checked in every cycle in which they hold a beat, including
+while the beat waits for WREADY. A beat that fails is offered with zero
+strobes, and so is every later beat of its burst. If the beat was already
+offered, its WSTRB drops to zero while WVALID stays high, which is the one
+case in which a waiting W payload changes. A failed W check sets
+ALARM_CAUSE.PARITY and counts as a failed check of the job queue (see the
+table above):
+
+* A data beat of a running job ends the job with FAULT, as any fault of a
+  running job does.
+* A data beat that waits after the status is decided, or a beat of the
+  completion record, ends the job with FAULT and zero output bytes, and is a
+  fault outside a job. A record with a beat that failed is always written
+  again with FAULT and zero output bytes, whatever its first beat held, and
+  counts once in CPL_PROD, after the response of the second write.
+
+A single upset of a record beat on its way from the job queue to the bus
+therefore never leaves a record with a status other than the job's or FAULT,
+and no single upset of a W strobe writes a byte outside the job's buffers.
 
 The job queue checks its storage only while it holds data, as listed in the
 table of checked storage above. Its interrupt coalescing count and timer

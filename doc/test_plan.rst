@@ -363,6 +363,23 @@ and raise SEC_COUNT.
    * - ``fault_jobq_held_index_sign``
      - the same with a bit of the held ring index, and the record still goes
        to the SIGN's entry with its own index byte
+   * - ``fault_w_slice_status_verify``
+     - a VERIFY of a signature the model rejects; WREADY is held low while
+       its record's first beat waits in the W slice, and bit 0 of the status
+       byte there is flipped (INVALID to OK). The beat and the rest of the
+       record leave with zero strobes, the entry never reads OK, the record
+       is written again with FAULT and CPL_PROD counts it once, PARITY is
+       set, every slot is zeroized, and a KEYGEN and a VERIFY behind it match
+       the model
+   * - ``fault_w_slice_strobe_verify``
+     - the same with the strobe of the status byte flipped
+   * - ``fault_w_slice_data_strobe_sign``
+     - a SIGN into a buffer at byte 3 of a beat with guard bytes around it;
+       WREADY is held low once the signature's first burst address is taken,
+       and strobe 0 of its first beat is set in the W slice. The SIGN ends
+       with FAULT and PARITY, no byte outside the buffer is written, its
+       signature bytes are zero or untouched, its slot is zeroized, and the
+       jobs behind it match the model
    * - ``fault_jobq_state_keygen``
      - a bit of the job queue's coded state flipped in the first cycle a
        KEYGEN's completion waits, and again for the next KEYGEN between its

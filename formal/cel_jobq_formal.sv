@@ -5,9 +5,10 @@ module cel_jobq_formal
     parameter int unsigned DESC_PREFETCH = 2,
     parameter int unsigned CPL_OUT_MAX = 12,  // completion writes the DMA holds unanswered
     parameter bit FAIR = 1'b0,  // DMA and write path always ready, for the progress checks
-    parameter int unsigned PROGRESS_BOUND = 5,
+    // the record leaves the W channel two cycles after its last beat is taken
+    parameter int unsigned PROGRESS_BOUND = 7,
     // a job that ends at once waits two cycles more for its record address
-    parameter int unsigned PROGRESS_BOUND_AT_ONCE = 7,
+    parameter int unsigned PROGRESS_BOUND_AT_ONCE = 9,
     localparam int unsigned SLOTS = 4,  // ring sizes 2 and 4
     localparam int unsigned TAG_W = 4  // free tag bits per descriptor
 ) (
@@ -37,6 +38,7 @@ module cel_jobq_formal
     input  logic                                    cpl_ready_i,
     input  logic                                    cpl_resp_i,
     input  logic                                    cpl_error_i,
+    input  logic                                    cpl_w_leave_i,
     input  logic                                    wr_idle_i,
     input  logic                                    stray_i,
     // sequencer
@@ -84,6 +86,7 @@ module cel_jobq_formal
   logic                            abort;
   logic                            result_valid;
   logic                            result_ready;
+  logic                            cpl_w_idle;
 
   assign ring_size = size4_i ? 7'd4 : 7'd2;
 
@@ -125,6 +128,8 @@ module cel_jobq_formal
       .cpl_o           (cpl_beat),
       .cpl_done_i      (cpl_done),
       .cpl_error_i     (cpl_error),
+      .cpl_w_idle_i    (cpl_w_idle),
+      .w_error_i       (1'b0),
       .wr_idle_i       (wr_idle),
       .bus_error_i     (stray),
       .job_valid_o     (job_valid),
@@ -270,10 +275,13 @@ module cel_jobq_formal
   // ---------------------------------------------------------------------------
   // COMPLETION WRITE CLIENT
   // ---------------------------------------------------------------------------
-  // A response needs its command and both beats, and comes in order.
+  // A response needs its command and both beats, and comes in order. The
+  // newest record's beats leave the W channel at a free time, and it has no
+  // response before that.
   logic [3:0] cmd_ahead_q;  // commands without a response
   logic [3:0] rec_ahead_q;  // whole records without a response
   logic       wbeat_q;
+  logic       rec_in_w_q;  // the newest record has not left the W channel
   logic       cmd_take;
   logic       beat_take;
 
@@ -281,7 +289,8 @@ module cel_jobq_formal
   assign cpl_ready = (FAIR || cpl_ready_i) && (rec_ahead_q < 4'(CPL_OUT_MAX));
   assign cmd_take = cpl_cmd_valid && cpl_cmd_ready;
   assign beat_take = cpl_valid && cpl_ready;
-  assign cpl_done = (FAIR || cpl_resp_i) && (cmd_ahead_q != '0) && (rec_ahead_q != '0);
+  assign cpl_done = (FAIR || cpl_resp_i) && (cmd_ahead_q != '0) && (rec_ahead_q > 4'(rec_in_w_q));
+  assign cpl_w_idle = !rec_in_w_q;
   assign cpl_error = cpl_done && cpl_error_i;
   assign wr_idle = FAIR || wr_idle_i;
 
@@ -293,7 +302,9 @@ module cel_jobq_formal
       cmd_ahead_q <= '0;
       rec_ahead_q <= '0;
       wbeat_q     <= 1'b0;
+      rec_in_w_q  <= 1'b0;
     end else begin
+      rec_in_w_q  <= (beat_take && wbeat_q) || (rec_in_w_q && !(FAIR || cpl_w_leave_i));
       cmd_ahead_q <= cmd_ahead_q + 4'(cmd_take) - 4'(cpl_done);
       rec_ahead_q <= rec_ahead_q + 4'(beat_take && wbeat_q) - 4'(cpl_done);
       if (beat_take) wbeat_q <= !wbeat_q;
@@ -361,7 +372,8 @@ module cel_jobq_formal
   assign cur = owed_q;
   assign self_cpl = cur.err || cur.bad;
   assign cpl_due = cur.valid && (self_cpl || (cur.handed && cur.result));
-  assign written = (cur.cmd || cmd_take) && (cur.beats + 2'(beat_take) == 2'd2);
+  // the queue issues a record once both its beats have left the W channel
+  assign written = cur.cmd && (cur.beats == 2'd2) && cpl_w_idle;
 
   always_comb begin
     owed_d = cur;
@@ -427,7 +439,7 @@ module cel_jobq_formal
     overridden = (cur.stray || (stray && cur.valid && cur.beats == '0)) &&
         (base_status != ST_FAULT) && (base_status != ST_ABORTED);
     cpl_status = overridden ? ST_BUS_ERROR : base_status;
-    record0 = {16'd0, cur.idx[6], cur.idx, cpl_status, base_tag};
+    record0 = {8'd0, ~cpl_status, cur.idx[6], cur.idx, cpl_status, base_tag};
     record1 = {32'd0, overridden ? LEN_W'(0) : base_bytes};
   end
 
@@ -583,7 +595,7 @@ module cel_jobq_formal
       JQ_CPL_WAIT: lem_fsm = cpl_due && !cur.cmd && cur.beats == '0 && !cur.idle;
       JQ_CPL_SEND:
       lem_fsm = cpl_due && cur.idle && (cur.cmd == u_jobq.send.cmd_sent) &&
-          (cur.beats == u_jobq.send.beats) && (cur.beats != 2'd2 || !cur.cmd);
+          (cur.beats == u_jobq.send.beats) && (cur.beats != 2'd2 || cur.cmd);
       default: lem_fsm = 1'b0;
     endcase
     if (cur.valid && (u_jobq.run_idx != cur.idx || ring_cons_o != cur.idx + 1'b1)) lem_fsm = 1'b0;
@@ -599,6 +611,7 @@ module cel_jobq_formal
       lem_fsm = 1'b0;
     end
     if (seq_busy_q != (cur.valid && cur.handed && !cur.result)) lem_fsm = 1'b0;
+    if (rec_in_w_q && !(jq_state == JQ_CPL_SEND && cur.beats == 2'd2)) lem_fsm = 1'b0;
     if (seq_busy_q && jq_state != JQ_RUN) lem_fsm = 1'b0;
     if (cur.idle && !cpl_due) lem_fsm = 1'b0;
     if (!cur.valid && cur != '0) lem_fsm = 1'b0;
@@ -669,7 +682,7 @@ module cel_jobq_formal
 
   // with no upset every check of the queue passes and no fault is pending
   assign lem_checks = !u_jobq.check_error && !u_jobq.job_fault_q && !u_jobq.job_fault_copy_q &&
-      !u_jobq.run_idx_error && !u_jobq.cpl_addr_error && !u_jobq.flags.skip;
+      !u_jobq.run_idx_error && !u_jobq.cpl_addr_error && !u_jobq.flags.skip && !u_jobq.send.w_failed;
 
   // with the environment always ready, the completion path runs without a stall
   logic [3:0] at_once_wait;
@@ -681,7 +694,8 @@ module cel_jobq_formal
     if (stopped) begin
       if (wait_q != '0) lem_progress = 1'b0;
     end else if (jq_state == JQ_CPL_SEND) begin
-      if (wait_q != 4'd1 + at_once_wait + 4'(u_jobq.send.settle) + 4'(cur.beats))
+      if (wait_q != 4'd1 + at_once_wait + 4'(u_jobq.send.settle) + 4'(cur.beats) +
+                    4'(cur.beats == 2'd2 && !rec_in_w_q))
         lem_progress = 1'b0;
     end else if (jq_state == JQ_CPL_WAIT && self_cpl) begin
       // cycles waited so far for the address steps

@@ -36,6 +36,8 @@ module cel_dma
     input  bs_beat_t                        cpl_i,
     output logic                            cpl_done_o,
     output logic                            cpl_error_o,
+    // every beat of the completion records has left the W channel
+    output logic                            cpl_w_idle_o,
     // data writes from cel_pack (AXI ID 1)
     input  logic                            wr_cmd_valid_i,
     output logic                            wr_cmd_ready_o,
@@ -56,6 +58,8 @@ module cel_dma
     // data read buffer: a corrected single-bit error, a double-bit error
     output logic                            sec_o,
     output logic                            fault_o,
+    // a W beat failed its parity check and went out with zero strobes
+    output logic                            w_error_o,
     // AXI4 manager
     output logic           [  AXI_ID_W-1:0] m_axi_awid_o,
     output logic           [AXI_ADDR_W-1:0] m_axi_awaddr_o,
@@ -240,6 +244,8 @@ module cel_dma
   logic [1:0]                  w_pop;
   logic [1:0][ AXI_DATA_W-1:0] w_data;
   logic [1:0][ AXI_STRB_W-1:0] w_strb;
+  logic [1:0][            1:0] w_parity;
+  logic                        w_empty;
   logic [1:0]                  wr_done;
   logic [1:0]                  wr_error;
   logic                        wr_stray;
@@ -273,6 +279,7 @@ module cel_dma
       .w_pop_i      (w_pop[DESC_ID]),
       .w_data_o     (w_data[DESC_ID]),
       .w_strb_o     (w_strb[DESC_ID]),
+      .w_parity_o   (w_parity[DESC_ID]),
       .busy_o       (),
       .idle_o       (cpl_idle)
   );
@@ -300,6 +307,7 @@ module cel_dma
       .w_pop_i      (w_pop[DATA_ID]),
       .w_data_o     (w_data[DATA_ID]),
       .w_strb_o     (w_strb[DATA_ID]),
+      .w_parity_o   (w_parity[DATA_ID]),
       .busy_o       (data_wr_busy),
       .idle_o       (data_wr_idle)
   );
@@ -317,6 +325,9 @@ module cel_dma
       .w_pop_o        (w_pop),
       .w_data_i       (w_data),
       .w_strb_i       (w_strb),
+      .w_parity_i     (w_parity),
+      .w_error_o      (w_error_o),
+      .w_empty_o      (w_empty),
       .done_o         (wr_done),
       .error_o        (wr_error),
       .stray_o        (wr_stray),
@@ -377,6 +388,7 @@ module cel_dma
 
   // IDLE
   assign wr_idle_o = data_wr_idle && wr_data_idle;
+  assign cpl_w_idle_o = cpl_idle && w_empty;
   assign idle_o = desc_idle && data_rd_idle && rd_track_idle && cpl_idle && data_wr_idle &&
       wr_track_idle;
 

@@ -30,6 +30,8 @@ module cel_dma_wr_client
     input  logic                             w_pop_i,
     output logic           [ AXI_DATA_W-1:0] w_data_o,
     output logic           [ AXI_STRB_W-1:0] w_strb_o,
+    // parity of w_data_o and of w_strb_o, formed with the beat
+    output logic           [            1:0] w_parity_o,
     output logic                             busy_o,
     output logic                             idle_o
 );
@@ -163,6 +165,8 @@ module cel_dma_wr_client
   logic                        buf_push;
   logic     [       BUF_W-1:0] buf_in;
   logic     [       BUF_W-1:0] buf_out;
+  logic     [             1:0] buf_in_parity;
+  logic     [             1:0] buf_out_parity;
 
   logic                        pack_zero;
   logic     [       LEN_W-1:0] pack_len;
@@ -277,8 +281,12 @@ module cel_dma_wr_client
   end
 
   // BEAT BUFFER
+  // Each beat carries the parity of its data and of its strobes from here to
+  // the W slice, where it is checked before the beat is offered.
+  assign buf_in_parity = {^buf_in[BUF_W-1:AXI_DATA_W], ^buf_in[AXI_DATA_W-1:0]};
+
   cel_fifo #(
-      .WIDTH(BUF_W),
+      .WIDTH(BUF_W + 2),
       .DEPTH(BUF_BEATS)
   ) u_buf (
       .clk_i      (clk_i),
@@ -286,10 +294,10 @@ module cel_dma_wr_client
       .clear_i    (1'b0),
       .in_valid_i (buf_push),
       .in_ready_o (buf_room),
-      .in_data_i  (buf_in),
+      .in_data_i  ({buf_in_parity, buf_in}),
       .out_valid_o(buf_valid),
       .out_ready_i(buf_pop),
-      .out_data_o (buf_out),
+      .out_data_o ({buf_out_parity, buf_out}),
       .level_o    (buf_level)
   );
 
@@ -298,6 +306,7 @@ module cel_dma_wr_client
   // counts from the next cycle.
   assign w_data_o = (zero_q != '0 || abort_i) ? '0 : buf_out[AXI_DATA_W-1:0];
   assign w_strb_o = (zero_q != '0 || abort_i) ? '0 : buf_out[BUF_W-1:AXI_DATA_W];
+  assign w_parity_o = (zero_q != '0 || abort_i) ? '0 : buf_out_parity;
   assign busy_o = plan_active_q || pack_cmd_valid;
   assign idle_o = !busy_o && (buf_level == '0);
 

@@ -21,6 +21,11 @@ module cel_dma_wr_track
     output logic [   CLIENTS-1:0]                  w_pop_o,
     input  logic [   CLIENTS-1:0][ AXI_DATA_W-1:0] w_data_i,
     input  logic [   CLIENTS-1:0][ AXI_STRB_W-1:0] w_strb_i,
+    input  logic [   CLIENTS-1:0][            1:0] w_parity_i,
+    // a W beat failed its check and went out with zero strobes
+    output logic                                   w_error_o,
+    // no beat in the W slice
+    output logic                                   w_empty_o,
     // command completion from the B channel
     output logic [   CLIENTS-1:0]                  done_o,
     output logic [   CLIENTS-1:0]                  error_o,
@@ -66,6 +71,7 @@ module cel_dma_wr_track
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     logic                  last;
+    logic [2:0]            parity;  // last, strobes, data
   } w_bus_t;
 
   typedef struct packed {
@@ -174,7 +180,8 @@ module cel_dma_wr_track
           bus: '{
               data: w_data_i[order_head.id],
               strb: w_strb_i[order_head.id],
-              last: (beat_q == order_head.len)
+              last: (beat_q == order_head.len),
+              parity: {(beat_q == order_head.len), w_parity_i[order_head.id]}
           }
       };
 
@@ -210,6 +217,7 @@ module cel_dma_wr_track
     if (abort_i && (w_skid_q.id == 1'(DATA_ID))) begin
       w_skid.bus.data = '0;
       w_skid.bus.strb = '0;
+      w_skid.bus.parity[1:0] = '0;
     end
   end
 
@@ -238,10 +246,46 @@ module cel_dma_wr_track
     end
   end
 
+  // W CHECK
+  // Both slice entries are checked in every cycle in which they hold a beat.
+  // A beat that fails its check is offered with zero strobes, and so is the
+  // rest of its burst, so a record is never written in part. The burst flag
+  // is itself reported whenever it zeroes a beat.
+  (* keep *)
+  logic w_spoil_q;  // the offered burst failed a check
+  (* keep *)
+  logic w_error_q;
+  logic w_out_bad;
+  logic w_skid_bad;
+  logic w_out_zeroed;
+  logic w_last_taken;
+
+  function automatic logic w_bad(input w_bus_t beat);
+    return beat.parity != {beat.last, ^beat.strb, ^beat.data};
+  endfunction
+
+  assign w_out_bad = w_out_valid_q && w_bad(w_out_q);
+  assign w_skid_bad = w_skid_valid_q && w_bad(w_skid_q.bus);
+  assign w_out_zeroed = w_out_bad || (w_out_valid_q && w_spoil_q);
+  assign w_last_taken = w_out_valid_q && m_axi_wready_i && w_out_q.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_spoil_q <= 1'b0;
+      w_error_q <= 1'b0;
+    end else begin
+      w_spoil_q <= (w_spoil_q || w_out_bad) && !w_last_taken;
+      w_error_q <= w_out_zeroed || w_skid_bad;
+    end
+  end
+
+  assign w_error_o = w_error_q;
+  assign w_empty_o = !w_out_valid_q && !w_skid_valid_q;
+
   assign m_axi_wvalid_o = w_out_valid_q;
-  assign m_axi_wdata_o  = w_out_q.data;
-  assign m_axi_wstrb_o  = w_out_q.strb;
-  assign m_axi_wlast_o  = w_out_q.last;
+  assign m_axi_wdata_o = w_out_q.data;
+  assign m_axi_wstrb_o = w_out_zeroed ? '0 : w_out_q.strb;
+  assign m_axi_wlast_o = w_out_q.last;
 
   // RESPONSE TRACKERS
   logic [CLIENTS-1:0]              track_push;
@@ -376,7 +420,9 @@ module cel_dma_wr_track
   `CEL_ASSERT_HANDSHAKE(AwHold, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
                                                                    m_axi_awlen_o}, 1'b0)
   `CEL_ASSERT_HANDSHAKE(WHold, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
-                                                                m_axi_wlast_o}, 1'b0)
+                                                                m_axi_wlast_o}, w_out_zeroed)
+  `CEL_ASSERT(WBeatParity, w_move |-> !w_bad(w_in.bus))
+  `CEL_ASSERT(WNoFailedBurst, !w_spoil_q)
   `CEL_ASSERT(AwSize, m_axi_awvalid_o |-> (m_axi_awsize_o == 3'd3 && m_axi_awaddr_o[2:0] == '0))
   `CEL_ASSERT(AwLen, m_axi_awvalid_o |-> (m_axi_awlen_o < AXI_LEN_W'(AXI_MAX_BEATS)))
   `CEL_ASSERT(

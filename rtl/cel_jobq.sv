@@ -42,6 +42,10 @@ module cel_jobq
     output bs_beat_t                        cpl_o,
     input  logic                            cpl_done_i,
     input  logic                            cpl_error_i,
+    // every record beat has left the W channel
+    input  logic                            cpl_w_idle_i,
+    // a W beat failed its check in the DMA
+    input  logic                            w_error_i,
     input  logic                            wr_idle_i,
     // an R beat or B response that no data command took
     input  logic                            bus_error_i,
@@ -76,6 +80,7 @@ module cel_jobq
 
   // progress of the completion write
   typedef struct packed {
+    logic       w_failed;     // a beat of the record failed its W check
     logic       cmd_sent;
     logic [1:0] beats;
     logic [1:0] settle;
@@ -257,6 +262,7 @@ module cel_jobq
   logic                           stray_ends_job;
   logic                           record_fault;
   job_status_e                    cpl_status;
+  logic        [             7:0] cpl_status_n;
   logic        [       LEN_W-1:0] cpl_out_bytes;
   logic        [            31:0] cpl_tag;
   logic                           cons_error;
@@ -271,7 +277,7 @@ module cel_jobq
   (* keep *)
   job_status_e                    status_q;
   (* keep *)
-  logic                           status_parity_q;
+  logic        [             7:0] status_n_q;  // complement
   (* keep *)
   logic        [       LEN_W-1:0] out_bytes_q;
   (* keep *)
@@ -307,13 +313,15 @@ module cel_jobq
   assign cmd_take = cpl_cmd_valid_o && cpl_cmd_ready_i;
   assign beat_take = cpl_valid_o && cpl_ready_i;
   assign first_beat_take = beat_take && (send.beats == 2'd0);
-  assign issued = (state == JOB_CPL_SEND) && (send.cmd_sent || cmd_take) &&
-      ((send.beats == 2'd2) || (send.beats == 2'd1 && beat_take));
+  // A record is issued once both its beats have left the W channel, so a
+  // beat that fails its W check is still written again.
+  assign issued = (state == JOB_CPL_SEND) && send.cmd_sent && (send.beats == 2'd2) && cpl_w_idle_i;
 
   // The record is written again when a check fails after its first beat went
-  // out without FAULT, because that beat holds the status. The write in
-  // flight is then not counted.
-  assign rewrite = issued && record_fault && !send.first_fault && !flags.stale;
+  // out without FAULT, because that beat holds the status, or when a beat
+  // went out with zero strobes. The write in flight is then not counted.
+  assign rewrite = issued && !flags.stale &&
+      ((record_fault && !send.first_fault) || send.w_failed || w_error_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,6 +484,7 @@ module cel_jobq
         end
         if (beat_take) send_d.beats = send.beats + 1'b1;
         if (first_beat_take) send_d.first_fault = (cpl_status == ST_FAULT);
+        if (w_error_i) send_d.w_failed = 1'b1;
         if (issued) begin
           state_d = rewrite ? JOB_CPL_WAIT : JOB_IDLE;
           send_d  = '0;
@@ -546,7 +555,7 @@ module cel_jobq
       tag_q              <= '0;
       tag_parity_q       <= 1'b0;
       status_q           <= ST_OK;
-      status_parity_q    <= 1'b0;
+      status_n_q         <= ~ST_OK;
       out_bytes_q        <= '0;
       out_bytes_parity_q <= 1'b0;
       cpl_issued_q       <= '0;
@@ -555,30 +564,30 @@ module cel_jobq
         out_bytes_q        <= '0;
         out_bytes_parity_q <= 1'b0;
         if (head_parity_error) begin
-          tag_q           <= head_tag_error ? '0 : head_job.tag;
-          tag_parity_q    <= head_tag_error ? 1'b0 : ^head_job.tag;
-          status_q        <= ST_FAULT;
-          status_parity_q <= ^ST_FAULT;
+          tag_q        <= head_tag_error ? '0 : head_job.tag;
+          tag_parity_q <= head_tag_error ? 1'b0 : ^head_job.tag;
+          status_q     <= ST_FAULT;
+          status_n_q   <= ~ST_FAULT;
         end else if (head_bus_error) begin
-          tag_q           <= '0;
-          tag_parity_q    <= 1'b0;
-          status_q        <= ST_BUS_ERROR;
-          status_parity_q <= ^ST_BUS_ERROR;
+          tag_q        <= '0;
+          tag_parity_q <= 1'b0;
+          status_q     <= ST_BUS_ERROR;
+          status_n_q   <= ~ST_BUS_ERROR;
         end else if (head_bad_addr) begin
-          tag_q           <= head_job.tag;
-          tag_parity_q    <= ^head_job.tag;
-          status_q        <= ST_BAD_JOB;
-          status_parity_q <= ^ST_BAD_JOB;
+          tag_q        <= head_job.tag;
+          tag_parity_q <= ^head_job.tag;
+          status_q     <= ST_BAD_JOB;
+          status_n_q   <= ~ST_BAD_JOB;
         end else begin
-          tag_q           <= head_job.tag;
-          tag_parity_q    <= ^head_job.tag;
-          status_q        <= ST_OK;
-          status_parity_q <= ^ST_OK;
+          tag_q        <= head_job.tag;
+          tag_parity_q <= ^head_job.tag;
+          status_q     <= ST_OK;
+          status_n_q   <= ~ST_OK;
         end
       end
       if (result_take) begin
         status_q           <= result_i.status;
-        status_parity_q    <= ^result_i.status;
+        status_n_q         <= ~result_i.status;
         out_bytes_q        <= result_i.out_bytes;
         out_bytes_parity_q <= ^result_i.out_bytes;
       end
@@ -652,9 +661,9 @@ module cel_jobq
 
   assign tag_bad = (^tag_q) != tag_parity_q;
   assign field_error = (state != JOB_IDLE) &&
-      (tag_bad || ((^status_q) != status_parity_q) || ((^out_bytes_q) != out_bytes_parity_q) ||
+      (tag_bad || (status_q != ~status_n_q) || ((^out_bytes_q) != out_bytes_parity_q) ||
        (job_bus_error_q != job_bus_error_copy_q) || run_idx_error);
-  assign control_error = ((state == JOB_CPL_SEND) && cpl_addr_error) || cpl_sum_wait_error ||
+  assign control_error = ((state == JOB_CPL_SEND) && cpl_addr_error) || cpl_sum_wait_error || w_error_i ||
       state_illegal || send_error || flags_error || cpl_count_error || fetch_error;
   assign sum_error = (state == JOB_CPL_WAIT) && cpl_sum_done && !cpl_sum_match;
   assign offer_error = (state == JOB_OFFER) && (job_parity(job_o) != job_parity_q);
@@ -692,6 +701,7 @@ module cel_jobq
   // descriptor read.
   assign cpl_tag = tag_bad ? '0 : tag_q;
   assign cpl_status = record_fault ? ST_FAULT : stray_ends_job ? ST_BUS_ERROR : status_q;
+  assign cpl_status_n = record_fault ? ~ST_FAULT : stray_ends_job ? ~ST_BUS_ERROR : status_n_q;
   assign cpl_out_bytes = (record_fault || stray_ends_job) ? '0 : out_bytes_q;
 
   // completion record, byte 8 k in beat k
@@ -701,7 +711,7 @@ module cel_jobq
     cpl_o = '0;
     cpl_o.nbytes = 4'd8;
     if (send.beats == 2'd0) begin
-      cpl_o.data = {16'd0, run_idx[6], run_idx, cpl_status, cpl_tag};
+      cpl_o.data = {8'd0, cpl_status_n, run_idx[6], run_idx, cpl_status, cpl_tag};
     end else begin
       cpl_o.data = {32'd0, cpl_out_bytes};
       cpl_o.last = 1'b1;
@@ -855,6 +865,8 @@ module cel_jobq
               (job_fault && state != JOB_IDLE && !issued) |=> (job_fault || state == JOB_IDLE))
   `CEL_ASSERT(FaultRaised, (check_error && !job_fault) |=> fault_o)
   `CEL_ASSERT(FaultAtHandOver, (job_take && job_fault) |-> fault_o)
+  `CEL_ASSERT(RecordComplement,
+              (cpl_valid_o && send.beats == 2'd0) |-> (cpl_o.data[55:48] == ~cpl_o.data[39:32]))
   `CEL_ASSERT(FaultRecordStatus,
               (first_beat_take && record_fault) |-> (cpl_o.data[39:32] == ST_FAULT))
   `CEL_ASSERT(FaultRecordBytes,

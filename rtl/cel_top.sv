@@ -343,6 +343,8 @@ module cel_top
   logic                                                                keys_sec;
   logic                                                                dma_sec;
   logic                                                                dma_fault;
+  logic                                                                dma_w_error;
+  logic                                                                cpl_w_idle;
   logic                                                                sweep_done;
   // Core 1's busy flag for the testbench, which is its only reader.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -485,6 +487,8 @@ module cel_top
       .cpl_o           (cpl_beat),
       .cpl_done_i      (cpl_done),
       .cpl_error_i     (cpl_error),
+      .cpl_w_idle_i    (cpl_w_idle),
+      .w_error_i       (dma_w_error),
       .wr_idle_i       (wr_idle),
       .bus_error_i     (dma_bus_error),
       .job_bus_error_o (job_bus_error),
@@ -529,6 +533,7 @@ module cel_top
       .cpl_i           (cpl_beat),
       .cpl_done_o      (cpl_done),
       .cpl_error_o     (cpl_error),
+      .cpl_w_idle_o    (cpl_w_idle),
       .wr_cmd_valid_i  (wr_cmd_valid),
       .wr_cmd_ready_o  (wr_cmd_ready),
       .wr_cmd_i        (wr_cmd),
@@ -541,6 +546,7 @@ module cel_top
       .bus_error_o     (dma_bus_error),
       .sec_o           (dma_sec),
       .fault_o         (dma_fault),
+      .w_error_o       (dma_w_error),
       .idle_o          (dma_idle),
       .bus_wait_o      (dma_bus_wait),
       .m_axi_awid_o    (m_axi_awid_o),

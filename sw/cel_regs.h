@@ -231,6 +231,7 @@
 #define CEL_CPL_TAG             0x00u
 #define CEL_CPL_STATUS          0x04u
 #define CEL_CPL_INDEX           0x05u
+#define CEL_CPL_STATUS_N        0x06u   /* complement of the status byte */
 #define CEL_CPL_OUT_BYTES       0x08u
 #define CEL_CPL_INDEX_MASK      0x7Fu
 #define CEL_CPL_PHASE           (1u << 7)

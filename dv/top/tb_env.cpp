@@ -252,8 +252,12 @@ void HostMemory::sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
   // W
   if (dut->m_axi_wvalid_o) {
     uint64_t payload[3] = {dut->m_axi_wdata_o, dut->m_axi_wstrb_o, dut->m_axi_wlast_o};
-    if (w_stall_ && !std::equal(payload, payload + 3, w_hold_))
-      violations.push_back("W payload changed while WVALID waited for WREADY at cycle " + std::to_string(cycle));
+    if (w_stall_ && !std::equal(payload, payload + 3, w_hold_)) {
+      if (cfg.w_upsets > 0)
+        --cfg.w_upsets;
+      else
+        violations.push_back("W payload changed while WVALID waited for WREADY at cycle " + std::to_string(cycle));
+    }
     if (wready_) {
       wdata_.push_back(WBeat{dut->m_axi_wdata_o, static_cast<uint8_t>(dut->m_axi_wstrb_o),
                              static_cast<bool>(dut->m_axi_wlast_o), cycle});
@@ -827,6 +831,11 @@ std::vector<SecretHit> Env::secret_hits() {
   return secrets.take_hits();
 }
 
+// byte 0x06 of a record is the bitwise complement of its status byte
+static bool status_complement_ok(const uint8_t* record) {
+  return record[CEL_CPL_STATUS_N] == static_cast<uint8_t>(~record[CEL_CPL_STATUS]);
+}
+
 void Env::on_write(const WriteBurst& wb) {
   secrets.burst(wb);
   uint64_t cpl_end = cpl_base_ + 16ull * ring_size_;
@@ -857,7 +866,8 @@ void Env::on_write(const WriteBurst& wb) {
     c.status = r[4];
     c.index_byte = r[5];
     c.out_bytes = r[8] | r[9] << 8 | r[10] << 16 | static_cast<uint32_t>(r[11]) << 24;
-    c.reserved_zero = !r[6] && !r[7] && !r[12] && !r[13] && !r[14] && !r[15];
+    c.reserved_zero = !r[7] && !r[12] && !r[13] && !r[14] && !r[15];
+    c.complement_ok = status_complement_ok(r);
     completions.push_back(c);
     std::printf("[%" PRIu64 "] completion entry %u tag %s status %u out %u\n", cycle, c.entry, hex32(c.tag).c_str(),
                 c.status, c.out_bytes);
@@ -891,6 +901,8 @@ void Env::on_write(const WriteBurst& wb) {
     check(e.out_bytes_free || c.out_bytes == e.out_bytes, who + ": output bytes " + std::to_string(c.out_bytes) + ", expected " +
                                           std::to_string(e.out_bytes));
     check(c.reserved_zero, who + ": reserved completion bytes not zero");
+    check(c.complement_ok, who + ": status complement byte " + std::to_string(r[6]) + " for status " +
+                               std::to_string(c.status));
     if (status_ok && e.check) e.check();
   }
 }

@@ -52,6 +52,7 @@ struct AxiConfig {
   bool commit_at_b = false;    // write data becomes visible with its B response
   bool hold_cpl_aw = false;    // AWREADY low while the engine offers an ID 0 address (a completion)
   unsigned read_jitter = 0;    // up to this many cycles added to read_latency, drawn per burst
+  unsigned w_upsets = 0;       // W payload changes made by injected upsets, accepted while WVALID waits
   // a ready output is high only where its percentage and its gate both allow it
   ReadyGate ar_gate, aw_gate, w_gate;
 };
@@ -216,6 +217,7 @@ struct Completion {
   uint8_t index_byte;
   uint32_t out_bytes;
   bool reserved_zero;
+  bool complement_ok;  // byte 0x06 is the complement of the status
 };
 
 // SECRET SCAN

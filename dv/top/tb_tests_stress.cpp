@@ -697,8 +697,10 @@ void top_stress_write_errors(Env& env) {
     std::string what = "KEYGEN aborted with W stopped";
     env.post(plain_job(env, CEL_OP_ZEROIZE_SLOT, 0, 3), expect_status(Status::kOk, "ZEROIZE_SLOT 3"));
     Posted p = post_keygen(env, 0, 3, ps, key, Status::kAborted, what);
-    pat.w.hold = true;
     env.doorbell();
+    // W stops once the KEYGEN runs, which is after the record before it has left the W channel
+    env.wait_until([&] { return job_running(env, p.index); }, 200000, "the KEYGEN's start");
+    pat.w.hold = true;
     env.wait_until([&] { return env.dut()->m_axi_wvalid_o && job_running(env, p.index); }, 200000,
                    "the KEYGEN's public key beat");
     env.run(150);

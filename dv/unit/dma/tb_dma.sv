@@ -23,6 +23,7 @@ module tb;
   logic wr_cmd_valid, wr_cmd_ready, wr_valid, wr_ready, wr_done, wr_error, wr_idle, idle;
   logic bus_error;
   logic buf_sec, buf_fault;
+  logic w_error;
   dma_write_cmd_t wr_cmd;
   bs_beat_t wr_beat;
   logic [3:0] awid, arid, bid, rid;
@@ -65,6 +66,7 @@ module tb;
       .cpl_i           (cpl_beat),
       .cpl_done_o      (cpl_done),
       .cpl_error_o     (cpl_error),
+      .cpl_w_idle_o    (),
       .wr_cmd_valid_i  (wr_cmd_valid),
       .wr_cmd_ready_o  (wr_cmd_ready),
       .wr_cmd_i        (wr_cmd),
@@ -79,6 +81,7 @@ module tb;
       .bus_error_o     (bus_error),
       .sec_o           (buf_sec),
       .fault_o         (buf_fault),
+      .w_error_o       (w_error),
       .m_axi_awid_o    (awid),
       .m_axi_awaddr_o  (awaddr),
       .m_axi_awlen_o   (awlen),
@@ -494,6 +497,7 @@ module tb;
     end else begin
       if (buf_sec) sec_pulses++;
       if (buf_fault) fault_pulses++;
+      if (w_error) fail("a W beat failed its parity check with no upset");
       if (rd_done && rd_error && fault_pulses != 0 && !buf_fault) fault_first_done = 1;
       if (rd_done && rd_error && fault_pulses == 0 && test_name == "buffer")
         fail("a failed data read done before any double-bit fault");

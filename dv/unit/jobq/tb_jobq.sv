@@ -31,6 +31,7 @@ module tb #(
   dma_read_cmd_t desc_cmd;
   bs_beat_t desc_beat;
   logic cpl_cmd_valid, cpl_cmd_ready, cpl_valid, cpl_ready, cpl_done, cpl_error, wr_idle;
+  logic cpl_w_idle, w_error;
   dma_write_cmd_t cpl_cmd;
   bs_beat_t cpl_beat;
 
@@ -93,6 +94,8 @@ module tb #(
       .cpl_o           (cpl_beat),
       .cpl_done_i      (cpl_done),
       .cpl_error_i     (cpl_error),
+      .cpl_w_idle_i    (cpl_w_idle),
+      .w_error_i       (w_error),
       .wr_idle_i       (wr_idle),
       .bus_error_i     (dma_bus_error),
       .job_valid_o     (job_valid),
@@ -136,6 +139,7 @@ module tb #(
       .cpl_i           (cpl_beat),
       .cpl_done_o      (cpl_done),
       .cpl_error_o     (cpl_error),
+      .cpl_w_idle_o    (cpl_w_idle),
       .wr_cmd_valid_i  (wr_cmd_valid),
       .wr_cmd_ready_o  (wr_cmd_ready),
       .wr_cmd_i        (wr_cmd),
@@ -148,6 +152,7 @@ module tb #(
       .idle_o          (dma_idle),
       .bus_wait_o      (),
       .bus_error_o     (dma_bus_error),
+      .w_error_o       (w_error),
       .m_axi_awid_o    (awid),
       .m_axi_awaddr_o  (awaddr),
       .m_axi_awlen_o   (awlen),
@@ -466,8 +471,9 @@ module tb #(
     tag  = {rec[3], rec[2], rec[1], rec[0]};
     outb = {rec[11], rec[10], rec[9], rec[8]};
     if (rec[5] != {idx[6], idx}) fail($sformatf("record %0d: index byte %h", idx, rec[5]));
-    if (rec[6] != 0 || rec[7] != 0 || {rec[15], rec[14], rec[13], rec[12]} != 0)
+    if (rec[7] != 0 || {rec[15], rec[14], rec[13], rec[12]} != 0)
       fail($sformatf("record %0d: reserved bytes set", idx));
+    if (rec[6] != ~rec[4]) fail($sformatf("record %0d: status %h, complement %h", idx, rec[4], rec[6]));
     case (ring[idx].kind)
       KIND_BUS_ERROR: begin
         if (tag != 0 || rec[4] != ST_BUS_ERROR || outb != 0)
@@ -855,7 +861,7 @@ module tb #(
     UP_TAG,
     UP_TAG_PARITY,
     UP_STATUS,
-    UP_STATUS_PARITY,
+    UP_STATUS_COMPLEMENT,
     UP_BYTES,
     UP_BYTES_PARITY,
     UP_BUS_ERROR,
@@ -924,7 +930,7 @@ module tb #(
         force dut.status_q = flip_status;
         #1 release dut.status_q;
       end
-      UP_STATUS_PARITY: `TB_FLIP(dut.status_parity_q, 1, b)
+      UP_STATUS_COMPLEMENT: `TB_FLIP(dut.status_n_q, 8, b)
       UP_BYTES: `TB_FLIP(dut.out_bytes_q, 32, b)
       UP_BYTES_PARITY: `TB_FLIP(dut.out_bytes_parity_q, 1, b)
       UP_BUS_ERROR: `TB_FLIP(dut.job_bus_error_q, 1, b)
@@ -951,8 +957,8 @@ module tb #(
       UP_ADDR_COPY: `TB_FLIP(dut.u_cpl_addr.copy_q, 36, b)
       UP_JOB: `TB_FLIP(dut.job_o.msg_addr, 40, b)
       UP_STATE: `TB_FLIP(dut.state_q, 7, b)
-      UP_SEND: `TB_FLIP(dut.u_send.value_q, 6, b)
-      UP_SEND_COPY: `TB_FLIP(dut.u_send.copy_q, 6, b)
+      UP_SEND: `TB_FLIP(dut.u_send.value_q, 7, b)
+      UP_SEND_COPY: `TB_FLIP(dut.u_send.copy_q, 7, b)
       UP_FLAGS: `TB_FLIP(dut.u_flags.value_q, 5, b)
       UP_FLAGS_PARITY: `TB_FLIP(dut.u_flags.parity_q, 1, b)
       UP_CPL_COUNT: `TB_FLIP(dut.u_cpl_count.value_q, 8, b)
@@ -1336,7 +1342,7 @@ module tb #(
     end
     // storage that holds nothing while no job is held
     for (int k = 0; k < int'(UP_COUNT); k++) begin
-      if (!(upset_e'(k) inside {UP_TAG, UP_TAG_PARITY, UP_STATUS, UP_STATUS_PARITY, UP_BYTES,
+      if (!(upset_e'(k) inside {UP_TAG, UP_TAG_PARITY, UP_STATUS, UP_STATUS_COMPLEMENT, UP_BYTES,
                                 UP_BYTES_PARITY, UP_BUS_ERROR_COPY, UP_RUN_IDX_COPY, UP_ADDR,
                                 UP_ADDR_COPY, UP_SUM_LOW, UP_SUM_HIGH_COPY}))
         continue;
