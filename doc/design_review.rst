@@ -169,5 +169,5 @@ the write data channel.
    * - Q1
      - A VERIFY whose digests differ reaches cel_jobq as INVALID. The record's first beat waits in the W slice while WREADY is low, one upset clears the status bit there, and the record reads OK. The same unchecked slice holds WSTRB, so a set strobe writes a byte below a buffer that starts at byte 3.
      - high
-     - The job queue holds the status with its complement, and the record carries the complement in byte 0x06 for firmware. W data and strobes carry parity from where the DMA packs the beat, checked in both W slice entries while they hold a beat. A failed check gives zero strobes for the rest of the burst, PARITY and the FAULT rewrite of the record, and the next job starts only once the record has left the W channel.
-     - ``fault_w_slice_status_verify``, ``fault_w_slice_strobe_verify`` (a record beat flipped while it waits with WREADY low), ``fault_w_slice_data_strobe_sign`` (strobe 0 set on the first beat of a signature at byte 3); the status complement is checked in every record of every top-level test and in ``jobq_*``. The coded verdict from cel_tree, cel_pack and cel_seq to the job queue is not built (known issues)
+     - The tree's compare (formed twice) and the parser's malformed flag reach the sequencer as complementary pairs, and the sequencer takes them into its own pair. The job queue holds the status with its complement, and the record carries the complement in byte 0x06 for firmware. W data and strobes carry parity from where the DMA packs the beat, checked in both W slice entries while they hold a beat. A failed check gives zero strobes for the rest of the burst, PARITY and the FAULT rewrite of the record, and the next job starts only once the record has left the W channel.
+     - ``fault_w_slice_status_verify``, ``fault_w_slice_strobe_verify`` (a record beat flipped while it waits with WREADY low), ``fault_w_slice_data_strobe_sign`` (strobe 0 set on the first beat of a signature at byte 3); the status complement is checked in every record of every top-level test and in ``jobq_*``; ``fault_verdict_*`` (one flip of each flop that holds the verdict of a VERIFY of a mutated, malformed or truncated signature, and of verify after sign)

@@ -1329,6 +1329,18 @@ runs normally once the fault is gone. A fault that persists is raised again
 and sets its ALARM_CAUSE bit again. The recorded cause stays until firmware
 clears it.
 
+The verdict of a VERIFY, and of the check of verify after sign, is never
+held in one flop. The tree unit forms the digest and chall2 comparison twice
+and holds the answer with its complement, the parser holds its malformed flag
+with its complement, and the sequencer takes each pair into its own
+complementary result pair as it comes. A pair that is not complementary when
+the sequencer takes or holds it is an illegal sequencer state, which ends the
+job with FAULT. From the sequencer the status travels as a distance-three code
+and, in the job queue, with its complement (see above). One upset between a
+compare and the completion record therefore ends a VERIFY that the model
+rejects with INVALID or FAULT, never OK, and a SIGN whose check meets one ends
+with FAULT.
+
 Signing may run Verify on its own signature before completing (flag verify
 after sign). The check reads the signature back from host memory once every
 write has its response, expands V^T and W again whatever the matrix cache

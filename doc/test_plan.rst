@@ -373,6 +373,30 @@ and raise SEC_COUNT.
        the model
    * - ``fault_w_slice_strobe_verify``
      - the same with the strobe of the status byte flipped
+   * - ``fault_verdict_tree_equal_verify``, ``fault_verdict_tree_equal_n_verify``
+     - a VERIFY of a signature with one seed-node bit flipped, which the model
+       rejects; in the cycle after the tree's digest compare, while the
+       sequencer takes the answer, one flop of the tree's answer pair is
+       flipped. The VERIFY ends INVALID or FAULT, never OK, and a KEYGEN and a
+       VERIFY behind it match the model
+   * - ``fault_verdict_seq_equal_verify``, ``fault_verdict_seq_equal_n_verify``
+     - the same with either flop of the sequencer's copy of the compare, one
+       cycle after it took it
+   * - ``fault_verdict_parse_invalid_malformed``,
+       ``fault_verdict_parse_invalid_n_malformed``,
+       ``fault_verdict_seq_invalid_malformed``,
+       ``fault_verdict_seq_invalid_n_malformed``
+     - the same for a signature whose first v entry equals z: either flop of
+       the parser's malformed pair in the first cycle it is set, or either
+       flop of the sequencer's copy in the cycle after it took the report
+   * - ``fault_verdict_admit_status_truncated``,
+       ``fault_verdict_seq_status_truncated``
+     - the same for a signature one byte short: a bit of the admission status
+       (INVALID) or of the coded job status
+   * - ``fault_verdict_tree_equal_vas``, ``fault_verdict_tree_equal_n_vas``
+     - a SIGN with verify after sign, with either flop of the tree's answer
+       pair flipped after the check's digest compare; the SIGN ends FAULT with
+       no signature bytes left, and the jobs behind it match the model
    * - ``fault_w_slice_data_strobe_sign``
      - a SIGN into a buffer at byte 3 of a beat with guard bytes around it;
        WREADY is held low once the signature's first burst address is taken,

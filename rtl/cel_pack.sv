@@ -14,6 +14,7 @@ module cel_pack
     input  pack_cmd_t                cmd_i,
     output logic                     done_o,
     output logic                     invalid_o,
+    output logic                     invalid_n_o,        // complement of invalid_o
     // bytes read by the DMA
     input  logic                     in_valid_i,
     output logic                     in_ready_o,
@@ -124,6 +125,7 @@ module cel_pack
       .cmd_i            (parse_cmd),
       .done_o           (parse_done),
       .invalid_o        (invalid_o),
+      .invalid_n_o      (invalid_n_o),
       .in_valid_i       (in_valid_i),
       .in_ready_o       (in_ready_o),
       .in_i             (in_i),

@@ -12,6 +12,7 @@ module cel_pack_parse
     input  pack_cmd_t cmd_i,
     output logic      done_o,
     output logic      invalid_o,
+    output logic      invalid_n_o,        // complement of invalid_o
     // bytes read by the DMA
     input  logic      in_valid_i,
     output logic      in_ready_o,
@@ -110,7 +111,11 @@ module cel_pack_parse
   pack_cmd_t cmd_q;
   logic [BYTES_W-1:0] bytes_left_q;  // bytes still to take from the queue
   logic [COUNT_W-1:0] elems_left_q;
+  // The verdict is held as a complementary pair up to the sequencer.
+  (* keep *)
   logic invalid_q;  // sticky until PK_PARSE_END reports it
+  (* keep *)
+  logic invalid_n_q;
   logic read_ended_q;  // the last byte of the current read has left the queue
   logic [ACC_W-1:0] acc_q;
   logic [ACNT_W-1:0] acc_bits_q;
@@ -299,12 +304,14 @@ module cel_pack_parse
       bytes_left_q <= '0;
       elems_left_q <= '0;
       invalid_q <= 1'b0;
+      invalid_n_q <= 1'b1;
       read_ended_q <= 1'b1;
       acc_q <= '0;
       acc_bits_q <= '0;
     end else if (abort_i) begin
       state_q <= P_IDLE;
       invalid_q <= 1'b0;
+      invalid_n_q <= 1'b1;
       read_ended_q <= 1'b1;
       acc_q <= '0;
       acc_bits_q <= '0;
@@ -348,6 +355,7 @@ module cel_pack_parse
           if (end_take != '0) begin
             for (int unsigned k = 0; k < 8; k++) begin
               if (end_mask[k] && (front[k*8+:8] != 8'h00)) invalid_q <= 1'b1;
+              if (end_mask[k] && (front[k*8+:8] != 8'h00)) invalid_n_q <= 1'b0;
             end
             if (end_found) state_q <= P_DONE;
           end
@@ -370,6 +378,7 @@ module cel_pack_parse
           acc_bits_q <= bits - used_bits;
           if (elems_fire) begin
             if (elem_bad != '0) invalid_q <= 1'b1;
+            if (elem_bad != '0) invalid_n_q <= 1'b0;
             elems_left_q <= elems_left_q - COUNT_W'(elem_count);
             if (elems_left_q == COUNT_W'(elem_count)) state_q <= P_PADDING;
           end
@@ -380,12 +389,16 @@ module cel_pack_parse
         P_PADDING: begin
           if (elem_stage_ready) begin
             if (acc_q != '0) invalid_q <= 1'b1;
+            if (acc_q != '0) invalid_n_q <= 1'b0;
             state_q <= P_DONE;
           end
         end
 
         P_DONE: begin
-          if (cmd_q.op == PK_PARSE_END) invalid_q <= 1'b0;
+          if (cmd_q.op == PK_PARSE_END) begin
+            invalid_q   <= 1'b0;
+            invalid_n_q <= 1'b1;
+          end
           state_q <= P_IDLE;
         end
 
@@ -396,6 +409,7 @@ module cel_pack_parse
 
   assign done_o = (state_q == P_DONE);
   assign invalid_o = invalid_q;
+  assign invalid_n_o = invalid_n_q;
 
   // ASSERTIONS
   `CEL_ASSERT_HANDSHAKE(TreeHold, tree_valid_o, tree_ready_i, tree_o, abort_i)

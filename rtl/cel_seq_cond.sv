@@ -19,7 +19,9 @@ module cel_seq_cond
     input  logic                      pack_done_i,
     input  logic                      mat_tag_hit_i,
     input  logic                      tree_equal_i,
+    input  logic                      tree_equal_n_i,
     input  logic                      pack_invalid_i,
+    input  logic                      pack_invalid_n_i,
     // job and round
     input  job_t                      job_i,
     input  logic                      job_bad_i,       // both job copies fail their parity
@@ -63,8 +65,10 @@ module cel_seq_cond
       .tree_done_i   (tree_done_i),
       .pack_done_i   (pack_done_i),
       .mat_tag_hit_i (mat_tag_hit_i),
-      .tree_equal_i  (tree_equal_i),
-      .pack_invalid_i(pack_invalid_i),
+      .tree_equal_i    (tree_equal_i),
+      .tree_equal_n_i  (tree_equal_n_i),
+      .pack_invalid_i  (pack_invalid_i),
+      .pack_invalid_n_i(pack_invalid_n_i),
       .tag_hit_o     (result_tag_hit),
       .equal_o       (result_equal),
       .invalid_o     (result_invalid),

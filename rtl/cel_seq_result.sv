@@ -14,11 +14,13 @@ module cel_seq_result
     input  logic        pack_done_i,
     input  logic        mat_tag_hit_i,
     input  logic        tree_equal_i,
+    input  logic        tree_equal_n_i,
     input  logic        pack_invalid_i,
+    input  logic        pack_invalid_n_i,
     output logic        tag_hit_o,
     output logic        equal_o,
     output logic        invalid_o,
-    output logic        armed_o,         // a query is being issued
+    output logic        armed_o,           // a query is being issued
     output logic        illegal_o
 );
   `include "cel_assert.svh"
@@ -29,6 +31,7 @@ module cel_seq_result
   (* keep *)
   logic [2:0] result_n_q;  // complement copy
   logic [2:0] result_d;
+  logic [2:0] result_n_d;
   logic       arm_mat;
   logic       arm_tree;
   logic       arm_pack;
@@ -43,15 +46,37 @@ module cel_seq_result
   assign arm_pack = issue_i && (unit_i == UNIT_PACK) && (op_i == 4'(PK_PARSE_END));
 
   // Arming sets the safe answer (miss, not equal, invalid), so a lost capture
-  // can never accept a signature.
+  // can never accept a signature. The tree's compare and the parser's flag
+  // arrive as complementary pairs and are taken into both copies as they
+  // come, so an upset anywhere from the compare to here leaves a pair that
+  // is not complementary, which is an illegal state.
   always_comb begin
-    result_d = result_q;
-    if (arm_mat) result_d[0] = 1'b0;
-    if (arm_tree) result_d[1] = 1'b0;
-    if (arm_pack) result_d[2] = 1'b1;
-    if (arm_mat_q && mat_done_i) result_d[0] = mat_tag_hit_i;
-    if (arm_tree_q && tree_done_i) result_d[1] = tree_equal_i;
-    if (arm_pack_q && pack_done_i) result_d[2] = pack_invalid_i;
+    result_d   = result_q;
+    result_n_d = result_n_q;
+    if (arm_mat) begin
+      result_d[0]   = 1'b0;
+      result_n_d[0] = 1'b1;
+    end
+    if (arm_tree) begin
+      result_d[1]   = 1'b0;
+      result_n_d[1] = 1'b1;
+    end
+    if (arm_pack) begin
+      result_d[2]   = 1'b1;
+      result_n_d[2] = 1'b0;
+    end
+    if (arm_mat_q && mat_done_i) begin
+      result_d[0]   = mat_tag_hit_i;
+      result_n_d[0] = !mat_tag_hit_i;
+    end
+    if (arm_tree_q && tree_done_i) begin
+      result_d[1]   = tree_equal_i;
+      result_n_d[1] = tree_equal_n_i;
+    end
+    if (arm_pack_q && pack_done_i) begin
+      result_d[2]   = pack_invalid_i;
+      result_n_d[2] = pack_invalid_n_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -69,7 +94,7 @@ module cel_seq_result
       arm_pack_q <= 1'b0;
     end else begin
       result_q   <= result_d;
-      result_n_q <= ~result_d;
+      result_n_q <= result_n_d;
       if (arm_mat) arm_mat_q <= 1'b1;
       else if (mat_done_i) arm_mat_q <= 1'b0;
       if (arm_tree) arm_tree_q <= 1'b1;

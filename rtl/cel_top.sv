@@ -179,11 +179,13 @@ module cel_top
   tree_cmd_t                                                           tree_cmd;
   logic                                                                tree_done;
   logic                                                                tree_equal;
+  logic                                                                tree_equal_n;
   logic                                                                pack_cmd_valid;
   logic                                                                pack_cmd_ready;
   pack_cmd_t                                                           pack_cmd;
   logic                                                                pack_done;
   logic                                                                pack_invalid;
+  logic                                                                pack_invalid_n;
   logic                                                                rng_req_valid;
   logic                                                                rng_req_ready;
   rng_req_t                                                            rng_req;
@@ -634,11 +636,13 @@ module cel_top
       .tree_cmd_o        (tree_cmd),
       .tree_done_i       (tree_done),
       .tree_equal_i      (tree_equal),
+      .tree_equal_n_i    (tree_equal_n),
       .pack_cmd_valid_o  (pack_cmd_valid),
       .pack_cmd_ready_i  (pack_cmd_ready),
       .pack_cmd_o        (pack_cmd),
       .pack_done_i       (pack_done),
       .pack_invalid_i    (pack_invalid),
+      .pack_invalid_n_i  (pack_invalid_n),
       .rd_cmd_valid_o    (rd_cmd_valid),
       .rd_cmd_ready_i    (rd_cmd_ready),
       .rd_cmd_o          (rd_cmd),
@@ -922,6 +926,7 @@ module cel_top
       .cmd_i            (tree_cmd),
       .done_o           (tree_done),
       .equal_o          (tree_equal),
+      .equal_n_o        (tree_equal_n),
       .shake_cmd_valid_o(tree_shake_cmd_valid),
       .shake_cmd_ready_i(tree_shake_cmd_ready),
       .shake_cmd_o      (tree_shake_cmd),
@@ -971,6 +976,7 @@ module cel_top
       .cmd_i            (pack_cmd),
       .done_o           (pack_done),
       .invalid_o        (pack_invalid),
+      .invalid_n_o      (pack_invalid_n),
       .in_valid_i       (rd_pack_valid),
       .in_ready_o       (rd_pack_ready),
       .in_i             (rd_pack),

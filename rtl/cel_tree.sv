@@ -14,6 +14,7 @@ module cel_tree
     input  tree_cmd_t                 cmd_i,
     output logic                      done_o,
     output logic                      equal_o,
+    output logic                      equal_n_o,          // complement of equal_o
     // own sponge commands
     output logic       [   PATHS-1:0] shake_cmd_valid_o,
     input  logic       [   PATHS-1:0] shake_cmd_ready_i,
@@ -107,6 +108,7 @@ module cel_tree
   logic verify_ready;
   logic verify_done;
   logic verify_equal;
+  logic verify_equal_n;
   logic verify_fault;
   logic verify_shake_valid;
   logic verify_shake_ready;
@@ -274,6 +276,7 @@ module cel_tree
       .cmd_i            (queue_cmd),
       .done_o           (verify_done),
       .equal_o          (verify_equal),
+      .equal_n_o        (verify_equal_n),
       .shake_cmd_valid_o(verify_shake_valid),
       .shake_cmd_ready_i(verify_shake_ready),
       .shake_cmd_o      (verify_shake_cmd),
@@ -527,6 +530,7 @@ module cel_tree
   // RESULTS
   assign done_o = (verify_done || sign_done || cmt1_done) && !abort_i;
   assign equal_o = (verify_done && verify_equal) || (sign_done && sign_equal);
+  assign equal_n_o = !(verify_done && !verify_equal_n) && !(sign_done && sign_equal);
   assign fault_o = verify_fault || sign_fault || cores_fault;
 
   // ASSERTIONS

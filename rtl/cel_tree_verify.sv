@@ -13,6 +13,7 @@ module cel_tree_verify
     input  tree_cmd_t                 cmd_i,
     output logic                      done_o,
     output logic                      equal_o,
+    output logic                      equal_n_o,          // complement of equal_o
     // own sponge commands
     output logic                      shake_cmd_valid_o,
     input  logic                      shake_cmd_ready_i,
@@ -102,7 +103,11 @@ module cel_tree_verify
   emit_kind_e emit_kind_q;
   logic emit_to_pack_q;
   ff_kind_e ff_kind_q;
+  // The answer is held as a complementary pair up to the sequencer.
+  (* keep *)
   logic equal_q;
+  (* keep *)
+  logic equal_n_q;
   logic bad_q;  // the rebuilt structure is inconsistent, the compare must fail
   logic sp_done_seen_q;
   shake_cmd_t sp_cmd_q;
@@ -185,6 +190,8 @@ module cel_tree_verify
   logic [NODE_IDX_W-1:0] merkle_parent;
   logic cmt_equal;
   logic chall2_equal;
+  logic cmt_differ;
+  logic chall2_differ;
   logic [WORD_W-1:0] emit_word;
   logic rx_fire;
   logic accept;
@@ -235,6 +242,8 @@ module cel_tree_verify
       .merkle_parent_o  (merkle_parent),
       .cmt_equal_o      (cmt_equal),
       .chall2_equal_o   (chall2_equal),
+      .cmt_differ_o     (cmt_differ),
+      .chall2_differ_o  (chall2_differ),
       .salt_o           (salt_o)
   );
 
@@ -306,6 +315,7 @@ module cel_tree_verify
       emit_to_pack_q <= 1'b0;
       ff_kind_q <= FK_CMT_IN;
       equal_q <= 1'b0;
+      equal_n_q <= 1'b1;
       bad_q <= 1'b0;
       sp_done_seen_q <= 1'b0;
       sp_cmd_q <= '0;
@@ -328,8 +338,9 @@ module cel_tree_verify
           word_q <= '0;
           part_q <= '0;
           if (accept) begin
-            cmd_q   <= cmd_i;
-            equal_q <= 1'b0;
+            cmd_q     <= cmd_i;
+            equal_q   <= 1'b0;
+            equal_n_q <= 1'b1;
             unique case (cmd_i.op)
               TR_LOAD, TR_CAPTURE: begin
                 state_q <= S_RECV;
@@ -364,8 +375,9 @@ module cel_tree_verify
               end
               TR_COVER_QUERY: begin
                 if (fast) begin
-                  equal_q <= chall2_i[cmd_i.round];
-                  state_q <= S_FINISH;
+                  equal_q   <= chall2_i[cmd_i.round];
+                  equal_n_q <= !chall2_i[cmd_i.round];
+                  state_q   <= S_FINISH;
                 end else begin
                   state_q <= S_WALK;
                 end
@@ -456,8 +468,9 @@ module cel_tree_verify
           if (ref_query_done) begin
             unique case (cmd_q.op)
               TR_COVER_QUERY: begin
-                equal_q <= ref_revealed && ref_starts;
-                state_q <= S_FINISH;
+                equal_q   <= ref_revealed && ref_starts;
+                equal_n_q <= !(ref_revealed && ref_starts);
+                state_q   <= S_FINISH;
               end
               TR_ROUND_SEED: begin
                 if (!ref_revealed) begin
@@ -611,8 +624,9 @@ module cel_tree_verify
         end
 
         S_COMPARE: begin
-          equal_q <= cmt_equal && chall2_equal && !bad_q;
-          state_q <= S_FINISH;
+          equal_q   <= cmt_equal && chall2_equal && !bad_q;
+          equal_n_q <= cmt_differ || chall2_differ || bad_q;
+          state_q   <= S_FINISH;
         end
 
         S_FINISH: state_q <= S_IDLE;
@@ -642,8 +656,9 @@ module cel_tree_verify
   end
 
   // OUTPUTS
-  assign done_o  = (state_q == S_FINISH);
+  assign done_o = (state_q == S_FINISH);
   assign equal_o = equal_q;
+  assign equal_n_o = equal_n_q;
 
   // ASSERTIONS
   `CEL_ASSERT_HANDSHAKE(AbsHold, abs_valid_o, abs_ready_i, abs_o, abort_i)

@@ -55,6 +55,9 @@ module cel_tree_verify_data
     output logic [NODE_IDX_W-1:0] merkle_parent_o,
     output logic cmt_equal_o,
     output logic chall2_equal_o,
+    // the same compares formed again, true when the digests differ
+    output logic cmt_differ_o,
+    output logic chall2_differ_o,
     output logic [DIGEST_W-1:0] salt_o
 );
   `include "cel_assert.svh"
@@ -184,6 +187,15 @@ module cel_tree_verify_data
   assign chall2_equal_o = ((reg_q[TREG_CALC_CHALL2] ^ reg_q[TREG_DIG_CHALL2]) & dig_mask(
       lb_i
   )) == '0;
+
+  // Written as a second compare of its own, so the verdict pair does not
+  // share one compare.
+  logic [DIGEST_W-1:0] differ_mask;
+
+  assign differ_mask = dig_mask(lb_i);
+  assign cmt_differ_o = (reg_q[TREG_CALC_CMT] & differ_mask) != (reg_q[TREG_DIG_CMT] & differ_mask);
+  assign chall2_differ_o = (reg_q[TREG_CALC_CHALL2] & differ_mask) !=
+      (reg_q[TREG_DIG_CHALL2] & differ_mask);
 
   // RECEIVE BUFFER
   always_ff @(posedge clk_i) begin

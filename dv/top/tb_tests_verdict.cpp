@@ -4,12 +4,14 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <memory>
 
 #include "tb_fault_util.h"
 
 namespace tb {
 namespace {
 
+using cel::Field;
 using cel::Key;
 using cel::Status;
 
@@ -199,6 +201,174 @@ void data_strobe_flip(Env& env) {
 
 Register r_data_strobe("fault_w_slice_data_strobe_sign", [](Env& env) { data_strobe_flip(env); });
 
+// VERDICT FLOPS
+// One flip of a flop that carries the verdict of a VERIFY (or of the check
+// of verify after sign), at the cycle in which it is the only copy of the
+// answer on its way: the tree's compare result while the sequencer takes it,
+// the parser's flag while PK_PARSE_END reports it, the sequencer's captured
+// answer in the cycle after the capture, and the admission status and coded
+// status of a signature of the wrong length. A VERIFY the model rejects ends
+// INVALID or FAULT, never OK, and a SIGN with verify after sign ends FAULT.
+// Any alarm is cleared, and a KEYGEN and a VERIFY behind it match the model.
+
+// cel_tree_verify's S_COMPARE and S_FINISH
+const uint32_t kTreeCompare = 15;
+const uint32_t kTreeFinish = 16;
+// cel_seq_state's distance-three code of INVALID (D3_CODE[2])
+const uint32_t kStatusInvalidCode = 0x19;
+
+enum class Sig { kMutated, kMalformed, kTruncated, kVerifyAfterSign };
+
+struct Aim {
+  std::string flop;  // below the design
+  unsigned bit;
+  std::function<bool()> when;  // true in the cycle to flip in
+};
+
+// the cycle after the digest compare (S_COMPARE), while the sequencer waits for it
+Aim tree_aim(const std::string& flop) {
+  auto state = std::make_shared<fault::Signal>(kDut + ".u_tree.u_verify.state_q");
+  auto armed = std::make_shared<fault::Signal>(kDut + ".u_seq.u_cond.u_result.arm_tree_q");
+  auto compared = std::make_shared<bool>(false);
+  return {".u_tree.u_verify." + flop, 0, [=] {
+            uint32_t now = state->get()[0];
+            bool fire = *compared && now == kTreeFinish && armed->bit(0);
+            *compared = now == kTreeCompare;
+            return fire;
+          }};
+}
+
+// the first cycle in which the parser holds the malformed flag
+Aim parse_aim(const std::string& flop) {
+  auto invalid = std::make_shared<fault::Signal>(kDut + ".u_pack.u_parse.invalid_q");
+  return {".u_pack.u_parse." + flop, 0, [=] { return invalid->bit(0); }};
+}
+
+// the cycle after the sequencer took the parser's report (its arm flag falls)
+Aim parse_taken(const std::string& flop, unsigned bit) {
+  auto armed = std::make_shared<fault::Signal>(kDut + ".u_seq.u_cond.u_result.arm_pack_q");
+  auto invalid = std::make_shared<fault::Signal>(kDut + ".u_pack.u_parse.invalid_q");
+  auto seen = std::make_shared<bool>(false);
+  auto was = std::make_shared<bool>(false);
+  return {flop, bit, [=] {
+            bool now = armed->bit(0);
+            bool fire = *seen && *was && !now;
+            if (invalid->bit(0)) *seen = true;
+            *was = now;
+            return fire;
+          }};
+}
+
+// the sequencer's copy of an answer, one cycle after `before` held
+Aim after(Aim before, const std::string& flop, unsigned bit) {
+  auto seen = std::make_shared<bool>(false);
+  auto cond = before.when;
+  return {flop, bit, [=] {
+            if (*seen) return true;
+            *seen = cond();
+            return false;
+          }};
+}
+
+Aim value_aim(const std::string& flop, unsigned bit, uint32_t value) {
+  auto target = std::make_shared<fault::Signal>(kDut + flop);
+  return {flop, bit, [=] { return target->get()[0] == value; }};
+}
+
+void verdict_flip(Env& env, Sig kind, Aim aim) {
+  Rig r(env, cel::test_set("tiny-r-t128"));
+  std::string what = "bit " + std::to_string(aim.bit) + " of " + aim.flop + " flipped";
+  r.keygen(0, Status::kOk, "KEYGEN into slot 0");
+  ring_and_drain(env);
+
+  unsigned index = 0;
+  Job sign;
+  if (kind == Sig::kVerifyAfterSign) {
+    Bytes msg = cel::test_bytes(env.seed * 10 + 11, 80);
+    sign = r.sign_job(0, CEL_FLAG_VERIFY_AFTER_SIGN, msg);
+    index = env.post(sign, expect_status(Status::kFault, "SIGN with verify after sign, " + what));
+  } else {
+    SignedMsg s = r.message(env.seed * 10 + 12, 100);
+    Bytes sig = s.sig;
+    uint32_t sig_len = static_cast<uint32_t>(sig.size());
+    if (kind == Sig::kMutated) {
+      std::vector<Field> all = cel::layout(r.ps, sig);
+      auto node = std::find_if(all.begin(), all.end(), [](const Field& f) { return f.kind == cel::FieldKind::kSeedNode; });
+      env.check(node != all.end(), what + ": no seed node in the signature");
+      if (node != all.end()) cel::flip_bit(sig, node->offset + 1, 3);
+    } else if (kind == Sig::kMalformed) {
+      std::vector<Field> all = cel::layout(r.ps, sig);
+      auto v = std::find_if(all.begin(), all.end(), [](const Field& f) { return f.kind == cel::FieldKind::kV; });
+      env.check(v != all.end(), what + ": no response in the signature");
+      if (v != all.end()) cel::set_element(sig, v->offset, 0, r.d.wz, r.ps.z);
+    } else {
+      sig.pop_back();
+      sig_len = static_cast<uint32_t>(sig.size());
+    }
+    Status model = cel::verify(r.ps, r.key.pk, s.msg, sig);
+    env.check(model == Status::kInvalid, what + ": the model does not reject the signature");
+    Job job = plain_job(env, CEL_OP_VERIFY, 0, 0);
+    job.msg_addr = env.place(s.msg);
+    job.msg_len = static_cast<uint32_t>(s.msg.size());
+    job.sig_addr = env.place(sig);
+    job.sig_len = sig_len;
+    Expect e = expect_status(Status::kInvalid, "VERIFY, " + what);
+    e.status.push_back(Status::kFault);
+    index = env.post(job, e);
+  }
+  (void)index;
+
+  fault::Signal target(kDut + aim.flop);
+  uint64_t flipped = 0;
+  run_with(env, [&] {
+    if (flipped || !aim.when()) return;
+    std::string before = fault::hex(target.get());
+    target.flip(aim.bit);
+    env.dut()->eval();
+    flipped = env.cycle;
+    std::printf("[%" PRIu64 "] flipped bit %u of %s (was %s)\n", env.cycle, aim.bit, target.name().c_str(),
+                before.c_str());
+  });
+  env.check(flipped != 0, what + ": the aimed cycle never came");
+
+  uint32_t alarm = env.read(CEL_REG_ALARM_CAUSE);
+  std::printf("%s: ALARM_CAUSE %s\n", what.c_str(), hex32(alarm).c_str());
+  env.write(CEL_REG_ALARM_CAUSE, alarm);
+  env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_ALARM);
+  if (kind == Sig::kVerifyAfterSign) expect_no_signature(env, sign, what);
+  expect_next_jobs(r, 1, what);
+}
+
+Register r_tree_equal("fault_verdict_tree_equal_verify",
+                      [](Env& env) { verdict_flip(env, Sig::kMutated, tree_aim("equal_q")); });
+Register r_tree_equal_n("fault_verdict_tree_equal_n_verify",
+                        [](Env& env) { verdict_flip(env, Sig::kMutated, tree_aim("equal_n_q")); });
+Register r_seq_equal("fault_verdict_seq_equal_verify", [](Env& env) {
+  verdict_flip(env, Sig::kMutated, after(tree_aim("equal_q"), ".u_seq.u_cond.u_result.result_q", 1));
+});
+Register r_seq_equal_n("fault_verdict_seq_equal_n_verify", [](Env& env) {
+  verdict_flip(env, Sig::kMutated, after(tree_aim("equal_q"), ".u_seq.u_cond.u_result.result_n_q", 1));
+});
+Register r_parse_invalid("fault_verdict_parse_invalid_malformed",
+                         [](Env& env) { verdict_flip(env, Sig::kMalformed, parse_aim("invalid_q")); });
+Register r_parse_invalid_n("fault_verdict_parse_invalid_n_malformed",
+                           [](Env& env) { verdict_flip(env, Sig::kMalformed, parse_aim("invalid_n_q")); });
+Register r_seq_invalid("fault_verdict_seq_invalid_malformed", [](Env& env) {
+  verdict_flip(env, Sig::kMalformed, parse_taken(".u_seq.u_cond.u_result.result_q", 2));
+});
+Register r_seq_invalid_n("fault_verdict_seq_invalid_n_malformed", [](Env& env) {
+  verdict_flip(env, Sig::kMalformed, parse_taken(".u_seq.u_cond.u_result.result_n_q", 2));
+});
+Register r_admit("fault_verdict_admit_status_truncated", [](Env& env) {
+  verdict_flip(env, Sig::kTruncated, value_aim(".u_seq.u_admit.check_status_q", 0, CEL_ST_INVALID));
+});
+Register r_seq_status("fault_verdict_seq_status_truncated", [](Env& env) {
+  verdict_flip(env, Sig::kTruncated, value_aim(".u_seq.u_state.status_code_q", 0, kStatusInvalidCode));
+});
+Register r_vas_equal("fault_verdict_tree_equal_vas",
+                     [](Env& env) { verdict_flip(env, Sig::kVerifyAfterSign, tree_aim("equal_q")); });
+Register r_vas_equal_n("fault_verdict_tree_equal_n_vas",
+                       [](Env& env) { verdict_flip(env, Sig::kVerifyAfterSign, tree_aim("equal_n_q")); });
 
 }  // namespace
 }  // namespace tb

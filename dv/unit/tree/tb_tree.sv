@@ -77,6 +77,7 @@ module tb #(
   tree_cmd_t cmd;
   logic done;
   logic equal;
+  logic equal_n;
   logic [PATHS-1:0] shake_cmd_valid;
   logic [PATHS-1:0] shake_cmd_ready;
   shake_cmd_t shake_cmd;
@@ -125,6 +126,7 @@ module tb #(
       .cmd_i            (cmd),
       .done_o           (done),
       .equal_o          (equal),
+      .equal_n_o        (equal_n),
       .shake_cmd_valid_o(shake_cmd_valid),
       .shake_cmd_ready_i(shake_cmd_ready),
       .shake_cmd_o      (shake_cmd),
@@ -516,6 +518,7 @@ module tb #(
     if (rst_ni && done) begin
       done_count++;
       last_equal = equal;
+      if (equal_n == equal) fail($sformatf("equal %0b with complement %0b", equal, equal_n));
     end
   end
 
