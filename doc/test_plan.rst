@@ -356,6 +356,8 @@ and raise SEC_COUNT.
        record, gives FAULT with zero output bytes in the SIGN's own entry,
        PARITY, every slot zeroized, the model's signature left in the buffer,
        and the KEYGEN behind it ends OK
+   * - ``fault_jobq_held_status_n_sign``
+     - the same with a bit of the held status complement
    * - ``fault_jobq_held_out_bytes_sign``
      - the same with a bit of the held output byte count
    * - ``fault_jobq_held_tag_sign``

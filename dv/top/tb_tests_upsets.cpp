@@ -152,6 +152,7 @@ void held_field(Env& env, const std::string& flop, unsigned bit, bool tag_hit) {
   expect_next_jobs(r, 2, what);
 }
 Register r_held_status("fault_jobq_held_status_sign", [](Env& env) { held_field(env, "status_q", 1, false); });
+Register r_held_status_n("fault_jobq_held_status_n_sign", [](Env& env) { held_field(env, "status_n_q", 1, false); });
 Register r_held_bytes("fault_jobq_held_out_bytes_sign", [](Env& env) { held_field(env, "out_bytes_q", 9, false); });
 Register r_held_tag("fault_jobq_held_tag_sign", [](Env& env) { held_field(env, "tag_q", 17, true); });
 Register r_held_index("fault_jobq_held_index_sign", [](Env& env) { held_field(env, "u_run_idx.value_q", 0, false); });
