@@ -1194,7 +1194,8 @@ The job queue holds a job from the cycle in which it starts the job (RING_CONS
 moves past it) until its completion write has been issued, and it checks in
 every cycle what it holds for the record. The tag and the output byte count
 carry one parity bit each, the status is held together with its complement,
-and the job's bus error flag is held twice. The ring index of the job, RING_CONS, CPL_PROD, and RING_BASE,
+and the job's bus error flag is held twice. The ring index of the job,
+RING_CONS, CPL_PROD, and RING_BASE,
 CPL_BASE and RING_SIZE as sampled at RING_RESET are held twice with parity on
 one copy. So are the queue's counters and flags: the progress of the record
 write, the completion writes in flight, the stale, stopped and failed-write
@@ -1284,7 +1285,9 @@ table above):
 
 A single upset of a record beat on its way from the job queue to the bus
 therefore never leaves a record with a status other than the job's or FAULT,
-and no single upset of a W strobe writes a byte outside the job's buffers.
+and no single upset of a beat in a write client's beat buffer or in the W
+slice writes a byte outside the job's buffers. The parity is formed from the
+write client's packing register, which itself carries no check.
 
 The job queue checks its storage only while it holds data, as listed in the
 table of checked storage above. Its interrupt coalescing count and timer
