@@ -38,7 +38,6 @@ module cel_jobq_formal
     input  logic                                    cpl_ready_i,
     input  logic                                    cpl_resp_i,
     input  logic                                    cpl_error_i,
-    input  logic                                    cpl_w_leave_i,
     input  logic                                    wr_idle_i,
     input  logic                                    stray_i,
     // sequencer
@@ -276,8 +275,10 @@ module cel_jobq_formal
   // COMPLETION WRITE CLIENT
   // ---------------------------------------------------------------------------
   // A response needs its command and both beats, and comes in order. The
-  // newest record's beats leave the W channel at a free time, and it has no
-  // response before that.
+  // newest record's beats leave the W channel in the cycle after its last
+  // beat is taken, and it has no response before that. A free exit time left
+  // the safety induction undecided after 15 minutes, so longer W waits are
+  // left to simulation.
   logic [3:0] cmd_ahead_q;  // commands without a response
   logic [3:0] rec_ahead_q;  // whole records without a response
   logic       wbeat_q;
@@ -304,7 +305,7 @@ module cel_jobq_formal
       wbeat_q     <= 1'b0;
       rec_in_w_q  <= 1'b0;
     end else begin
-      rec_in_w_q  <= (beat_take && wbeat_q) || (rec_in_w_q && !(FAIR || cpl_w_leave_i));
+      rec_in_w_q  <= beat_take && wbeat_q;
       cmd_ahead_q <= cmd_ahead_q + 4'(cmd_take) - 4'(cpl_done);
       rec_ahead_q <= rec_ahead_q + 4'(beat_take && wbeat_q) - 4'(cpl_done);
       if (beat_take) wbeat_q <= !wbeat_q;
@@ -611,7 +612,8 @@ module cel_jobq_formal
       lem_fsm = 1'b0;
     end
     if (seq_busy_q != (cur.valid && cur.handed && !cur.result)) lem_fsm = 1'b0;
-    if (rec_in_w_q && !(jq_state == JQ_CPL_SEND && cur.beats == 2'd2)) lem_fsm = 1'b0;
+    if (rec_in_w_q && !(jq_state == JQ_CPL_SEND && cur.beats == 2'd2 && cur.cmd)) lem_fsm = 1'b0;
+    if (rec_in_w_q && (rec_ahead_q == '0 || wbeat_q)) lem_fsm = 1'b0;
     if (seq_busy_q && jq_state != JQ_RUN) lem_fsm = 1'b0;
     if (cur.idle && !cpl_due) lem_fsm = 1'b0;
     if (!cur.valid && cur != '0) lem_fsm = 1'b0;

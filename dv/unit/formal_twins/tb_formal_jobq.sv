@@ -4,7 +4,7 @@ module tb #(
 );
   import cel_pkg::*;
 
-  localparam int unsigned CYCLES = 200000;
+  localparam int unsigned CYCLES = 400000;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
