@@ -1257,9 +1257,11 @@ signature or public key. Firmware must not use it.
 
 The record is written as two 8-byte beats, and the first (tag, status and
 index) holds the status. When a check fails after the first beat has been
-passed to the write channel without FAULT, up to and including the cycle in
-which the last beat is passed, the record goes out with zero output bytes and
-is then written again with FAULT and zero output bytes. The first write is
+passed to the DMA without FAULT, or with a tag whose check then fails, up to
+and including the cycle in which the last beat leaves the write data channel,
+the record is written again with FAULT and zero output bytes (and a zero tag
+when the tag failed). A beat not yet passed goes out with zero output bytes
+already. The first write is
 not counted in CPL_PROD, and the next completion command waits for its
 response, so the record reads FAULT with zero output bytes once CPL_PROD
 passes it.

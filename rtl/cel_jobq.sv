@@ -80,6 +80,7 @@ module cel_jobq
 
   // progress of the completion write
   typedef struct packed {
+    logic       first_tag_zero;  // the first beat went out with a zero tag
     logic       w_failed;     // a beat of the record failed its W check
     logic       cmd_sent;
     logic [1:0] beats;
@@ -261,6 +262,7 @@ module cel_jobq
   logic                           keep_status;
   logic                           stray_ends_job;
   logic                           record_fault;
+  logic                           tag_bad;
   job_status_e                    cpl_status;
   logic        [             7:0] cpl_status_n;
   logic        [       LEN_W-1:0] cpl_out_bytes;
@@ -318,10 +320,12 @@ module cel_jobq
   assign issued = (state == JOB_CPL_SEND) && send.cmd_sent && (send.beats == 2'd2) && cpl_w_idle_i;
 
   // The record is written again when a check fails after its first beat went
-  // out without FAULT, because that beat holds the status, or when a beat
-  // went out with zero strobes. The write in flight is then not counted.
+  // out without FAULT or with a tag that has since failed, because that beat
+  // holds both, or when a beat went out with zero strobes. The write in
+  // flight is then not counted.
   assign rewrite = issued && !flags.stale &&
-      ((record_fault && !send.first_fault) || send.w_failed || w_error_i);
+      ((record_fault && !(send.first_fault && (send.first_tag_zero || !tag_bad))) ||
+       send.w_failed || w_error_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,6 +488,7 @@ module cel_jobq
         end
         if (beat_take) send_d.beats = send.beats + 1'b1;
         if (first_beat_take) send_d.first_fault = (cpl_status == ST_FAULT);
+        if (first_beat_take) send_d.first_tag_zero = tag_bad;
         if (w_error_i) send_d.w_failed = 1'b1;
         if (issued) begin
           state_d = rewrite ? JOB_CPL_WAIT : JOB_IDLE;
@@ -641,7 +646,6 @@ module cel_jobq
   // ring index while no job is held, the offered job outside JOB_OFFER, the
   // record address outside JOB_CPL_SEND, the address steps outside
   // JOB_CPL_WAIT and a prefetched descriptor until the job is taken.
-  logic tag_bad;
   logic field_error;
   logic control_error;
   logic sum_error;
