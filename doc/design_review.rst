@@ -152,8 +152,9 @@ were found in the built RTL.
      - An abort returns the record to core 0 with a matching parity, and TR_CLEAR reloads it as every tree command does.
      - ``tree_paths2_hold`` (each register flipped while idle, then an abort or TR_CLEAR); ``fault_path1_tree_cores_idle``
 
-The change for upsets in orbit, which counts corrected upsets and keeps every
-key through them, was reviewed the same way. Rows Q1 to Q5 are its cases.
+The rules for upsets in orbit (corrected upsets, bounded waits, checked
+addresses and a verdict that no single flop decides) were reviewed the same
+way before they were built. Rows Q1 to Q5 are its cases.
 
 .. list-table::
    :header-rows: 1
@@ -164,16 +165,21 @@ key through them, was reviewed the same way. Rows Q1 to Q5 are its cases.
      - Severity
      - Fix
      - Covered by
-   * - Q4
-     - Eight bursts are outstanding, the subordinate returns five and stops, the bus bound expires and the ring stops with three owed. Quiesce waits for no transfer outstanding and never reports idle, and if the DMA forgot the bursts, a recovered subordinate's late beats on the same ID are taken by the next job. One upset of an unchecked bound (to 0) stops the ring on a healthy bus.
+   * - Q1
+     - A VERIFY whose digests differ reaches cel_jobq as INVALID. The record's first beat waits in the W slice while WREADY is low, one upset clears the status bit there, and the record reads OK. The same unchecked slice holds WSTRB, so a set strobe writes a byte below a buffer that starts at byte 3.
      - high
-     - Owed bursts are kept as abandoned, their IDs retired and their late responses dropped. Quiesce reports idle with abandoned transfers, and the block is reset only with its subordinate port. BUS_BOUND and ENT_BOUND hold three voting copies that repair one another, with a floor of 4,096 cycles, and the wait counts restart on a parity error.
-     - ``dma_stall`` (unit: R, then W and B, stop mid-burst with bursts outstanding, late responses reach no client, reset and clean traffic); ``top_bus_stall_read`` and ``top_bus_stall_write`` (stall, quiesce, the joint reset and byte-exact jobs); ``top_trng_stop``; ``top_bound_regs``; ``fault_bound_toward_zero`` (a bound copy flipped toward zero is repaired and counted, the jobs byte-exact); ``fault_bus_wait_count_verify``
+     - The tree's compare (formed twice) and the parser's malformed flag reach the sequencer as complementary pairs, and the sequencer takes them into its own pair. The job queue holds the status with its complement, and the record carries the complement in byte 0x06 for firmware. W data and strobes carry parity from where the DMA packs the beat, checked in both W slice entries while they hold a beat. A failed check gives zero strobes for the rest of the burst, PARITY and the FAULT rewrite of the record, and the next job starts only once the record has left the W channel.
+     - ``fault_w_slice_status_verify``, ``fault_w_slice_strobe_verify`` (a record beat flipped while it waits with WREADY low), ``fault_w_slice_data_strobe_sign`` (strobe 0 set on the first beat of a signature at byte 3); the status complement is checked in every record of every top-level test and in ``jobq_*``; ``fault_verdict_*`` (one flip of each flop that holds the verdict of a VERIFY of a mutated, malformed or truncated signature, and of verify after sign)
    * - Q2
      - Idle engine; one upset turns a command valid pair from (0,1) to (1,1), or flips a scoreboard count or a context valid bit. The check only detects, so it was a fault outside a job: every slot was zeroized and the next VERIFY ended KEY_POLICY.
      - high
      - Between jobs the command registers and scoreboard are held at their idle values, the job state one bit from idle returns to it, and a parity flag of the SHAKE unit or the trees takes the abort with no job, which returns their control storage to idle. Each is counted in CORR_COUNT with no alarm. The job queue's copy pairs and coded state count their repairs while it holds no job, and the presign binding, each key slot's information and each parameter-set table entry are checked copy pairs. A presign binding that cannot be repaired discards only the presign, and outside a job only the key slots' checks and the lifecycle zeroize slots.
      - the ``corr_idle_*`` tests (each element flipped between jobs, keys and presign kept, CORR_COUNT one, the next SIGN on the presign and VERIFYs as the model says); ``fault_idle_valid``, ``fault_idle_lockstep``, ``fault_tree_flag_idle``, ``fault_count_start_verify``, ``fault_empty_guard_squeeze_full_sign``
+   * - Q4
+     - Eight bursts are outstanding, the subordinate returns five and stops, the bus bound expires and the ring stops with three owed. Quiesce waits for no transfer outstanding and never reports idle, and if the DMA forgot the bursts, a recovered subordinate's late beats on the same ID are taken by the next job. One upset of an unchecked bound (to 0) stops the ring on a healthy bus.
+     - high
+     - Owed bursts are kept as abandoned, their IDs retired and their late responses dropped. Quiesce reports idle with abandoned transfers, and the block is reset only with its subordinate port. BUS_BOUND and ENT_BOUND hold three voting copies that repair one another, with a floor of 4,096 cycles, and the wait counts restart on a parity error.
+     - ``dma_stall`` (unit: R, then W and B, stop mid-burst with bursts outstanding, late responses reach no client, reset and clean traffic); ``top_bus_stall_read`` and ``top_bus_stall_write`` (stall, quiesce, the joint reset and byte-exact jobs); ``top_trng_stop``; ``top_bound_regs``; ``fault_bound_toward_zero`` (a bound copy flipped toward zero is repaired and counted, the jobs byte-exact); ``fault_bus_wait_count_verify``
    * - Q5
      - One flip in a seed_sk word is corrected at every read but never rewritten. Years later a second flip in the same word gives a double error, the SIGN ends FAULT and the slot is zeroized. A g^x table word is rewritten only by a set load, and the count grows at every read of one flip.
      - medium

@@ -768,7 +768,10 @@ in ring order.
      - 1
      - [6:0] ring index, [7] phase (bit 6 of the free-running index)
    * - 0x06
-     - 2
+     - 1
+     - status complement (bitwise NOT of the status byte)
+   * - 0x07
+     - 1
      - zero
    * - 0x08
      - 4
@@ -776,6 +779,10 @@ in ring order.
    * - 0x0C
      - 4
      - zero
+
+Every record the engine writes carries the status complement, FAULT rewrites
+included. Firmware should take a record whose byte 0x06 is not the
+complement of byte 0x04 as corrupted on its way to memory.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -839,7 +846,8 @@ job at index x goes to entry x mod RING_SIZE.
   while a job waits in the ring is seen by that job.
 * The completion write waits until every data write of the job has its
   response, so firmware and the next job see the output. The next job may
-  start once the completion write has been issued.
+  start once both beats of the completion record have been taken on the
+  write data channel.
 * CPL_PROD counts a completion once the OKAY response of its write has
   arrived. A record that the engine writes again (see Faults and abort) is
   counted once, after the OKAY response of its last write.
@@ -1287,8 +1295,14 @@ a job (see below), unless the upset is corrected (see Corrected upsets).
      - cel_dma
      - no
      - checked when a word is read
+   * - write beat buffers and W slice entries (data and strobe parity, WLAST
+       copy)
+     - cel_dma
+     - no
+     - a beat is checked in the slice from its load until it is taken; an
+       upset in a write client's buffer is found there
 
-The packing unit, the register block, the AXI register slices and the DMA
+The packing unit, the register block, the AR, AW and R register slices and the DMA
 read buffer's level and pointers carry no check, so an upset of them is never
 flagged. A failed check of cel_arith's take stage state sets SRAM_DED, as the
 unit's other checks do. With PATHS = 2 a failed check of cel_tree's two-path storage sets
@@ -1313,9 +1327,10 @@ running job does, and its signature bytes are overwritten.
 
 The job queue holds a job from the cycle in which it starts the job (RING_CONS
 moves past it) until its completion write has been issued, and it checks in
-every cycle what it holds for the record. The tag, the status and the output
-byte count carry one parity bit each, and the job's bus error flag is held
-twice. The ring index of the job, RING_CONS, CPL_PROD, and RING_BASE,
+every cycle what it holds for the record. The tag and the output byte count
+carry one parity bit each, the status is held together with its complement,
+and the job's bus error flag is held twice. The ring index of the job,
+RING_CONS, CPL_PROD, and RING_BASE,
 CPL_BASE and RING_SIZE as sampled at RING_RESET are held twice with parity on
 one copy. So are the queue's counters and flags: the progress of the record
 write, the completion writes in flight, the stale, stopped and failed-write
@@ -1380,12 +1395,39 @@ signature or public key. Firmware must not use it.
 
 The record is written as two 8-byte beats, and the first (tag, status and
 index) holds the status. When a check fails after the first beat has been
-passed to the write channel without FAULT, up to and including the cycle in
-which the last beat is passed, the record goes out with zero output bytes and
-is then written again with FAULT and zero output bytes. The first write is
+passed to the DMA without FAULT, or with a tag whose check then fails, up to
+and including the cycle in which the last beat leaves the write data channel,
+the record is written again with FAULT and zero output bytes (and a zero tag
+when the tag failed). A beat not yet passed goes out with zero output bytes
+already. The first write is
 not counted in CPL_PROD, and the next completion command waits for its
 response, so the record reads FAULT with zero output bytes once CPL_PROD
 passes it.
+
+Every beat on the write data channel carries one parity bit over its data
+and one over its strobes, formed where the DMA packs the beat, and a copy of
+its WLAST, formed where the beat enters the W register slice. Both entries
+of the slice are checked in every cycle in which they hold a beat, including
+while the beat waits for WREADY. A beat that fails is offered with zero
+strobes, and so is every later beat of its burst. If the beat was already
+offered, its WSTRB drops to zero while WVALID stays high, which is the one
+case in which a waiting W payload changes. A failed W check sets
+ALARM_CAUSE.PARITY and counts as a failed check of the job queue (see the
+table above):
+
+* A data beat of a running job ends the job with FAULT, as any fault of a
+  running job does.
+* A data beat that waits after the status is decided, or a beat of the
+  completion record, ends the job with FAULT and zero output bytes, and is a
+  fault outside a job. A record with a beat that failed is always written
+  again with FAULT and zero output bytes, whatever its first beat held, and
+  counts once in CPL_PROD, after the response of the second write.
+
+A single upset of a record beat on its way from the job queue to the bus
+therefore never leaves a record with a status other than the job's or FAULT,
+and no single upset of a beat in a write client's beat buffer or in the W
+slice writes a byte outside the job's buffers. The parity is formed from the
+write client's packing register, which itself carries no check.
 
 The job queue checks its storage only while it holds data, as listed in the
 table of checked storage above. Its interrupt coalescing count, timer and
@@ -1439,6 +1481,18 @@ zero in those cycles and RUNNING does not change. The next job therefore
 runs normally once the fault is gone. A fault that persists is raised again
 and sets its ALARM_CAUSE bit again. The recorded cause stays until firmware
 clears it.
+
+The verdict of a VERIFY, and of the check of verify after sign, is never
+held in one flop. The tree unit forms the digest and chall2 comparison twice
+and holds the answer with its complement, the parser holds its malformed flag
+with its complement, and the sequencer takes each pair into its own
+complementary result pair as it comes. A pair that is not complementary when
+the sequencer takes or holds it is an illegal sequencer state, which ends the
+job with FAULT. From the sequencer the status travels as a distance-three code
+and, in the job queue, with its complement (see above). One upset between a
+compare and the completion record therefore ends a VERIFY that the model
+rejects with INVALID or FAULT, never OK, and a SIGN whose check meets one ends
+with FAULT.
 
 Signing may run Verify on its own signature before completing (flag verify
 after sign). The check reads the signature back from host memory once every

@@ -486,6 +486,8 @@ and raise CORR_COUNT.
        record, gives FAULT with zero output bytes in the SIGN's own entry,
        PARITY, the keys kept, the model's signature left in the buffer, and
        the KEYGEN behind it ends OK
+   * - ``fault_jobq_held_status_n_sign``
+     - the same with a bit of the held status complement
    * - ``fault_jobq_held_out_bytes_sign``
      - the same with a bit of the held output byte count
    * - ``fault_jobq_held_tag_sign``
@@ -493,6 +495,47 @@ and raise CORR_COUNT.
    * - ``fault_jobq_held_index_sign``
      - the same with a bit of the held ring index, and the record still goes
        to the SIGN's entry with its own index byte
+   * - ``fault_w_slice_status_verify``
+     - a VERIFY of a signature the model rejects; WREADY is held low while
+       its record's first beat waits in the W slice, and bit 0 of the status
+       byte there is flipped (INVALID to OK). The beat and the rest of the
+       record leave with zero strobes, the entry never reads OK, the record
+       is written again with FAULT and CPL_PROD counts it once, PARITY is
+       set, every slot is zeroized, and a KEYGEN and a VERIFY behind it match
+       the model
+   * - ``fault_w_slice_strobe_verify``
+     - the same with the strobe of the status byte flipped
+   * - ``fault_verdict_tree_equal_verify``, ``fault_verdict_tree_equal_n_verify``
+     - a VERIFY of a signature with one seed-node bit flipped, which the model
+       rejects; in the cycle after the tree's digest compare, while the
+       sequencer takes the answer, one flop of the tree's answer pair is
+       flipped. The VERIFY ends INVALID or FAULT, never OK, and a KEYGEN and a
+       VERIFY behind it match the model
+   * - ``fault_verdict_seq_equal_verify``, ``fault_verdict_seq_equal_n_verify``
+     - the same with either flop of the sequencer's copy of the compare, one
+       cycle after it took it
+   * - ``fault_verdict_parse_invalid_malformed``,
+       ``fault_verdict_parse_invalid_n_malformed``,
+       ``fault_verdict_seq_invalid_malformed``,
+       ``fault_verdict_seq_invalid_n_malformed``
+     - the same for a signature whose first v entry equals z: either flop of
+       the parser's malformed pair in the first cycle it is set, or either
+       flop of the sequencer's copy in the cycle after it took the report
+   * - ``fault_verdict_admit_status_truncated``,
+       ``fault_verdict_seq_status_truncated``
+     - the same for a signature one byte short: a bit of the admission status
+       (INVALID) or of the coded job status
+   * - ``fault_verdict_tree_equal_vas``, ``fault_verdict_tree_equal_n_vas``
+     - a SIGN with verify after sign, with either flop of the tree's answer
+       pair flipped after the check's digest compare; the SIGN ends FAULT with
+       no signature bytes left, and the jobs behind it match the model
+   * - ``fault_w_slice_data_strobe_sign``
+     - a SIGN into a buffer at byte 3 of a beat with guard bytes around it;
+       WREADY is held low once the signature's first burst address is taken,
+       and strobe 0 of its first beat is set in the W slice. The SIGN ends
+       with FAULT and PARITY, no byte outside the buffer is written, its
+       signature bytes are zero or untouched, its slot is zeroized, and the
+       jobs behind it match the model
    * - ``fault_jobq_state_keygen``
      - a bit of the job queue's coded state flipped in the first cycle a
        KEYGEN's completion waits, and again for the next KEYGEN between its

@@ -187,11 +187,13 @@ module cel_top
   tree_cmd_t                                                           tree_cmd;
   logic                                                                tree_done;
   logic                                                                tree_equal;
+  logic                                                                tree_equal_n;
   logic                                                                pack_cmd_valid;
   logic                                                                pack_cmd_ready;
   pack_cmd_t                                                           pack_cmd;
   logic                                                                pack_done;
   logic                                                                pack_invalid;
+  logic                                                                pack_invalid_n;
   logic                                                                rng_req_valid;
   logic                                                                rng_req_ready;
   rng_req_t                                                            rng_req;
@@ -352,6 +354,8 @@ module cel_top
   logic                                                                keys_sec;
   logic                                                                dma_sec;
   logic                                                                dma_fault;
+  logic                                                                dma_w_error;
+  logic                                                                cpl_w_idle;
   logic                                                                sweep_done;
   // Core 1's busy flag for the testbench, which is its only reader.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -501,6 +505,8 @@ module cel_top
       .cpl_o           (cpl_beat),
       .cpl_done_i      (cpl_done),
       .cpl_error_i     (cpl_error),
+      .cpl_w_idle_i    (cpl_w_idle),
+      .w_error_i       (dma_w_error),
       .wr_idle_i       (wr_idle),
       .bus_error_i     (dma_bus_error),
       .bus_stall_i     (bus_stall),
@@ -549,6 +555,7 @@ module cel_top
       .cpl_i           (cpl_beat),
       .cpl_done_o      (cpl_done),
       .cpl_error_o     (cpl_error),
+      .cpl_w_idle_o    (cpl_w_idle),
       .wr_cmd_valid_i  (wr_cmd_valid),
       .wr_cmd_ready_o  (wr_cmd_ready),
       .wr_cmd_i        (wr_cmd),
@@ -563,6 +570,7 @@ module cel_top
       .abandoned_o     (abandoned),
       .sec_o           (dma_sec),
       .fault_o         (dma_fault),
+      .w_error_o       (dma_w_error),
       .idle_o          (dma_idle),
       .bus_wait_o      (dma_bus_wait),
       .m_axi_awid_o    (m_axi_awid_o),
@@ -652,11 +660,13 @@ module cel_top
       .tree_cmd_o        (tree_cmd),
       .tree_done_i       (tree_done),
       .tree_equal_i      (tree_equal),
+      .tree_equal_n_i    (tree_equal_n),
       .pack_cmd_valid_o  (pack_cmd_valid),
       .pack_cmd_ready_i  (pack_cmd_ready),
       .pack_cmd_o        (pack_cmd),
       .pack_done_i       (pack_done),
       .pack_invalid_i    (pack_invalid),
+      .pack_invalid_n_i  (pack_invalid_n),
       .rd_cmd_valid_o    (rd_cmd_valid),
       .rd_cmd_ready_i    (rd_cmd_ready),
       .rd_cmd_o          (rd_cmd),
@@ -945,6 +955,7 @@ module cel_top
       .cmd_i            (tree_cmd),
       .done_o           (tree_done),
       .equal_o          (tree_equal),
+      .equal_n_o        (tree_equal_n),
       .shake_cmd_valid_o(tree_shake_cmd_valid),
       .shake_cmd_ready_i(tree_shake_cmd_ready),
       .shake_cmd_o      (tree_shake_cmd),
@@ -994,6 +1005,7 @@ module cel_top
       .cmd_i            (pack_cmd),
       .done_o           (pack_done),
       .invalid_o        (pack_invalid),
+      .invalid_n_o      (pack_invalid_n),
       .in_valid_i       (rd_pack_valid),
       .in_ready_o       (rd_pack_ready),
       .in_i             (rd_pack),

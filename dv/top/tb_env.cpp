@@ -275,8 +275,12 @@ void HostMemory::sample(Vcel_top_tb* dut, uint64_t cycle, bool in_reset) {
   // W
   if (dut->m_axi_wvalid_o) {
     uint64_t payload[3] = {dut->m_axi_wdata_o, dut->m_axi_wstrb_o, dut->m_axi_wlast_o};
-    if (w_stall_ && !std::equal(payload, payload + 3, w_hold_))
-      violations.push_back("W payload changed while WVALID waited for WREADY at cycle " + std::to_string(cycle));
+    if (w_stall_ && !std::equal(payload, payload + 3, w_hold_)) {
+      if (cfg.w_upsets > 0)
+        --cfg.w_upsets;
+      else
+        violations.push_back("W payload changed while WVALID waited for WREADY at cycle " + std::to_string(cycle));
+    }
     if (wready_) {
       wdata_.push_back(WBeat{dut->m_axi_wdata_o, static_cast<uint8_t>(dut->m_axi_wstrb_o),
                              static_cast<bool>(dut->m_axi_wlast_o), cycle});
@@ -883,7 +887,7 @@ void Env::on_write(const WriteBurst& wb) {
     c.status = r[4];
     c.index_byte = r[5];
     c.out_bytes = r[8] | r[9] << 8 | r[10] << 16 | static_cast<uint32_t>(r[11]) << 24;
-    c.status_not = r[CEL_CPL_STATUS_NOT];
+    c.status_not = r[CEL_CPL_STATUS_N];
     c.reserved_zero = !r[7] && !r[12] && !r[13] && !r[14] && !r[15];
     completions.push_back(c);
     std::printf("[%" PRIu64 "] completion entry %u tag %s status %u out %u\n", cycle, c.entry, hex32(c.tag).c_str(),

@@ -52,6 +52,7 @@ struct AxiConfig {
   bool commit_at_b = false;    // write data becomes visible with its B response
   bool hold_cpl_aw = false;    // AWREADY low while the engine offers an ID 0 address (a completion)
   unsigned read_jitter = 0;    // up to this many cycles added to read_latency, drawn per burst
+  unsigned w_upsets = 0;       // W payload changes made by injected upsets, accepted while WVALID waits
   // a ready output is high only where its percentage and its gate both allow it
   ReadyGate ar_gate, aw_gate, w_gate;
 };
@@ -251,11 +252,10 @@ struct Completion {
   bool reserved_zero;  // bytes 0x07 and 0x0C to 0x0F
 };
 
-// With this off, byte 0x06 of a record may read zero (release 1.0) or the
-// status complement; with it on, only the complement. +record_complement=0|1
-// overrides it for one run. It goes on by default once the RTL writes the
-// complement.
-constexpr bool kRecordComplementDefault = false;
+// With this on, byte 0x06 of every record must be the status complement;
+// with it off, zero (release 1.0) is accepted too. +record_complement=0|1
+// overrides it for one run.
+constexpr bool kRecordComplementDefault = true;
 bool record_complement_ok(uint8_t status, uint8_t status_not, bool strict);
 
 // SECRET SCAN

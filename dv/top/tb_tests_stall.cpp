@@ -498,9 +498,9 @@ void top_record_complement(Env& env) {
     uint8_t want = cel::status_complement(r[CEL_CPL_STATUS]);
     char buf[128];
     std::snprintf(buf, sizeof buf, "record of job %zu: status %u, byte 0x06 0x%02x (want 0x%02x), byte 0x07 0x%02x", j,
-                  r[CEL_CPL_STATUS], r[CEL_CPL_STATUS_NOT], want, r[CEL_CPL_STATUS_NOT + 1]);
+                  r[CEL_CPL_STATUS], r[CEL_CPL_STATUS_N], want, r[CEL_CPL_STATUS_N + 1]);
     std::printf("%s\n", buf);
-    env.check(r[CEL_CPL_STATUS_NOT] == want && r[CEL_CPL_STATUS_NOT + 1] == 0, buf);
+    env.check(r[CEL_CPL_STATUS_N] == want && r[CEL_CPL_STATUS_N + 1] == 0, buf);
   }
 }
 Register r_complement("top_record_complement", top_record_complement);

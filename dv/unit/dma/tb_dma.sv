@@ -25,6 +25,7 @@ module tb;
   logic [BOUND_W-1:0] bus_bound = BOUND_RESET;
   logic stall, abandoned;
   logic buf_sec, buf_fault;
+  logic w_error;
   dma_write_cmd_t wr_cmd;
   bs_beat_t wr_beat;
   logic [3:0] awid, arid, bid, rid;
@@ -68,6 +69,7 @@ module tb;
       .cpl_i           (cpl_beat),
       .cpl_done_o      (cpl_done),
       .cpl_error_o     (cpl_error),
+      .cpl_w_idle_o    (),
       .wr_cmd_valid_i  (wr_cmd_valid),
       .wr_cmd_ready_o  (wr_cmd_ready),
       .wr_cmd_i        (wr_cmd),
@@ -84,6 +86,7 @@ module tb;
       .abandoned_o     (abandoned),
       .sec_o           (buf_sec),
       .fault_o         (buf_fault),
+      .w_error_o       (w_error),
       .m_axi_awid_o    (awid),
       .m_axi_awaddr_o  (awaddr),
       .m_axi_awlen_o   (awlen),
@@ -499,6 +502,7 @@ module tb;
     end else begin
       if (buf_sec) sec_pulses++;
       if (buf_fault) fault_pulses++;
+      if (w_error) fail("a W beat failed its parity check with no upset");
       if (rd_done && rd_error && fault_pulses != 0 && !buf_fault) fault_first_done = 1;
       if (rd_done && rd_error && fault_pulses == 0 && test_name == "buffer")
         fail("a failed data read done before any double-bit fault");
