@@ -1400,8 +1400,9 @@ FAULT or ABORTED therefore leaves its slot empty, also when it had stored its
 key before the fault. If signature bytes were already written, the engine
 overwrites them with zeros and reports zero output bytes. The ring keeps
 running. When a bus error of a data transfer ends a SIGN or PRESIGN with
-BUS_ERROR, the engine clears working memory and overwrites the signature bytes
-in the same way, but keeps the key slot. A stray response that arrives outside a
+BUS_ERROR, or a TRNG outage ends one with NO_ENTROPY (see Entropy), the engine
+clears working memory, discards a parked presign and overwrites the signature
+bytes in the same way, but keeps the key slot. A stray response that arrives outside a
 data transfer is handled as the AXI4 manager rules describe.
 
 Every word of the seed tree, the Merkle tree and the e' store carries a
@@ -1448,10 +1449,13 @@ is TEST, the test registers are used instead and the TRNG is not read.
 
 A job that waits for a TRNG word counts the cycles in which it waits, and the
 count restarts at every word the job takes. When it reaches ENT_BOUND, the job
-ends with NO_ENTROPY and zero output bytes, like an aborted job: its working
-memory is cleared, a KEYGEN leaves its slot empty, a PRESIGN parks nothing
-and a parked presign is discarded. No alarm is raised and the ring goes on
-with the next job. An abort still ends a waiting job with ABORTED.
+ends with NO_ENTROPY and zero output bytes. Its working memory is cleared and
+a parked presign is discarded, so a PRESIGN parks nothing. A KEYGEN leaves its
+slot empty, because its key was never made. A SIGN or PRESIGN keeps its key
+slot, as after BUS_ERROR, because a TRNG outage says nothing against the key.
+Signature bytes it already wrote are overwritten with zeros. No alarm is
+raised and the ring goes on with the next job. An abort still ends a waiting
+job with ABORTED.
 
 The seed source is taken from CTRL.TEST_SEEDS in the first cycle of a job,
 which is the first cycle in which RUNNING shows the job. A CTRL write whose

@@ -58,7 +58,9 @@ Top-level tests
      - BUS_BOUND and ENT_BOUND reset values and floor; a TRNG that offers
        nothing ends a KEYGEN with NO_ENTROPY after ENT_BOUND cycles, with no
        alarm, the slot empty and the ring going on, and a KEYGEN from the
-       first words after the TRNG runs again matches the model
+       first words after the TRNG runs again matches the model; a SIGN that
+       gets no TRNG word ends NO_ENTROPY with its slot kept, and the next
+       SIGN on the slot, from the test seeds, matches the model
    * - ``top_bus_stall_read``, ``top_bus_stall_write``
      - the subordinate stops R (a VERIFY's message reads), or W and B (a
        SIGN's signature writes), mid-burst with data bursts outstanding:

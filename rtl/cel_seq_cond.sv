@@ -114,7 +114,7 @@ module cel_seq_cond
       COND_FIRST_ROUND:  condition = first_round;
       COND_TAIL_EMPTY:   condition = tail_empty_i;
       COND_VERIFY_AFTER: condition = job_i.flags[JOB_FLAG_VERIFY_AFTER_SIGN];
-      COND_BUS_ERROR:    condition = (status_i == ST_BUS_ERROR);
+      COND_KEEP_SLOT:    condition = (status_i inside {ST_BUS_ERROR, ST_NO_ENTROPY});
       COND_USE_PRESIGN:  condition = job_i.flags[JOB_FLAG_USE_PRESIGN];
       COND_JOB_BAD:      condition = job_bad_i;
       COND_LAST_PAIR:    condition = last_pair;

@@ -74,7 +74,7 @@ package cel_seq_pkg;
     COND_FIRST_ROUND = 5'd9,
     COND_TAIL_EMPTY = 5'd10,  // the write cursor has reached sig_bytes
     COND_VERIFY_AFTER = 5'd11,  // flag verify after sign
-    COND_BUS_ERROR = 5'd12,  // the job ends with BUS_ERROR
+    COND_KEEP_SLOT = 5'd12,  // the job ends with BUS_ERROR or NO_ENTROPY
     COND_PRESIGN = 5'd13,  // the job is a PRESIGN
     COND_SIGNING = 5'd14,  // the job is a SIGN or PRESIGN
     COND_WRITTEN = 5'd15,  // the job has issued a signature write

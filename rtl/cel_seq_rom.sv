@@ -878,12 +878,12 @@ module cel_seq_rom
       L_S_CLEAN + 5: word_o = u_jump(COND_ALWAYS, 1'b0, L_CLEAN + 3);
 
       // A KEYGEN or IMPORT_PK always zeroizes its slot. A signing job zeroizes
-      // its slot after a fault or an abort but keeps it after a bus error.
+      // its slot after a fault or an abort, and keeps it after BUS_ERROR or NO_ENTROPY.
       // A job register that fails its parity names no slot or buffer that can
       // be trusted, so only the working memories are cleared.
       L_SLOT_CLEAN + 0: word_o = u_jump(COND_JOB_BAD, 1'b0, L_CLEAN + 3);
       L_SLOT_CLEAN + 1: word_o = u_jump(COND_SIGNING, 1'b1, L_K_CLEAN);
-      L_SLOT_CLEAN + 2: word_o = u_jump(COND_BUS_ERROR, 1'b0, L_S_CLEAN);
+      L_SLOT_CLEAN + 2: word_o = u_jump(COND_KEEP_SLOT, 1'b0, L_S_CLEAN);
       L_SLOT_CLEAN + 3: word_o = u_jump(COND_ALWAYS, 1'b0, L_K_CLEAN);
 
       // working memory of a presign discarded while no job runs

@@ -114,10 +114,43 @@ Register r_bound_regs("top_bound_regs", top_bound_regs);
 
 // ENTROPY
 
+// A SIGN whose TRNG stops ends with NO_ENTROPY and keeps its key slot. The
+// reset empties the entropy buffer with the TRNG stopped, so the SIGN gets no
+// word at all. The next SIGN on the slot, from the test seeds, is byte-exact.
+void trng_stop_sign(Env& env) {
+  const ParamSet& ps = cel::test_set("tiny-r-t128");
+  Derived d = cel::derive(ps);
+  Bytes seed = cel::test_bytes(env.seed * 77 + 11, 4 * CEL_TEST_WORDS);
+  Bytes salt = cel::test_bytes(env.seed * 77 + 12, 4 * CEL_TEST_WORDS);
+  Key key = cel::keygen(ps, Bytes(seed.begin(), seed.begin() + 2 * d.lb));
+  env.trng.valid_pct = 0;
+  start(env, ps);
+  env.write(CEL_REG_ENT_BOUND, 0);
+  test_seeds(env, seed, salt);
+  post_keygen(env, ps, 3, [seed, d] { return Bytes(seed.begin(), seed.begin() + 2 * d.lb); }, "KEYGEN from the test seeds");
+  run_ring(env);
+
+  env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) & ~CEL_CTRL_TEST_SEEDS);
+  Bytes msg = cel::test_bytes(env.seed * 77 + 13, 60);
+  post_sign(env, ps, 3, msg, nullptr, "SIGN with no TRNG word", Status::kNoEntropy);
+  run_ring(env);
+  env.check(env.read(CEL_REG_ALARM_CAUSE) == 0, "alarm after NO_ENTROPY: " + hex32(env.read(CEL_REG_ALARM_CAUSE)));
+  env.check(env.read(CEL_REG_SLOT_VALID) == (1u << 3),
+            "slots after the SIGN's NO_ENTROPY: " + hex32(env.read(CEL_REG_SLOT_VALID)));
+
+  env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) | CEL_CTRL_TEST_SEEDS);
+  Bytes sig = cel::sign(ps, key, Bytes(seed.begin(), seed.begin() + d.lb), Bytes(salt.begin(), salt.begin() + 2 * d.lb),
+                        msg);
+  post_sign(env, ps, 3, msg, [sig] { return sig; }, "SIGN on the kept slot");
+  run_ring(env);
+  env.check(env.read(CEL_REG_ALARM_CAUSE) == 0, "alarm after the SIGN: " + hex32(env.read(CEL_REG_ALARM_CAUSE)));
+}
+
 // The TRNG offers nothing from reset: a KEYGEN from the TRNG ends with
 // NO_ENTROPY after ENT_BOUND cycles with its slot empty and no alarm, and the
 // ring goes on with an IMPORT_PK. Once the TRNG runs again a KEYGEN takes its
-// first words and is byte-exact.
+// first words and is byte-exact. Then a SIGN keeps its slot through a
+// NO_ENTROPY.
 void top_trng_stop(Env& env) {
   const ParamSet& ps = cel::test_set("tiny-r-t128");
   Derived d = cel::derive(ps);
@@ -146,6 +179,8 @@ void top_trng_stop(Env& env) {
   post_keygen(env, ps, 1, [&env, from, d] { return env.trng.bytes_from(from, 2 * d.lb); }, "KEYGEN once the TRNG runs");
   run_ring(env);
   env.check(env.read(CEL_REG_SLOT_VALID) == 0x6u, "slots after the KEYGEN: " + hex32(env.read(CEL_REG_SLOT_VALID)));
+
+  trng_stop_sign(env);
 }
 Register r_trng_stop("top_trng_stop", top_trng_stop);
 
