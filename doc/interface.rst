@@ -131,11 +131,23 @@ Bus stall
 
 The engine bounds every wait on the subordinate. It counts, for each of AR,
 AW and W, the cycles in which a request or beat is offered and not taken, and
-for each ID on R and on B, the cycles in which a burst of that ID is owed
-(from its address handshake until its last beat or its response) and nothing
-of that ID arrives. R is counted only while ``m_axi_rready_o`` is high. A
-count restarts at every handshake that it waits for. When one reaches
-BUS_BOUND, the bus is stalled:
+for each ID on R and on B, the cycles in which a burst of that ID is owed and
+nothing of that ID arrives. A burst is owed from the cycle after its address
+handshake until its last beat or its response. A count restarts from zero
+in every cycle in which it does not count: a cycle with the handshake or the
+arrival that it waits for, a cycle in which it has nothing to wait for and,
+for R, a cycle with ``m_axi_rready_o`` low. A handshake on another channel
+or of another ID restarts nothing.
+
+The count of an ID on R or B therefore starts at the address handshake that
+makes a burst of that ID owed while none was, and not at the ID's last beat
+or response before it. With the subordinate stopped, the last restart of a B
+count is the later of the ID's last B response and that address handshake,
+and likewise for R. When a count restarts last in cycle t, it reaches
+BUS_BOUND in cycle t + BUS_BOUND + 1 and the bus is stalled from cycle
+t + BUS_BOUND + 2. ALARM_CAUSE.BUS_STALL is set at the end of that cycle.
+The counts run side by side and never one after another, so the first to
+reach BUS_BOUND declares the stall. Once the bus is stalled:
 
 * ALARM_CAUSE.BUS_STALL is set, IRQ_STATUS.RING_ERROR is set and the ring
   stops (STATUS.RING_STOPPED). RING_RESET does not restart it.
@@ -1448,14 +1460,17 @@ and then 2 LB bytes for the salt. With CTRL.TEST_SEEDS set while the lifecycle
 is TEST, the test registers are used instead and the TRNG is not read.
 
 A job that waits for a TRNG word counts the cycles in which it waits, and the
-count restarts at every word the job takes. When it reaches ENT_BOUND, the job
-ends with NO_ENTROPY and zero output bytes. Its working memory is cleared and
-a parked presign is discarded, so a PRESIGN parks nothing. A KEYGEN leaves its
-slot empty, because its key was never made. A SIGN or PRESIGN keeps its key
-slot, as after BUS_ERROR, because a TRNG outage says nothing against the key.
-Signature bytes it already wrote are overwritten with zeros. No alarm is
-raised and the ring goes on with the next job. An abort still ends a waiting
-job with ABORTED.
+count restarts at every word the job takes. The count starts when the job
+asks for its first TRNG bytes, not when the job starts. When it reaches
+ENT_BOUND, the job ends with NO_ENTROPY and zero output bytes. Its working
+memory is cleared and a parked presign is discarded, so a PRESIGN parks
+nothing. A KEYGEN leaves its slot empty, because its key was never made. A
+SIGN or PRESIGN keeps its key slot, as after BUS_ERROR, because a TRNG outage
+says nothing against the key. Signature bytes it already wrote are
+overwritten with zeros. The completion record is written once the working
+memory is cleared, as after an abort, so it follows the end of the count by
+the time of that clear. No alarm is raised and the ring goes on with the next
+job. An abort still ends a waiting job with ABORTED.
 
 The seed source is taken from CTRL.TEST_SEEDS in the first cycle of a job,
 which is the first cycle in which RUNNING shows the job. A CTRL write whose
