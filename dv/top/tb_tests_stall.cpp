@@ -14,6 +14,7 @@ using cel::Status;
 
 constexpr uint32_t kBound = CEL_BOUND_FLOOR;  // bus and entropy bounds of these tests
 constexpr uint64_t kBoundSlack = 600;         // polling and the path from the counter to the registers
+constexpr uint64_t kClearSlack = 3000;        // a job's start and the clear of its working memory
 
 // SETUP
 
@@ -183,7 +184,10 @@ void top_stall_trng_sign(Env& env) {
     env.wait_until([&] { return env.completions.size() > seen; }, kBound + 20000, what + ": its completion");
     uint64_t waited = env.completions.back().aw_cycle - std::max(last_word, rung);
     std::printf("%s: record AW %" PRIu64 " cycles after the doorbell or the last TRNG word\n", what.c_str(), waited);
-    env.check(waited >= kBound && waited <= kBound + kBoundSlack,
+    // the record follows the clear of working memory, which takes about
+    // 2,100 cycles on this set, and the count starts at the job's first
+    // request for random bytes, about 100 cycles after the doorbell
+    env.check(waited >= kBound && waited <= kBound + kClearSlack,
               what + ": ended " + std::to_string(waited) + " cycles after the doorbell or the last TRNG word, ENT_BOUND is " +
                   std::to_string(kBound));
     for (size_t j = writes; j < env.mem.write_log.size(); ++j)
@@ -250,14 +254,21 @@ void stall_test(Env& env, Channel channel) {
   post_job(what + ": the job on a healthy bus");
   ring_and_drain(env);
 
-  // progress on the bus, seen every cycle
+  // progress on the bus, seen every cycle. A B count of the data ID waits
+  // only while a data write burst is owed, so it restarts in every cycle
+  // with none owed as well as at each data B response.
   uint64_t last_progress = env.cycle;
+  unsigned data_b_owed = 0;
   env.hooks.push_back([&] {
     Vcel_top_tb* dut = env.dut();
     bool r = dut->m_axi_rvalid_i && dut->m_axi_rready_o;
-    bool bh = dut->m_axi_bvalid_i && dut->m_axi_bready_o;
+    bool bh = dut->m_axi_bvalid_i && dut->m_axi_bready_o && dut->m_axi_bid_i == 1;
+    bool aw = dut->m_axi_awvalid_o && dut->m_axi_awready_i && dut->m_axi_awid_o == 1;
     bool w = dut->m_axi_wvalid_o && dut->m_axi_wready_i;
-    if (channel == Channel::kRead ? r : channel == Channel::kB ? bh : w) last_progress = env.cycle;
+    if (channel == Channel::kB && (bh || data_b_owed == 0)) last_progress = env.cycle;
+    data_b_owed += aw ? 1 : 0;
+    data_b_owed -= bh && data_b_owed ? 1 : 0;
+    if (channel == Channel::kRead ? r : channel == Channel::kW && w) last_progress = env.cycle;
   });
 
   if (channel == Channel::kRead) env.mem.cfg.read_latency = 200;
