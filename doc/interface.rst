@@ -895,14 +895,17 @@ parity as well, and a mismatch there is a parity error like the sequencer's
 clock edge, and no squeezed beat is offered to a unit from the cycle of the
 flip on.
 
-The sampler's squeeze FIFOs, command FIFOs and bit buffers carry parity too,
+The words of the sampler's squeeze FIFOs and command FIFOs carry parity too,
 and a mismatch is a parity error (PARITY). A FIFO word carries one parity bit
 per byte (per 16 bits for a command), written with the word and checked when
 the word reaches the head of its FIFO, before the sampler reads it. A word
 that fails the check is never offered, so the sampler stalls on it until the
-job is aborted. Each rejection and chall2 sampler checks its bit buffer (one
-parity bit per 16 bits) while it runs a command. The buffer is cleared at
-every start and end of a command, so it holds data only then.
+job is aborted. Each rejection and chall2 sampler holds a complement copy of
+its bit buffer and checks the buffer against it while it runs a command. The
+buffer is cleared at every start and end of a command, so it holds data only
+then. The sampler's state and buffer level are checked against a complement
+copy in every cycle, and so are the pointers and level of each sampler FIFO.
+A mismatch with a copy is a parity error (PARITY) too.
 
 Storage that holds data is checked only while it does. An upset of a buffer
 word, queue entry, FIFO word or command register that holds nothing is no

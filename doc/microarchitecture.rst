@@ -712,9 +712,13 @@ The squeeze FIFOs and the two-entry command FIFOs are built by
 ``cel_sample_queue``, which stores a parity bit per byte (per 16 bits for a
 command) beside each word and checks the head word while the level is not
 zero. A head that fails the check is not offered, so the sampler stalls
-until the abort. The pointers and the level carry one parity bit checked in
-every cycle. Each sampler checks its bit buffer with ``cel_par_check`` while
-it is in its run state, and its state and buffer level in every cycle. Every
+until the abort. The pointers and the level are compared in every cycle with
+a complement copy in ``cel_cpl_check``, which is written with the inverted
+next value. Each sampler checks its bit buffer against such a copy while it
+is in its run state, and its state and buffer level in every cycle. A parity
+bit of these next values put an XOR tree behind the sampler's whole
+next-state logic and missed the clock, and the copy adds only an inverter.
+Every
 failed check sets ``parity_fault_o``, which is held until the abort and
 ORed into the PARITY cause in cel_top, while ``fault_o`` stays the budget
 and framing fault. The checks sit beside the datapath and change no cycle

@@ -272,9 +272,8 @@ module cel_sample_chall2
   logic ctrl_error;
 
   (* keep_hierarchy = "yes" *)
-  cel_par_check #(
-      .WIDTH  (BUF_W),
-      .GROUP_W(16)
+  cel_cpl_check #(
+      .WIDTH(BUF_W)
   ) u_buf_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -285,9 +284,8 @@ module cel_sample_chall2
   );
 
   (* keep_hierarchy = "yes" *)
-  cel_par_check #(
-      .WIDTH  (CTRL_W),
-      .GROUP_W(CTRL_W)
+  cel_cpl_check #(
+      .WIDTH(CTRL_W)
   ) u_ctrl_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -96,9 +96,8 @@ module cel_sample_queue #(
   // The pointers and the level say which words hold data, so they are
   // checked in every cycle, empty or not.
   (* keep_hierarchy = "yes" *)
-  cel_par_check #(
-      .WIDTH  (CTRL_W),
-      .GROUP_W(CTRL_W)
+  cel_cpl_check #(
+      .WIDTH(CTRL_W)
   ) u_ctrl_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

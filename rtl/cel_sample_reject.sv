@@ -340,9 +340,8 @@ module cel_sample_reject
   logic ctrl_error;
 
   (* keep_hierarchy = "yes" *)
-  cel_par_check #(
-      .WIDTH  (BUF_W),
-      .GROUP_W(16)
+  cel_cpl_check #(
+      .WIDTH(BUF_W)
   ) u_buf_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -353,9 +352,8 @@ module cel_sample_reject
   );
 
   (* keep_hierarchy = "yes" *)
-  cel_par_check #(
-      .WIDTH  (CTRL_W),
-      .GROUP_W(CTRL_W)
+  cel_cpl_check #(
+      .WIDTH(CTRL_W)
   ) u_ctrl_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -7,6 +7,7 @@ ${CEL_ROOT}/rtl/prim/cel_secded_enc.sv
 ${CEL_ROOT}/rtl/prim/cel_secded_dec.sv
 ${CEL_ROOT}/rtl/prim/cel_d3_check.sv
 ${CEL_ROOT}/rtl/prim/cel_par_check.sv
+${CEL_ROOT}/rtl/prim/cel_cpl_check.sv
 ${CEL_ROOT}/rtl/prim/cel_sram_1p_tile.sv
 ${CEL_ROOT}/rtl/prim/cel_sram_2p_tile.sv
 ${CEL_ROOT}/rtl/prim/cel_ram_1p.sv

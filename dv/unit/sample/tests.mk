@@ -4,7 +4,7 @@ SAMPLE_FILES := $(SAMPLE_DIR)/tb.f
 SAMPLE_DEPS  := $(SAMPLE_DIR)/sample_ref_pkg.sv $(SAMPLE_DIR)/tb_sample.sv \
                 $(CEL_ROOT)/rtl/cel_sample.sv $(CEL_ROOT)/rtl/cel_sample_reject.sv \
                 $(CEL_ROOT)/rtl/cel_sample_chall2.sv $(CEL_ROOT)/rtl/cel_sample_fifo.sv \
-                $(CEL_ROOT)/rtl/cel_sample_queue.sv $(CEL_ROOT)/rtl/prim/cel_par_check.sv \
+                $(CEL_ROOT)/rtl/cel_sample_queue.sv $(CEL_ROOT)/rtl/prim/cel_cpl_check.sv \
                 $(CEL_ROOT)/rtl/cel_pkg.sv $(CEL_ROOT)/rtl/cel_sample.f $(SAMPLE_FILES)
 SAMPLE_SIM_TESTS := ops matrix concurrent budget chall2 abort reset random paired paired_large empty
 
