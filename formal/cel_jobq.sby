@@ -9,7 +9,7 @@ safety: depth 4
 progress: mode prove
 progress: depth 4
 cover: mode cover
-cover: depth 32
+cover: depth 40
 
 [engines]
 smtbmc yices

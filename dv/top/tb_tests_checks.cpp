@@ -212,8 +212,9 @@ void zeroize_jobs(Env& env, unsigned jobs, const std::string& what) {
 
 // With COAL_COUNT at 8 and two completions counted, a flip of the coalescing
 // state between jobs is a parity error outside a job. The two completions are
-// signalled at once on IRQ_STATUS.CPL, the count starts again from zero, and
-// the ring runs on.
+// signalled at once on IRQ_STATUS.CPL, the count starts again from zero, every
+// key stays (only the key slots' own checks zeroize outside a job), and the
+// ring runs on.
 void coalescing_upset(Env& env, const std::string& reg, unsigned bit, uint32_t timer, const std::string& what) {
   Rig r(env, "tiny-r-t128");
   std::string jobq = kDut + ".u_jobq.";
@@ -224,6 +225,7 @@ void coalescing_upset(Env& env, const std::string& reg, unsigned bit, uint32_t t
   zeroize_jobs(env, 2, what);
   env.check(!(env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_CPL), what + ": IRQ_STATUS.CPL set after 2 of 8 completions");
   env.check(fault::Signal(jobq + "coal_q").get()[0] == 2, what + ": the count does not hold two completions");
+  uint32_t slots = env.read(CEL_REG_SLOT_VALID);
   fault::Signal flop(jobq + reg);
   std::printf("[%" PRIu64 "] flipped bit %u of %s (was %s)\n", env.cycle, bit, (jobq + reg).c_str(),
               fault::hex(flop.get()).c_str());
@@ -232,7 +234,7 @@ void coalescing_upset(Env& env, const std::string& reg, unsigned bit, uint32_t t
   env.wait_until([&] { return (env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_CPL) != 0; }, 200, what + ": IRQ_STATUS.CPL");
   expect_alarm(env, CEL_ALARM_PARITY, what);
   env.check(fault::Signal(jobq + "coal_q").get()[0] == 0, what + ": the count is not cleared");
-  expect_slots(env, 0, what);
+  expect_slots(env, slots, what + ": the keys kept");
   env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_CPL);
 
   // seven completions raise no interrupt, the eighth does
