@@ -87,6 +87,7 @@ void record_beat_flip(Env& env, bool strobe, unsigned bit) {
   fault::Signal out_valid(kWrTrack + ".w_out_valid_q");
   bool hold = false;
   uint64_t flipped = 0, released = 0;
+  uint32_t slots = env.read(CEL_REG_SLOT_VALID);
   env.mem.cfg.w_gate = [&](const BusView&) { return !hold; };
   env.mem.cfg.w_upsets = 1;
   run_with(env, [&] {
@@ -122,7 +123,8 @@ void record_beat_flip(Env& env, bool strobe, unsigned bit) {
   env.check(c && c->status == CEL_ST_FAULT, what + ": the entry does not read FAULT");
   env.check(env.cpl_prod() == ((index + 1) & CEL_RING_IDX_MASK), what + ": CPL_PROD does not count the record once");
   expect_alarm(env, CEL_ALARM_PARITY, what);
-  expect_slots(env, 0, what);
+  // a VERIFY's fault and a fault outside a job leave every key
+  expect_slots(env, slots, what + ": the keys kept");
   expect_next_jobs(r, 1, what);
 }
 
