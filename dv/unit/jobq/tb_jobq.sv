@@ -697,7 +697,8 @@ module tb #(
     check_coalescing = 1;
     for (int round = 0; round < 4; round++) begin
       set_pressure();
-      coal_count = 8'(rnd_range(0, 6));
+      // round 2 counts past its 40 jobs, so every interrupt there is the timer's
+      coal_count = (round == 2) ? 8'd255 : 8'(rnd_range(0, 6));
       coal_timer = (round % 2 == 0) ? 16'(rnd_range(20, 400)) : 16'd0;
       ring_setup(16);
       irq_pulses = 0;
