@@ -153,8 +153,9 @@ were found in the built RTL.
      - ``tree_paths2_hold`` (each register flipped while idle, then an abort or TR_CLEAR); ``fault_path1_tree_cores_idle``
 
 The rules for upsets in orbit (corrected upsets, bounded waits, checked
-addresses and a verdict that no single flop decides) were reviewed the same
-way before they were built. Rows Q1 to Q5 are its cases.
+addresses and a verdict that no single flop decides) and the row pairs of
+the second path were reviewed the same way before they were built. Rows Q1
+to Q5 are their cases.
 
 .. list-table::
    :header-rows: 1
@@ -175,6 +176,11 @@ way before they were built. Rows Q1 to Q5 are its cases.
      - high
      - Between jobs the command registers and scoreboard are held at their idle values, the job state one bit from idle returns to it, and a parity flag of the SHAKE unit or the trees takes the abort with no job, which returns their control storage to idle. Each is counted in CORR_COUNT with no alarm. The job queue's copy pairs and coded state count their repairs while it holds no job, and the presign binding, each key slot's information and each parameter-set table entry are checked copy pairs. A presign binding that cannot be repaired discards only the presign, and outside a job only the key slots' checks and the lifecycle zeroize slots.
      - the ``corr_idle_*`` tests (each element flipped between jobs, keys and presign kept, CORR_COUNT one, the next SIGN on the presign and VERIFYs as the model says); ``fault_idle_valid``, ``fault_idle_lockstep``, ``fault_tree_flag_idle``, ``fault_count_start_verify``, ``fault_empty_guard_squeeze_full_sign``
+   * - Q3
+     - Large-g, LANES = 16, two paths: row pairs cut the rows to 64 cycles a product, but all n = 256 elements still pass the g^x tables at two a cycle (128 cycles), and large-r, with no W product, already measures 320 and 282 cycles a pair at LANES = 16. The first loop takes about 320 cycles a pair and core 0 is busy 82% of it, against 85%.
+     - high
+     - Four g^x lookups and four y sums a cycle at LANES = 16, with a second table pair per set, so a product takes the largest of its rows over two, n over four and n over the sampler's rate. Partly built: the W products take two rows a cycle (large-g 320 and 282 cycles a pair, from 328 and 330); the H^T products in pairs and the four lookups are not built.
+     - ``arith_row_pairs_l16`` and ``make test-arith2_large_pairs_l16`` for what is built; the large-g figures of ``make paths-figures`` at LANES = 16 were not measured, and ``param_paths2.top_r5_shake_busy_large_g`` still fails
    * - Q4
      - Eight bursts are outstanding, the subordinate returns five and stops, the bus bound expires and the ring stops with three owed. Quiesce waits for no transfer outstanding and never reports idle, and if the DMA forgot the bursts, a recovered subordinate's late beats on the same ID are taken by the next job. One upset of an unchecked bound (to 0) stops the ring on a healthy bus.
      - high
