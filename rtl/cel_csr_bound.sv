@@ -12,6 +12,8 @@ module cel_csr_bound
 );
   `include "cel_assert.svh"
 
+  // three copies, kept apart so that synthesis does not merge them
+  (* keep *)
   logic [2:0][BOUND_W-1:0] copy_q;
   logic [BOUND_W-1:0] vote;
   logic [BOUND_W-1:0] written;

@@ -44,7 +44,8 @@ module cel_dma_watch
   // STALL
   // Three copies that vote and repair, so one upset neither declares a stall
   // nor clears one.
-  logic [2:0] stall_q;
+  (* keep *)
+  logic [2:0] stall_q;  // three voting copies
   logic       stall_vote;
 
   assign stall_vote = (stall_q[0] && stall_q[1]) || (stall_q[1] && stall_q[2]) ||

@@ -33,6 +33,8 @@ module cel_sample_queue #(
   endfunction
 
   logic [WIDTH-1:0] mem_q[DEPTH];
+  // A one-bit group's parity equals its bit, so the copy is kept apart.
+  (* keep *)
   logic [GROUPS-1:0] parity_q[DEPTH];
   logic [PTR_W-1:0] wr_ptr_q, wr_ptr_d;
   logic [PTR_W-1:0] rd_ptr_q, rd_ptr_d;
