@@ -101,16 +101,13 @@ AXI4 manager rules
 * An R beat or B response with an ID that has nothing outstanding, or an RLAST
   on the wrong beat, is a bus error. A burst is outstanding from its AR or AW
   handshake, so a response whose ID has bursts only waiting to be taken on AR
-  or AW is such a response. It counts for the job that the engine
-  holds, from the cycle the engine takes the job from the ring until the
-  cycle the first beat of its completion record is handed to the DMA, and
-  that job then ends with ``BUS_ERROR`` unless it ends with ``FAULT`` or
-  ``ABORTED``. A stray response reaches the job queue two cycles after its
-  handshake on the bus, and the first beat of a record is handed over three
-  cycles after the DMA takes the record's write command, so a stray response
-  on the bus up to the cycle after that command is taken always counts for
-  the job. A later one, or one with no job held, stops the ring with
-  ``RING_ERROR`` and leaves the record as it was written.
+  or AW is such a response. A stray response counts for the job that the
+  engine holds from the cycle the engine takes the job from the ring until
+  the job's last data response, and that job then ends with ``BUS_ERROR``
+  unless it ends with ``FAULT`` or ``ABORTED``. From the AW handshake of the
+  job's completion record on, or with no job held, a stray response stops
+  the ring with ``RING_ERROR`` and leaves the record as it was written. In
+  between it may do either.
 * A stray response that arrives while a data transfer of the held job is in
   progress is a bus error of that transfer (see Faults and abort). One that
   arrives at any other time in the window lets the job run to its end and
@@ -199,7 +196,7 @@ HWCFG reports every one. The shipped build uses the defaults.
    * - DESC_PREFETCH
      - 2 to 8
      - 4
-     - descriptors fetched ahead of the running job
+     - descriptors held from RING_CONS on (see Ring operation)
    * - PATHS
      - 1, 2
      - 1
@@ -215,8 +212,10 @@ Reset
 -----
 
 ``rst_ni`` resets the whole engine, and the AXI subordinate must be reset with
-it. While ``rst_ni`` is low and during the first cycle after it rises,
-``pready_o``, ``entropy_ready_o`` and every AXI valid and ready output are low.
+it. ``rst_ni`` may fall at any time and must rise in step with ``clk_i``, from
+a reset synchronizer outside the block. While ``rst_ni`` is low and during the
+first cycle after it rises, ``pready_o``, ``entropy_ready_o`` and every AXI
+valid and ready output are low.
 
 After reset every key slot is empty, no parameter set is loaded, the ring is
 disabled and every register holds its reset value. The engine then sweeps
@@ -224,7 +223,7 @@ every working memory to zero (matrix bank, e' store, tree memories, key slot
 storage and g^x tables) and sets ``STATUS.READY``. APB accesses are accepted
 from the second cycle after reset. Until ``STATUS.READY`` is set:
 
-* a parameter-set load reports ``NOT_READY`` and changes nothing;
+* a parameter-set load ends with ``NOT_READY`` and changes no set;
 * a doorbell is recorded but no descriptor is fetched.
 
 For a reset of the engine alone (without the AXI subordinate), firmware first
@@ -238,8 +237,10 @@ Registers
 ---------
 
 All registers are 32 bits. Reserved bits read as zero. A read or write of an
-unmapped address completes with ``pslverr_o`` and has no effect. Accesses
-complete in one wait state or none.
+unmapped address completes with ``pslverr_o`` and has no effect. A write to a
+read-only register completes without ``pslverr_o`` and has no effect. A
+write-only register reads as zero. Accesses complete in one wait state or
+none.
 
 .. list-table::
    :header-rows: 1
@@ -433,6 +434,15 @@ complete in one wait state or none.
      - RO
      - [0] a presign is parked, [5:1] its slot, [7:6] its set
 
+BUS_BOUND and ENT_BOUND reset to the values in the table. Every other
+register resets to zero, apart from ID, HWCFG and STATUS, which show
+constants and the engine's state. RING_SIZE therefore reads 0, which is no
+legal size, so firmware writes it before RING_RESET.
+
+IRQ_STATUS.ALARM is set whenever an ALARM_CAUSE bit is set. A clear of an
+ALARM_CAUSE bit that lands before the fault's job has been aborted may leave
+the bit set.
+
 The cycle and SHAKE-busy counters count a cycle one cycle after it happens,
 and a clear acts one cycle after its write. Each counter is two 32-bit halves
 with a registered carry, so for one cycle after the low half wraps the high
@@ -453,7 +463,8 @@ set), 2 RANGE (a field outside its legal range), 3 ORDER (g does not have
 order z modulo p), 4 NOT_READY (the post-reset sweep has not finished). A write
 to PS_LOAD while PS_STATUS.BUSY is set completes with ``pslverr_o`` and is
 ignored. PS_STATUS.BUSY stays set until the load has finished, including the
-g^x table build. A load sets IRQ_STATUS.LOAD_DONE when it finishes.
+g^x table build. Every load sets IRQ_STATUS.LOAD_DONE when it finishes,
+whatever its result, NOT_READY included.
 
 Parameter sets
 --------------
@@ -462,8 +473,9 @@ There are four parameter-set slots. A load checks the staged fields, then
 builds the set's g^x table, then marks the set loaded and increments its
 generation count (modulo 256). While a set is being loaded it is not loaded,
 and a job that names it ends with ``BAD_JOB``. A load that ends with RANGE or
-SET_BUSY changes nothing. A load that ends with ORDER leaves the set not
-loaded, with its generation incremented. A load touches no other set.
+SET_BUSY changes no set, though a presign bound to the set is still discarded
+(see Presign). A load that ends with ORDER leaves the set not loaded, with its
+generation incremented. A load touches no other set.
 
 .. list-table:: Legal ranges
    :header-rows: 1
@@ -755,7 +767,9 @@ endian.
      - 20
      - reserved, ignored
 
-Address bits 63:40 must be zero. Buffers may start and end on any byte. A
+Bits 63:40 of every address field must be zero, also of fields the opcode
+does not use. Buffers may start and end on any byte. A job's buffers may
+overlap. Firmware must not write a job's buffers until its completion. A
 zero-length message is legal.
 
 Completion record
@@ -833,8 +847,9 @@ complement of byte 0x04 as corrupted on its way to memory.
 Checks at job start happen in this order: opcode, set, slot, buffer sizes
 (BAD_JOB), then the slot (KEY_POLICY), then the presign (NO_PRESIGN). KEYGEN
 needs pk_len >= pk_bytes, SIGN needs sig_len >= sig_bytes, IMPORT_PK needs
-pk_len = pk_bytes. VERIFY with sig_len other than sig_bytes reads nothing and
-ends with INVALID. ZEROIZE_SLOT ignores the set.
+pk_len = pk_bytes. VERIFY with sig_len other than sig_bytes passes the checks
+above first, then reads nothing and ends with INVALID. ZEROIZE_SLOT ignores
+the set and ends OK on an empty slot.
 
 Ring operation
 ~~~~~~~~~~~~~~
@@ -847,9 +862,11 @@ job at index x goes to entry x mod RING_SIZE.
 * RING_BASE, RING_SIZE and CPL_BASE are sampled when RING_RESET is written.
   RING_RESET clears RING_CONS, CPL_PROD, the prefetch buffer and the stopped
   state. Firmware writes it with RING_EN clear and the engine idle.
-* With RING_EN set, the engine reads up to DESC_PREFETCH descriptors ahead of
-  the running job. A doorbell during a fetch extends the window; firmware must
-  not rewrite a descriptor between RING_CONS and RING_PROD.
+* With RING_EN set, the engine reads descriptors ahead and holds at most
+  DESC_PREFETCH descriptors from RING_CONS on. A doorbell during a fetch
+  extends the window. Firmware must not rewrite a descriptor between
+  RING_CONS and RING_PROD. Clearing RING_EN drops the prefetched descriptors,
+  which are read again once it is set.
 * A job starts only when its completion entry is free
   (``CPL_PROD - CPL_CONS < RING_SIZE``), so its completion can always be
   written.
@@ -869,7 +886,8 @@ job at index x goes to entry x mod RING_SIZE.
   arrives before the error response.
 * ABORT names a ring index. It takes effect only if that job is running and
   its status is not yet decided; otherwise it is ignored. An aborted job ends
-  with ABORTED.
+  with ABORTED. An ABORT after a data bus error of the running job may end it
+  with ABORTED or BUS_ERROR, each with its own effects.
 * IRQ_STATUS.CPL is set when COAL_COUNT completions have been written since
   it was last set, or COAL_TIMER cycles after the first completion not yet
   signalled. It is also set when the job queue's coalescing count, timer or
@@ -1480,10 +1498,11 @@ The reference trees' parity is compared while a tree command runs, so an
 upset of a tree between jobs is no fault either.
 
 A lifecycle change (``lc_state_i`` moving between TEST and PROD, or to an
-invalid value) aborts the running job with FAULT, discards the presign and
-zeroizes every slot, and sets LC_CHANGE (and LC_INVALID for an invalid value)
-in ALARM_CAUSE. A fault outside a job sets its ALARM_CAUSE bit and discards
-the presign. Outside a job only the key slots' own checks (a double-bit error
+invalid value) aborts the running job with FAULT, discards the presign,
+zeroizes every slot, clears TEST_SEED and TEST_SALT, and sets LC_CHANGE (and
+LC_INVALID for an invalid value) in ALARM_CAUSE. A value that is invalid at
+reset sets LC_INVALID alone. A fault outside a job sets its ALARM_CAUSE bit
+and discards the presign. Outside a job only the key slots' own checks (a double-bit error
 in the key store) and the lifecycle zeroize slots, so a fault outside a job
 from any other check keeps every key. The seed source is latched when a job
 starts.
@@ -1584,6 +1603,8 @@ The TRNG port delivers 32-bit words, used low byte first in the order they
 arrive. KEYGEN takes 2 LB bytes, SIGN and PRESIGN take LB bytes for the seed
 and then 2 LB bytes for the salt. With CTRL.TEST_SEEDS set while the lifecycle
 is TEST, the test registers are used instead and the TRNG is not read.
+Firmware must not write TEST_SEED or TEST_SALT while a job that uses them
+runs.
 
 A job that waits for a TRNG word counts the cycles in which it waits, and the
 count restarts at every word the job takes. The count starts when the job
