@@ -206,9 +206,9 @@ Top-level tests
        the model's name of status 8
    * - ``top_stray_after_record``
      - a stray B response, then a stray R beat, of ID 1 while W holds the
-       second beat of a VERIFY's completion record: the ring goes on, the
-       record reads OK or BUS_ERROR with zero output bytes, and a SIGN and a
-       VERIFY after it are byte-exact
+       second beat of a VERIFY's completion record: the ring stops with
+       RING_ERROR and no alarm, the record reads OK with zero output bytes,
+       and a SIGN and a VERIFY after RING_RESET are byte-exact
    * - ``top_stray_rlast_pad``
      - a message burst cut short by RLAST on its third beat, followed by the
        next burst's own beat, then by a stray beat while the next address is

@@ -540,9 +540,10 @@ Register r_complement_rule("top_record_complement_rule", top_record_complement_r
 // STRAY RESPONSES
 
 // A stray R beat or B response of ID 1 after the first beat of a completion
-// record has gone out. The rule written here: the ring goes on, the record
-// keeps one of the statuses the job may end with (OK as written, or
-// BUS_ERROR), and the next job is byte-exact.
+// record has gone out, so after the record's AW handshake. The rule written
+// here: the ring stops with RING_ERROR and no alarm, the record stays as the
+// job wrote it (OK, no output bytes), and after RING_RESET the next jobs are
+// byte-exact.
 void top_stray_after_record(Env& env) {
   Restore restore(env);
   Bench b(env.seed * 1000 + 600);
@@ -560,17 +561,13 @@ void top_stray_after_record(Env& env) {
   });
   for (bool read : {false, true}) {
     std::string what = std::string("stray ") + (read ? "R beat" : "B response") + " after the record's first beat";
-    Expect e = expect_status(Status::kOk, what, 0);
-    e.status = {Status::kOk, Status::kBusError};
-    e.out_bytes_free = true;
     Job job = plain_job(env, CEL_OP_VERIFY, 0, 0);
     job.msg_addr = env.place(b.msg);
     job.msg_len = static_cast<uint32_t>(b.msg.size());
     job.sig_addr = env.place(b.sig);
     job.sig_len = static_cast<uint32_t>(b.sig.size());
-    env.post(job, e);
+    env.post(job, expect_status(Status::kOk, what, 0));
     armed = true;
-    size_t seen = env.completions.size();
     env.doorbell();
     env.wait_until([&] { return hold; }, 300000, what + ": the record's first beat");
     env.run(20);
@@ -582,20 +579,24 @@ void top_stray_after_record(Env& env) {
     env.wait_until([&] { return read ? !env.mem.r_offered() : !env.mem.b_offered(); }, 3000, what + ": the stray taken");
     env.run(20);
     hold = false;
-    env.wait_until([&] { return env.completions.size() > seen; }, 20000, what + ": the record");
-    env.drain();
-    env.run(200);
-    check_no_alarm(env, what);
-    if (env.read(CEL_REG_STATUS) & CEL_STATUS_RING_STOPPED) return;  // nothing more runs
-    const Completion& c = env.completions.back();
-    std::printf("%s: record status %u, %u output bytes\n", what.c_str(), c.status, c.out_bytes);
-    env.check(c.out_bytes == 0, what + ": output bytes " + std::to_string(c.out_bytes));
+    env.drain(20000);
+    env.wait_until([&] { return (env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_RING_ERROR) != 0; }, 3000,
+                   what + ": IRQ_STATUS.RING_ERROR");
+    env.check(env.read(CEL_REG_STATUS) & CEL_STATUS_RING_STOPPED, what + ": STATUS.RING_STOPPED");
+    uint32_t alarm = env.read(CEL_REG_ALARM_CAUSE);
+    env.check(alarm == 0, what + ": ALARM_CAUSE " + hex32(alarm));
+    env.check(!(env.read(CEL_REG_IRQ_STATUS) & CEL_IRQ_ALARM), what + ": IRQ_STATUS.ALARM");
 
+    // the next jobs after RING_RESET
+    env.write(CEL_REG_CTRL, env.read(CEL_REG_CTRL) & ~CEL_CTRL_RING_EN);
+    env.wait_until([&] { return (env.read(CEL_REG_STATUS) & CEL_STATUS_IDLE) != 0; }, 3000, what + ": STATUS.IDLE");
+    env.write(CEL_REG_IRQ_STATUS, CEL_IRQ_RING_ERROR);
+    env.ring_setup(16);
     Bytes sig = b.sig;
-    post_sign(env, b, b.msg, [sig] { return std::vector<Bytes>{sig}; }, what + ": SIGN after it");
-    post_verify(env, b.msg, b.sig, Status::kOk, what + ": VERIFY after it");
+    post_sign(env, b, b.msg, [sig] { return std::vector<Bytes>{sig}; }, what + ": SIGN after RING_RESET");
+    post_verify(env, b.msg, b.sig, Status::kOk, what + ": VERIFY after RING_RESET");
     ring_and_drain(env);
-    check_no_alarm(env, what + ": jobs after it");
+    check_no_alarm(env, what + ": jobs after RING_RESET");
   }
   env.hooks.pop_back();
   env.mem.cfg.w_gate = nullptr;
