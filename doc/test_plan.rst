@@ -1080,10 +1080,12 @@ left out.
 
 Exclusions and holes are listed in ``dv/coverage_waivers.txt``, one line each
 with its reason. A line exclusion names ``rtl/FILE.sv:LINE`` (or a range). A
-hole names a covergroup bin, or a pattern of bins. The target fails when a
-unit is below 90% in either figure, when a run leaves no data, when a bin is
-neither hit nor listed, and when a listed line matches no bin that is still a
-hole, so the list cannot go stale.
+point is excluded when every line it stands for lies in the range. An if arm
+and its else arm are both reported on the line of the if, and each stands for
+its own lines. A hole names a covergroup bin, or a pattern of bins. The target
+fails when a unit is below 90% in either figure, when a run leaves no data,
+when a bin is neither hit nor listed, and when a listed line matches no bin
+that is still a hole, so the list cannot go stale.
 
 Covergroups
 ~~~~~~~~~~~

@@ -57,6 +57,20 @@ def load_waivers(path, root):
     return waivers, holes
 
 
+def point_lines(fields):
+    """The source lines a point stands for: its line list (S), else its own line."""
+    spans = fields.get("S", "")
+    if not spans:
+        return [int(fields.get("l", "0"))]
+    lines = []
+    for span in spans.split(","):
+        m = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
+        if not m:
+            sys.exit(f"unparsed line list {spans!r} of point {fields}")
+        lines.extend(range(int(m.group(1)), int(m.group(2) or m.group(1)) + 1))
+    return lines
+
+
 def summary(tool, dat):
     out = subprocess.run([tool, dat], capture_output=True, text=True)
     figures = {}
@@ -94,7 +108,8 @@ def main():
     if run.returncode != 0:
         sys.exit(f"{args.tool} could not merge the runs:\n{run.stdout}{run.stderr}")
 
-    # fold points onto source statements of rtl/
+    # fold points onto source statements of rtl/; a point is excluded when
+    # every line it stands for lies in one exclusion's range
     waivers, holes = load_waivers(args.waivers, root)
     folded, waived, bins = {}, {}, {}
     for line in merged.read_text(errors="replace").splitlines():
@@ -121,10 +136,11 @@ def main():
         fields["f"] = rel
         fields.pop("h", None)
         fields["page"] = fields.get("page", "").split("/")[0]
-        lineno = int(fields.get("l", "0"))
-        reason = next((w for w in waivers if w[0] == rel and w[1] <= lineno <= w[2]), None)
-        if reason:
-            waived.setdefault(rel, set()).add((lineno, fields.get("n"), fields.get("o")))
+        covered = point_lines(fields)
+        index = next((i for i, w in enumerate(waivers)
+                      if w[0] == rel and all(w[1] <= n <= w[2] for n in covered)), None)
+        if index is not None:
+            waived.setdefault(index, set()).add((fields.get("l"), fields.get("n"), fields.get("o")))
             continue
         key = key_of(fields)
         folded[key] = folded.get(key, 0) + count
@@ -198,8 +214,8 @@ def main():
     lines.append("")
     if waivers:
         lines.append("Excluded points:")
-        for rel, first, last, reason in waivers:
-            count = sum(1 for p in waived.get(rel, ()) if first <= p[0] <= last)
+        for index, (rel, first, last, reason) in enumerate(waivers):
+            count = len(waived.get(index, ()))
             lines.append(f"  {rel}:{first}-{last} ({count} points) {reason}")
     else:
         lines.append("Excluded points: none")
