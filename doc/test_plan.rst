@@ -1078,14 +1078,18 @@ finish inside the test's wall-clock limit in the instrumented build), and the
 unit testbenches' coverage runs. Tests listed in ``dv/known_issues.txt`` are
 left out.
 
-Exclusions and holes are listed in ``dv/coverage_waivers.txt``, one line each
-with its reason. A line exclusion names ``rtl/FILE.sv:LINE`` (or a range). A
-point is excluded when every line it stands for lies in the range. An if arm
-and its else arm are both reported on the line of the if, and each stands for
-its own lines. A hole names a covergroup bin, or a pattern of bins. The target
-fails when a unit is below 90% in either figure, when a run leaves no data,
-when a bin is neither hit nor listed, and when a listed line matches no bin
-that is still a hole, so the list cannot go stale.
+Exclusions and holes are listed in ``dv/coverage_waivers.txt``, each with its
+reason. A line exclusion names ``rtl/FILE.sv:FIRST-LAST`` (or one line) and its
+reason, and the lines below it hold the text of the range's first line after
+``first:`` and of its last line after ``last:``. A point is excluded when every
+line it stands for lies in the range. An if arm and its else arm are both
+reported on the line of the if, and each stands for its own lines.
+``make coverage`` fails on an exclusion whose first or last line no longer
+holds the recorded text, and names the lines where that text now lies. A hole
+names a covergroup bin, or a pattern of bins. The target fails when a unit is
+below 90% in either figure, when a run leaves no data, when a bin is neither
+hit nor listed, and when a listed line matches no bin that is still a hole, so
+the list cannot go stale.
 
 Covergroups
 ~~~~~~~~~~~

@@ -36,14 +36,28 @@ def key_of(fields):
 
 
 def load_waivers(path, root):
-    """Line exclusions 'rtl/FILE.sv:LINE[-LINE] reason' and cover holes 'cover GROUP.POINT.BIN reason'."""
+    """Line exclusions and cover holes of the waiver file.
+
+    A line exclusion is 'rtl/FILE.sv:LINE[-LINE] reason', followed by 'first: TEXT' and, for more
+    than one line, 'last: TEXT', the text of its first and last line. An exclusion whose lines no
+    longer hold that text ends the run, so an edit above it cannot move it onto other logic.
+    A cover hole is 'cover GROUP.POINT.BIN reason'.
+    """
     waivers, holes = [], []
     if not path.exists():
         sys.exit(f"{path} is missing")
+    current = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
+        m = re.match(r"(first|last):\s*(\S.*)$", line)
+        if m:
+            if current is None or m.group(1) in current["text"]:
+                sys.exit(f"{path}:{number}: '{m.group(1)}:' belongs once under a line exclusion")
+            current["text"][m.group(1)] = m.group(2).strip()
+            continue
+        current = None
         m = re.match(r"cover\s+(\S+)\s+(\S.*)$", line)
         if m:
             holes.append([m.group(1), m.group(2), 0])
@@ -51,10 +65,55 @@ def load_waivers(path, root):
         m = re.match(r"(rtl/\S+\.sv):(\d+)(?:-(\d+))?\s+(\S.*)$", line)
         if not m or not (root / m.group(1)).exists():
             sys.exit(f"{path}:{number}: expected 'rtl/FILE.sv:LINE[-LINE] reason' naming an existing file, "
-                     "or 'cover GROUP.POINT.BIN reason'")
+                     "'first: TEXT', 'last: TEXT', or 'cover GROUP.POINT.BIN reason'")
         first = int(m.group(2))
-        waivers.append((m.group(1), first, int(m.group(3) or first), m.group(4)))
+        current = {"at": f"{path.name}:{number}", "file": m.group(1), "first": first,
+                   "last": int(m.group(3) or first), "reason": m.group(4), "text": {}}
+        if current["last"] < first:
+            sys.exit(f"{path}:{number}: range {first}-{current['last']} runs backwards")
+        waivers.append(current)
+    stale = [msg for msg in (check_text(w, root) for w in waivers) if msg]
+    if stale:
+        sys.exit("\n".join(stale) + f"\n{len(stale)} of {len(waivers)} line exclusions of {path.name} "
+                 "no longer hold their text")
     return waivers, holes
+
+
+def check_text(waiver, root):
+    """None if the exclusion's first and last lines hold its recorded text, else the message."""
+    name = f"{waiver['at']}: exclusion {waiver['file']}:{waiver['first']}-{waiver['last']} ({waiver['reason']})"
+    ends = ("first",) if waiver["first"] == waiver["last"] else ("first", "last")
+    if sorted(waiver["text"]) != sorted(ends):
+        need = "'first: TEXT' and 'last: TEXT'" if len(ends) == 2 else "'first: TEXT' alone"
+        return f"{name}: record the text of its first and last line as {need}"
+    source = [line.strip() for line in (root / waiver["file"]).read_text(errors="replace").splitlines()]
+    wrong = []
+    for end in ends:
+        number = waiver[end]
+        found = source[number - 1] if number <= len(source) else None
+        if found != waiver["text"][end]:
+            shown = "nothing, past the end of the file" if found is None else repr(found)
+            wrong.append(f"  line {number} should hold {waiver['text'][end]!r} and holds {shown}")
+    if not wrong:
+        return None
+
+    # where the recorded text lies now
+    span = waiver["last"] - waiver["first"]
+    first_text = waiver["text"]["first"]
+    last_text = waiver["text"].get("last", first_text)
+    starts = [i + 1 for i, line in enumerate(source) if line == first_text]
+    moved = [i for i in starts if i + span <= len(source) and source[i + span - 1] == last_text]
+    if moved:
+        where = "  the recorded text now lies at " + ", ".join(f"{waiver['file']}:{i}-{i + span}" for i in moved)
+    elif starts:
+        places = []
+        for i in starts:
+            end = next((j + 1 for j in range(i, len(source)) if source[j] == last_text), None)
+            places.append(f"line {i}" + (f" (the last line's text next at line {end})" if end and span else ""))
+        where = "  the first line's text now lies at " + ", ".join(places)
+    else:
+        where = f"  the first line's text is nowhere in {waiver['file']}"
+    return "\n".join([name] + wrong + [where])
 
 
 def point_lines(fields):
@@ -95,6 +154,7 @@ def main():
     parser.add_argument("dats", nargs="+")
     args = parser.parse_args()
     root = args.root.resolve()
+    waivers, holes = load_waivers(args.waivers, root)
     out = args.out
     (out / "files").mkdir(parents=True, exist_ok=True)
 
@@ -110,7 +170,6 @@ def main():
 
     # fold points onto source statements of rtl/; a point is excluded when
     # every line it stands for lies in one exclusion's range
-    waivers, holes = load_waivers(args.waivers, root)
     folded, waived, bins = {}, {}, {}
     for line in merged.read_text(errors="replace").splitlines():
         if line.startswith("#") or not line.strip():
@@ -138,7 +197,7 @@ def main():
         fields["page"] = fields.get("page", "").split("/")[0]
         covered = point_lines(fields)
         index = next((i for i, w in enumerate(waivers)
-                      if w[0] == rel and all(w[1] <= n <= w[2] for n in covered)), None)
+                      if w["file"] == rel and all(w["first"] <= n <= w["last"] for n in covered)), None)
         if index is not None:
             waived.setdefault(index, set()).add((fields.get("l"), fields.get("n"), fields.get("o")))
             continue
@@ -214,9 +273,9 @@ def main():
     lines.append("")
     if waivers:
         lines.append("Excluded points:")
-        for index, (rel, first, last, reason) in enumerate(waivers):
+        for index, w in enumerate(waivers):
             count = len(waived.get(index, ()))
-            lines.append(f"  {rel}:{first}-{last} ({count} points) {reason}")
+            lines.append(f"  {w['file']}:{w['first']}-{w['last']} ({count} points) {w['reason']}")
     else:
         lines.append("Excluded points: none")
 
