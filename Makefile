@@ -45,7 +45,7 @@ define lint_run
 	$(SLANG) -q -f $(TOP_F) $(SRAM_MODELS) --top cel_top $(addprefix -G ,$(1))
 endef
 
-lint:
+lint: coverage-waivers
 	$(call lint_run,)
 
 lint-params:

@@ -1084,12 +1084,14 @@ reason, and the lines below it hold the text of the range's first line after
 ``first:`` and of its last line after ``last:``. A point is excluded when every
 line it stands for lies in the range. An if arm and its else arm are both
 reported on the line of the if, and each stands for its own lines.
-``make coverage`` fails on an exclusion whose first or last line no longer
-holds the recorded text, and names the lines where that text now lies. A hole
-names a covergroup bin, or a pattern of bins. The target fails when a unit is
-below 90% in either figure, when a run leaves no data, when a bin is neither
-hit nor listed, and when a listed line matches no bin that is still a hole, so
-the list cannot go stale.
+``make coverage-waivers`` checks every exclusion against the RTL without
+coverage data, and ``make lint`` runs it. ``make coverage`` makes the same check
+before it merges the runs. Either fails on an exclusion whose first or last
+line no longer holds the recorded text, and names the lines where that text now
+lies. A hole names a covergroup bin, or a pattern of bins. The target fails
+when a unit is below 90% in either figure, when a run leaves no data, when a
+bin is neither hit nor listed, and when a listed line matches no bin that is
+still a hole, so the list cannot go stale.
 
 Covergroups
 ~~~~~~~~~~~

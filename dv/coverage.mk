@@ -194,15 +194,20 @@ $(eval $(call cov_run_rule,tree,sign_faults_quick,+suite=sign_faults_quick +seed
 endif
 
 # MERGE AND REPORT
-COV_DATS := $(addprefix $(COV_DAT)/,$(addsuffix .dat,$(COV_TOP_RUN) $(COV_FAULT_RUN))) $(COV_UNIT_DATS)
+COV_DATS    := $(addprefix $(COV_DAT)/,$(addsuffix .dat,$(COV_TOP_RUN) $(COV_FAULT_RUN))) $(COV_UNIT_DATS)
+COV_SUMMARY := python3 $(CEL_ROOT)/dv/coverage_summary.py --root $(CEL_ROOT) \
+               --waivers $(CEL_ROOT)/dv/coverage_waivers.txt
 
 # The runs go on after one fails, so the report shows every figure; a run
 # that leaves no data fails the target.
-.PHONY: coverage coverage-data coverage-clean
+.PHONY: coverage coverage-data coverage-clean coverage-waivers
 coverage:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) coverage-data; \
-	python3 $(CEL_ROOT)/dv/coverage_summary.py --root $(CEL_ROOT) --out $(COV_BUILD) \
-	  --waivers $(CEL_ROOT)/dv/coverage_waivers.txt $(COV_DATS)
+	$(COV_SUMMARY) --out $(COV_BUILD) $(COV_DATS)
+
+# the line exclusions against the RTL, without coverage data; make lint runs it
+coverage-waivers:
+	$(COV_SUMMARY) --check-waivers
 
 coverage-data: $(COV_DATS)
 

@@ -148,13 +148,20 @@ def pct(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", type=pathlib.Path, required=True)
-    parser.add_argument("--out", type=pathlib.Path, required=True)
+    parser.add_argument("--out", type=pathlib.Path)
     parser.add_argument("--waivers", type=pathlib.Path, required=True)
+    parser.add_argument("--check-waivers", action="store_true",
+                        help="check the line exclusions against the RTL and stop, with no coverage data")
     parser.add_argument("--tool", default="verilator_coverage")
-    parser.add_argument("dats", nargs="+")
+    parser.add_argument("dats", nargs="*")
     args = parser.parse_args()
     root = args.root.resolve()
     waivers, holes = load_waivers(args.waivers, root)
+    if args.check_waivers:
+        print(f"{len(waivers)} line exclusions of {args.waivers.name} hold their recorded text")
+        return 0
+    if args.out is None or not args.dats:
+        parser.error("--out and the coverage data are needed unless --check-waivers is given")
     out = args.out
     (out / "files").mkdir(parents=True, exist_ok=True)
 
