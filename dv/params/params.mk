@@ -10,7 +10,9 @@ LANES16_SETS := tiny_r_t128 tiny_g_f128 small_r_f192 small_g_t192 small_r_t256 s
 LANES16_TESTS := top_build_smoke top_keygen top_ring $(addprefix top_sign_,$(LANES16_SETS)) \
                  $(addprefix top_verify_,$(LANES16_SETS))
 PARAM_TESTS_lanes16 = $(LANES16_TESTS)
-PARAM_TESTS_paths2_lanes16 = $(LANES16_TESTS)
+# The two-path build also signs over its own message and a message that the
+# host changes once the SIGN has read it, both with verify after sign.
+PARAM_TESTS_paths2_lanes16 = $(LANES16_TESTS) top_vas_overlap_small_r_f192 top_vas_changed_small_r_f192
 
 # The small Verify test names slot 5 as an empty slot, which a four-slot build
 # rightly refuses with BAD_JOB, so that build leaves it to top_build_smoke.
@@ -45,9 +47,16 @@ PARAM_TESTS_paths2 = $(filter-out $(PATHS2_LARGE) $(PATHS2_SKIP),\
 # - top_end_presign_tiny_r_t128: PRESIGN then SIGN on RSDP with VERIFYs
 #   between them that end INVALID, BUS_ERROR or ABORTED
 # - top_sign_slverr, top_keygen_cleanup: BUS_ERROR and ABORTED on RSDP(G)
+# - top_vas_overlap_small_r_f192, top_vas_overlap_tiny_g_f128,
+#   top_vas_changed_small_r_f192, top_vas_presign_overlap_small_r_f192: SIGN
+#   with verify after sign over its own message on RSDP and RSDP(G), on a
+#   message that the host changes once the SIGN has read it, and after a
+#   PRESIGN
 PATHS2_CI := top_build_smoke top_verify_tiny_r_t128 top_verify_tiny_g_f128 \
              top_p1_unrevealed_pair top_p1_odd_t top_p2_path1_ahead top_p4_malformed_back_to_back \
              top_p6_late_tree_leaf top_end_presign_tiny_r_t128 top_sign_slverr top_keygen_cleanup \
+             top_vas_overlap_small_r_f192 top_vas_overlap_tiny_g_f128 top_vas_changed_small_r_f192 \
+             top_vas_presign_overlap_small_r_f192 \
              $(PATHS_FAULT_TESTS)
 PATHS2_REST = $(filter-out $(PATHS2_CI),$(PARAM_TESTS_paths2))
 # a renamed test would drop out of CI unseen, so a name the build lacks stops make
