@@ -769,8 +769,10 @@ endian.
 
 Bits 63:40 of every address field must be zero, also of fields the opcode
 does not use. Buffers may start and end on any byte. A job's buffers may
-overlap. Firmware must not write a job's buffers until its completion. A
-zero-length message is legal.
+overlap. A SIGN reads its whole message, once, before it writes its first
+output byte, so a signature may be written over its own message. Firmware
+must not write a job's buffers until its completion. A zero-length message is
+legal.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -1532,7 +1534,8 @@ with FAULT.
 Signing may run Verify on its own signature before completing (flag verify
 after sign). The check reads the signature back from host memory once every
 write has its response, expands V^T and W again whatever the matrix cache
-holds, and takes the path seeds from the engine's own seed tree. The path
+holds, and takes the path seeds from the engine's own seed tree. It reads no
+message byte and uses the message digest that the SIGN formed. The path
 seeds are written only when that check accepts; if it rejects, the job ends
 with FAULT like any other fault of a signing job: the bytes written are
 overwritten with zeros, zero output bytes are reported, the job's slot is
