@@ -220,6 +220,18 @@ Top-level tests
    * - ``top_sign``, ``top_r10_presign_parked``
      - SIGN from test seeds and from the TRNG, with verify after sign, from a
        parked PRESIGN, a short buffer, NO_PRESIGN, against the model
+   * - ``top_vas_overlap_*``, ``top_vas_presign_overlap_small_r_f192``
+     - SIGN with verify after sign whose signature buffer starts at its own
+       message (200 to 700 bytes at odd starts, and one message longer than
+       the signature) on small-r-f192, small-g-t192 and tiny-g-f128, and from
+       a parked PRESIGN: OK, the model's signature, the bytes past it
+       untouched, no alarm, and a VERIFY and a SIGN under the kept key
+   * - ``top_vas_separate_*``, ``top_vas_changed_*``
+     - the same sets with a 600-byte message apart from the signature: every
+       message byte read exactly once, before the first signature write, and
+       after that write only the signature, read back once every write has
+       its response; a message that the host rewrites after its last read
+       beat still gives the model's signature of the message as read
    * - ``top_presign``, ``top_presign_binding``
      - PRESIGN then SIGN with use presign byte for byte against a plain SIGN
        with the PRESIGN's seed and salt, the PRESIGN register, NO_PRESIGN
