@@ -1,6 +1,5 @@
 #include <cinttypes>
 #include <cstdio>
-#include <exception>
 
 #include "tb_util.h"
 
@@ -17,26 +16,6 @@ constexpr uint64_t kBoundSlack = 600;         // polling and the path from the c
 constexpr uint64_t kClearSlack = 3000;        // a job's start and the clear of its working memory
 
 // SETUP
-
-// Hooks, memory model settings and job checks of a test refer to its locals.
-// When a test ends early by an error, the harness still runs cycles for its
-// report, so these are put back or dropped as the test's frame goes.
-class Restore {
- public:
-  explicit Restore(Env& env) : env_(env), hooks_(env.hooks.size()), cfg_(env.mem.cfg), on_ar_(env.mem.on_ar) {}
-  ~Restore() {
-    if (env_.hooks.size() > hooks_) env_.hooks.erase(env_.hooks.begin() + static_cast<long>(hooks_), env_.hooks.end());
-    env_.mem.cfg = cfg_;
-    env_.mem.on_ar = on_ar_;
-    if (std::uncaught_exceptions()) env_.forget_pending("the test ended early");
-  }
-
- private:
-  Env& env_;
-  size_t hooks_;
-  AxiConfig cfg_;
-  std::function<void(const ReadBurst&)> on_ar_;
-};
 
 struct Bench {
   const ParamSet& ps = cel::test_set("tiny-r-t128");

@@ -5,6 +5,7 @@
 #include <cinttypes>
 #include <cstdint>
 #include <cstdio>
+#include <exception>
 #include <string>
 #include <vector>
 
@@ -19,6 +20,28 @@ inline std::string hex_addr(uint64_t v) {
   std::snprintf(buf, sizeof buf, "0x%010" PRIx64, v);
   return buf;
 }
+
+// TEST FRAME
+
+// Hooks, memory model settings and job checks of a test refer to its locals.
+// When a test ends early by an error, the harness still runs cycles for its
+// report, so these are put back or dropped as the test's frame goes.
+class Restore {
+ public:
+  explicit Restore(Env& env) : env_(env), hooks_(env.hooks.size()), cfg_(env.mem.cfg), on_ar_(env.mem.on_ar) {}
+  ~Restore() {
+    if (env_.hooks.size() > hooks_) env_.hooks.erase(env_.hooks.begin() + static_cast<long>(hooks_), env_.hooks.end());
+    env_.mem.cfg = cfg_;
+    env_.mem.on_ar = on_ar_;
+    if (std::uncaught_exceptions()) env_.forget_pending("the test ended early");
+  }
+
+ private:
+  Env& env_;
+  size_t hooks_;
+  AxiConfig cfg_;
+  std::function<void(const ReadBurst&)> on_ar_;
+};
 
 // JOB HELPERS
 
