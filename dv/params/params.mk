@@ -10,7 +10,9 @@ LANES16_SETS := tiny_r_t128 tiny_g_f128 small_r_f192 small_g_t192 small_r_t256 s
 LANES16_TESTS := top_build_smoke top_keygen top_ring $(addprefix top_sign_,$(LANES16_SETS)) \
                  $(addprefix top_verify_,$(LANES16_SETS))
 PARAM_TESTS_lanes16 = $(LANES16_TESTS)
-PARAM_TESTS_paths2_lanes16 = $(LANES16_TESTS)
+# PATHS = 2 with LANES = 16 also runs the tests of a request held through a bus
+# stall and of a stray R beat behind an early RLAST
+PARAM_TESTS_paths2_lanes16 = $(LANES16_TESTS) $(STALL_REQUEST_TESTS)
 
 # The small Verify test names slot 5 as an empty slot, which a four-slot build
 # rightly refuses with BAD_JOB, so that build leaves it to top_build_smoke.
@@ -45,10 +47,13 @@ PARAM_TESTS_paths2 = $(filter-out $(PATHS2_LARGE) $(PATHS2_SKIP),\
 # - top_end_presign_tiny_r_t128: PRESIGN then SIGN on RSDP with VERIFYs
 #   between them that end INVALID, BUS_ERROR or ABORTED
 # - top_sign_slverr, top_keygen_cleanup: BUS_ERROR and ABORTED on RSDP(G)
+# - top_stall_held_ar, top_stall_held_aw, top_stray_rlast_first_beat: a
+#   request held on AR or AW through a bus stall, and a stray R beat behind
+#   an RLAST on a burst's first beat, on RSDP(G)
 PATHS2_CI := top_build_smoke top_verify_tiny_r_t128 top_verify_tiny_g_f128 \
              top_p1_unrevealed_pair top_p1_odd_t top_p2_path1_ahead top_p4_malformed_back_to_back \
              top_p6_late_tree_leaf top_end_presign_tiny_r_t128 top_sign_slverr top_keygen_cleanup \
-             $(PATHS_FAULT_TESTS)
+             $(STALL_REQUEST_TESTS) $(PATHS_FAULT_TESTS)
 PATHS2_REST = $(filter-out $(PATHS2_CI),$(PARAM_TESTS_paths2))
 # a renamed test would drop out of CI unseen, so a name the build lacks stops make
 $(if $(filter-out $(PARAM_TESTS_paths2),$(PATHS2_CI)),\
