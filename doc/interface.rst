@@ -149,7 +149,8 @@ reach BUS_BOUND declares the stall. Once the bus is stalled:
 * ALARM_CAUSE.BUS_STALL is set, IRQ_STATUS.RING_ERROR is set and the ring
   stops (STATUS.RING_STOPPED). RING_RESET does not restart it.
 * Every burst still owed is abandoned. The engine sends no further request
-  on AR or AW, and a request that it already offers stays offered. W still
+  on AR or AW, and a request that it already offers stays offered. Its burst
+  is abandoned too once it is taken. W still
   carries the beats of every burst that AW has taken or offers, so a
   subordinate that recovers sees whole bursts. ``m_axi_rready_o`` and ``m_axi_bready_o`` stay high,
   and every R beat and B response that arrives later is taken and dropped.
@@ -863,7 +864,7 @@ job at index x goes to entry x mod RING_SIZE.
 
 * RING_BASE, RING_SIZE and CPL_BASE are sampled when RING_RESET is written.
   RING_RESET clears RING_CONS, CPL_PROD, the prefetch buffer and the stopped
-  state. Firmware writes it with RING_EN clear and the engine idle.
+  state, but for a stop by a bus stall (see Bus stall). Firmware writes it with RING_EN clear and the engine idle.
 * With RING_EN set, the engine reads descriptors ahead and holds at most
   DESC_PREFETCH descriptors from RING_CONS on. A doorbell during a fetch
   extends the window. Firmware must not rewrite a descriptor between

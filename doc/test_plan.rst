@@ -215,6 +215,20 @@ Top-level tests
        taken on AR: each VERIFY ends BUS_ERROR, the ring goes on, no more than
        eight read bursts are outstanding, and a VERIFY and a SIGN after it
        are byte-exact
+   * - ``top_stall_held_ar``, ``top_stall_held_aw``
+     - on tiny-g-f128 with BUS_BOUND 0x1000, a VERIFY whose second ID 1 AR,
+       and a SIGN whose first data AW, the subordinate holds through the
+       stall: the stall and alarm on their documented cycles, the held
+       request taken 200 cycles later and no other AR or AW, W beats of the
+       taken bursts only, ABANDONED and IDLE against what the ports owe, no
+       record, no job after a doorbell or RING_RESET, and the job byte-exact
+       after a reset of the engine and its subordinate
+   * - ``top_stray_rlast_first_beat``
+     - a 4,096-byte VERIFY on tiny-g-f128 whose only owed burst ends with
+       RLAST on its first beat, a stray ID 1 beat in the next cycle and the
+       waiting AR taken in the cycle after: BUS_ERROR, at most eight reads
+       outstanding at the ports in every cycle, no alarm, the ring goes on,
+       and a VERIFY and a SIGN after it are byte-exact
    * - ``top_r1`` to ``top_r13`` rows
      - the design-review cases named in ``design_review.rst``
    * - ``top_sign``, ``top_r10_presign_parked``
