@@ -1488,31 +1488,35 @@ Every AXI channel meets the bus at a register. R enters through a two-entry
 register slice (cel_skid) and B through one register, because the write
 tracker takes a response every cycle. Each field is in flops before the
 trackers decode it, and ``m_axi_rready_o`` and ``m_axi_bready_o`` are
-registers. AR and AW leave through the same slice, and W through a slice of
-the same form whose skid entry also carries the beat's ID. Their ready inputs
-only move the slices, so each reaches flops alone. An abort zeroes the data
-and strobes of a data beat in the W skid entry, since only the beat already
-presented must keep its payload. The W slice passes a beat a cycle, so a
-burst, whose beats are all buffered before it is granted, leaves with no gap
-while WREADY is high. A read burst counts as outstanding from the cycle it is
-granted into the AR slice until its last beat leaves the R slice. The limit of eight
-therefore holds for bursts and beats waiting in either slice, and an abort
-drops those too. The R slice passes one beat per cycle and only fills while the
-tracker pads a burst cut short by an early RLAST. Each response slice adds
-one cycle between the bus and the tracker. The beats of a write burst whose
-AW still waits in the skid entry of its slice are held back until that AW is
-presented, so W never leads AW. The ready registers are reset low and rise
-at the first edge after reset, which keeps every AXI valid and ready low in
-the first cycle after reset, as the Reset section of the interface
-specification requires.
+registers. AR and AW each leave from one request register, which is loaded
+only while it offers nothing, so nothing ever waits behind an offered
+request. Each offers a new burst every other cycle at most, which keeps up
+with R and W for bursts of two beats or more. W leaves through a slice of the same
+form as R whose skid entry also carries the beat's ID. The ready inputs only
+clear the request registers or move the W slice, so each reaches flops
+alone. An abort zeroes the data and strobes of a data beat in the W skid
+entry, since only the beat already presented must keep its payload. The W
+slice passes a beat a cycle, so a burst, whose beats are all buffered before
+it is granted, leaves with no gap while WREADY is high. A read burst counts
+as outstanding from the cycle it is loaded into the AR register until its
+last beat leaves the R slice. The limit of eight therefore holds for a burst
+waiting on AR and for beats waiting in the R slice, and an abort drops those
+too. The R slice passes one beat per cycle and only fills while the tracker
+pads a burst cut short by an early RLAST. Each response slice adds one cycle
+between the bus and the tracker. A write burst is offered on AW from the
+cycle after its load, before its first beat can reach W, so W never leads
+AW. The ready registers are reset low and rise at the first edge after
+reset, and no burst is loaded before that edge, which keeps every AXI valid
+and ready low in the first cycle after reset, as the Reset section of the
+interface specification requires.
 
-A burst enters its tracker when it is granted, and a response matches it
+A burst enters its tracker when it is loaded, and a response matches it
 only once AR or AW has taken it. Each tracker counts, per ID, the bursts that
 the bus has taken and that have not ended. The handshake is registered before
 it counts, which still comes before any response to that burst leaves its
-slice. A response whose ID has no such burst is stray, also when bursts of
-that ID wait in the address slice, and those bursts complete when the bus
-takes and answers them.
+slice. A response whose ID has no such burst is stray,
+also when a burst of that ID waits in the request register, and that burst
+completes when the bus takes and answers it.
 
 The bus watchdog (cel_dma_watch) keeps seven wait counts: one each for AR,
 AW and W while a request or beat is offered, and one per ID on R and on B
@@ -1521,11 +1525,18 @@ ended (R only while R ready is high). A count restarts at the handshake it
 waits for, and one that reaches BUS_BOUND sets the stall, held in three
 voting copies until reset. Each count has a parity bit, and a count that
 fails it restarts from zero, so an upset delays a stall by one bound at most
-and never declares one. With the stall set the trackers grant no new burst,
-hand no beat to a client, report no stray and sign no write done, while R
-and B ready stay high, so late responses drain into the trackers. W still
-sends the beats of bursts already granted, since their AW is taken or
-offered, and an abort turns the data beats among them into zero strobes.
+and never declares one. The trackers load no new burst while any count
+stands at the bound's floor of 4,096 or above, nor once the stall is set.
+Every stall follows a cycle with a count at or above the floor, also after a
+write that lowers BUS_BOUND, and the flag comes from the count registers
+alone, not from the bound. So no request is first offered on AR or AW once
+the bus is stalled, and a request already offered stays offered until it is
+taken. A wait of 4,096 cycles or more therefore holds back new bursts until
+it ends. With the stall set the trackers hand no beat to a client, report no stray and sign no write
+done, while R and B ready stay high, so late responses drain into the
+trackers. W still sends the beats of every burst loaded before the stall,
+since its AW is taken or offered, and an abort turns the data beats among
+them into zero strobes.
 ``idle_o`` and ``wr_idle_o`` read high, and ``abandoned_o`` stays high until
 both trackers are empty. cel_seq stops the held job with BUS_ERROR and skips
 the zero overwrite of its output, and cel_jobq stops the ring, drops the

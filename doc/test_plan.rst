@@ -1046,8 +1046,8 @@ rules, WLAST and the hold of every presented payload.
        bursts, no cycle without a beat inside a burst, and aborts with a data
        beat in the W slice's skid entry, which leaves with zero strobes
    * - ``dma_stray_slice``
-     - a stray R and a stray B with the ID of a burst still in the AR or AW
-       slice: reported on ``bus_error_o`` with no data transfer running, or
+     - a stray R and a stray B with the ID of a burst still offered on AR or
+       AW: reported on ``bus_error_o`` with no data transfer running, or
        failing the data transfer that runs, while the held burst completes
        cleanly once the bus takes it
    * - ``dma_stall``
@@ -1056,6 +1056,16 @@ rules, WLAST and the hold of every presented payload.
        with transfers abandoned, no new burst is offered, late responses
        reach no client and report no stray, and after a reset of the DMA and
        the memory together random traffic completes exactly
+   * - ``dma_stall_request``
+     - AR, then AW, taken once and then held until after the stall, with a
+       request offered and more waiting behind it: only the offered request
+       goes out once the address channel takes again, W carries exactly the
+       beats of the bursts AW took, ``abandoned_o`` falls once they are
+       answered, and no late beat reaches a client
+   * - ``dma_stall_edge``
+     - a descriptor read and a completion write requested around the cycle
+       before a stall, one cycle later in each round: no request is first
+       offered on AR or AW once the bus is stalled
 
 Cover points
 ------------

@@ -7,12 +7,12 @@ cover
 
 [options]
 check: mode bmc
-reads: depth 18
+reads: depth 25
 read: depth 14
 write: depth 15
 client: depth 24
 cover: mode cover
-cover: depth 17
+cover: depth 24
 
 [engines]
 check: abc bmc3

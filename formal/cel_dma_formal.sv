@@ -214,7 +214,7 @@ module cel_dma_formal
   assign b_take  = bvalid && bready;
 
   // requests granted and not yet on AR, and beats held in the response slice
-  localparam int unsigned GRANTS = 4;  // room beyond the two the AR slice holds
+  localparam int unsigned GRANTS = 4;  // room beyond the one the AR register holds
 
   typedef struct packed {
     logic                   id;

@@ -127,9 +127,11 @@ module cel_dma
   localparam int unsigned WAIT_B = 5;  // and 6, by ID
   localparam int unsigned WAITS = 7;
 
-  logic       stalled;
-  logic [1:0] rd_owed;
-  logic [1:0] wr_owed;
+  logic             stalled;
+  logic             at_floor;
+  logic             grant_hold;
+  logic [      1:0] rd_owed;
+  logic [      1:0] wr_owed;
   logic [WAITS-1:0] bus_waits;
   logic [WAITS-1:0] bus_moves;
 
@@ -153,14 +155,19 @@ module cel_dma
   cel_dma_watch #(
       .WAITS(WAITS)
   ) u_watch (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .bound_i(bus_bound_i),
-      .wait_i (bus_waits),
-      .move_i (bus_moves),
-      .stall_o(stalled)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .bound_i   (bus_bound_i),
+      .wait_i    (bus_waits),
+      .move_i    (bus_moves),
+      .at_floor_o(at_floor),
+      .stall_o   (stalled)
   );
 
+  // No burst is granted while a wait count stands at the floor of the bound
+  // or above, which covers the cycle before any stall, so no request is
+  // first offered once the bus is stalled.
+  assign grant_hold = stalled || at_floor;
   assign stall_o = stalled;
 
   // READ CLIENTS
@@ -271,6 +278,7 @@ module cel_dma
       .stray_o        (rd_stray),
       .idle_o         (rd_track_idle),
       .stall_i        (stalled),
+      .hold_i         (grant_hold),
       .owed_o         (rd_owed),
       .m_axi_arid_o   (m_axi_arid_o),
       .m_axi_araddr_o (m_axi_araddr_o),
@@ -388,6 +396,7 @@ module cel_dma
       .data_idle_o    (wr_data_idle),
       .idle_o         (wr_track_idle),
       .stall_i        (stalled),
+      .hold_i         (grant_hold),
       .owed_o         (wr_owed),
       .m_axi_awid_o   (m_axi_awid_o),
       .m_axi_awaddr_o (m_axi_awaddr_o),

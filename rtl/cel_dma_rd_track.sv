@@ -10,8 +10,10 @@ module cel_dma_rd_track
     input  logic                                   rst_ni,
     // drops every outstanding data burst (ID 1)
     input  logic                                   abort_i,
-    // bus stalled: no further burst, every late beat dropped
+    // bus stalled: every late beat dropped
     input  logic                                   stall_i,
+    // no further burst: the bus is stalled or may stall at the next edge
+    input  logic                                   hold_i,
     // burst requests, index = AXI ID
     input  logic [   CLIENTS-1:0]                  req_valid_i,
     output logic [   CLIENTS-1:0]                  req_ready_o,
@@ -48,8 +50,10 @@ module cel_dma_rd_track
   localparam int unsigned DATA_ID = 1;
 
   // ADDRESS CHANNEL
-  // A burst enters its tracker and the outstanding count when it is granted
-  // into the address slice, so AR ready only moves the slice.
+  // A burst enters its tracker and the outstanding count when it is loaded
+  // into the AR register. The register takes a burst only while it offers
+  // none, so a stall finds at most the request already offered and none
+  // behind it. AR ready only clears the valid register.
   typedef struct packed {
     logic                   id;
     logic [BEAT_ADDR_W-1:0] addr;
@@ -58,7 +62,7 @@ module cel_dma_rd_track
 
   ar_word_t               ar_in;
   ar_word_t               ar_out;
-  logic                   ar_in_ready;
+  logic                   ar_valid_q;
   logic                   last_grant_q;
   logic     [  OUT_W-1:0] outstanding_q;
   logic     [CLIENTS-1:0] request;
@@ -67,8 +71,8 @@ module cel_dma_rd_track
   logic                   burst_end;
 
   assign request = req_valid_i & {!abort_i, 1'b1};
-  assign ar_load = ar_in_ready && (request != '0) && (outstanding_q < OUT_W'(AXI_MAX_READS)) &&
-      !stall_i;
+  assign ar_load = !ar_valid_q && (request != '0) && (outstanding_q < OUT_W'(AXI_MAX_READS)) &&
+      !hold_i;
 
   // round robin between descriptor and data bursts
   always_comb begin
@@ -89,19 +93,19 @@ module cel_dma_rd_track
     end
   end
 
-  cel_skid #(
-      .WIDTH($bits(ar_word_t))
-  ) u_ar_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ar_load),
-      .in_ready_o (ar_in_ready),
-      .in_data_i  (ar_in),
-      .out_valid_o(m_axi_arvalid_o),
-      .out_ready_i(m_axi_arready_i),
-      .out_data_o (ar_out)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_out     <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+      ar_out     <= ar_in;
+    end else if (m_axi_arready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
 
+  assign m_axi_arvalid_o = ar_valid_q;
   assign m_axi_arid_o = AXI_ID_W'(ar_out.id);
   assign m_axi_araddr_o = {ar_out.addr, 3'b000};
   assign m_axi_arlen_o = AXI_LEN_W'(ar_out.len);
@@ -184,7 +188,7 @@ module cel_dma_rd_track
 
   // BURSTS ON THE BUS
   // A beat matches only a burst that AR has taken, so one whose ID has bursts
-  // only in the address slice is stray. The AR handshake is registered first,
+  // only in the AR register is stray. The AR handshake is registered first,
   // so AR ready reaches a flop only, and it still counts before any beat of
   // that burst leaves the R slice.
   logic [CLIENTS-1:0]              ar_accept_q;
@@ -232,7 +236,7 @@ module cel_dma_rd_track
   end
 
   // Every data burst outstanding while abort is high is dropped, including
-  // those still in the address slice and those whose beats wait in the
+  // one still in the AR register and those whose beats wait in the
   // response slice. The bursts return in order on ID 1, so a count of the
   // oldest ones is enough.
   always_comb begin
@@ -273,6 +277,8 @@ module cel_dma_rd_track
 
   // ASSERTIONS
   `CEL_ASSERT(RdOutstandingMax, outstanding_q <= OUT_W'(AXI_MAX_READS))
+  `CEL_ASSERT(ArNoneAfterHold,
+              (hold_i && !(m_axi_arvalid_o && !m_axi_arready_i)) |=> !m_axi_arvalid_o)
   `CEL_ASSERT(RdTrackNoOverflow,
               (track_push != '0) |-> ((track_level[0] + track_level[1]) < TRACK_W'(AXI_MAX_READS)))
   `CEL_ASSERT_HANDSHAKE(ArHold, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o,

@@ -10,8 +10,10 @@ module cel_dma_wr_track
     input  logic                                   rst_ni,
     // drops the responses of every outstanding data burst (ID 1)
     input  logic                                   abort_i,
-    // bus stalled: no further burst, every late response dropped
+    // bus stalled: every late response dropped
     input  logic                                   stall_i,
+    // no further burst: the bus is stalled or may stall at the next edge
+    input  logic                                   hold_i,
     // burst requests, index = AXI ID
     input  logic [   CLIENTS-1:0]                  req_valid_i,
     output logic [   CLIENTS-1:0]                  req_ready_o,
@@ -63,7 +65,6 @@ module cel_dma_wr_track
   localparam int unsigned TRACK_DEPTH = 8;
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH + 1);
   localparam int unsigned ORDER_DEPTH = 4;
-  localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned DATA_ID = 1;
 
   typedef struct packed {
@@ -85,7 +86,9 @@ module cel_dma_wr_track
 
   // ADDRESS CHANNEL
   // A burst enters the order queue and its response tracker when it is
-  // granted into the address slice, so AW ready only moves the slice.
+  // loaded into the AW register. The register takes a burst only while it
+  // offers none, so a stall finds at most the request already offered and
+  // none behind it. AW ready only clears the valid register.
   typedef struct packed {
     logic                   id;
     logic [BEAT_ADDR_W-1:0] addr;
@@ -94,7 +97,7 @@ module cel_dma_wr_track
 
   aw_word_t               aw_in;
   aw_word_t               aw_out;
-  logic                   aw_in_ready;
+  logic                   aw_valid_q;
   logic                   last_grant_q;
   logic     [CLIENTS-1:0] request;
   logic     [CLIENTS-1:0] track_room;
@@ -103,7 +106,7 @@ module cel_dma_wr_track
   logic                   grant;
 
   assign request = req_valid_i & {!abort_i, 1'b1} & track_room;
-  assign aw_load = aw_in_ready && order_room && (request != '0) && !stall_i;
+  assign aw_load = !aw_valid_q && order_room && (request != '0) && !hold_i;
 
   always_comb begin
     grant = request[1];
@@ -121,19 +124,19 @@ module cel_dma_wr_track
     end
   end
 
-  cel_skid #(
-      .WIDTH($bits(aw_word_t))
-  ) u_aw_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (aw_load),
-      .in_ready_o (aw_in_ready),
-      .in_data_i  (aw_in),
-      .out_valid_o(m_axi_awvalid_o),
-      .out_ready_i(m_axi_awready_i),
-      .out_data_o (aw_out)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_out     <= '0;
+    end else if (aw_load) begin
+      aw_valid_q <= 1'b1;
+      aw_out     <= aw_in;
+    end else if (m_axi_awready_i) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
 
+  assign m_axi_awvalid_o = aw_valid_q;
   assign m_axi_awid_o = AXI_ID_W'(aw_out.id);
   assign m_axi_awaddr_o = {aw_out.addr, 3'b000};
   assign m_axi_awlen_o = AXI_LEN_W'(aw_out.len);
@@ -142,20 +145,17 @@ module cel_dma_wr_track
 
   // WRITE DATA CHANNEL
   // Bursts leave in address order; a burst's beats are all buffered in its
-  // client before the burst is granted, so W never waits on a producer.
-  // Only the newest burst can wait in the skid entry of the AW slice, not yet
-  // presented, and its beats hold back until it is, so W never runs ahead of
-  // AW.
-  order_t                order_in;
-  order_t                order_head;
-  logic                  order_valid;
-  logic                  order_pop;
-  logic    [ORDER_W-1:0] order_level;
-  logic                  aw_hidden;
-  logic    [        3:0] beat_q;
-  logic                  w_move;
-  w_beat_t               w_in;
-  logic                  w_room;
+  // client before the burst is granted, so W never waits on a producer. A
+  // burst is offered on AW from the cycle after its load, before its first
+  // beat can reach W, so W never runs ahead of AW.
+  order_t        order_in;
+  order_t        order_head;
+  logic          order_valid;
+  logic          order_pop;
+  logic    [3:0] beat_q;
+  logic          w_move;
+  w_beat_t       w_in;
+  logic          w_room;
 
   assign order_in = '{id: aw_in.id, len: aw_in.len};
 
@@ -172,11 +172,10 @@ module cel_dma_wr_track
       .out_valid_o(order_valid),
       .out_ready_i(order_pop),
       .out_data_o (order_head),
-      .level_o    (order_level)
+      .level_o    ()
   );
 
-  assign aw_hidden = !aw_in_ready && (order_level == ORDER_W'(1));
-  assign w_move = order_valid && !aw_hidden && w_valid_i[order_head.id] && w_room;
+  assign w_move = order_valid && w_valid_i[order_head.id] && w_room;
   assign order_pop = w_move && (beat_q == order_head.len);
   assign w_pop_o = w_move ? (order_head.id ? 2'b10 : 2'b01) : 2'b00;
   assign w_in = '{
@@ -198,9 +197,9 @@ module cel_dma_wr_track
   end
 
   // W SLICE
-  // A two-entry slice with a registered ready, as on the other channels, so
-  // m_axi_wready_i only moves the slice. An abort zeroes a data beat in the
-  // skid entry, because only a beat already presented must keep its payload.
+  // A two-entry slice with a registered ready, as on R, so m_axi_wready_i
+  // only moves the slice. An abort zeroes a data beat in the skid entry,
+  // because only a beat already presented must keep its payload.
   w_bus_t  w_out_q;
   w_beat_t w_skid_q;
   w_beat_t w_skid;
@@ -358,7 +357,7 @@ module cel_dma_wr_track
 
   // BURSTS ON THE BUS
   // A response matches only a burst that AW has taken, so one whose ID has
-  // bursts only in the address slice is stray. The AW handshake is registered
+  // bursts only in the AW register is stray. The AW handshake is registered
   // first, so AW ready reaches a flop only, and it still counts before any
   // response to that burst leaves the B register.
   logic [CLIENTS-1:0]              aw_accept_q;
@@ -425,6 +424,8 @@ module cel_dma_wr_track
       !b_valid_q && (track_level[0] == '0) && (track_level[1] == '0);
 
   // ASSERTIONS
+  `CEL_ASSERT(AwNoneAfterHold,
+              (hold_i && !(m_axi_awvalid_o && !m_axi_awready_i)) |=> !m_axi_awvalid_o)
   `CEL_ASSERT_HANDSHAKE(AwHold, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
                                                                    m_axi_awlen_o}, 1'b0)
   `CEL_ASSERT_HANDSHAKE(WHold, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,

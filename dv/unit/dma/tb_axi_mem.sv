@@ -42,6 +42,9 @@ module tb_axi_mem
   int unsigned aw_ready_pct = 100;
   int unsigned w_ready_pct = 100;
   bit          w_block = 1'b0;  // WREADY held low
+  // address handshakes still allowed, or no limit when negative
+  int          ar_allow = -1;
+  int          aw_allow = -1;
   int unsigned r_valid_pct = 100;
   int unsigned b_valid_pct = 100;
   bit          interleave = 1'b1;
@@ -189,6 +192,9 @@ module tb_axi_mem
         if (rd_outstanding > 8) fail($sformatf("%0d reads outstanding", rd_outstanding));
       end
 
+      if (arvalid_i && arready_o && ar_allow > 0) ar_allow--;
+      if (awvalid_i && awready_o && aw_allow > 0) aw_allow--;
+
       // read data
       if (rvalid_o && rready_i) begin
         if (r_stray) begin
@@ -302,8 +308,8 @@ module tb_axi_mem
       end
       bvalid_o  <= b_busy;
 
-      arready_o <= chance(ar_ready_pct);
-      awready_o <= chance(aw_ready_pct);
+      arready_o <= chance(ar_ready_pct) && (ar_allow != 0);
+      awready_o <= chance(aw_ready_pct) && (aw_allow != 0);
       wready_o  <= chance(w_ready_pct) && !w_block;
     end
   end

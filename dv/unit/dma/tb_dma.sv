@@ -445,13 +445,15 @@ module tb;
   // W beats are matched with their bursts so that a beat of an aborted write
   // with live strobes after the abort can be counted. Only the beat already
   // presented on W when the abort arrives may still leave with its strobes.
+  // A beat may leave before the AW handshake of its burst, so each beat
+  // records whether it left after the abort started.
   typedef struct {
     logic [39:0] addr;
     logic [3:0]  id;
     int unsigned beat;
   } aw_seen_t;
   aw_seen_t           aw_seen       [$];
-  logic        [72:0] w_seen        [$];
+  logic        [73:0] w_seen        [$];
   bit                 abort_started;
   int unsigned        late_beats;
 
@@ -468,13 +470,13 @@ module tb;
       w_seen.delete();
     end else begin
       if (awvalid && awready) aw_seen.push_back('{addr: awaddr, id: awid, beat: 0});
-      if (wvalid && wready) w_seen.push_back({wdata, wstrb, wlast});
+      if (wvalid && wready) w_seen.push_back({abort_started, wdata, wstrb, wlast});
       while (aw_seen.size() != 0 && w_seen.size() != 0) begin
-        logic [72:0] w;
+        logic [73:0] w;
         logic [39:0] a;
         w = w_seen.pop_front();
         a = aw_seen[0].addr + 40'(8 * aw_seen[0].beat);
-        if (abort_started && aw_seen[0].id == 4'd1 && w[8:1] != 0 && in_cut(a)) late_beats++;
+        if (w[73] && aw_seen[0].id == 4'd1 && w[8:1] != 0 && in_cut(a)) late_beats++;
         aw_seen[0].beat++;
         if (w[0]) void'(aw_seen.pop_front());
       end
@@ -1216,7 +1218,7 @@ module tb;
     repeat (6) @(posedge clk);
   endtask
 
-  // An R or B response whose ID has bursts only in the address slice is
+  // An R or B response whose ID has bursts only offered on AR or AW is
   // stray: reported on bus_error_o with no data transfer running, and failing
   // the data transfer that runs, while the burst itself completes cleanly
   // once the bus takes it.
@@ -1229,31 +1231,31 @@ module tb;
       errs   = bus_errors;
       reads  = rd_completed[0];
       writes = wr_completed[0];
-      // descriptor read held in the AR slice
+      // descriptor read held on AR
       u_mem.ar_ready_pct = 0;
       add_read(0, 64, READ_BASE + 40'h1000 + 40'(round * 64));
       wait_address(0, 0);
       repeat (round * 3) @(posedge clk);
       send_stray(0, 0);
       if (bus_errors != errs + 1)
-        fail("stray R with the ID of a burst in the AR slice not reported");
-      if (rd_completed[0] != reads) fail("descriptor read ended while its burst was in the AR slice");
+        fail("stray R with the ID of a burst held on AR not reported");
+      if (rd_completed[0] != reads) fail("descriptor read ended while its burst was held on AR");
       u_mem.ar_ready_pct = 100;
       wait_drain();
 
-      // completion write held in the AW slice
+      // completion write held on AW
       u_mem.aw_ready_pct = 0;
       add_write(0, 16);
       wait_address(1, 0);
       repeat (round * 3) @(posedge clk);
       send_stray(1, 0);
       if (bus_errors != errs + 2)
-        fail("stray B with the ID of a burst in the AW slice not reported");
-      if (wr_completed[0] != writes) fail("completion write done while its burst was in the AW slice");
+        fail("stray B with the ID of a burst held on AW not reported");
+      if (wr_completed[0] != writes) fail("completion write done while its burst was held on AW");
       u_mem.aw_ready_pct = 100;
       wait_drain();
 
-      // data read held in the AR slice: the read fails, nothing is reported
+      // data read held on AR: the read fails, nothing is reported
       u_mem.ar_ready_pct = 0;
       add_read(1, 64, READ_BASE + 40'h2000 + 40'(round * 64), 1);
       wait_address(0, 1);
@@ -1261,7 +1263,7 @@ module tb;
       u_mem.ar_ready_pct = 100;
       wait_drain();
 
-      // data write held in the AW slice: the write fails, nothing is reported
+      // data write held on AW: the write fails, nothing is reported
       u_mem.aw_ready_pct = 0;
       add_write(1, 40, '0, 1);
       wait_address(1, 1);
@@ -1282,12 +1284,14 @@ module tb;
   endtask
 
   // BUS STALL
-  // Port handshakes and client beats, counted from reset.
-  int unsigned ar_shakes, aw_shakes, w_shakes, r_shakes, b_shakes, client_beats;
+  // Port handshakes, the beats of the bursts AW took and client beats,
+  // counted from reset.
+  int unsigned ar_shakes, aw_shakes, aw_beats, w_shakes, r_shakes, b_shakes, client_beats;
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_shakes = 0;
       aw_shakes = 0;
+      aw_beats = 0;
       w_shakes = 0;
       r_shakes = 0;
       b_shakes = 0;
@@ -1295,12 +1299,47 @@ module tb;
     end else begin
       if (arvalid && arready) ar_shakes++;
       if (awvalid && awready) aw_shakes++;
+      if (awvalid && awready) aw_beats += awlen + 1;
       if (wvalid && wready) w_shakes++;
       if (rvalid && rready) r_shakes++;
       if (bvalid && bready) b_shakes++;
       if ((desc_valid && desc_ready) || (rd_shake_valid && rd_shake_ready) ||
           (rd_pack_valid && rd_pack_ready))
         client_beats++;
+    end
+  end
+
+  // Once the bus is stalled, AR and AW offer only a request that waited in
+  // the cycle before.
+  logic ar_waited, aw_waited;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_waited = 0;
+      aw_waited = 0;
+    end else begin
+      if (stall && arvalid && !ar_waited) fail("AR request first offered while stalled");
+      if (stall && awvalid && !aw_waited) fail("AW request first offered while stalled");
+      ar_waited = arvalid && !arready;
+      aw_waited = awvalid && !awready;
+    end
+  end
+
+  // stalls with a request at a free AR or AW arbiter in the cycle before
+  int unsigned edge_reads, edge_writes;
+  logic stall_prev, rd_edge_prev, wr_edge_prev;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stall_prev   = 0;
+      rd_edge_prev = 0;
+      wr_edge_prev = 0;
+    end else begin
+      if (stall && !stall_prev) begin
+        if (rd_edge_prev) edge_reads++;
+        if (wr_edge_prev) edge_writes++;
+      end
+      stall_prev   = stall;
+      rd_edge_prev = (dut.rd_req_valid != '0) && !arvalid;
+      wr_edge_prev = (dut.wr_req_valid != '0) && !awvalid;
     end
   end
 
@@ -1386,6 +1425,146 @@ module tb;
     end
   endtask
 
+  // The subordinate takes one address and then holds AR (round 0) or AW
+  // (round 1) low until after the stall, while a request is offered and more
+  // wait behind it. Once AR or AW takes again only the offered request goes
+  // out, W carries exactly the beats of the bursts that AW took, abandoned
+  // falls once they are answered, and no late beat reaches a client.
+  task automatic test_stall_request();
+    for (int round = 0; round < 2; round++) begin
+      int unsigned waited;
+      int unsigned ar_at, aw_at, ar_offered, aw_offered, beats_at;
+      set_pressure(0);
+      u_mem.rd_latency = 30;
+      u_mem.wr_latency = 20;
+      bus_bound = BOUND_FLOOR;
+      if (round == 0) begin
+        u_mem.ar_allow = 1;
+        add_read(1, 4000);
+        add_read(0, 64);
+      end else begin
+        u_mem.aw_allow = 1;
+        add_write(1, 3000);
+        add_write(0, 16);
+      end
+      waited = 0;
+      while (!stall && waited < 2 * BOUND_FLOOR) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!stall) begin
+        fail($sformatf(
+             "round %0d: no stall %0d cycles after the address channel stopped", round, waited));
+        return;
+      end
+      @(posedge clk);
+      if (!idle || !wr_idle) fail($sformatf("round %0d: not idle after the stall", round));
+      if (!abandoned) fail($sformatf("round %0d: nothing abandoned", round));
+      if (round == 0 && !(arvalid && dut.rd_req_valid[1]))
+        fail("round 0: no AR offered with a data burst waiting behind it");
+      if (round == 1 && !(awvalid && dut.wr_req_valid[1]))
+        fail("round 1: no AW offered with a data burst waiting behind it");
+
+      // the subordinate takes addresses again
+      ar_at = ar_shakes;
+      aw_at = aw_shakes;
+      ar_offered = arvalid ? 1 : 0;
+      aw_offered = awvalid ? 1 : 0;
+      beats_at = client_beats;
+      u_mem.ar_allow = -1;
+      u_mem.aw_allow = -1;
+      waited = 0;
+      while (abandoned && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (abandoned) fail($sformatf("round %0d: abandoned still set", round));
+      repeat (100) @(posedge clk);
+      if (ar_shakes - ar_at != ar_offered)
+        fail($sformatf("round %0d: %0d AR handshakes after the stall, %0d offered", round,
+                       ar_shakes - ar_at, ar_offered));
+      if (aw_shakes - aw_at != aw_offered)
+        fail($sformatf("round %0d: %0d AW handshakes after the stall, %0d offered", round,
+                       aw_shakes - aw_at, aw_offered));
+      if (w_shakes != aw_beats)
+        fail($sformatf("round %0d: %0d W beats for bursts of %0d", round, w_shakes, aw_beats));
+      if (!u_mem.quiet()) fail($sformatf("round %0d: the subordinate still owes responses", round));
+      if (client_beats != beats_at)
+        fail($sformatf("round %0d: %0d late beats reached a client", round, client_beats - beats_at));
+      if (bus_errors != 0) fail($sformatf("round %0d: late responses reported as stray", round));
+      if (!idle || !stall)
+        fail($sformatf("round %0d: not idle and stalled after the late responses", round));
+
+      // joint reset, then clean transfers under the floor bound
+      #1 rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      for (int c = 0; c < 2; c++) begin
+        rd_todo[c].delete();
+        rd_live[c].delete();
+        wr_todo[c].delete();
+        wr_live[c].delete();
+        wr_stream[c].delete();
+      end
+      @(negedge clk);
+      rst_n = 1'b1;
+      @(posedge clk);
+      random_traffic(30, 3000);
+      wait_drain();
+      if (stall) fail($sformatf("round %0d: stall on a healthy bus", round));
+    end
+  endtask
+
+  // The subordinate stops answering a read, and a descriptor read and a
+  // completion write are requested around the cycle before the stall, one
+  // cycle later in each round. A request that reaches a free arbiter in that
+  // cycle is held back, so none is first offered once the bus is stalled.
+  task automatic test_stall_edge();
+    edge_reads  = 0;
+    edge_writes = 0;
+    for (int round = 0; round < 8; round++) begin
+      longint t;
+      int unsigned waited;
+      set_pressure(0);
+      u_mem.rd_latency = 10;
+      bus_bound = BOUND_FLOOR;
+      u_mem.r_valid_pct = 0;
+      add_read(1, 64);
+      while (!(arvalid && arready)) @(posedge clk);
+      t = $time / 10;
+      while ($time / 10 < t + BOUND_FLOOR - 6 + round) @(posedge clk);
+      add_read(0, 64);
+      add_write(0, 16);
+      waited = 0;
+      while (!stall && waited < 100) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!stall) fail($sformatf("round %0d: no stall", round));
+      repeat (50) @(posedge clk);
+
+      // joint reset
+      u_mem.r_valid_pct = 100;
+      #1 rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      for (int c = 0; c < 2; c++) begin
+        rd_todo[c].delete();
+        rd_live[c].delete();
+        wr_todo[c].delete();
+        wr_live[c].delete();
+        wr_stream[c].delete();
+      end
+      @(negedge clk);
+      rst_n = 1'b1;
+      @(posedge clk);
+    end
+    $display("stalls with a request at a free arbiter the cycle before: %0d AR, %0d AW", edge_reads,
+             edge_writes);
+    if (edge_reads == 0) fail("no read request met the cycle before a stall");
+    if (edge_writes == 0) fail("no write request met the cycle before a stall");
+    random_traffic(30, 3000);
+    wait_drain();
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -1420,6 +1599,8 @@ module tb;
       "wready": test_wready();
       "stray_slice": test_stray_slice();
       "stall": test_stall();
+      "stall_request": test_stall_request();
+      "stall_edge": test_stall_edge();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += u_mem.errors;

@@ -1,6 +1,7 @@
 DMA_DIR   := $(CEL_ROOT)/dv/unit/dma
 DMA_BUILD := $(BUILD)/dma
-DMA_CASES := random outstanding errors abort protocol isolation reset buffer slice wready stray_slice stall
+DMA_CASES := random outstanding errors abort protocol isolation reset buffer slice wready stray_slice stall \
+             stall_request stall_edge
 
 TESTS += $(addprefix dma_,$(DMA_CASES)) dma_random_seed2 dma_abort_seed2 dma_verilator
 
@@ -30,3 +31,5 @@ test-dma_verilator:
 	$(DMA_BUILD)/verilator/tb_dma +test=wready +seed=1
 	$(DMA_BUILD)/verilator/tb_dma +test=stray_slice +seed=1
 	$(DMA_BUILD)/verilator/tb_dma +test=stall +seed=1
+	$(DMA_BUILD)/verilator/tb_dma +test=stall_request +seed=1
+	$(DMA_BUILD)/verilator/tb_dma +test=stall_edge +seed=1
