@@ -1514,9 +1514,14 @@ A burst enters its tracker when it is loaded, and a response matches it
 only once AR or AW has taken it. Each tracker counts, per ID, the bursts that
 the bus has taken and that have not ended. The handshake is registered before
 it counts, which still comes before any response to that burst leaves its
-slice. A response whose ID has no such burst is stray,
+slice. A response whose ID has no such burst at its own handshake is stray,
 also when a burst of that ID waits in the request register, and that burst
-completes when the bus takes and answers it.
+completes when the bus takes and answers it. Each R beat enters the R slice
+with the number of bursts of each ID that AR had taken by then, counted
+modulo 16, and leaves it known only while that number is ahead of the bursts
+of its ID ended since. A beat held in the slice while a cut burst is padded
+is so judged as at its handshake, even when AR takes a burst of its ID during
+the wait.
 
 The bus watchdog (cel_dma_watch) keeps seven wait counts: one each for AR,
 AW and W while a request or beat is offered, and one per ID on R and on B
@@ -1550,11 +1555,6 @@ the corrected-upset count, and the value in use is held at the floor of
 entropy wait count in cel_csr_entropy runs while a request has bytes to
 place and the TRNG buffer is empty, restarts at every word taken and, like
 the bus counts, restarts on a parity error.
-
-One case is not caught. An R beat that waits in the R slice while the tracker
-pads a burst cut short by an early RLAST is decoded only after the padding,
-so a burst that AR takes during that wait can claim a stray beat that arrived
-before it. It takes a subordinate that breaks the protocol twice in a row.
 
 cel_jobq and cel_csr
 --------------------

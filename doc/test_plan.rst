@@ -1066,6 +1066,11 @@ rules, WLAST and the hold of every presented payload.
      - a descriptor read and a completion write requested around the cycle
        before a stall, one cycle later in each round: no request is first
        offered on AR or AW once the bus is stalled
+   * - ``dma_stray_pad``
+     - a data burst cut by RLAST on its first beat as the only one owed, a
+       stray R beat while the DMA pads it, and AR taking the next burst while
+       that beat waits in the R slice: the beat counts as one stray, the read
+       fails, and at most eight reads are outstanding
 
 Cover points
 ------------

@@ -140,14 +140,48 @@ module cel_dma_rd_track
     );
   end
 
+  // BURSTS ON THE BUS
+  // A beat matches only a burst that AR took before its own handshake, so
+  // one whose ID has bursts only in the AR register is stray. Each beat
+  // enters the R slice with the number of bursts of each ID taken so far,
+  // counted modulo 16 as those owed plus those ended, and is known while
+  // that number is ahead of the bursts of its ID ended since. A beat held in
+  // the slice while a cut burst is padded is so judged as at its handshake,
+  // whatever AR takes meanwhile. The AR handshake is registered first, so AR
+  // ready reaches a flop only, and it still counts for a beat taken in the
+  // next cycle, the first that may belong to that burst.
+  logic [CLIENTS-1:0]              ar_accept_q;
+  logic [CLIENTS-1:0][TRACK_W-1:0] accepted_q;
+  logic [CLIENTS-1:0][TRACK_W-1:0] ended_q;
+  logic [CLIENTS-1:0][TRACK_W-1:0] taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_accept_q <= '0;
+      accepted_q  <= '0;
+      ended_q     <= '0;
+    end else begin
+      for (int unsigned id = 0; id < CLIENTS; id++) begin
+        ar_accept_q[id] <= m_axi_arvalid_o && m_axi_arready_i && (ar_out.id == 1'(id));
+        accepted_q[id]  <= accepted_q[id] + TRACK_W'(ar_accept_q[id]) - TRACK_W'(track_pop[id]);
+        ended_q[id]     <= ended_q[id] + TRACK_W'(track_pop[id]);
+      end
+    end
+  end
+
+  for (genvar id = 0; id < CLIENTS; id++) begin : gen_taken
+    assign taken[id] = accepted_q[id] + ended_q[id] + TRACK_W'(ar_accept_q[id]);
+  end
+
   // READ DATA CHANNEL
   // Every R field is registered in the response slice before any decode, and
   // R ready comes from the slice's own register.
   typedef struct packed {
-    logic [AXI_ID_W-1:0]   id;
-    logic [AXI_DATA_W-1:0] data;
-    logic [1:0]            resp;
-    logic                  last;
+    logic [CLIENTS-1:0][TRACK_W-1:0] taken;  // bursts taken on AR before the beat
+    logic [AXI_ID_W-1:0]             id;
+    logic [AXI_DATA_W-1:0]           data;
+    logic [1:0]                      resp;
+    logic                            last;
   } r_word_t;
 
   r_word_t               r_in;
@@ -167,6 +201,7 @@ module cel_dma_rd_track
   logic                  padding;
 
   assign r_in = '{
+          taken: taken,
           id: m_axi_rid_i,
           data: m_axi_rdata_i,
           resp: m_axi_rresp_i,
@@ -186,30 +221,10 @@ module cel_dma_rd_track
       .out_data_o (r_beat)
   );
 
-  // BURSTS ON THE BUS
-  // A beat matches only a burst that AR has taken, so one whose ID has bursts
-  // only in the AR register is stray. The AR handshake is registered first,
-  // so AR ready reaches a flop only, and it still counts before any beat of
-  // that burst leaves the R slice.
-  logic [CLIENTS-1:0]              ar_accept_q;
-  logic [CLIENTS-1:0][TRACK_W-1:0] accepted_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_accept_q <= '0;
-      accepted_q  <= '0;
-    end else begin
-      for (int unsigned id = 0; id < CLIENTS; id++) begin
-        ar_accept_q[id] <= m_axi_arvalid_o && m_axi_arready_i && (ar_out.id == 1'(id));
-        accepted_q[id]  <= accepted_q[id] + TRACK_W'(ar_accept_q[id]) - TRACK_W'(track_pop[id]);
-      end
-    end
-  end
-
   assign padding = (pad_q != '0);
   assign r_take = r_valid && !padding;
   assign r_id = r_beat.id[0];
-  assign r_known = (r_beat.id < AXI_ID_W'(CLIENTS)) && (accepted_q[r_id] != '0);
+  assign r_known = (r_beat.id < AXI_ID_W'(CLIENTS)) && (r_beat.taken[r_id] != ended_q[r_id]);
   assign r_expect_last = (count_q[r_id] == track_len[r_id]);
   assign r_end = r_take && r_known && (r_expect_last || r_beat.last);
   assign r_last_error = (r_beat.last != r_expect_last);
@@ -277,6 +292,9 @@ module cel_dma_rd_track
 
   // ASSERTIONS
   `CEL_ASSERT(RdOutstandingMax, outstanding_q <= OUT_W'(AXI_MAX_READS))
+  `CEL_ASSERT(
+      RdOnBusMax,
+      32'(accepted_q[0]) + 32'(accepted_q[1]) + 32'(ar_accept_q[0]) + 32'(ar_accept_q[1]) <= AXI_MAX_READS)
   `CEL_ASSERT(ArNoneAfterHold,
               (hold_i && !(m_axi_arvalid_o && !m_axi_arready_i)) |=> !m_axi_arvalid_o)
   `CEL_ASSERT(RdTrackNoOverflow,
@@ -294,5 +312,7 @@ module cel_dma_rd_track
     `CEL_ASSERT(RdAcceptedTracked,
                 TRACK_W'(accepted_q[id]) + TRACK_W'(ar_accept_q[id]) <= track_level[id])
     `CEL_ASSERT(RdAcceptedHead, (accepted_q[id] != '0) |-> track_valid[id])
+    `CEL_ASSERT(RdBeatOwedAtHandshake,
+                r_valid |-> (TRACK_W'(r_beat.taken[id] - ended_q[id]) <= accepted_q[id]))
   end
 endmodule

@@ -69,6 +69,9 @@ module tb_axi_mem
 
   logic       [7:0] mem                   [logic [39:0]];
 
+  // beat that carries the early RLAST, or a random one when negative
+  int               early_rlast_at = -1;
+
   function automatic logic [7:0] read_byte(input logic [39:0] addr);
     if (mem.exists(addr)) return mem[addr];
     return pattern(addr);
@@ -180,7 +183,8 @@ module tb_axi_mem
         b.end_at = arlen_i;
         b.no_last = 0;
         if (early_rlast_id == int'(arid_i) && arlen_i > 0) begin
-          b.end_at = rnd_range(0, arlen_i - 1);
+          b.end_at = (early_rlast_at >= 0 && early_rlast_at < int'(arlen_i)) ? early_rlast_at :
+              rnd_range(0, arlen_i - 1);
           early_rlast_id = -1;
         end else if (missing_rlast_id == int'(arid_i)) begin
           b.no_last = 1;

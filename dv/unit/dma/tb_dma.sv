@@ -1284,9 +1284,10 @@ module tb;
   endtask
 
   // BUS STALL
-  // Port handshakes, the beats of the bursts AW took and client beats,
-  // counted from reset.
+  // Port handshakes, the beats of the bursts AW took, client beats and
+  // stray R beats, counted from reset.
   int unsigned ar_shakes, aw_shakes, aw_beats, w_shakes, r_shakes, b_shakes, client_beats;
+  int unsigned rd_strays;
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_shakes = 0;
@@ -1296,10 +1297,12 @@ module tb;
       r_shakes = 0;
       b_shakes = 0;
       client_beats = 0;
+      rd_strays = 0;
     end else begin
       if (arvalid && arready) ar_shakes++;
       if (awvalid && awready) aw_shakes++;
       if (awvalid && awready) aw_beats += awlen + 1;
+      if (dut.rd_stray) rd_strays++;
       if (wvalid && wready) w_shakes++;
       if (rvalid && rready) r_shakes++;
       if (bvalid && bready) b_shakes++;
@@ -1565,6 +1568,56 @@ module tb;
     wait_drain();
   endtask
 
+  // A data burst that RLAST cuts on its first beat is the only one owed and
+  // the next waits on AR. A stray R beat of ID 1 arrives while the DMA pads
+  // the cut burst, and AR takes the next burst while that beat waits in the
+  // R slice. The beat is stray all the same: it is counted once, the read
+  // fails, at most eight reads are outstanding, and later transfers are exact.
+  task automatic test_stray_pad();
+    for (int round = 0; round < 3; round++) begin
+      int unsigned strays;
+      int unsigned n;
+      set_pressure(0);
+      u_mem.rd_latency = 20 + 20 * round;
+      u_mem.ar_allow = 1;
+      u_mem.early_rlast_id = 1;
+      u_mem.early_rlast_at = 0;
+      strays = rd_strays;
+      add_read(1, 4096, READ_BASE + 40'h3_0000 + 40'(round * 8192), 1);
+
+      // the early RLAST, then the stray beat
+      n = 0;
+      while (!(rvalid && rready && rlast && rid == 4'd1)) begin
+        @(posedge clk);
+        if (++n > 2000) begin
+          fail("no early RLAST");
+          return;
+        end
+      end
+      u_mem.stray_r_id = 1;
+      @(posedge clk);
+      while (!(rvalid && rready)) @(posedge clk);
+      if (rid != 4'd1) fail("the beat after the early RLAST is not of ID 1");
+
+      // AR takes the next burst while the stray beat waits
+      u_mem.ar_allow = -1;
+      while (!(arvalid && arready)) @(posedge clk);
+      if (!(dut.u_rd_track.padding && dut.u_rd_track.r_valid))
+        fail("AR took the next burst with no stray beat waiting in the R slice");
+      wait_drain();
+      if (rd_strays != strays + 1)
+        fail($sformatf("round %0d: %0d stray beats counted, want 1", round, rd_strays - strays));
+      u_mem.early_rlast_at = -1;
+
+      add_read(1, rnd_range(1, 3000));
+      add_read(0, rnd_range(1, 200));
+      add_write(1, rnd_range(1, 3000));
+      wait_drain();
+    end
+    if (bus_errors != 0)
+      fail($sformatf("%0d stray reports for strays of a running read", bus_errors));
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -1601,6 +1654,7 @@ module tb;
       "stall": test_stall();
       "stall_request": test_stall_request();
       "stall_edge": test_stall_edge();
+      "stray_pad": test_stray_pad();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += u_mem.errors;

@@ -1,7 +1,7 @@
 DMA_DIR   := $(CEL_ROOT)/dv/unit/dma
 DMA_BUILD := $(BUILD)/dma
 DMA_CASES := random outstanding errors abort protocol isolation reset buffer slice wready stray_slice stall \
-             stall_request stall_edge
+             stall_request stall_edge stray_pad
 
 TESTS += $(addprefix dma_,$(DMA_CASES)) dma_random_seed2 dma_abort_seed2 dma_verilator
 
@@ -33,3 +33,4 @@ test-dma_verilator:
 	$(DMA_BUILD)/verilator/tb_dma +test=stall +seed=1
 	$(DMA_BUILD)/verilator/tb_dma +test=stall_request +seed=1
 	$(DMA_BUILD)/verilator/tb_dma +test=stall_edge +seed=1
+	$(DMA_BUILD)/verilator/tb_dma +test=stray_pad +seed=1
