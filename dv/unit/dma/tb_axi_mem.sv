@@ -42,6 +42,9 @@ module tb_axi_mem
   int unsigned aw_ready_pct = 100;
   int unsigned w_ready_pct = 100;
   bit          w_block = 1'b0;  // WREADY held low
+  // address handshakes still allowed, or no limit when negative
+  int          ar_allow = -1;
+  int          aw_allow = -1;
   int unsigned r_valid_pct = 100;
   int unsigned b_valid_pct = 100;
   bit          interleave = 1'b1;
@@ -65,6 +68,9 @@ module tb_axi_mem
   int               missing_rlast_id = -1;
 
   logic       [7:0] mem                   [logic [39:0]];
+
+  // beat that carries the early RLAST, or a random one when negative
+  int               early_rlast_at = -1;
 
   function automatic logic [7:0] read_byte(input logic [39:0] addr);
     if (mem.exists(addr)) return mem[addr];
@@ -177,7 +183,8 @@ module tb_axi_mem
         b.end_at = arlen_i;
         b.no_last = 0;
         if (early_rlast_id == int'(arid_i) && arlen_i > 0) begin
-          b.end_at = rnd_range(0, arlen_i - 1);
+          b.end_at = (early_rlast_at >= 0 && early_rlast_at < int'(arlen_i)) ? early_rlast_at :
+              rnd_range(0, arlen_i - 1);
           early_rlast_id = -1;
         end else if (missing_rlast_id == int'(arid_i)) begin
           b.no_last = 1;
@@ -188,6 +195,9 @@ module tb_axi_mem
         if (rd_outstanding > max_outstanding_seen) max_outstanding_seen = rd_outstanding;
         if (rd_outstanding > 8) fail($sformatf("%0d reads outstanding", rd_outstanding));
       end
+
+      if (arvalid_i && arready_o && ar_allow > 0) ar_allow--;
+      if (awvalid_i && awready_o && aw_allow > 0) aw_allow--;
 
       // read data
       if (rvalid_o && rready_i) begin
@@ -302,8 +312,8 @@ module tb_axi_mem
       end
       bvalid_o  <= b_busy;
 
-      arready_o <= chance(ar_ready_pct);
-      awready_o <= chance(aw_ready_pct);
+      arready_o <= chance(ar_ready_pct) && (ar_allow != 0);
+      awready_o <= chance(aw_ready_pct) && (aw_allow != 0);
       wready_o  <= chance(w_ready_pct) && !w_block;
     end
   end
