@@ -150,7 +150,9 @@ reach BUS_BOUND declares the stall. Once the bus is stalled:
   stops (STATUS.RING_STOPPED). RING_RESET does not restart it.
 * Every burst still owed is abandoned. The engine sends no further request
   on AR or AW, and a request that it already offers stays offered. Its burst
-  is abandoned too once it is taken. W still
+  is abandoned too once it is taken. Because no new request is offered
+  while any count stands at 4,096 or more, none is first offered once the
+  bus is stalled. W still
   carries the beats of every burst that AW has taken or offers, so a
   subordinate that recovers sees whole bursts. ``m_axi_rready_o`` and ``m_axi_bready_o`` stay high,
   and every R beat and B response that arrives later is taken and dropped.
@@ -1206,7 +1208,7 @@ a job (see below), unless the upset is corrected (see Corrected upsets).
      - cel_dma
      - yes
      - the copies vote and are written back in every cycle
-   * - outstanding counts, burst trackers and address slices
+   * - outstanding counts, burst trackers and AR and AW request registers
      - cel_dma
      - no check
      - an upset there can send a burst elsewhere or leave a client waiting
@@ -1338,8 +1340,8 @@ a job (see below), unless the upset is corrected (see Corrected upsets).
      - a beat is checked in the slice from its load until it is taken; an
        upset in a write client's buffer is found there
 
-The packing unit, the register block, the AR, AW and R register slices and the DMA
-read buffer's level and pointers carry no check, so an upset of them is never
+The packing unit, the register block, the AR and AW request registers, the R
+register slice and the DMA read buffer's level and pointers carry no check, so an upset of them is never
 flagged. A failed check of cel_arith's take stage state sets SRAM_DED, as the
 unit's other checks do. With PATHS = 2 a failed check of cel_tree's two-path storage sets
 ALARM_CAUSE.PARITY, and one of cel_arith's path pairs or v buffer indexes sets
