@@ -1341,8 +1341,8 @@ a job (see below), unless the upset is corrected (see Corrected upsets).
        upset in a write client's buffer is found there
 
 The packing unit, the register block, the AR and AW request registers, the R
-register slice and the DMA read buffer's level and pointers carry no check, so an upset of them is never
-flagged. A failed check of cel_arith's take stage state sets SRAM_DED, as the
+register slice and the DMA read buffer's level and pointers carry no check,
+so an upset of them is never flagged. A failed check of cel_arith's take stage state sets SRAM_DED, as the
 unit's other checks do. With PATHS = 2 a failed check of cel_tree's two-path storage sets
 ALARM_CAUSE.PARITY, and one of cel_arith's path pairs or v buffer indexes sets
 SRAM_DED.
