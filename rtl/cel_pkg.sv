@@ -379,7 +379,7 @@ package cel_pkg;
     tree_side_e side;
     tree_reg_e reg_sel;
     logic to_pack;  // emit towards cel_pack instead of cel_shake
-    logic to_path;  // Sign-side seed towards the Verify side, for verify after sign
+    logic to_path;  // verify after sign: Sign-side seed or dig_msg towards the Verify side
     logic hidden;  // Sign-side TR_COVER_QUERY of a round taken as unrevealed
     logic core;  // core of the round's seeds, cmt_1 and leaf
     logic [ROUND_W-1:0] round;

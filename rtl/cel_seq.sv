@@ -43,7 +43,7 @@ module cel_seq
     input  logic           [     PATHS-1:0] shake_cmd_ready_i,
     output shake_cmd_t     [     PATHS-1:0] shake_cmd_o,
     input  logic           [     PATHS-1:0] shake_done_i,
-    output logic                            shadow_all_o,        // every sponge but the message hash
+    output logic                            shadow_all_o,        // every sponge in lockstep
     // cel_sample, one per path
     output logic           [     PATHS-1:0] sample_cmd_valid_o,
     input  logic           [     PATHS-1:0] sample_cmd_ready_i,

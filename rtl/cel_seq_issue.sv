@@ -269,8 +269,9 @@ module cel_seq_issue
 
     shake_next = '0;
     shake_next.shake256 = (cfg_i.desc.lambda != LAMBDA_128);
-    // KEYGEN, SIGN and PRESIGN keep the shadow state on all but the message hash
-    shake_next.secret = word_i.secret || (shadow_all_i && (word_i.src != ABS_DMA));
+    // KEYGEN, SIGN and PRESIGN keep the shadow state on every sponge, the message hash
+    // included, because verify after sign takes that digest as the SIGN made it
+    shake_next.secret = word_i.secret || shadow_all_i;
     shake_next.resume = (word_i.resume == RES_ALWAYS) ||
                         ((word_i.resume == RES_AFTER_FIRST) && (round != '0));
     shake_next.suspend = word_i.suspend;

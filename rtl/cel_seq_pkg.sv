@@ -173,7 +173,7 @@ package cel_seq_pkg;
     logic                            field_z;
     logic                            to_dma;   // also the tree's to_pack
     logic                            zero;     // write: zero bytes, nothing taken from the stream
-    logic                            to_path;  // tree: seed towards the Verify side
+    logic                            to_path;  // tree: Sign-side seed or dig_msg towards the Verify side
     logic                            hidden;   // tree: the round must not be revealed
     logic                            restart;  // cursor: restart at len0; two paths, with prev: two steps back
     tree_side_e                      side;

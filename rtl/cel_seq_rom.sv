@@ -51,7 +51,10 @@ module cel_seq_rom
   localparam int unsigned L_S_CLEAN = L_S_DONE + 5;
   localparam int unsigned L_S_PARK = L_S_CLEAN + 6;
   localparam int unsigned L_S_VAS = L_S_PARK + 1;
-  localparam int unsigned L_VAS_SEED = L_S_VAS + 3;
+  localparam int unsigned L_VAS_EXPAND_V = L_S_VAS + 11;
+  localparam int unsigned L_VAS_TAG = L_VAS_EXPAND_V + 4;
+  localparam int unsigned L_VAS_HEADER = L_VAS_TAG + 2;
+  localparam int unsigned L_VAS_SEED = L_VAS_HEADER + 12;
   localparam int unsigned L_SLOT_CLEAN = L_VAS_SEED + 6;
   localparam int unsigned L_SCRUB = ENTRY_SCRUB;
   localparam int unsigned L_REVOKE = ENTRY_REVOKE;
@@ -310,6 +313,14 @@ module cel_seq_rom
   function automatic uword_t u_tree_path(input tree_op_e op, input tree_reg_e reg_sel);
     uword_t w;
     w = u_tree_sign_reg(op, reg_sel);
+    w.to_path = 1'b1;
+    return w;
+  endfunction
+
+  // Verify-side chall1 input with the SIGN's own dig_msg
+  function automatic uword_t u_tree_own_msg(input tree_op_e op);
+    uword_t w;
+    w = u_tree(op, TREG_SALT);
     w.to_path = 1'b1;
     return w;
   endfunction
@@ -898,11 +909,46 @@ module cel_seq_rom
       // PRESIGN parks with everything up to dig_cmt in place
       L_S_PARK + 0: word_o = u_end(ST_OK);
 
-      // Verify after sign reads the signature back once every write has its
-      // response, and re-expands the matrices. A rejection ends as a fault.
+      // Verify after sign re-expands the matrices and reads the signature
+      // back once every write has its response. It reads no message byte:
+      // dig_chall1 takes the SIGN's own dig_msg from the Sign side, and the
+      // VERIFY program goes on from there. A rejection ends as a fault.
       L_S_VAS + 0: word_o = u_wait(M_ALL);
       L_S_VAS + 1: word_o = u_mat(MAT_TAG_CLEAR);
-      L_S_VAS + 2: word_o = u_jump(COND_ALWAYS, 1'b0, L_VERIFY);
+      L_S_VAS + 2: word_o = u_key(KEY_SELECT);
+      L_S_VAS + 3: word_o = u_jump(COND_VARIANT_G, 1'b1, L_VAS_EXPAND_V);
+      L_S_VAS + 4: word_o = u_mat(MAT_EXPAND_W);
+      L_S_VAS + 5: word_o = u_sample(SMP_FZ, SDST_MAT, VAL_W_ELEMS, VAL_BUDGET_W);
+      L_S_VAS + 6: word_o = u_sample(SMP_FP, SDST_MAT, VAL_V_ELEMS, VAL_BUDGET_V);
+      L_S_VAS + 7:
+      word_o =
+          u_shake(ABS_KEY_PUBLIC, DSEL_C3T_P2, SQZ_FIFO_Z, VAL_BUDGET_W, SQZ_FIFO_P, VAL_BUDGET_V);
+      L_S_VAS + 8: word_o = u_key(KEY_READ_SEEDPK);
+      L_S_VAS + 9: word_o = u_mat(MAT_EXPAND_V);
+      L_S_VAS + 10: word_o = u_jump(COND_ALWAYS, 1'b0, L_VAS_TAG);
+
+      L_VAS_EXPAND_V + 0: word_o = u_mat(MAT_EXPAND_V);
+      L_VAS_EXPAND_V + 1: word_o = u_sample(SMP_FP, SDST_MAT, VAL_V_ELEMS, VAL_BUDGET_V);
+      L_VAS_EXPAND_V + 2:
+      word_o = u_shake(ABS_KEY_PUBLIC, DSEL_C3T_P2, SQZ_FIFO_P, VAL_BUDGET_V, SQZ_NONE, VAL_ZERO);
+      L_VAS_EXPAND_V + 3: word_o = u_key(KEY_READ_SEEDPK);
+
+      L_VAS_TAG + 0: word_o = u_wait(M_MAT | M_SAMPLE | M_SHAKE | M_KEYS);
+      L_VAS_TAG + 1: word_o = u_mat(MAT_TAG_SET);
+
+      // s row and signature header as in VERIFY, then dig_chall1
+      L_VAS_HEADER + 0:  word_o = u_mat(MAT_LOAD_S);
+      L_VAS_HEADER + 1:  word_o = u_key(KEY_READ_S);
+      L_VAS_HEADER + 2:  word_o = u_tree(TR_LOAD, TREG_SALT);
+      L_VAS_HEADER + 3:  word_o = u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2);
+      L_VAS_HEADER + 4:  word_o = u_read(ADDR_SIG, VAL_LB6, RDST_PACK);
+      L_VAS_HEADER + 5:  word_o = u_tree(TR_LOAD, TREG_DIG_CMT);
+      L_VAS_HEADER + 6:  word_o = u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2);
+      L_VAS_HEADER + 7:  word_o = u_tree(TR_LOAD, TREG_DIG_CHALL2);
+      L_VAS_HEADER + 8:  word_o = u_parse(PK_PARSE_BYTES, PDST_TREE, 1'b0, VAL_LB2);
+      L_VAS_HEADER + 9:  word_o = u_shake(ABS_TREE, DSEL_H0, SQZ_TREE, VAL_LB2, SQZ_NONE, VAL_ZERO);
+      L_VAS_HEADER + 10: word_o = u_tree_own_msg(TR_EMIT_CHALL1_IN);
+      L_VAS_HEADER + 11: word_o = u_jump(COND_ALWAYS, 1'b0, L_V_CHALL + 2);
 
       // path seed of a cover node from the Sign-side seed tree
       L_VAS_SEED + 0: word_o = lp(u_jump(COND_EQUAL, 1'b1, L_VAS_SEED + 4));

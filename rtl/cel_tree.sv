@@ -140,6 +140,8 @@ module cel_tree
   ff_beat_t sign_ff;
   logic sign_out_valid;
   bs_beat_t sign_out;
+  logic [DIGEST_W-1:0] sign_dig_msg;
+  logic sign_dig_msg_valid;
   logic to_sign;
 
   // The cmt_1 registers of two paths take the TREG_CMT1 commands of both sides. With one path
@@ -163,7 +165,8 @@ module cel_tree
   // PATH SEEDS
   // Verify after sign takes each cover node's seed from the Sign-side seed
   // tree. TR_EMIT_BODY with to_path puts it into this buffer, and the Verify
-  // side then reads it ahead of the node's Merkle value from the parser.
+  // side then reads it ahead of the node's Merkle value from the parser. Its
+  // TR_EMIT_CHALL1_IN with to_path takes dig_msg from the Sign side itself.
   logic path_q;
   logic path_in_valid;
   logic path_in_ready;
@@ -297,6 +300,7 @@ module cel_tree
       .out_ready_i      (out_ready_i),
       .out_o            (verify_out),
       .chall2_i         (chall2_i),
+      .sign_dig_msg_i   (sign_dig_msg),
       .salt_o           (salt_verify_o),
       .fault_o          (verify_fault)
   );
@@ -341,6 +345,8 @@ module cel_tree
       .out_o            (sign_out),
       .chall2_i         (chall2_i),
       .salt_o           (salt_sign_o),
+      .dig_msg_o        (sign_dig_msg),
+      .dig_msg_valid_o  (sign_dig_msg_valid),
       .sweep_done_o     (sweep_done_o),
       .fault_o          (sign_fault),
       .ded_o            (ded_o),
@@ -535,6 +541,11 @@ module cel_tree
 
   // ASSERTIONS
   `CEL_ASSERT_DIS(PathSeedOnly, path_in_valid |-> (sign_out.nbytes == 4'd8), kill_q)
+  // the Verify side takes the Sign side's dig_msg only while it is held under its check
+  `CEL_ASSERT_DIS(
+      OwnMsgHeld,
+      (verify_valid && verify_ready && (queue_cmd.op == TR_EMIT_CHALL1_IN) && queue_cmd.to_path) |-> sign_dig_msg_valid,
+      kill_q)
   `CEL_ASSERT(DoneOnce, $onehot0({verify_done, sign_done, cmt1_done}))
   `CEL_ASSERT_DIS(OneSideRuns, $onehot0({verify_valid, sign_valid, cmt1_valid}), kill_q)
   `CEL_ASSERT_DIS(SpongeOneOwner, !(verify_shake_valid && sign_shake_valid), kill_q)

@@ -45,6 +45,8 @@ module cel_tree_sign
     output bs_beat_t                  out_o,
     input  logic       [   MAX_T-1:0] chall2_i,
     output logic       [DIGEST_W-1:0] salt_o,
+    output logic       [DIGEST_W-1:0] dig_msg_o,
+    output logic                      dig_msg_valid_o,    // dig_msg holds a digest under its check
     output logic                      sweep_done_o,
     output logic                      fault_o,
     output logic                      ded_o,              // a tree memory read failed its check
@@ -104,12 +106,16 @@ module cel_tree_sign
   logic build_start_q;
 
   // REGISTERS AND BUFFERS
+  localparam int unsigned DIG_WORDS = DIGEST_W / WORD_W;
+
   logic [SIGN_REGS-1:0][DIGEST_W-1:0] reg_q;
   logic [DIGEST_W-1:0] rx_q;
+  logic [DIG_WORDS-1:0] rx_parity_q;  // one bit per received word
   logic [DIGEST_W-1:0] node_q;  // memory node on its way out
   logic [SEED_W-1:0] cur_seed_q;
 
   assign salt_o = reg_q[TREG_SALT];
+  assign dig_msg_o = reg_q[TREG_DIG_MSG];
 
   // COMMAND ACCEPT
   logic accept;
@@ -618,10 +624,11 @@ module cel_tree_sign
   // FAULTS
   // Both flags stay until the next abort or TR_CLEAR: memory check failures on
   // ded_o, illegal commands, a refused secret emit or release, a revealed
-  // round taken as hidden and a failed check of the builder's capture state
-  // on fault_o. The abort that a raised flag causes
+  // round taken as hidden, a failed check of the builder's capture state
+  // and a failed check of dig_msg on fault_o. The abort that a raised flag causes
   // clears it, also when no job runs, so an upset flag raises one fault only.
   logic mem_fault;
+  logic msg_bad;
 
   assign mem_fault = seed_fault || merkle_fault;
 
@@ -635,7 +642,7 @@ module cel_tree_sign
     end else begin
       if (mem_fault) mem_fault_q <= 1'b1;
       if (illegal_op || refused || (release_bad && !mem_fault && !mem_fault_q) || hidden_bad ||
-          leak_bad || build_error) begin
+          leak_bad || build_error || msg_bad) begin
         fault_q <= 1'b1;
       end
     end
@@ -653,7 +660,10 @@ module cel_tree_sign
   ));
 
   always_ff @(posedge clk_i) begin
-    if (rx_fire) rx_q[word_q[2:0]*WORD_W+:WORD_W] <= rx_from_rng_q ? rng_i.data : sqz_i.data;
+    if (rx_fire) begin
+      rx_q[word_q[2:0]*WORD_W+:WORD_W] <= rx_from_rng_q ? rng_i.data : sqz_i.data;
+      rx_parity_q[word_q[2:0]] <= ^(rx_from_rng_q ? rng_i.data : sqz_i.data);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -673,6 +683,58 @@ module cel_tree_sign
     end
   end
 
+  // DIG_MSG CHECK
+  // The SIGN's dig_msg is read again by the check of verify after sign, long after its capture,
+  // so each word keeps the parity taken when it was received. The register holds data from its
+  // last word until the next load or capture of dig_msg, clear or abort, and its valid bit is
+  // held with its complement.
+  logic msg_valid_q;
+  (* keep *) logic msg_valid_n_q;  // complement of msg_valid_q
+  logic msg_valid_d;
+  logic msg_load;
+  logic msg_we;
+  logic [DIG_WORDS-1:0] msg_parity_q;
+  logic [DIG_WORDS-1:0] msg_word_bad;
+
+  assign msg_load = accept && (cmd_i.op inside {TR_LOAD, TR_CAPTURE}) &&
+      (cmd_i.reg_sel == TREG_DIG_MSG);
+  assign msg_we = reg_we && (cmd_q.reg_sel == TREG_DIG_MSG);
+
+  always_comb begin
+    msg_valid_d = msg_valid_q;
+    if (abort_i || side_clear) begin
+      msg_valid_d = 1'b0;
+    end else begin
+      if (msg_load) msg_valid_d = 1'b0;
+      if (msg_we) msg_valid_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_valid_q   <= 1'b0;
+      msg_valid_n_q <= 1'b1;
+    end else begin
+      msg_valid_q   <= msg_valid_d;
+      msg_valid_n_q <= !msg_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (side_clear) msg_parity_q <= '0;
+    else if (msg_we) msg_parity_q <= rx_parity_q;
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < DIG_WORDS; w++) begin
+      msg_word_bad[w] = (WCNT_W'(w) < dig_words) &&
+          ((^reg_q[TREG_DIG_MSG][w*WORD_W+:WORD_W]) != msg_parity_q[w]);
+    end
+  end
+
+  assign msg_bad = (msg_valid_q == msg_valid_n_q) || (msg_valid_q && (msg_word_bad != '0));
+  assign dig_msg_valid_o = msg_valid_q;
+
   // OUTPUTS
   assign done_o  = (state_q == S_FINISH);
   assign equal_o = equal_q;
@@ -688,6 +750,9 @@ module cel_tree_sign
   `CEL_ASSERT_DIS(SignBuilderAlone, build_busy |-> (state_q == S_BUILD), abort_i)
   `CEL_ASSERT_DIS(SignOneStreamOwner,
                   !(build_busy && (emitting || receiving || (state_q == S_FF))), abort_i)
+  `CEL_ASSERT_DIS(SignChall1MsgHeld,
+                  (emitting && (emit_kind_q == EK_CHALL1_IN) && (part_q == 2'd0)) |-> msg_valid_q,
+                  abort_i)
   // a seed-tree node leaves only when the reference tree marks it revealed
   `CEL_ASSERT_DIS(SignSeedReleasedRevealed,
                   (emitting && (emit_kind_q == EK_LEAF) && !read_merkle_q) |-> ref_probe, abort_i)

@@ -37,6 +37,7 @@ module cel_tree_verify
     input  logic                      out_ready_i,
     output bs_beat_t                  out_o,
     input  logic       [   MAX_T-1:0] chall2_i,
+    input  logic       [DIGEST_W-1:0] sign_dig_msg_i,     // the Sign side's dig_msg
     output logic       [DIGEST_W-1:0] salt_o,
     output logic                      fault_o
 );
@@ -229,6 +230,8 @@ module cel_tree_verify
       .ref_leaf_i       (ref_leaf),
       .emit_kind_i      (emit_kind_q),
       .part_i           (part_q),
+      .msg_from_sign_i  (cmd_q.to_path),
+      .sign_dig_msg_i   (sign_dig_msg_i),
       .ff_kind_i        (ff_kind_q),
       .emit_word_o      (emit_word),
       .ff_o             (ff_o),

@@ -41,6 +41,8 @@ module cel_tree_verify_data
     // emit and fast-forward
     input emit_kind_e emit_kind_i,
     input logic [1:0] part_i,
+    input logic msg_from_sign_i,  // dig_msg of the chall1 input from the Sign side
+    input logic [DIGEST_W-1:0] sign_dig_msg_i,
     input ff_kind_e ff_kind_i,
     output logic [WORD_W-1:0] emit_word_o,
     output ff_beat_t ff_o,
@@ -152,7 +154,7 @@ module cel_tree_verify_data
       EK_REG:  emit_part = (32'(reg_sel_i) < VERIFY_REGS) ? reg_q[reg_sel_i] : '0;
       EK_CHALL1_IN: begin
         unique case (part_i)
-          2'd0: emit_part = reg_q[TREG_DIG_MSG];
+          2'd0: emit_part = msg_from_sign_i ? sign_dig_msg_i : reg_q[TREG_DIG_MSG];
           2'd1: emit_part = reg_q[TREG_DIG_CMT];
           default: emit_part = reg_q[TREG_SALT];
         endcase
