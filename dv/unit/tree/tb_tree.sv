@@ -1337,6 +1337,44 @@ module tb #(
         break;
       end
     end
+    verify_chall1_input(msg);
+  endtask
+
+  // Verify-side dig_chall1 input: with to_path, as verify after sign runs it, the Sign side's
+  // dig_msg before the Verify side's own dig_cmt and salt; without it the Verify side's dig_msg
+  task automatic verify_chall1_input(input byte unsigned sign_msg[]);
+    logic eq;
+    byte unsigned own[], cmt[], salt[], data[];
+    tree_cmd_t c;
+    own  = new[2 * lb];
+    cmt  = new[2 * lb];
+    salt = new[2 * lb];
+    foreach (own[k]) begin
+      own[k]  = byte'($urandom);
+      cmt[k]  = byte'($urandom);
+      salt[k] = byte'($urandom);
+    end
+    push_pack(own, 2 * lb);
+    run(make_cmd(TR_LOAD, TREG_DIG_MSG), eq);
+    push_pack(cmt, 2 * lb);
+    run(make_cmd(TR_LOAD, TREG_DIG_CMT), eq);
+    push_pack(salt, 2 * lb);
+    run(make_cmd(TR_LOAD, TREG_SALT), eq);
+    for (int from_sign = 1; from_sign >= 0; from_sign--) begin
+      c = make_cmd(TR_EMIT_CHALL1_IN);
+      c.to_path = 1'(from_sign);
+      run(c, eq);
+      pop_abs(6 * lb, data);
+      checks++;
+      for (int k = 0; k < 2 * lb; k++) begin
+        if (data[k] != (from_sign ? sign_msg[k] : own[k]) || data[2*lb+k] != cmt[k] ||
+            data[4*lb+k] != salt[k]) begin
+          fail($sformatf("Verify-side dig_chall1 input %s the Sign side's dig_msg, byte %0d",
+                         from_sign ? "with" : "without", k));
+          break;
+        end
+      end
+    end
   endtask
 
   // interleave: 1 runs Verify cases after the leaves, after the root and
@@ -1708,6 +1746,8 @@ module tb #(
       out_last.delete();
     end
 
+    run_sign_msg_faults();
+
     // a secret register never goes to the packer
     run(sign_cmd(TR_CLEAR), eq);
     run(sign_cmd(TR_EMIT, TREG_SEED, 0, 1'b1), eq);
@@ -1717,6 +1757,102 @@ module tb #(
     run(sign_cmd(TR_CLEAR), eq);
     $display("sign fault case %s lb=%0d t=%0d round=%0d node=%0d: %s", fast ? "fast" : "truncated",
              lb, t, i, node, errors == errors_before ? "ok" : "FAILED");
+  endtask
+
+  // DIG_MSG CHECK
+  // The Sign side's dig_msg keeps the parity of each word from its receipt while the register
+  // holds a digest, from the capture until the next capture, clear or abort.
+  task automatic capture_dig_msg();
+    logic eq;
+    byte unsigned msg[];
+    msg = new[2 * lb];
+    foreach (msg[k]) msg[k] = byte'($urandom);
+    push_sqz(msg, 2 * lb);
+    run(sign_cmd(TR_CAPTURE, TREG_DIG_MSG), eq);
+  endtask
+
+  localparam int unsigned S_RECV_CODE = 1;  // S_RECV of cel_tree_sign
+
+  task automatic run_sign_msg_faults();
+    logic eq;
+    int b = $urandom_range(0, 16 * lb - 1);
+    int target;
+
+    run(sign_cmd(TR_CLEAR), eq);
+    @(negedge clk_i);
+    dut.u_sign.reg_q[TREG_DIG_MSG][b] = ~dut.u_sign.reg_q[TREG_DIG_MSG][b];
+    expect_fault("dig_msg bit flipped while the register holds no digest", 1'b0);
+    capture_dig_msg();
+    expect_fault("dig_msg captured", 1'b0);
+    @(negedge clk_i);
+    dut.u_sign.reg_q[TREG_DIG_MSG][b] = ~dut.u_sign.reg_q[TREG_DIG_MSG][b];
+    expect_fault($sformatf("dig_msg bit %0d flipped", b), 1'b1);
+    run(sign_cmd(TR_CLEAR), eq);
+    expect_fault("clear after a dig_msg fault", 1'b0);
+
+    capture_dig_msg();
+    @(negedge clk_i);
+    dut.u_sign.msg_parity_q[b/64] = ~dut.u_sign.msg_parity_q[b/64];
+    expect_fault("dig_msg parity bit flipped", 1'b1);
+    run(sign_cmd(TR_CLEAR), eq);
+
+    capture_dig_msg();
+    @(negedge clk_i);
+    dut.u_sign.msg_valid_n_q = ~dut.u_sign.msg_valid_n_q;
+    expect_fault("dig_msg valid complement flipped", 1'b1);
+    run(sign_cmd(TR_CLEAR), eq);
+
+    @(negedge clk_i);
+    dut.u_sign.msg_valid_q = ~dut.u_sign.msg_valid_q;
+    expect_fault("dig_msg valid bit flipped while the register holds no digest", 1'b1);
+    run(sign_cmd(TR_CLEAR), eq);
+
+    // a word past the 2 LB bytes of the set holds no data
+    if (lb < MAX_LAMBDA_BYTES) begin
+      int past = 16 * lb + $urandom_range(0, 16 * (MAX_LAMBDA_BYTES - lb) - 1);
+      capture_dig_msg();
+      @(negedge clk_i);
+      dut.u_sign.reg_q[TREG_DIG_MSG][past] = ~dut.u_sign.reg_q[TREG_DIG_MSG][past];
+      expect_fault("dig_msg bit past 2 LB bytes flipped", 1'b0);
+      run(sign_cmd(TR_CLEAR), eq);
+    end
+
+    // a new capture ends the check of the old digest when it is taken
+    capture_dig_msg();
+    begin
+      byte unsigned msg[];
+      msg = new[2 * lb];
+      foreach (msg[k]) msg[k] = byte'($urandom);
+      target = done_count + 1;
+      issue(sign_cmd(TR_CAPTURE, TREG_DIG_MSG));
+      while (dut.u_sign.state_q != S_RECV_CODE) @(posedge clk_i);
+      @(negedge clk_i);
+      dut.u_sign.reg_q[TREG_DIG_MSG][b] = ~dut.u_sign.reg_q[TREG_DIG_MSG][b];
+      expect_fault("old dig_msg bit flipped while a new capture waits for its bytes", 1'b0);
+      push_sqz(msg, 2 * lb);
+      wait_dones(target);
+      expect_fault("dig_msg captured again", 1'b0);
+    end
+    run(sign_cmd(TR_CLEAR), eq);
+
+    // the parity is the one taken when each word was received
+    target = done_count + 1;
+    for (int k = 0; k < 8; k++) begin
+      sqz_bytes[0].push_back(byte'($urandom));
+      sqz_last[0].push_back(1'b0);
+    end
+    issue(sign_cmd(TR_CAPTURE, TREG_DIG_MSG));
+    while (dut.u_sign.word_q == 0) @(posedge clk_i);
+    @(negedge clk_i);
+    dut.u_sign.rx_q[b%64] = ~dut.u_sign.rx_q[b%64];
+    for (int k = 8; k < 2 * lb; k++) begin
+      sqz_bytes[0].push_back(byte'($urandom));
+      sqz_last[0].push_back(k == 2 * lb - 1);
+    end
+    wait_dones(target);
+    expect_fault("first dig_msg word flipped between its receipt and the last word", 1'b1);
+    run(sign_cmd(TR_CLEAR), eq);
+    expect_fault("clear after the dig_msg faults", 1'b0);
   endtask
 
   // SIGN-SIDE REFERENCE-TREE UPSET
