@@ -278,7 +278,7 @@ command while one of these is queued or running in cel_tree.
 SIGN program
 ~~~~~~~~~~~~
 
-Shake commands use ``secret = 1`` except for the message digest. The DMA
+Shake commands use ``secret = 1``, the message digest included. The DMA
 writes of the signature are issued at ``sig_addr`` plus the write cursor.
 
 #. Validate. The slot must hold a key with policy sign and verify for the
@@ -328,7 +328,13 @@ writes of the signature are issued at ``sig_addr`` plus the write cursor.
    advances by 3 LB. The seed half of the pair is left unwritten.
 #. If the cursor is below ``sig_bytes``, a zero-fill write covers the rest.
 #. With verify after sign: wait for every unit (so every write has its
-   response), MAT_TAG_CLEAR, and run the VERIFY program from its start on the
+   response), MAT_TAG_CLEAR and KEY_SELECT, expand V^T (and W) as VERIFY does
+   on a miss, MAT_TAG_SET, then KEY_READ_S, MAT_LOAD_S and the header read
+   back from host memory as in VERIFY. The message is not read again.
+   dig_chall1 is hashed from a Verify-side TR_EMIT_CHALL1_IN with
+   ``to_path``, which takes dig_msg from the Sign side's register, where the
+   SIGN captured it under its check, and dig_cmt and salt from the header read
+   back. The VERIFY program then goes on at TR_CAPTURE(DIG_CHALL1), on the
    signature in host memory. In a revealed round that starts a cover node,
    the Sign side's TR_EMIT_BODY(i) with ``to_path`` puts the node's seed into
    cel_tree's path buffer, the parser drops the LB seed bytes from memory and
@@ -392,8 +398,8 @@ for the record.
      - ``make test-top_r5_shake_busy_large_g``
 
 The target is 85% in both loops, and both sets meet it. With verify after
-sign a SIGN takes 1,136,217 cycles on large-r
-(``make test-top_r3_sign_large_r``) and 1,140,032 on large-g
+sign a SIGN takes 1,140,331 cycles on large-r
+(``make test-top_r3_sign_large_r``) and 1,144,156 on large-g
 (``make test-top_sign_large_g``).
 
 PRESIGN and the binding
@@ -648,8 +654,9 @@ one cycle. ``busy_o`` is high in every cycle in which the core permutes or
 moves a word into or out of the state. With ``secret`` set, the shadow
 state runs in lockstep and the two next states are compared every cycle; a
 mismatch raises ``fault_o``. cel_seq sets ``secret`` on every sponge command of
-KEYGEN, SIGN (verify after sign included) and PRESIGN except the message hash,
-and the top level does the same for the sponge commands of cel_tree. VERIFY
+KEYGEN, SIGN (verify after sign included) and PRESIGN, the message hash too,
+because verify after sign checks the signature against the digest that this
+hash gave. The top level does the same for the sponge commands of cel_tree. VERIFY
 jobs set it only where the microcode word asks for it.
 
 Everything else that both cores share carries parity, so an upset there
@@ -1110,7 +1117,8 @@ and the four middle digests of the fast tree.
 * TR_LOAD, TR_CAPTURE: 2 LB bytes from the parser or the squeeze stream
   into a register. TR_EMIT: a register onto ``abs_o`` (or ``out_o`` with
   ``to_pack``). TR_EMIT_CHALL1_IN: ``dig_msg || dig_cmt || salt`` onto
-  ``abs_o``. TR_EMIT_CMT_IN: ``dig_cmt0 || dig_cmt1`` onto ``ff_o``.
+  ``abs_o``. With ``to_path`` (verify after sign) dig_msg is the Sign side's.
+  TR_EMIT_CMT_IN: ``dig_cmt0 || dig_cmt1`` onto ``ff_o``.
 * TR_REF_BUILD: build the reference tree and cover and reset the stacks.
 * TR_COVER_QUERY(i): ``equal_o`` high when revealed round i is the leftmost
   leaf of a cover node.
@@ -1212,6 +1220,26 @@ Sign-side commands:
 * TR_CLEAR: registers, reference tree, both memories and the fault flag.
 * TR_ROOT and TR_COMPARE are Verify-side commands. On the Sign side they
   complete at once and raise ``fault_o``.
+
+The Sign side's dig_msg is read a second time by the check of verify after
+sign, long after the SIGN captured it. It is the only register of the side
+with a check. Each 64-bit word keeps the parity bit taken when the word was
+received, so an upset of the receive buffer before the last word is caught as
+well. The register holds data from its last word until the next TR_LOAD or
+TR_CAPTURE of dig_msg is taken, TR_CLEAR or abort, and in that time the words
+of 2 LB bytes are checked in every cycle. Its valid bit is held with its
+complement and the pair is checked in every cycle. A failed check raises the
+side's ``fault_o`` until the next abort or TR_CLEAR (ALARM_CAUSE.PARITY). The
+assertions ``SignChall1MsgHeld`` and ``OwnMsgHeld`` check that both
+TR_EMIT_CHALL1_IN commands that read the register find a digest held.
+
+In the tree testbench every Sign case also checks the Verify side's chall1
+input with and without ``to_path`` against the reference bytes. The
+``sign_faults`` suite (``make test-tree_sign_faults``, and
+``make test-tree_paths2_sign_faults`` with two paths) flips a data bit, a
+parity bit, each valid bit and a receive buffer word before the last word,
+each of which must raise a fault, and bits that hold no data (after a clear,
+past 2 LB bytes, once a new capture is taken), which must not.
 
 Measured with the SHAKE core at two rounds per cycle (``tree_shake``): at
 t = 1024 and lambda = 256, SeedLeaves takes 24,561 cycles and TreeRoot 24,565
