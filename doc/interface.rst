@@ -1245,6 +1245,16 @@ a job (see below), unless the upset is corrected (see Corrected upsets).
      - cel_tree
      - yes
      - they say whether a reference tree holds nodes
+   * - Sign-side dig_msg register (parity per word, taken as each word is
+       received)
+     - cel_tree
+     - no
+     - checked from its last word until the next load or capture of dig_msg,
+       clear or abort, over the words of 2 LB bytes
+   * - Sign-side dig_msg valid bit (complementary pair)
+     - cel_tree
+     - yes
+     - it says whether the register holds a digest
    * - squeeze holding buffer words of each core (parity per word, PATHS = 2)
      - cel_tree
      - no
@@ -1341,11 +1351,12 @@ a job (see below), unless the upset is corrected (see Corrected upsets).
        upset in a write client's buffer is found there
 
 The packing unit, the register block, the AR and AW request registers, the R
-register slice and the DMA read buffer's level and pointers carry no check,
-so an upset of them is never flagged. A failed check of cel_arith's take stage state sets SRAM_DED, as the
-unit's other checks do. With PATHS = 2 a failed check of cel_tree's two-path storage sets
-ALARM_CAUSE.PARITY, and one of cel_arith's path pairs or v buffer indexes sets
-SRAM_DED.
+register slice and the DMA read buffer's level and pointers carry no check, so
+an upset of them is never flagged. A failed check of cel_arith's take stage
+state sets SRAM_DED, as the unit's other checks do. A failed check of the Sign
+side's dig_msg sets ALARM_CAUSE.PARITY. With PATHS = 2 a failed check of
+cel_tree's two-path storage sets ALARM_CAUSE.PARITY, and one of cel_arith's
+path pairs or v buffer indexes sets SRAM_DED.
 
 A job is running from the cycle in which the engine takes it from the ring,
 which is the cycle before RUNNING first shows it, until its status is
@@ -1538,7 +1549,9 @@ Signing may run Verify on its own signature before completing (flag verify
 after sign). The check reads the signature back from host memory once every
 write has its response, expands V^T and W again whatever the matrix cache
 holds, and takes the path seeds from the engine's own seed tree. It reads no
-message byte and uses the message digest that the SIGN formed. The path
+message byte. It takes dig_msg as the SIGN formed it, held under a check from
+the SIGN's message hash on, so its verdict depends only on the engine's work
+and on the signature as written. The path
 seeds are written only when that check accepts; if it rejects, the job ends
 with FAULT like any other fault of a signing job: the bytes written are
 overwritten with zeros, zero output bytes are reported, the job's slot is
