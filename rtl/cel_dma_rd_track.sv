@@ -10,8 +10,10 @@ module cel_dma_rd_track
     input  logic                                   rst_ni,
     // drops every outstanding data burst (ID 1)
     input  logic                                   abort_i,
-    // bus stalled: no further burst, every late beat dropped
+    // bus stalled: every late beat dropped
     input  logic                                   stall_i,
+    // no further burst: the bus is stalled or may stall at the next edge
+    input  logic                                   hold_i,
     // burst requests, index = AXI ID
     input  logic [   CLIENTS-1:0]                  req_valid_i,
     output logic [   CLIENTS-1:0]                  req_ready_o,
@@ -48,8 +50,10 @@ module cel_dma_rd_track
   localparam int unsigned DATA_ID = 1;
 
   // ADDRESS CHANNEL
-  // A burst enters its tracker and the outstanding count when it is granted
-  // into the address slice, so AR ready only moves the slice.
+  // A burst enters its tracker and the outstanding count when it is loaded
+  // into the AR register. The register takes a burst only while it offers
+  // none, so a stall finds at most the request already offered and none
+  // behind it. AR ready only clears the valid register.
   typedef struct packed {
     logic                   id;
     logic [BEAT_ADDR_W-1:0] addr;
@@ -58,7 +62,7 @@ module cel_dma_rd_track
 
   ar_word_t               ar_in;
   ar_word_t               ar_out;
-  logic                   ar_in_ready;
+  logic                   ar_valid_q;
   logic                   last_grant_q;
   logic     [  OUT_W-1:0] outstanding_q;
   logic     [CLIENTS-1:0] request;
@@ -67,8 +71,8 @@ module cel_dma_rd_track
   logic                   burst_end;
 
   assign request = req_valid_i & {!abort_i, 1'b1};
-  assign ar_load = ar_in_ready && (request != '0) && (outstanding_q < OUT_W'(AXI_MAX_READS)) &&
-      !stall_i;
+  assign ar_load = !ar_valid_q && (request != '0) && (outstanding_q < OUT_W'(AXI_MAX_READS)) &&
+      !hold_i;
 
   // round robin between descriptor and data bursts
   always_comb begin
@@ -89,19 +93,19 @@ module cel_dma_rd_track
     end
   end
 
-  cel_skid #(
-      .WIDTH($bits(ar_word_t))
-  ) u_ar_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ar_load),
-      .in_ready_o (ar_in_ready),
-      .in_data_i  (ar_in),
-      .out_valid_o(m_axi_arvalid_o),
-      .out_ready_i(m_axi_arready_i),
-      .out_data_o (ar_out)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_out     <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+      ar_out     <= ar_in;
+    end else if (m_axi_arready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
 
+  assign m_axi_arvalid_o = ar_valid_q;
   assign m_axi_arid_o = AXI_ID_W'(ar_out.id);
   assign m_axi_araddr_o = {ar_out.addr, 3'b000};
   assign m_axi_arlen_o = AXI_LEN_W'(ar_out.len);
@@ -136,14 +140,48 @@ module cel_dma_rd_track
     );
   end
 
+  // BURSTS ON THE BUS
+  // A beat matches only a burst that AR took before its own handshake, so
+  // one whose ID has bursts only in the AR register is stray. Each beat
+  // enters the R slice with the number of bursts of each ID taken so far,
+  // counted modulo 16 as those owed plus those ended, and is known while
+  // that number is ahead of the bursts of its ID ended since. A beat held in
+  // the slice while a cut burst is padded is so judged as at its handshake,
+  // whatever AR takes meanwhile. The AR handshake is registered first, so AR
+  // ready reaches a flop only, and it still counts for a beat taken in the
+  // next cycle, the first that may belong to that burst.
+  logic [CLIENTS-1:0]              ar_accept_q;
+  logic [CLIENTS-1:0][TRACK_W-1:0] accepted_q;
+  logic [CLIENTS-1:0][TRACK_W-1:0] ended_q;
+  logic [CLIENTS-1:0][TRACK_W-1:0] taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_accept_q <= '0;
+      accepted_q  <= '0;
+      ended_q     <= '0;
+    end else begin
+      for (int unsigned id = 0; id < CLIENTS; id++) begin
+        ar_accept_q[id] <= m_axi_arvalid_o && m_axi_arready_i && (ar_out.id == 1'(id));
+        accepted_q[id]  <= accepted_q[id] + TRACK_W'(ar_accept_q[id]) - TRACK_W'(track_pop[id]);
+        ended_q[id]     <= ended_q[id] + TRACK_W'(track_pop[id]);
+      end
+    end
+  end
+
+  for (genvar id = 0; id < CLIENTS; id++) begin : gen_taken
+    assign taken[id] = accepted_q[id] + ended_q[id] + TRACK_W'(ar_accept_q[id]);
+  end
+
   // READ DATA CHANNEL
   // Every R field is registered in the response slice before any decode, and
   // R ready comes from the slice's own register.
   typedef struct packed {
-    logic [AXI_ID_W-1:0]   id;
-    logic [AXI_DATA_W-1:0] data;
-    logic [1:0]            resp;
-    logic                  last;
+    logic [CLIENTS-1:0][TRACK_W-1:0] taken;  // bursts taken on AR before the beat
+    logic [AXI_ID_W-1:0]             id;
+    logic [AXI_DATA_W-1:0]           data;
+    logic [1:0]                      resp;
+    logic                            last;
   } r_word_t;
 
   r_word_t               r_in;
@@ -163,6 +201,7 @@ module cel_dma_rd_track
   logic                  padding;
 
   assign r_in = '{
+          taken: taken,
           id: m_axi_rid_i,
           data: m_axi_rdata_i,
           resp: m_axi_rresp_i,
@@ -182,30 +221,10 @@ module cel_dma_rd_track
       .out_data_o (r_beat)
   );
 
-  // BURSTS ON THE BUS
-  // A beat matches only a burst that AR has taken, so one whose ID has bursts
-  // only in the address slice is stray. The AR handshake is registered first,
-  // so AR ready reaches a flop only, and it still counts before any beat of
-  // that burst leaves the R slice.
-  logic [CLIENTS-1:0]              ar_accept_q;
-  logic [CLIENTS-1:0][TRACK_W-1:0] accepted_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_accept_q <= '0;
-      accepted_q  <= '0;
-    end else begin
-      for (int unsigned id = 0; id < CLIENTS; id++) begin
-        ar_accept_q[id] <= m_axi_arvalid_o && m_axi_arready_i && (ar_out.id == 1'(id));
-        accepted_q[id]  <= accepted_q[id] + TRACK_W'(ar_accept_q[id]) - TRACK_W'(track_pop[id]);
-      end
-    end
-  end
-
   assign padding = (pad_q != '0);
   assign r_take = r_valid && !padding;
   assign r_id = r_beat.id[0];
-  assign r_known = (r_beat.id < AXI_ID_W'(CLIENTS)) && (accepted_q[r_id] != '0);
+  assign r_known = (r_beat.id < AXI_ID_W'(CLIENTS)) && (r_beat.taken[r_id] != ended_q[r_id]);
   assign r_expect_last = (count_q[r_id] == track_len[r_id]);
   assign r_end = r_take && r_known && (r_expect_last || r_beat.last);
   assign r_last_error = (r_beat.last != r_expect_last);
@@ -232,7 +251,7 @@ module cel_dma_rd_track
   end
 
   // Every data burst outstanding while abort is high is dropped, including
-  // those still in the address slice and those whose beats wait in the
+  // one still in the AR register and those whose beats wait in the
   // response slice. The bursts return in order on ID 1, so a count of the
   // oldest ones is enough.
   always_comb begin
@@ -273,6 +292,11 @@ module cel_dma_rd_track
 
   // ASSERTIONS
   `CEL_ASSERT(RdOutstandingMax, outstanding_q <= OUT_W'(AXI_MAX_READS))
+  `CEL_ASSERT(
+      RdOnBusMax,
+      32'(accepted_q[0]) + 32'(accepted_q[1]) + 32'(ar_accept_q[0]) + 32'(ar_accept_q[1]) <= AXI_MAX_READS)
+  `CEL_ASSERT(ArNoneAfterHold,
+              (hold_i && !(m_axi_arvalid_o && !m_axi_arready_i)) |=> !m_axi_arvalid_o)
   `CEL_ASSERT(RdTrackNoOverflow,
               (track_push != '0) |-> ((track_level[0] + track_level[1]) < TRACK_W'(AXI_MAX_READS)))
   `CEL_ASSERT_HANDSHAKE(ArHold, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o,
@@ -288,5 +312,7 @@ module cel_dma_rd_track
     `CEL_ASSERT(RdAcceptedTracked,
                 TRACK_W'(accepted_q[id]) + TRACK_W'(ar_accept_q[id]) <= track_level[id])
     `CEL_ASSERT(RdAcceptedHead, (accepted_q[id] != '0) |-> track_valid[id])
+    `CEL_ASSERT(RdBeatOwedAtHandshake,
+                r_valid |-> (TRACK_W'(r_beat.taken[id] - ended_q[id]) <= accepted_q[id]))
   end
 endmodule
