@@ -244,8 +244,9 @@ std::function<std::function<bool(uint64_t)>()> estore_word_out() {
 // TESTS
 
 // A running job's fault zeroizes its own slot and leaves slot 3. A fault after
-// the status is decided is one outside a job, which zeroizes every slot, and
-// the signature bytes already written stay in the buffer.
+// the status is decided is one outside a job, which keeps every key, and the
+// signature bytes already written stay in the buffer.
+const uint32_t kSlot0 = 1u << 0;
 const uint32_t kSlot3 = 1u << 3;
 
 const Upset kUpsets[] = {
@@ -258,7 +259,7 @@ const Upset kUpsets[] = {
     {"a job state bit flipped", "u_seq.state_q", 3, CEL_ALARM_ILLEGAL_STATE, kSlot3, true, after(2500)},
     {"a PC bit flipped in round 3", "u_seq.u_pc.pc_q", 2, CEL_ALARM_ILLEGAL_STATE, kSlot3, true, in_round(3)},
     {"a held status bit of the job queue flipped while the completion waits", "u_jobq.status_q", 0,
-     CEL_ALARM_PARITY, 0, false, completion_waits()},
+     CEL_ALARM_PARITY, kSlot0 | kSlot3, false, completion_waits()},
     // The next two flops were joined with an equal one before they were kept.
     // Bit 0 of the e' store's index copy in read stage 1 (flat bit 9) must
     // fail its compare with the read address, which stays as it was.
