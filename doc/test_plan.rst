@@ -1236,12 +1236,11 @@ Tests for the cover points
 Results
 ~~~~~~~
 
-Measured with ``make coverage JOBS=3``, after the exclusions below. The run
-of the 111 top-level and fault runs took 19 minutes with three jobs, with the
-unit testbenches already built. The cel_seq figure counts few of the case
-items of the instruction decode in ``cel_seq_issue.sv`` (16 of 48 lines),
-because Verilator counts no case item that returns from inside a function.
-Those items run in every job, and no exclusion covers them.
+Measured by ``make coverage`` within ``make ci`` on revision 0b67fb6, whose
+RTL is that of f1ae34f, after the exclusions of ``dv/coverage_waivers.txt``
+(10 line exclusions, each checked against the text of its lines, and 13
+covergroup holes). 319 of the 357 cover-point bins were hit, and each of the
+other 38 is a listed hole.
 
 .. list-table::
    :header-rows: 1
@@ -1250,92 +1249,41 @@ Those items run in every job, and no exclusion covers them.
      - Lines
      - Branches
    * - cel_shake
-     - 100.0% (104 of 104)
-     - 98.1% (151 of 154)
+     - 100.0% (107 of 107)
+     - 98.8% (164 of 166)
    * - cel_sample
-     - 100.0% (42 of 42)
-     - 99.1% (113 of 114)
+     - 100.0% (48 of 48)
+     - 98.4% (126 of 128)
    * - cel_arith
-     - 97.5% (154 of 158)
-     - 97.3% (393 of 404)
+     - 93.9% (170 of 181)
+     - 96.4% (430 of 446)
    * - cel_mat
-     - 100.0% (75 of 75)
-     - 95.6% (130 of 136)
+     - 100.0% (102 of 102)
+     - 96.6% (170 of 176)
    * - cel_tree
-     - 96.6% (225 of 233)
-     - 97.6% (322 of 330)
+     - 96.8% (240 of 248)
+     - 96.5% (355 of 368)
    * - cel_pack
-     - 96.7% (87 of 90)
-     - 94.0% (126 of 134)
+     - 96.7% (89 of 92)
+     - 95.1% (135 of 142)
    * - cel_seq
-     - 93.8% (514 of 548)
-     - 98.1% (159 of 162)
+     - 99.5% (600 of 603)
+     - 94.1% (175 of 186)
    * - cel_jobq
-     - 93.0% (40 of 43)
-     - 95.7% (90 of 94)
+     - 94.9% (56 of 59)
+     - 97.3% (144 of 148)
    * - cel_dma
-     - 100.0% (63 of 63)
-     - 97.3% (146 of 150)
+     - 100.0% (76 of 76)
+     - 98.9% (176 of 178)
    * - cel_keys
-     - 96.2% (50 of 52)
-     - 100.0% (82 of 82)
+     - 96.2% (51 of 53)
+     - 100.0% (92 of 92)
    * - cel_csr
-     - 100.0% (160 of 160)
-     - 98.3% (177 of 180)
+     - 100.0% (176 of 176)
+     - 98.6% (207 of 210)
    * - total, with primitives, top and packages
-     - 95.8% (1550 of 1618)
-     - 97.0% (1924 of 1984)
-
-Exclusions and holes
-~~~~~~~~~~~~~~~~~~~~
-
-``dv/coverage_waivers.txt`` holds 20 lines: 6 line exclusions and 14 covergroup holes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Points or bins
-     - Reason
-   * - ``rtl/cel_tree_pkg.sv:30-32``
-     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
-   * - ``rtl/cel_tree_pkg.sv:38-40``
-     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
-   * - ``rtl/cel_tree_pkg.sv:48-50``
-     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
-   * - ``rtl/cel_tree_pkg.sv:58-60``
-     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
-   * - ``rtl/cel_tree_pkg.sv:68-70``
-     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
-   * - ``rtl/cel_tree_build.sv:73-75``
-     - Verilator counts no case item that returns from inside a function, and each item here runs in every job of its lambda
-   * - ``cg_job.kind_x_status.bad_opcode_x_[!b]*``
-     - An unknown opcode fails the first start check, so it ends BAD_JOB and with no other status
-   * - ``cg_job.kind_x_status.bad_opcode_x_bus_error``
-     - An unknown opcode fails the first start check, so it ends BAD_JOB and with no other status
-   * - ``cg_job.kind_x_status.unreadable_x_*``
-     - A descriptor read that fails ends BUS_ERROR with a zero tag, and with no other status
-   * - ``cg_job.kind_x_status.*_x_invalid``
-     - INVALID is a result of VERIFY and IMPORT_PK only
-   * - ``cg_job.kind_x_status.*_x_no_presign``
-     - NO_PRESIGN is a result of SIGN with use presign only, and the specification gives the flag no meaning for other opcodes
-   * - ``cg_job.kind_x_status.zeroize_slot_x_[afb]*``
-     - ZEROIZE_SLOT decides its status within a few cycles of its start, too soon for an ABORT write, a stray beat or a lifecycle change aimed from the harness
-   * - ``cg_job.kind_x_status.zeroize_slot_x_key_policy``
-     - ZEROIZE_SLOT has no slot-state check, so it does not end KEY_POLICY
-   * - ``cg_*.*start_checks``
-     - The start checks last a few cycles before the first command, and no ABORT write, lifecycle change or upset is aimed into them
-   * - ``cg_fault.cause_x_phase.budget_x_idle``
-     - A budget fault is raised by a sampler command, which only a job's program issues, as the scrub of a discarded presign issues MAT_CLEAR and TR_CLEAR only
-   * - ``cg_fault.cause_x_phase.keccak_x_idle``
-     - The main and shadow states are compared only under a sponge command with secret set, which only a job issues, and an upset of the lockstep flag between jobs is caught by its parity as PARITY
-   * - ``cg_fault.cause_x_phase.sram_ded_x_idle``
-     - Protected memory words are read only by unit commands of a job, while the sweep after reset, the scrub of a discarded presign and the g^x build of a load only write
-   * - ``cg_fault.cause_x_phase.budget_x_output_writes``
-     - The body loop resamples exactly the streams of the second loop, which already passed their budgets
-   * - ``cg_fault.cause_x_phase.budget_x_verify_after_sign``
-     - Verify after sign resamples the expansion and challenge streams that the SIGN already sampled within budget
-   * - ``cg_fault.cause_x_phase.verify_reject_x_[!v]*``
-     - VERIFY_REJECT is raised by verify after sign only
+     - 97.6% (1754 of 1798)
+     - 96.7% (2221 of 2296)
 
 The functional points we track by test, outside the covergroups, are: a
 revealed round that starts a cover node and one inside it; each malformed
