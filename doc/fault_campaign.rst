@@ -166,12 +166,85 @@ invalid, since the shadow state does not run for public data.
 Results
 -------
 
+This revision
+~~~~~~~~~~~~~
+
+The four campaigns ran on revision d6e45c4, whose RTL is that of f1ae34f,
+with the forked runner, beside that revision's layouts and CI run on the
+same machine. Every set ran its whole draw of 2,000, and no upset escaped,
+left the ring broken or hung.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set (variant, tree)
+     - Upsets run
+     - SIGN cycles
+     - Handled
+     - Target
+     - Make target
+   * - tiny-r-t128 (RSDP, truncated)
+     - 2,000 of 2,000
+     - 8,444
+     - 2,000 (100.00%)
+     - 99.5%
+     - ``make fault-campaign``
+   * - tiny-g-f128 (RSDP(G), fast)
+     - 2,000 of 2,000
+     - 8,732
+     - 2,000 (100.00%)
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=tiny-g-f128``
+   * - small-r-t256 (RSDP, truncated)
+     - 2,000 of 2,000
+     - 13,584
+     - 2,000 (100.00%)
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=small-r-t256``
+   * - small-g-f256 (RSDP(G), fast)
+     - 2,000 of 2,000
+     - 13,920
+     - 2,000 (100.00%)
+     - 99.5%
+     - ``make fault-campaign FAULT_SET=small-g-f256``
+
+The outcomes by group, as ok / fault / escape:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - tiny-r-t128
+     - tiny-g-f128
+     - small-r-t256
+     - small-g-f256
+   * - Keccak state
+     - 341 / 159 / 0
+     - 303 / 197 / 0
+     - 309 / 191 / 0
+     - 288 / 212 / 0
+   * - matrix memories
+     - 500 / 0 / 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
+   * - tree memories
+     - 500 / 0 / 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
+     - 500 / 0 / 0
+   * - sequencer flops
+     - 224 / 276 / 0
+     - 230 / 270 / 0
+     - 229 / 271 / 0
+     - 231 / 269 / 0
+
 Two-path campaign
 ~~~~~~~~~~~~~~~~~
 
 The campaign of the two-path build on tiny-r-t128
-(``make fault-campaign FAULT_PATHS=2``) has not been run yet, so the target
-is not shown for that build.
+(``make fault-campaign FAULT_PATHS=2``) ran on revision 60ef386 and handled
+2,000 of 2,000 upsets. It was not run on this revision's RTL.
 
 Release revision
 ~~~~~~~~~~~~~~~~
