@@ -438,8 +438,8 @@ none.
      - [0] a presign is parked, [5:1] its slot, [7:6] its set
 
 BUS_BOUND and ENT_BOUND reset to the values in the table. Every other
-register resets to zero, apart from ID, HWCFG and STATUS, which show
-constants and the engine's state. RING_SIZE therefore reads 0, which is no
+register resets to zero, apart from ID, HWCFG, STATUS and LC_STATE, which
+show constants, the engine's state and the lifecycle value. RING_SIZE therefore reads 0, which is no
 legal size, so firmware writes it before RING_RESET.
 
 IRQ_STATUS.ALARM is set whenever an ALARM_CAUSE bit is set. A clear of an
