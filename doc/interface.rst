@@ -1129,6 +1129,11 @@ a job (see below), unless the upset is corrected (see Corrected upsets).
      - cel_arith
      - no
      - checked when a word is read
+   * - x source of the issue stage (eight one-hot copies, compared with the
+       issue stage's command, slot and v buffer)
+     - cel_arith
+     - no
+     - checked while the issue stage holds a command
    * - path of the take stage and of the issue stage (complementary pairs,
        PATHS = 2)
      - cel_arith

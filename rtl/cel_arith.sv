@@ -305,7 +305,7 @@ module cel_arith
   logic slot_free, slots_idle, slots_settled, slots_done;
   logic [SLOT_INDEX_W-1:0] slot_claim_ptr, take_slot, issue_slot, u_slot;
   logic claim, fe_complete;
-  logic buffer_error;
+  logic buffer_error, source_error;
   logic ch1_start, ch1_load, ch1_load_end, ch1_read, ch1_capture, ch1_check;
   logic [EPB_W-1:0] ch1_take;
   logic [ROUND_W-1:0] ch1_round;
@@ -405,6 +405,7 @@ module cel_arith
       .v_written_i     (v_written_q),
       .take_buffer_o   (take_buffer),
       .issue_buffer_i  (issue_buffer),
+      .source_error_o  (source_error),
       .ybank_i         (ybank_q),
       .zvec_i          (zvec_q),
       .y_in_o          (y_in),
@@ -652,6 +653,40 @@ module cel_arith
   );
 
   // ---------------------------------------------------------------------------
+  // X_G COPY
+  // ---------------------------------------------------------------------------
+  // The x_G elements that pass A takes from v are written into zvec a cycle later, from
+  // registers, so the pick of v and its select stay off the zvec flops. zvec is read there only
+  // once the pass has ended. For the other commands pass A reads its elements from zvec and
+  // leaves it as it is.
+  logic copy_valid_q, copy_hi_q, copy_slot_q;
+  logic [N_W-1:0] copy_index_q;
+  elem_t copy_elem_q, copy_elem_hi_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= 1'b0;
+      copy_hi_q <= 1'b0;
+      copy_slot_q <= 1'b0;
+      copy_index_q <= '0;
+    end else begin
+      copy_valid_q <= a_elem_take && (op inside {AR_VERIFY_ZERO, AR_COMMIT});
+      if (a_elem_take) begin
+        copy_hi_q <= a_hi_take;
+        copy_slot_q <= a_slot_q[0];
+        copy_index_q <= n_minus_m + a_row_index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_elem_take) begin
+      copy_elem_q <= a_elem;
+      copy_elem_hi_q <= a_elem_hi;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // VECTOR REGISTERS
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
@@ -671,11 +706,9 @@ module cel_arith
       end
 
       // W pass: the x_G part of x M, then the reduced x_G W columns
-      if (a_elem_take && (c == 32'(n_minus_m) + 32'(a_row_index))) begin
-        zvec_q[a_slot_q[0]][c] <= a_elem;
-      end
-      if (a_elem_take && a_hi_take && (c == 32'(n_minus_m) + 32'(a_row_index) + 1)) begin
-        zvec_q[a_slot_q[0]][c] <= a_elem_hi;
+      if (copy_valid_q && (c == 32'(copy_index_q))) zvec_q[copy_slot_q][c] <= copy_elem_q;
+      if (copy_valid_q && copy_hi_q && (c == 32'(copy_index_q) + 1)) begin
+        zvec_q[copy_slot_q][c] <= copy_elem_hi_q;
       end
       if (a_wb_en[c]) zvec_q[a_slot_q[0]][c] <= a_wb_data[c];
       if (b_wb_en[c]) sbank_q[b_slot_q][c] <= b_wb_data[c];
@@ -746,7 +779,8 @@ module cel_arith
       fault_q <= 1'b0;
     end else begin
       sec_q   <= elem_sec || ch1_single;
-      fault_q <= elem_ded || ch1_double || bad_op || round_error || path_error || buffer_error;
+      fault_q <= elem_ded || ch1_double || bad_op || round_error || path_error || buffer_error ||
+          source_error;
     end
   end
 
@@ -766,6 +800,8 @@ module cel_arith
               (ep_start && (cfg_q.desc.variant == VARIANT_RSDP) && !issue_busy) |=> !b_start [* 4])
   `CEL_ASSERT_DIS(ArithUFifoSpace, ufifo_push |-> ufifo_ready, kill)
   `CEL_ASSERT_DIS(ArithOneDone, !(slots_done && fe_done), kill)
+  `CEL_ASSERT(ArithCopyInPass, copy_valid_q |-> a_busy && (copy_index_q >= n_minus_m))
+  `CEL_ASSERT(ArithCopyAlone, copy_valid_q |-> (zin_take == '0) && !clear_vectors)
   `CEL_ASSERT_DIS(ArithZvecOwner, ((a_wb_en != '0) || a_elem_take) |-> (a_slot_q == take_slot),
                   kill)
   `CEL_ASSERT_DIS(ArithUPairFirst, upair_valid_q |-> upair_q[ELEM_W], kill)

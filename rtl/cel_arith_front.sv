@@ -75,6 +75,7 @@ module cel_arith_front
     input  logic       [                  N_W-1:0]            v_written_i,
     output logic       [               VBUF_W-1:0]            take_buffer_o,
     input  logic       [               VBUF_W-1:0]            issue_buffer_i,
+    output logic                                              source_error_o,
     // vector registers and their writes by the front end
     input  elem_t      [                SLOTS-1:0][MAX_N-1:0] ybank_i,
     input  elem_t      [                      1:0][MAX_N-1:0] zvec_i,
@@ -402,7 +403,7 @@ module cel_arith_front
   localparam int unsigned INDEX_W = $clog2(MAX_N);
 
   logic [MAX_N-1:0] low_hot_q, high_hot_q;
-  elem_t [MAX_N-1:0] x_vector, issue_v;
+  elem_t [MAX_N-1:0] x_vector;
   elem_t [SPAN-1:0] x_low_span, x_high_span, b_low_span, b_high_span;
   elem_t [1:0] x_low_q, x_high_q, b_low_q, b_high_q;
   logic [STEP_W-1:0] low_step;
@@ -418,9 +419,58 @@ module cel_arith_front
     return value;
   endfunction
 
+  // The x source is held one-hot in a register for each group of elements, so the select of
+  // every element comes from a register near it and not from a decode of the issue registers.
+  // The copies are loaded at the hand and compared with that decode while the stage holds a
+  // command, because an upset would take x from another vector.
+  localparam int unsigned X_GROUP = 32;
+  localparam int unsigned X_GROUPS = MAX_N / X_GROUP;
+  localparam int unsigned X_ZVEC = 2 * PATHS;  // zvec 0, then zvec 1
+  localparam int unsigned X_V = X_ZVEC + 2;  // v_i, one path only
+  localparam int unsigned X_SOURCES = (PATHS > 1) ? X_V : X_V + 1;
+
+  function automatic logic [X_SOURCES-1:0] x_source(
+      input arith_op_e op, input logic variant_g, input logic [SLOT_INDEX_W-1:0] slot,
+      input logic [VBUF_W-1:0] buffer);
+    logic [X_SOURCES-1:0] hot;
+    hot = '0;
+    if (variant_g || !(op inside {AR_COMMIT, AR_VERIFY_ZERO})) hot[X_ZVEC+32'(slot[0])] = 1'b1;
+    else if (PATHS > 1) hot[32'(buffer)] = 1'b1;
+    else if (op == AR_COMMIT) hot[32'(slot)] = 1'b1;
+    else hot[X_SOURCES-1] = 1'b1;
+    return hot;
+  endfunction
+
+  (* keep *)
+  logic [X_GROUPS-1:0][X_SOURCES-1:0] x_source_q;
+  logic [X_SOURCES-1:0] x_source_issue;
+
+  assign x_source_issue = x_source(issue_op_q, rsdpg, issue_slot_q, issue_buffer_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_source_q <= {X_GROUPS{x_source(AR_CHALL1_LOAD, 1'b0, '0, '0)}};
+    end else if (hand) begin
+      x_source_q <= {X_GROUPS{x_source(op_q, rsdpg, take_slot_q, take_buffer_o)}};
+    end
+  end
+
+  assign source_error_o = (issue_q != IssueIdle) && (x_source_q != {X_GROUPS{x_source_issue}});
+
   always_comb begin
-    if (!rsdpg && (issue_op_q inside {AR_COMMIT, AR_VERIFY_ZERO})) x_vector = issue_v;
-    else x_vector = zvec_i[issue_slot_q[0]];
+    for (int unsigned j = 0; j < MAX_N; j++) begin
+      x_vector[j] = '0;
+      for (int unsigned b = 0; b < 2 * PATHS; b++) begin
+        x_vector[j] |= v_buf_i[b][j] & {ELEM_W{x_source_q[j/X_GROUP][b]}};
+      end
+      for (int unsigned z = 0; z < 2; z++) begin
+        x_vector[j] |= zvec_i[z][j] & {ELEM_W{x_source_q[j/X_GROUP][X_ZVEC+z]}};
+      end
+      if (PATHS == 1) x_vector[j] |= v_i[j] & {ELEM_W{x_source_q[j/X_GROUP][X_SOURCES-1]}};
+    end
+  end
+
+  always_comb begin
     for (int unsigned e = 0; e < SPAN; e++) begin
       x_low_span[e]  = pick_hot(x_vector, low_hot_q, e);
       x_high_span[e] = pick_hot(x_vector, high_hot_q, e);
@@ -873,14 +923,12 @@ module cel_arith_front
   if (PATHS > 1) begin : g_buffer
     logic unused_v;
 
-    assign issue_v = v_buf_i[issue_buffer_i];
     assign take_buffer_o = round_q[VBUF_W-1:0];
     assign ep_buffer = round_q[0];
     assign unused_v = ^v_i;
   end else begin : g_buffer
     logic unused_buffer;
 
-    assign issue_v = (issue_op_q == AR_COMMIT) ? v_buf_i[issue_slot_q] : v_i;
     assign take_buffer_o = VBUF_W'(take_slot_q);
     assign ep_buffer = slot_claim_ptr_i;
     assign unused_buffer = ^issue_buffer_i;
