@@ -1134,6 +1134,11 @@ a job (see below), unless the upset is corrected (see Corrected upsets).
      - cel_arith
      - no
      - checked while the issue stage holds a command
+   * - v source of pass A (eight one-hot copies, compared with the take
+       stage's command, slot and v buffer)
+     - cel_arith
+     - no
+     - checked while pass A runs a product of v
    * - path of the take stage and of the issue stage (complementary pairs,
        PATHS = 2)
      - cel_arith

@@ -779,10 +779,14 @@ runs while y of the command two back still drains to cel_pack. cel_arith and
 cel_mat register ``cfg_i`` (cel_mat also ``cfg_set_i``), so the set of a job
 must be on ``cfg_i`` a cycle before the job's first command.
 
-Pass A of an RSDP(G) AR_VERIFY_ZERO or AR_COMMIT writes each x_G element it
-takes from v into zvec one cycle after the take, from registers, so the pick
-of v and its select never reach the zvec flops. The issue stage reads those
-positions only after the pass has ended. The issue stage picks x from v, a v
+Pass A picks its row elements with one-hot copies of the row index, one into
+v and one into zvec, and holds its v source (v or a v buffer) one-hot in a
+register for each group of 32 elements. Both are loaded at the start of the
+pass, and the source copies are compared with the command while the pass
+runs. Pass A of an RSDP(G) AR_VERIFY_ZERO or AR_COMMIT writes each x_G element
+it takes from v into zvec one cycle after the take, from registers, so the
+pick of v and its select never reach the zvec flops. The issue stage reads
+those positions only after the pass has ended. The issue stage picks x from v, a v
 buffer or zvec by a one-hot source held in a register for each group of 32
 elements. The copies are loaded at the hand, so no decode of the issue
 registers reaches the picks, and they are compared with that decode while the

@@ -78,6 +78,9 @@ module cel_arith
   localparam int unsigned UFIFO_DEPTH = 8;
   localparam int unsigned UFIFO_W = 2 * (ELEM_W + 1);
   localparam int unsigned BEAT_INDEX_W = $clog2(ELEMS_PER_BEAT);
+  localparam int unsigned A_GROUP = 32;
+  localparam int unsigned A_GROUPS = MAX_N / A_GROUP;
+  localparam int unsigned A_SOURCES = (PATHS > 1) ? 2 * PATHS : 3;  // v buffers, then v_i
 
   function automatic elem_t pick(input elem_t [MAX_N-1:0] vector, input int unsigned index);
     return (index < MAX_N) ? vector[index[7:0]] : '0;
@@ -538,16 +541,62 @@ module cel_arith
   elem_t [MAX_N-1:0] a_wb_data, b_wb_data;
   logic [UFIFO_W-1:0] upair_q;
   logic upair_valid_q, upair_second_q;
+  logic pick_error;
 
   // Pass A reads v of the take stage's command. With two paths that is the round's v buffer,
   // which stays put while the take stage holds the command.
-  if (PATHS > 1) begin : g_pass_v
-    assign a_v = v_buf_i[take_buffer];
-  end else begin : g_pass_v
-    logic unused_buffer;
+  function automatic logic [A_SOURCES-1:0] a_source(input arith_op_e op_value,
+                                                    input logic [SLOT_INDEX_W-1:0] slot,
+                                                    input logic [VBUF_W-1:0] buffer);
+    logic [A_SOURCES-1:0] hot;
+    hot = '0;
+    if (PATHS > 1) hot[32'(buffer)] = 1'b1;
+    else if (op_value == AR_VERIFY_ZERO) hot[A_SOURCES-1] = 1'b1;
+    else hot[32'(slot)] = 1'b1;
+    return hot;
+  endfunction
 
-    assign a_v = (op == AR_VERIFY_ZERO) ? v_i : v_buf_i[a_slot_q];
-    assign unused_buffer = ^take_buffer;
+  // Pass A picks its row elements with one-hot copies of the row index, one into v and one into
+  // zvec, and its v source is held one-hot in a register for each group of 32 elements. Both
+  // are loaded at the start of the pass, so neither the row count nor the command decode
+  // reaches the picks. The source copies are compared with the command while the pass runs.
+  (* keep *)
+  logic [A_GROUPS-1:0][A_SOURCES-1:0] a_source_q;
+  logic [MAX_N-1:0] a_hot_q, a_zhot_q;
+  logic a_from_v_q, a_pair_q;
+  logic [A_SOURCES-1:0] a_source_now;
+
+  assign a_source_now = a_source(op, a_slot_q, take_buffer);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_source_q <= {A_GROUPS{a_source(AR_CHALL1_LOAD, '0, '0)}};
+      a_hot_q <= MAX_N'(1);
+      a_zhot_q <= MAX_N'(1);
+      a_from_v_q <= 1'b0;
+      a_pair_q <= 1'b0;
+    end else if (a_start) begin
+      a_source_q <= {A_GROUPS{a_source(op, take_slot, take_buffer)}};
+      a_hot_q <= MAX_N'(1);
+      a_zhot_q <= MAX_N'(1) << n_minus_m;
+      a_from_v_q <= (op inside {AR_VERIFY_ZERO, AR_COMMIT});
+      a_pair_q <= pairs_built(LANES) && a_cfg.pair;
+    end else if (a_elem_take) begin
+      a_hot_q <= a_pair_q ? a_hot_q << 2 : a_hot_q << 1;
+      a_zhot_q <= a_pair_q ? a_zhot_q << 2 : a_zhot_q << 1;
+    end
+  end
+
+  assign pick_error = a_busy && a_from_v_q && (a_source_q != {A_GROUPS{a_source_now}});
+
+  always_comb begin
+    for (int unsigned j = 0; j < MAX_N; j++) begin
+      a_v[j] = '0;
+      for (int unsigned b = 0; b < 2 * PATHS; b++) begin
+        a_v[j] |= v_buf_i[b][j] & {ELEM_W{a_source_q[j/A_GROUP][b]}};
+      end
+      if (PATHS == 1) a_v[j] |= v_i[j] & {ELEM_W{a_source_q[j/A_GROUP][A_SOURCES-1]}};
+    end
   end
 
   // Pass A pairs rows whenever the W rows fit in the lower eight lanes, and the take then
@@ -562,18 +611,15 @@ module cel_arith
 
   // pass A: x_G of the take stage's command, x_G W into its zvec
   always_comb begin
-    if (op == AR_VERIFY_ZERO) begin
-      a_elem_valid = 1'b1;
-      a_elem = pick(a_v, 32'(a_row_index));
-      a_elem_hi = pick(a_v, 32'(a_row_index) + 1);
-    end else if (op == AR_COMMIT) begin
-      a_elem_valid = (a_need < v_written_q);
-      a_elem = pick(a_v, 32'(a_row_index));
-      a_elem_hi = pick(a_v, 32'(a_row_index) + 1);
+    if (op == AR_VERIFY_ZERO) a_elem_valid = 1'b1;
+    else if (op == AR_COMMIT) a_elem_valid = (a_need < v_written_q);
+    else a_elem_valid = (a_need < zin_pos);
+    if (a_from_v_q) begin
+      a_elem = pick_hot(a_v, a_hot_q, 0);
+      a_elem_hi = pick_hot(a_v, a_hot_q, 1);
     end else begin
-      a_elem_valid = (a_need < zin_pos);
-      a_elem = pick(zvec_q[a_slot_q[0]], 32'(n_minus_m) + 32'(a_row_index));
-      a_elem_hi = pick(zvec_q[a_slot_q[0]], 32'(n_minus_m) + 32'(a_row_index) + 1);
+      a_elem = pick_hot(zvec_q[a_slot_q[0]], a_zhot_q, 0);
+      a_elem_hi = pick_hot(zvec_q[a_slot_q[0]], a_zhot_q, 1);
     end
   end
 
@@ -670,7 +716,7 @@ module cel_arith
       copy_slot_q <= 1'b0;
       copy_index_q <= '0;
     end else begin
-      copy_valid_q <= a_elem_take && (op inside {AR_VERIFY_ZERO, AR_COMMIT});
+      copy_valid_q <= a_elem_take && a_from_v_q;
       if (a_elem_take) begin
         copy_hi_q <= a_hi_take;
         copy_slot_q <= a_slot_q[0];
@@ -780,7 +826,7 @@ module cel_arith
     end else begin
       sec_q   <= elem_sec || ch1_single;
       fault_q <= elem_ded || ch1_double || bad_op || round_error || path_error || buffer_error ||
-          source_error;
+          source_error || pick_error;
     end
   end
 
@@ -800,6 +846,14 @@ module cel_arith
               (ep_start && (cfg_q.desc.variant == VARIANT_RSDP) && !issue_busy) |=> !b_start [* 4])
   `CEL_ASSERT_DIS(ArithUFifoSpace, ufifo_push |-> ufifo_ready, kill)
   `CEL_ASSERT_DIS(ArithOneDone, !(slots_done && fe_done), kill)
+  `CEL_ASSERT(ArithPassHot, a_busy |-> (a_hot_q == ((a_row_index < N_W'(MAX_N)) ?
+              MAX_N'(1) << a_row_index : '0)))
+  `CEL_ASSERT(ArithPassZHot, a_busy |-> (a_zhot_q == ((32'(n_minus_m) + 32'(a_row_index) < MAX_N) ?
+              MAX_N'(1) << (n_minus_m + a_row_index) : '0)))
+  `CEL_ASSERT_DIS(ArithPassPick, (a_busy && a_elem_valid) |-> (a_elem == (a_from_v_q ?
+                  pick((op == AR_VERIFY_ZERO) && (PATHS == 1) ? v_i : v_buf_i[take_buffer],
+                       32'(a_row_index)) :
+                  pick(zvec_q[a_slot_q[0]], 32'(n_minus_m) + 32'(a_row_index)))), kill)
   `CEL_ASSERT(ArithCopyInPass, copy_valid_q |-> a_busy && (copy_index_q >= n_minus_m))
   `CEL_ASSERT(ArithCopyAlone, copy_valid_q |-> (zin_take == '0) && !clear_vectors)
   `CEL_ASSERT_DIS(ArithZvecOwner, ((a_wb_en != '0) || a_elem_take) |-> (a_slot_q == take_slot),

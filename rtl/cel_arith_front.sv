@@ -409,16 +409,6 @@ module cel_arith_front
   logic [STEP_W-1:0] low_step;
   logic high_step;
 
-  function automatic elem_t pick_hot(input elem_t [MAX_N-1:0] vector, input logic [MAX_N-1:0] hot,
-                                     input int unsigned offset);
-    elem_t value;
-    value = '0;
-    for (int unsigned j = 0; j + offset < MAX_N; j++) begin
-      value = value | (vector[j+offset] & {ELEM_W{hot[j]}});
-    end
-    return value;
-  endfunction
-
   // The x source is held one-hot in a register for each group of elements, so the select of
   // every element comes from a register near it and not from a decode of the issue registers.
   // The copies are loaded at the hand and compared with that decode while the stage holds a

@@ -159,5 +159,15 @@ package cel_arith_pkg;
     elem_t [1:0] elem;
   } e_write_t;
 
+  // element offset + i of a vector, for the one-hot index i
+  function automatic elem_t pick_hot(input elem_t [MAX_N-1:0] vector, input logic [MAX_N-1:0] hot,
+                                     input int unsigned offset);
+    elem_t value;
+    value = '0;
+    for (int unsigned j = 0; j + offset < MAX_N; j++) begin
+      value = value | (vector[j+offset] & {ELEM_W{hot[j]}});
+    end
+    return value;
+  endfunction
 
 endpackage
