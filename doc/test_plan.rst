@@ -416,6 +416,21 @@ and raise CORR_COUNT.
    * - ``fault_arith_take_state_sign``
      - the same for cel_arith's take stage state flipped out of TakeIdle
        after its third command, ending in FAULT with SRAM_DED
+   * - ``fault_arith_x_source_sign``, ``fault_arith_x_source_verify``
+     - one bit of the first copy of the issue stage's x source flipped while
+       that stage holds a round's command, in a SIGN with verify after sign
+       (tiny-g-f128) and a VERIFY of a valid signature (tiny-r-t128): FAULT
+       with SRAM_DED alone, no output byte, the slot rules of a unit fault,
+       then jobs byte-exact to the model
+   * - ``fault_arith_v_source_sign``, ``fault_arith_v_source_verify``
+     - the same for the first copy of pass A's v source, flipped in the
+       first cycle of the AR_COMMIT or AR_VERIFY_ZERO pass that loaded it
+       (tiny-g-f128)
+   * - ``fault_arith_x_source_idle``, ``fault_arith_v_source_idle``
+     - a bit of the first and of the sixth copy of each source flipped
+       between jobs: no alarm, CORR_COUNT stays 0, and the next SIGN and
+       VERIFY match the model, because the copies are loaded again before
+       they are read
    * - ``fault_import_status_lost``
      - the held status flipped while the result of an IMPORT_PK that has
        stored its key waits: FAULT with ILLEGAL_STATE, the import's slot
