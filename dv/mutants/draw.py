@@ -152,7 +152,7 @@ def main():
         next_id += 1
 
     with TABLE.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"{len(drawn)} rows added, {len(rows)} in the table")
