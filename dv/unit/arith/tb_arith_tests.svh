@@ -356,10 +356,19 @@ endtask
 // ---------------------------------------------------------------------------
 // TEST LIST
 // ---------------------------------------------------------------------------
+// rounds without an injected error or abort raise no fault
+task automatic check_no_fault(string what, int fault_before);
+  if (fault_count != fault_before) begin
+    $error("%s: %0d fault cycles without an injected error", what, fault_count - fault_before);
+    errors++;
+  end
+endtask
+
 task automatic test_basic();
   tset_t sets[4] = '{TINY_R, TINY_G, SMALL_G, SMALL_R};
   int slots[4] = '{0, 1, 1, 0};
   int counts[4] = '{12, 12, 8, 8};
+  int fault_before = fault_count;
   load_and_check(1, BAD_G);
   load_and_check(1, UNIT_G);
   load_and_check(0, TINY_R);
@@ -369,25 +378,30 @@ task automatic test_basic();
     if (i == 0) check_tag(0);
     run_rounds(sets[i], slots[i], counts[i], 1'b1);
   end
+  check_no_fault("basic", fault_before);
 endtask
 
 task automatic test_large();
   tset_t sets[2] = '{LARGE_R, LARGE_G};
+  int fault_before = fault_count;
   load_and_check(2, LARGE_R);
   foreach (sets[i]) begin
     expand_bank(sets[i], 2);
     run_rounds(sets[i], 2, 4, 1'b1);
     measure(sets[i], 2);
   end
+  check_no_fault("large", fault_before);
 endtask
 
 task automatic test_edge();
   tset_t sets[3] = '{EDGE_R, EDGE_G, EDGE_G2};
+  int fault_before = fault_count;
   load_and_check(3, EDGE_R);
   foreach (sets[i]) begin
     expand_bank(sets[i], 3);
     run_rounds(sets[i], 3, 4, 1'b1);
   end
+  check_no_fault("edge", fault_before);
 endtask
 
 // ROW PAIRS
@@ -426,6 +440,7 @@ endtask
 task automatic test_row_pairs();
   tset_t sets[3] = '{ODD_G, EDGE_G3, SMALL_G};
   int issues_before;
+  int fault_before;
   load_and_check(1, ODD_G);
   load_and_check(3, EDGE_G3);
   load_and_check(2, SMALL_G);
@@ -433,8 +448,10 @@ task automatic test_row_pairs();
     int set;
     set = (i == 0) ? 1 : (i == 1) ? 3 : 2;
     issues_before = pair_issues;
+    fault_before = fault_count;
     expand_bank(sets[i], set);
     run_rounds(sets[i], set, 4, 1'b1);
+    check_no_fault(sets[i].name, fault_before);
     if ((LANES == 16) != (pair_issues > issues_before)) begin
       $error("%s: %0d row-pair issues at LANES=%0d", sets[i].name, pair_issues - issues_before, LANES);
       errors++;
@@ -448,6 +465,7 @@ endtask
 
 // Loading one set while another set's rounds run leaves the running set's table intact.
 task automatic test_r1();
+  int fault_before = fault_count;
   load_and_check(0, TINY_R);
   load_and_check(2, LARGE_R);
   expand_bank(LARGE_R, 2);
@@ -464,6 +482,7 @@ task automatic test_r1();
   run_rounds(TINY_R, 0, 6, 1'b1);
   expand_bank(TINY_G, 1);
   run_rounds(TINY_G, 1, 6, 1'b1);
+  check_no_fault("r1", fault_before);
 endtask
 
 task automatic test_secded_all();
