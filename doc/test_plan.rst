@@ -1038,6 +1038,10 @@ waiting descriptor read address. Each unit also runs in a Verilator build,
 which the coverage target reuses.
 ``formal_twin_*`` run the SVA twins of the proofs in ``formal/``.
 
+The ``arith_basic_*``, ``arith_large_*``, ``arith_edge_*``, ``arith_r1_*`` and
+``arith_row_pairs_*`` rounds carry no planted error, and each of these tests
+fails when the unit's fault output rises while its rounds run.
+
 ``arith_row_pairs_l16`` runs the W products two rows a cycle against the
 testbench's reference on small-g-t192 and on two sets with an odd m (m = 7
 with 17 columns, m = 127 with 128 columns), so the last pair holds one row.
