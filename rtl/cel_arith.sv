@@ -556,10 +556,9 @@ module cel_arith
     return hot;
   endfunction
 
-  // Pass A picks its row elements with one-hot copies of the row index, one into v and one into
-  // zvec, and its v source is held one-hot in a register for each group of 32 elements. Both
-  // are loaded at the start of the pass, so neither the row count nor the command decode
-  // reaches the picks. The source copies are compared with the command while the pass runs.
+  // Pass A picks by one-hot copies of the row index (into v and into zvec) and a one-hot v source
+  // for each group of 32 elements, all loaded at its start, so neither the row count nor the
+  // command decode reaches the picks. The source copies are compared with the command.
   (* keep *)
   logic [A_GROUPS-1:0][A_SOURCES-1:0] a_source_q;
   logic [MAX_N-1:0] a_hot_q, a_zhot_q;
@@ -582,7 +581,7 @@ module cel_arith
       a_from_v_q <= (op inside {AR_VERIFY_ZERO, AR_COMMIT});
       a_pair_q <= pairs_built(LANES) && a_cfg.pair;
     end else if (a_elem_take) begin
-      a_hot_q <= a_pair_q ? a_hot_q << 2 : a_hot_q << 1;
+      a_hot_q  <= a_pair_q ? a_hot_q << 2 : a_hot_q << 1;
       a_zhot_q <= a_pair_q ? a_zhot_q << 2 : a_zhot_q << 1;
     end
   end
@@ -701,10 +700,8 @@ module cel_arith
   // ---------------------------------------------------------------------------
   // X_G COPY
   // ---------------------------------------------------------------------------
-  // The x_G elements that pass A takes from v are written into zvec a cycle later, from
-  // registers, so the pick of v and its select stay off the zvec flops. zvec is read there only
-  // once the pass has ended. For the other commands pass A reads its elements from zvec and
-  // leaves it as it is.
+  // The x_G elements that pass A takes from v reach zvec a cycle later from registers, so the
+  // pick of v stays off the zvec flops. zvec is read there only once the pass has ended.
   logic copy_valid_q, copy_hi_q, copy_slot_q;
   logic [N_W-1:0] copy_index_q;
   elem_t copy_elem_q, copy_elem_hi_q;
@@ -824,7 +821,7 @@ module cel_arith
       sec_q   <= 1'b0;
       fault_q <= 1'b0;
     end else begin
-      sec_q   <= elem_sec || ch1_single;
+      sec_q <= elem_sec || ch1_single;
       fault_q <= elem_ded || ch1_double || bad_op || round_error || path_error || buffer_error ||
           source_error || pick_error;
     end
@@ -846,14 +843,16 @@ module cel_arith
               (ep_start && (cfg_q.desc.variant == VARIANT_RSDP) && !issue_busy) |=> !b_start [* 4])
   `CEL_ASSERT_DIS(ArithUFifoSpace, ufifo_push |-> ufifo_ready, kill)
   `CEL_ASSERT_DIS(ArithOneDone, !(slots_done && fe_done), kill)
-  `CEL_ASSERT(ArithPassHot, a_busy |-> (a_hot_q == ((a_row_index < N_W'(MAX_N)) ?
-              MAX_N'(1) << a_row_index : '0)))
-  `CEL_ASSERT(ArithPassZHot, a_busy |-> (a_zhot_q == ((32'(n_minus_m) + 32'(a_row_index) < MAX_N) ?
-              MAX_N'(1) << (n_minus_m + a_row_index) : '0)))
-  `CEL_ASSERT_DIS(ArithPassPick, (a_busy && a_elem_valid) |-> (a_elem == (a_from_v_q ?
-                  pick((op == AR_VERIFY_ZERO) && (PATHS == 1) ? v_i : v_buf_i[take_buffer],
-                       32'(a_row_index)) :
-                  pick(zvec_q[a_slot_q[0]], 32'(n_minus_m) + 32'(a_row_index)))), kill)
+  `CEL_ASSERT(ArithPassHot,
+              a_busy |-> (a_hot_q == ((a_row_index < N_W'(MAX_N)) ? MAX_N'(1) << a_row_index : '0)))
+  `CEL_ASSERT(
+      ArithPassZHot,
+      a_busy |-> (a_zhot_q == ((32'(n_minus_m) + 32'(a_row_index) < MAX_N) ? MAX_N'(1) << (n_minus_m + a_row_index) : '0)))
+  `CEL_ASSERT_DIS(ArithPassPick,
+                  (a_busy && a_elem_valid) |-> (a_elem == (a_from_v_q ? pick(
+                  (op == AR_VERIFY_ZERO) && (PATHS == 1) ? v_i : v_buf_i[take_buffer],
+                  32'(a_row_index)) : pick(zvec_q[a_slot_q[0]], 32'(n_minus_m) + 32'(a_row_index)
+                  ))), kill)
   `CEL_ASSERT(ArithCopyInPass, copy_valid_q |-> a_busy && (copy_index_q >= n_minus_m))
   `CEL_ASSERT(ArithCopyAlone, copy_valid_q |-> (zin_take == '0) && !clear_vectors)
   `CEL_ASSERT_DIS(ArithZvecOwner, ((a_wb_en != '0) || a_elem_take) |-> (a_slot_q == take_slot),

@@ -409,19 +409,17 @@ module cel_arith_front
   logic [STEP_W-1:0] low_step;
   logic high_step;
 
-  // The x source is held one-hot in a register for each group of elements, so the select of
-  // every element comes from a register near it and not from a decode of the issue registers.
-  // The copies are loaded at the hand and compared with that decode while the stage holds a
-  // command, because an upset would take x from another vector.
+  // The x source is held one-hot in a register for each group of elements, loaded at the hand,
+  // so no decode of the issue registers reaches the picks. An upset would take x from another
+  // vector, so the copies are compared with that decode while the stage holds a command.
   localparam int unsigned X_GROUP = 32;
   localparam int unsigned X_GROUPS = MAX_N / X_GROUP;
   localparam int unsigned X_ZVEC = 2 * PATHS;  // zvec 0, then zvec 1
-  localparam int unsigned X_V = X_ZVEC + 2;  // v_i, one path only
-  localparam int unsigned X_SOURCES = (PATHS > 1) ? X_V : X_V + 1;
+  localparam int unsigned X_SOURCES = (PATHS > 1) ? X_ZVEC + 2 : X_ZVEC + 3;  // then v_i
 
-  function automatic logic [X_SOURCES-1:0] x_source(
-      input arith_op_e op, input logic variant_g, input logic [SLOT_INDEX_W-1:0] slot,
-      input logic [VBUF_W-1:0] buffer);
+  function automatic logic [X_SOURCES-1:0] x_source(input arith_op_e op, input logic variant_g,
+                                                    input logic [SLOT_INDEX_W-1:0] slot,
+                                                    input logic [VBUF_W-1:0] buffer);
     logic [X_SOURCES-1:0] hot;
     hot = '0;
     if (variant_g || !(op inside {AR_COMMIT, AR_VERIFY_ZERO})) hot[X_ZVEC+32'(slot[0])] = 1'b1;
