@@ -180,7 +180,7 @@ to Q5 are their cases.
      - Large-g, LANES = 16, two paths: row pairs cut the rows to 64 cycles a product, but all n = 256 elements still pass the g^x tables at two a cycle (128 cycles), and large-r, with no W product, already measures 320 and 282 cycles a pair at LANES = 16. The first loop takes about 320 cycles a pair and core 0 is busy 82% of it, against 85%.
      - high
      - Four g^x lookups and four y sums a cycle at LANES = 16, with a second table pair per set, so a product takes the largest of its rows over two, n over four and n over the sampler's rate. Partly built: the W products take two rows a cycle (large-g 320 and 282 cycles a pair, from 328 and 330); the H^T products in pairs and the four lookups are not built.
-     - ``arith_row_pairs_l16`` and ``make test-arith2_large_pairs_l16`` for what is built; the large-g figures of ``make paths-figures`` at LANES = 16 were not measured, and ``param_paths2.top_r5_shake_busy_large_g`` still fails
+     - ``arith_row_pairs_l16`` and ``make test-arith2_large_pairs_l16`` for what is built; ``make paths-figures`` measures large-g at LANES = 16 (core 0 busy 82.2% of the first loop on eb9c30d), and ``param_paths2.top_r5_shake_busy_large_g`` still fails
    * - Q4
      - Eight bursts are outstanding, the subordinate returns five and stops, the bus bound expires and the ring stops with three owed. Quiesce waits for no transfer outstanding and never reports idle, and if the DMA forgot the bursts, a recovered subordinate's late beats on the same ID are taken by the next job. One upset of an unchecked bound (to 0) stops the ring on a healthy bus.
      - high

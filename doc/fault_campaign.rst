@@ -169,10 +169,16 @@ Results
 This revision
 ~~~~~~~~~~~~~
 
-The four campaigns ran on revision d6e45c4, whose RTL is that of f1ae34f,
-with the forked runner, beside that revision's layouts and CI run on the
-same machine. Every set ran its whole draw of 2,000, and no upset escaped,
-left the ring broken or hung.
+The four campaigns ran on revision eb9c30d, whose RTL is that of this
+revision up to the formatting of ``cel_arith``, with the forked runner and two
+parallel jobs each, on a machine shared with tests and a CI run. The tiny sets
+ran together (63 and 65 minutes), then the small sets (46 and 50 minutes).
+Every set ran its whole draw of 2,000, and no upset escaped, left the ring
+broken or hung. Every figure below is the one of d6e45c4 (the RTL of
+f1ae34f). No group holds a flop of ``cel_arith`` and the change keeps the
+SIGN's cycles, so the draws and their outcomes did not change. The new checks
+of ``cel_arith`` are tested by the ``fault_arith_x_source_*`` and
+``fault_arith_v_source_*`` tests instead.
 
 .. list-table::
    :header-rows: 1
