@@ -1255,8 +1255,7 @@ Tests for the cover points
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` within ``make ci`` on revision 0b67fb6, whose
-RTL is that of f1ae34f, after the exclusions of ``dv/coverage_waivers.txt``
+Measured by ``make coverage`` within ``make ci`` on revision 6f0ee52, after the exclusions of ``dv/coverage_waivers.txt``
 (10 line exclusions, each checked against the text of its lines, and 13
 covergroup holes). 319 of the 357 cover-point bins were hit, and each of the
 other 38 is a listed hole.
@@ -1274,8 +1273,8 @@ other 38 is a listed hole.
      - 100.0% (48 of 48)
      - 98.4% (126 of 128)
    * - cel_arith
-     - 93.9% (170 of 181)
-     - 96.4% (430 of 446)
+     - 94.1% (192 of 204)
+     - 95.4% (439 of 460)
    * - cel_mat
      - 100.0% (102 of 102)
      - 96.6% (170 of 176)
@@ -1301,8 +1300,8 @@ other 38 is a listed hole.
      - 100.0% (176 of 176)
      - 98.6% (207 of 210)
    * - total, with primitives, top and packages
-     - 97.6% (1754 of 1798)
-     - 96.7% (2221 of 2296)
+     - 97.5% (1776 of 1821)
+     - 96.5% (2230 of 2310)
 
 The functional points we track by test, outside the covergroups, are: a
 revealed round that starts a cover node and one inside it; each malformed
