@@ -395,17 +395,18 @@ module cel_arith_front
     resp_count = 2'(avail);
   end
 
-  // The candidate pairs are picked a cycle early with one-hot copies of the index registers,
-  // four elements from each index, and registered. The issue decision then only selects
-  // between the registered pairs and steps each window by the elements it issued.
+  // The b pairs are picked a cycle early with one-hot copies of the index registers, four
+  // elements from each index, and registered; the issue decision then steps each window by the
+  // elements it issued. The x vector is registered from its sources instead, in every cycle,
+  // and the issue cycle picks the x pairs from that register with the same one-hot indices.
   localparam int unsigned SPAN = 4;
   localparam int unsigned STEP_W = 2;
   localparam int unsigned INDEX_W = $clog2(MAX_N);
 
   logic [MAX_N-1:0] low_hot_q, high_hot_q;
-  elem_t [MAX_N-1:0] x_vector;
-  elem_t [SPAN-1:0] x_low_span, x_high_span, b_low_span, b_high_span;
-  elem_t [1:0] x_low_q, x_high_q, b_low_q, b_high_q;
+  elem_t [MAX_N-1:0] x_vector, x_vector_q;
+  elem_t [SPAN-1:0] b_low_span, b_high_span;
+  elem_t [1:0] x_low, x_high, b_low_q, b_high_q;
   logic [STEP_W-1:0] low_step;
   logic high_step;
 
@@ -458,10 +459,21 @@ module cel_arith_front
     end
   end
 
+  // Most of the x sources are ports from cel_mat, so a pick straight from them would carry
+  // every element across the unit in the cycle it arrives. The register takes the elements
+  // in the cycle the two-element x registers of a pick took them, so every element issues in
+  // the same cycle as with those.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) x_vector_q <= '0;
+    else x_vector_q <= x_vector;
+  end
+
   always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      x_low[e]  = pick_hot(x_vector_q, low_hot_q, e);
+      x_high[e] = pick_hot(x_vector_q, high_hot_q, e);
+    end
     for (int unsigned e = 0; e < SPAN; e++) begin
-      x_low_span[e]  = pick_hot(x_vector, low_hot_q, e);
-      x_high_span[e] = pick_hot(x_vector, high_hot_q, e);
       b_low_span[e]  = pick_hot(ybank_i[issue_slot_q], low_hot_q, e);
       b_high_span[e] = pick_hot(ybank_i[issue_slot_q], high_hot_q, e);
     end
@@ -479,26 +491,14 @@ module cel_arith_front
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      x_low_q  <= '0;
-      x_high_q <= '0;
       b_low_q  <= '0;
       b_high_q <= '0;
     end else begin
       case (low_step)
-        STEP_W'(1): begin
-          x_low_q <= x_low_span[2:1];
-          b_low_q <= b_low_span[2:1];
-        end
-        STEP_W'(2): begin
-          x_low_q <= x_low_span[3:2];
-          b_low_q <= b_low_span[3:2];
-        end
-        default: begin
-          x_low_q <= x_low_span[1:0];
-          b_low_q <= b_low_span[1:0];
-        end
+        STEP_W'(1): b_low_q <= b_low_span[2:1];
+        STEP_W'(2): b_low_q <= b_low_span[3:2];
+        default:    b_low_q <= b_low_span[1:0];
       endcase
-      x_high_q <= high_step ? x_high_span[3:2] : x_high_span[1:0];
       b_high_q <= high_step ? b_high_span[3:2] : b_high_span[1:0];
     end
   end
@@ -621,7 +621,7 @@ module cel_arith_front
               elem_dest  = DEST_ID_ROW;
             end
             for (int unsigned e = 0; e < 2; e++) begin
-              elem_x[e] = pair_low_ok ? x_low_q[e] : x_high_q[e];
+              elem_x[e] = pair_low_ok ? x_low[e] : x_high[e];
               elem_b[e] = (issue_op_q == AR_KEYGEN_SYN) ? ELEM_W'(1) :
                   pair_low_ok ? b_low_q[e] : b_high_q[e];
             end
@@ -633,7 +633,7 @@ module cel_arith_front
           fp_take = EPB_W'(resp_count);
           issue_fp_take = EPB_W'(resp_count);
           for (int unsigned e = 0; e < 2; e++) begin
-            elem_x[e]   = x_low_q[e];
+            elem_x[e]   = x_low[e];
             elem_b[e]   = issue_chal_q;
             elem_add[e] = issue_fp_elem_i[e];
           end
