@@ -207,7 +207,6 @@ module cel_seq_issue
         VAL_RESP_BYTES:    value[i] = LEN_W'(cfg_i.resp_bytes);
         VAL_SIG_BYTES:     value[i] = cfg_i.sig_bytes;
         VAL_SIG_TAIL:      value[i] = sig_tail_q;
-        VAL_SIG_BODY_SET:  value[i] = cfg_i.sig_bytes - LEN_W'(const_i.lb6);
         default:           value[i] = '0;  // VAL_ZERO
       endcase
     end

@@ -104,12 +104,11 @@ package cel_seq_pkg;
     VAL_BUDGET_C2 = 5'd16,
     VAL_PK_BYTES = 5'd17,
     VAL_MSG_LEN = 5'd18,
-    VAL_SIG_BODY = 5'd19,  // sig_len - 6 LB
+    VAL_SIG_BODY = 5'd19,  // sig_bytes - 6 LB, a job constant
     VAL_LB = 5'd20,
     VAL_RESP_BYTES = 5'd21,
     VAL_SIG_BYTES = 5'd22,
-    VAL_SIG_TAIL = 5'd23,  // sig_bytes - cursor
-    VAL_SIG_BODY_SET = 5'd24  // sig_bytes - 6 LB
+    VAL_SIG_TAIL = 5'd23  // sig_bytes - cursor
   } val_e;
 
   typedef enum logic [2:0] {
