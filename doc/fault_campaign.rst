@@ -214,7 +214,11 @@ of ``cel_arith`` are tested by the ``fault_arith_x_source_*`` and
      - 99.5%
      - ``make fault-campaign FAULT_SET=small-g-f256``
 
-The outcomes by group, as ok / fault / escape:
+The SIGN cycles are the length of the campaign's run without an upset, from
+the doorbell until the testbench has read the completion, and the upset cycles
+are drawn over them. They are longer than the doorbell-to-completion-write
+cycles of ``make test-top_sign_<set>``. The outcomes by group, as ok / fault /
+escape:
 
 .. list-table::
    :header-rows: 1
@@ -245,283 +249,16 @@ The outcomes by group, as ok / fault / escape:
      - 229 / 271 / 0
      - 231 / 269 / 0
 
+Single-bit errors in the memories are corrected by SECDED, so none of them
+ends in a fault or an escape. Their double-bit errors are covered by the
+directed tests.
+
+We ran no full KEYGEN or VERIFY campaign. Their CI slices run the first 40
+upsets of their own draws and pass with no escape.
+
 Two-path campaign
 ~~~~~~~~~~~~~~~~~
 
 The campaign of the two-path build on tiny-r-t128
 (``make fault-campaign FAULT_PATHS=2``) ran on revision 60ef386 and handled
 2,000 of 2,000 upsets. It was not run on this revision's RTL.
-
-Release revision
-~~~~~~~~~~~~~~~~
-
-All four campaigns ran on the release revision with the forked runner, beside
-the release's layouts, synthesis and proofs on the same machine. The tiny sets
-ran first, together, with two parallel jobs each, after the first 50 upsets of
-tiny-g-f128 had run with three jobs to time the campaigns (the campaign resumed
-from them). Each lambda-256 set started when a tiny set ended, small-g-f256
-with three parallel jobs, and small-r-t256 with two for its first 150 upsets
-and three after it was resumed at that chunk boundary. Every set ran its whole
-draw of 2,000.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Set (variant, tree)
-     - Upsets run
-     - SIGN cycles
-     - Handled
-     - Target
-     - Make target
-   * - tiny-r-t128 (RSDP, truncated)
-     - 2,000 of 2,000
-     - 8,489
-     - 2,000 (100.00%)
-     - 99.5%
-     - ``make fault-campaign``
-   * - tiny-g-f128 (RSDP(G), fast)
-     - 2,000 of 2,000
-     - 8,778
-     - 2,000 (100.00%)
-     - 99.5%
-     - ``make fault-campaign FAULT_SET=tiny-g-f128``
-   * - small-r-t256 (RSDP, truncated)
-     - 2,000 of 2,000
-     - 13,634
-     - 2,000 (100.00%)
-     - 99.5%
-     - ``make fault-campaign FAULT_SET=small-r-t256``
-   * - small-g-f256 (RSDP(G), fast)
-     - 2,000 of 2,000
-     - 13,971
-     - 2,000 (100.00%)
-     - 99.5%
-     - ``make fault-campaign FAULT_SET=small-g-f256``
-
-The SIGN cycles are the length of the campaign's run without an upset, from
-the doorbell until the testbench has read the completion, and the upset cycles
-are drawn over them. They are longer than the doorbell-to-completion-write
-cycles of ``make test-top_sign_<set>``. The outcomes by group were:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Group
-     - tiny-r-t128 ok / fault / escape
-     - tiny-g-f128 ok / fault / escape
-     - small-r-t256 ok / fault / escape
-     - small-g-f256 ok / fault / escape
-   * - Keccak state
-     - 335 / 165 / 0
-     - 317 / 183 / 0
-     - 300 / 200 / 0
-     - 286 / 214 / 0
-   * - matrix memories
-     - 500 / 0 / 0
-     - 500 / 0 / 0
-     - 500 / 0 / 0
-     - 500 / 0 / 0
-   * - tree memories
-     - 500 / 0 / 0
-     - 500 / 0 / 0
-     - 500 / 0 / 0
-     - 500 / 0 / 0
-   * - sequencer flops
-     - 229 / 271 / 0
-     - 237 / 263 / 0
-     - 231 / 269 / 0
-     - 223 / 277 / 0
-
-No upset escaped, and none left the ring broken or hung.
-
-The escapes of the earlier campaigns were run again on the release revision
-with ``make fault-one``, and both end OK with the model's signature: the
-squeeze buffer upset of this release's earlier tiny-r-t128 campaign and the
-arithmetic command register upset of the tiny-g-f128 campaign before hardening
-(both below).
-
-We ran no full KEYGEN or VERIFY campaign on this release.
-
-Earlier revisions
-~~~~~~~~~~~~~~~~~
-
-Earlier in this release, tiny-r-t128 ran all 2,000 upsets with four parallel
-jobs on the revision before the job queue's window for stray responses, its
-registered record address and the registered input sum of CORR_COUNT, whose
-SIGN was 8,415 cycles long. Of these, 1,999 were handled (99.95%). By group,
-as ok / fault / escape, they gave Keccak state 223 / 276 / 1, matrix memories
-500 / 0 / 0, tree memories 500 / 0 / 0 and sequencer flops 247 / 253 / 0.
-The one escape flipped bit 25 of word 18 of the SHAKE squeeze buffer
-(``u_shake.u_squeeze.buffer_q``) 9 cycles after the doorbell, while the
-descriptor was still fetched and before the sequencer took the job. The
-buffer's parity was then checked in every cycle, so the upset of the empty
-buffer was a fault outside a job: every slot was zeroized and the SIGN ended
-with KEY_POLICY and wrote nothing. No signature was released and the key was
-erased. The squeeze buffer is now checked only while it holds data (the
-specification's list of checked storage), ``fault_empty_squeeze_sign`` runs
-this upset and expects the model's signature with no alarm, and on the
-release revision ``make fault-one
-TARGET=cel_top_tb.u_dut.u_shake.u_squeeze.buffer_q WORD=18 BIT=25 CYCLE=9``
-ends OK with the model's signature.
-
-The campaigns below ran on the hardened design, with the sequencer's
-admission, count, micro-address and command-valid checks, the SHAKE output
-queue check and the e' store round parity, and with the Keccak group drawn
-over its contexts and buffers. Revision 52e0f4d has these. Revision 7f75ecf
-adds the registered micro-instruction, the parity of the arithmetic command's
-round and the check of the e' store's read word index. Revision 708f75c adds
-the fault rule for a result that waits for the job queue. All three used the
-forked runner described above, and the 708f75c runs were started afresh with
-two parallel jobs each. On the shared machine the simulator reached only
-about 500 to 2,000 cycles a second, so the lambda-256 sets, which had no
-campaign before, ran first (small-r-t256 with two parallel jobs, small-g-f256
-with one, started later) and were stopped at the end of the time we had. A
-stopped campaign counts only its complete chunks, which are the first upsets
-of its draw, and its figure is not scaled to 2,000.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Set (variant, tree)
-     - Revision
-     - Upsets run
-     - SIGN cycles
-     - Handled
-     - Target
-     - Make target
-   * - small-r-t256 (RSDP, truncated)
-     - 52e0f4d
-     - 1,150 of 2,000, stopped
-     - 13,498
-     - 1,150 (100.00%)
-     - 99.5%
-     - ``make fault-campaign FAULT_SET=small-r-t256``
-   * - small-g-f256 (RSDP(G), fast)
-     - 7f75ecf
-     - 200 of 2,000, stopped
-     - 13,764
-     - 200 (100.00%)
-     - 99.5%
-     - ``make fault-campaign FAULT_SET=small-g-f256``
-   * - small-r-t256 (RSDP, truncated)
-     - 708f75c
-     - 800 of 2,000, stopped
-     - 13,500
-     - 800 (100.00%)
-     - 99.5%
-     - ``make fault-campaign FAULT_SET=small-r-t256``
-   * - small-g-f256 (RSDP(G), fast)
-     - 708f75c
-     - 750 of 2,000, stopped
-     - 13,764
-     - 750 (100.00%)
-     - 99.5%
-     - ``make fault-campaign FAULT_SET=small-g-f256``
-   * - tiny-r-t128 (RSDP, truncated)
-     - none
-     - not run
-     - 8,392
-     - not run
-     - 99.5%
-     - ``make fault-campaign``
-   * - tiny-g-f128 (RSDP(G), fast)
-     - none
-     - not run
-     - not measured
-     - not run
-     - 99.5%
-     - ``make fault-campaign FAULT_SET=tiny-g-f128``
-
-No set has run 2,000 upsets on any of these revisions, so the 99.5% target is
-not shown for any of them yet. None of the runs has the last changes to the
-sequencer's command registers, the presign binding and the cel_mat command
-register, which came after them. The two tiny sets were not run because the
-processor time went to the lambda-256 sets. The outcomes by group of the
-complete chunks were:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Group
-     - small-r-t256 ok / fault / escape
-     - small-g-f256 ok / fault / escape
-   * - Keccak state
-     - 126 / 162 / 0
-     - 20 / 30 / 0
-   * - matrix memories
-     - 288 / 0 / 0
-     - 50 / 0 / 0
-   * - tree memories
-     - 287 / 0 / 0
-     - 50 / 0 / 0
-   * - sequencer flops
-     - 33 / 254 / 0
-     - 6 / 44 / 0
-
-On 708f75c the complete chunks gave, as ok / fault / escape: Keccak state
-93 / 107 / 0 and 81 / 107 / 0, matrix memories 200 / 0 / 0 and 188 / 0 / 0,
-tree memories 200 / 0 / 0 and 187 / 0 / 0, sequencer flops 22 / 178 / 0 and
-16 / 171 / 0 (small-r-t256 and small-g-f256).
-
-No upset of the complete chunks escaped, and none left the ring broken or
-hung. The chunk that was running when each campaign stopped had finished 7
-(small-r-t256) and 2 (small-g-f256) more upsets on the earlier revisions, and
-19 more on small-r-t256 on 708f75c, all handled, which are not counted above.
-
-The three CI slices (the first 40 upsets of each draw) pass with no escape
-on 52e0f4d. On 7f75ecf the SIGN and KEYGEN slices pass, and the VERIFY slice
-has one escape, listed in ``dv/known_issues.txt``. The VERIFY is one cycle
-longer there, which changes the draw, and one of its upsets flips the read
-command register's data 37 cycles after the doorbell, before the sequencer
-takes the job. That is a fault outside a job, so every slot is zeroized and
-the VERIFY ends with KEY_POLICY, the same case as the tiny-g-f128 escape
-below. The payload parity of a command register is now checked only while the
-register holds a command, so that upset ends OK and the VERIFY slice passes
-(``make test-fault_slice_verify``).
-
-Single-bit errors in the memories are corrected by SECDED, so none of them
-ended in a fault or an escape. Their double-bit errors are covered by the
-directed tests.
-
-Before hardening
-~~~~~~~~~~~~~~~~
-
-Both tiny sets ran 2,000 upsets on revision dba598f, before the sequencer and
-datapath checks above. Its Keccak group held the main and shadow state only,
-because the search for the suspended contexts matched no name.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Set (variant, tree)
-     - Upsets
-     - SIGN cycles
-     - Handled
-     - Make target
-   * - tiny-r-t128 (RSDP, truncated)
-     - 2,000
-     - 8,392
-     - 2,000 (100.00%)
-     - ``make fault-campaign``
-   * - tiny-g-f128 (RSDP(G), fast)
-     - 2,000
-     - 8,624
-     - 1,999 (99.95%)
-     - ``make fault-campaign FAULT_SET=tiny-g-f128``
-
-The one escape flips the parity bit of the arithmetic command register
-(``u_seq.u_issue.u_arith_reg.parity_q``, bit 0) 13 cycles after the doorbell.
-That is 25 cycles before the sequencer takes the job, while its descriptor is
-still fetched, so it is a fault outside a job: every slot is zeroized and the
-SIGN then ends with KEY_POLICY, writing nothing, which the campaign counts as
-an escape. The payload parity of a command register is now checked only while
-the register holds a command, so this upset raises nothing, and
-``make fault-one FAULT_SET=tiny-g-f128
-TARGET=cel_top_tb.u_dut.u_seq.u_issue.u_arith_reg.parity_q WORD=-1 BIT=0
-CYCLE=13`` ends OK with the model's signature on the release revision, whose
-tiny-g-f128 campaign ran under that rule. ``fault_admit_before_sign`` runs the
-case, and ``fault_admit_take_sign`` and ``fault_admit_start_sign`` show that a
-flipped valid pair from the take on ends the job with FAULT.
-
-We ran no full KEYGEN or VERIFY campaign. Their CI slices run the first 40
-upsets of their own draws and pass with no escape.
