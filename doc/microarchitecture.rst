@@ -786,12 +786,17 @@ pass, and the source copies are compared with the command while the pass
 runs. Pass A of an RSDP(G) AR_VERIFY_ZERO or AR_COMMIT writes each x_G element
 it takes from v into zvec one cycle after the take, from registers, so the
 pick of v and its select never reach the zvec flops. The issue stage reads
-those positions only after the pass has ended. The issue stage picks x from v, a v
+those positions only after the pass has ended. The issue stage takes x from v, a v
 buffer or zvec by a one-hot source held in a register for each group of 32
 elements. The copies are loaded at the hand, so no decode of the issue
-registers reaches the picks, and they are compared with that decode while the
+registers reaches the sources, and they are compared with that decode while the
 stage holds a command. A mismatch raises ``fault_o`` (SRAM_DED) at the next
-edge.
+edge. The selected x vector is registered in every cycle, and the issue cycle
+picks its x pair from that register with one-hot copies of the index
+registers. The v elements come from ports, so they reach only the source
+select within a cycle. The b pairs are picked a cycle ahead from the y bank
+and registered. Either way an element written in one cycle can be issued two
+cycles later.
 
 .. list-table::
    :header-rows: 1
