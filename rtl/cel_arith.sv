@@ -530,7 +530,7 @@ module cel_arith
   // MATRIX PASSES
   // ---------------------------------------------------------------------------
   logic [SLOT_INDEX_W-1:0] a_slot_q, b_slot_q;
-  elem_t [MAX_N-1:0] a_v;
+  elem_t [MAX_N-1:0] a_v, a_v_q;
   elem_t b_s_elem_q;
   logic a_elem_valid, a_elem_take, b_elem_valid, b_elem_take;
   elem_t a_elem, a_elem_hi, b_elem;
@@ -564,6 +564,7 @@ module cel_arith
   logic [MAX_N-1:0] a_hot_q, a_zhot_q;
   logic a_from_v_q, a_pair_q;
   logic [A_SOURCES-1:0] a_source_now;
+  logic [A_GROUPS-1:0][A_SOURCES-1:0] a_v_source;
 
   assign a_source_now = a_source(op, a_slot_q, take_buffer);
 
@@ -588,14 +589,24 @@ module cel_arith
 
   assign pick_error = a_busy && a_from_v_q && (a_source_q != {A_GROUPS{a_source_now}});
 
+  // The v elements come from ports, so the selected vector is registered in every cycle and the
+  // pass picks from the register. The copies hold the new source only after the start, so the
+  // start cycle selects by the command itself.
+  assign a_v_source = a_start ? {A_GROUPS{a_source(op, take_slot, take_buffer)}} : a_source_q;
+
   always_comb begin
     for (int unsigned j = 0; j < MAX_N; j++) begin
       a_v[j] = '0;
       for (int unsigned b = 0; b < 2 * PATHS; b++) begin
-        a_v[j] |= v_buf_i[b][j] & {ELEM_W{a_source_q[j/A_GROUP][b]}};
+        a_v[j] |= v_buf_i[b][j] & {ELEM_W{a_v_source[j/A_GROUP][b]}};
       end
-      if (PATHS == 1) a_v[j] |= v_i[j] & {ELEM_W{a_source_q[j/A_GROUP][A_SOURCES-1]}};
+      if (PATHS == 1) a_v[j] |= v_i[j] & {ELEM_W{a_v_source[j/A_GROUP][A_SOURCES-1]}};
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) a_v_q <= '0;
+    else a_v_q <= a_v;
   end
 
   // Pass A pairs rows whenever the W rows fit in the lower eight lanes, and the take then
@@ -614,8 +625,8 @@ module cel_arith
     else if (op == AR_COMMIT) a_elem_valid = (a_need < v_written_q);
     else a_elem_valid = (a_need < zin_pos);
     if (a_from_v_q) begin
-      a_elem = pick_hot(a_v, a_hot_q, 0);
-      a_elem_hi = pick_hot(a_v, a_hot_q, 1);
+      a_elem = pick_hot(a_v_q, a_hot_q, 0);
+      a_elem_hi = pick_hot(a_v_q, a_hot_q, 1);
     end else begin
       a_elem = pick_hot(zvec_q[a_slot_q[0]], a_zhot_q, 0);
       a_elem_hi = pick_hot(zvec_q[a_slot_q[0]], a_zhot_q, 1);
