@@ -783,7 +783,11 @@ Pass A picks its row elements with one-hot copies of the row index, one into
 v and one into zvec, and holds its v source (v or a v buffer) one-hot in a
 register for each group of 32 elements. Both are loaded at the start of the
 pass, and the source copies are compared with the command while the pass
-runs. Pass A of an RSDP(G) AR_VERIFY_ZERO or AR_COMMIT writes each x_G element
+runs. The selected v vector is registered in every cycle and the pass picks
+from that register, so a v port reaches only the source select. In the start
+cycle the select follows the command, because the copies load at that edge.
+The count of v elements written is registered too, so every element that the
+count admits is already in the register. Pass A of an RSDP(G) AR_VERIFY_ZERO or AR_COMMIT writes each x_G element
 it takes from v into zvec one cycle after the take, from registers, so the
 pick of v and its select never reach the zvec flops. The issue stage reads
 those positions only after the pass has ended. The issue stage takes x from v, a v
@@ -807,7 +811,7 @@ cycles later.
      - make target
    * - AR_COMMIT, large-r
      - 4 / 2
-     - 165 / 180
+     - 165 / 181
      - ``make test-arith_large_sign_l8``
    * - AR_COMMIT, large-g
      - 4 / 2
@@ -815,11 +819,11 @@ cycles later.
      - ``make test-arith_large_sign_l8``
    * - AR_RESPONSE_STORED, large-r
      - u' at 4
-     - 147
+     - 148
      - ``make test-arith_large_sign_l8``
    * - AR_RESPONSE_STORED, large-g
      - u' at 4
-     - 180 (300 without the overlap)
+     - 181 (300 without the overlap)
      - ``make test-arith_large_sign_l8``
    * - AR_RESPONSE_STORED, large-r, second loop order
      - u' at 4
