@@ -431,6 +431,28 @@ and raise CORR_COUNT.
        between jobs: no alarm, CORR_COUNT stays 0, and the next SIGN and
        VERIFY match the model, because the copies are loaded again before
        they are read
+   * - ``fault_arith_x_vector_commit_sign``
+     - bit 0 of the first and of the last element of cel_arith's x vector,
+       flipped in the cycle in which the issue stage picks it for the first
+       product it starts in round 2 of the first loop, in one SIGN with
+       verify after sign each (tiny-r-t128). Each SIGN ends with FAULT as
+       above, or OK with the model's signature and the upset counted in
+       CORR_COUNT. OK with any other signature is an escape. The test fails
+       in the shipped build and is listed as a known issue
+   * - ``fault_arith_x_vector_response_sign``
+     - the same for element 0 in round 2 of the second loop (tiny-g-f128),
+       whose changed y enters dig_chall2, so verify after sign rejects and
+       the SIGN must end with FAULT
+   * - ``fault_arith_x_vector_verify``
+     - the same flip in round 2 of a VERIFY of a valid signature
+       (tiny-g-f128). The specification leaves open whether the upset is
+       caught, so INVALID with no alarm and FAULT with an alarm cause both
+       pass, and OK passes only with the upset counted in CORR_COUNT. No data
+       write, both slots kept, and the same VERIFY again ends OK
+   * - ``fault_arith_x_vector_idle``
+     - bit 0 of x element 0 and the top bit of element 255 flipped between
+       jobs: no alarm, CORR_COUNT stays 0, and the next SIGN and VERIFY
+       match the model
    * - ``fault_import_status_lost``
      - the held status flipped while the result of an IMPORT_PK that has
        stored its key waits: FAULT with ILLEGAL_STATE, the import's slot
@@ -684,6 +706,19 @@ and raise CORR_COUNT.
 In SIGN the message read leaves the DMA read buffer memory unchanged, so the
 DMA tests of SIGN hit the signature read back for verify after sign.
 
+cel_arith loads its x vector from the x sources in every cycle, so a flipped
+bit of it reaches a product only in the cycle in which the issue stage picks
+that element. The ``fault_arith_x_vector_*`` tests in a job find that cycle
+from the first cycle of the aimed product by bisection over forked copies of
+the run. Each copy holds the flip over part of the product and hashes every
+output of cel_arith until 600 cycles after the product ends, and a part
+whose hash differs from that of a copy without a flip holds the pick. The
+run itself then flips the bit in that one cycle. The copies only place the
+upset, and the expected outcome comes from the rules above and the model. A
+flip that reaches the product changes the signature or the VERIFY's
+recomputed digests, so a SIGN that ends OK with the model's signature, or a
+VERIFY that ends OK, fails the test unless CORR_COUNT counts the upset.
+
 The ``fault_phase_*`` tests aim their upset at the job phases of the cover
 points (see Covergroups below) from landmarks that the harness sees: the
 sequencer's job handshake, the exits of its loops (first, second, body,
@@ -789,6 +824,10 @@ odd t on both tree shapes:
    * - every ``fault_path1_*`` test
      - the upsets of core 1, sampler 1 and the storage the second path
        adds, and row P7
+   * - every ``fault_arith_x_vector_*`` test
+     - an upset of cel_arith's x vector in the pick cycle of its element in
+       a commitment and a response product of a SIGN and a product of a
+       VERIFY, found from the state of this build, and between jobs
 
 The tests below cover the review rows of the second path. The top-level ones
 run in both builds, and the shipped build runs them in its coverage harness.

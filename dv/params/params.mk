@@ -65,12 +65,17 @@ PARAM_TESTS_paths2 = $(filter-out $(PATHS2_LARGE) $(PATHS2_SKIP),\
 #   fault_arith_v_source_idle: an upset of cel_arith's pass A v source copies
 #   while pass A runs a product of v in a SIGN or a VERIFY on RSDP(G), and
 #   between jobs
+# - fault_arith_x_vector_commit_sign, fault_arith_x_vector_response_sign,
+#   fault_arith_x_vector_verify, fault_arith_x_vector_idle: an upset of
+#   cel_arith's x vector in the cycle in which the issue stage picks the
+#   element, in a commitment and a response product of a SIGN and in a
+#   product of a VERIFY, and between jobs
 PATHS2_CI := top_build_smoke top_verify_tiny_r_t128 top_verify_tiny_g_f128 \
              top_p1_unrevealed_pair top_p1_odd_t top_p2_path1_ahead top_p4_malformed_back_to_back \
              top_p6_late_tree_leaf top_end_presign_tiny_r_t128 top_sign_slverr top_keygen_cleanup \
              top_vas_overlap_small_r_f192 top_vas_overlap_tiny_g_f128 top_vas_changed_small_r_f192 \
              top_vas_presign_overlap_small_r_f192 $(STALL_REQUEST_TESTS) $(PATHS_FAULT_TESTS) \
-             $(ARITH_SOURCE_TESTS) $(ARITH_V_SOURCE_TESTS)
+             $(ARITH_SOURCE_TESTS) $(ARITH_V_SOURCE_TESTS) $(ARITH_VECTOR_TESTS)
 PATHS2_REST = $(filter-out $(PATHS2_CI),$(PARAM_TESTS_paths2))
 # a renamed test would drop out of CI unseen, so a name the build lacks stops make
 $(if $(filter-out $(PARAM_TESTS_paths2),$(PATHS2_CI)),\
