@@ -178,7 +178,10 @@ broken or hung. Every figure below is the one of d6e45c4 (the RTL of
 f1ae34f). No group holds a flop of ``cel_arith`` and the change keeps the
 SIGN's cycles, so the draws and their outcomes did not change. The new checks
 of ``cel_arith`` are tested by the ``fault_arith_x_source_*`` and
-``fault_arith_v_source_*`` tests instead.
+``fault_arith_v_source_*`` tests instead. The issue stage's x vector
+carries no check, and the ``fault_arith_x_vector_*`` tests flip it in the
+cycle in which an element is picked. One such upset in a commitment product
+releases another signature that the model accepts (a known issue).
 
 .. list-table::
    :header-rows: 1
