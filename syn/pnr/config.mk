@@ -60,8 +60,8 @@ export PRE_GLOBAL_PLACE_TCL = $(PNR_DIR)/floorplan_checks.tcl
 export PLACE_DENSITY     ?= 0.60
 export TNS_END_PERCENT    = 100
 
-# Detailed routing left 26 buffers of cel_arith on long wires 0.01 to 0.04 pF over the 0.3 pF limit, so the
-# repair of that unit keeps a fifth of the limit in hand.
+# Detailed routing leaves buffers on long port wires of cel_arith up to 0.04 pF over the 0.3 pF limit, so the
+# repair of that unit keeps a fifth of the limit in hand. Some still end over it (syn/README.rst, Layout).
 ifeq ($(DESIGN_NAME),cel_arith)
 export CAP_MARGIN = 20
 endif
