@@ -459,10 +459,10 @@ module cel_arith_front
     end
   end
 
-  // Most of the x sources are ports from cel_mat, so a pick straight from them would carry
-  // every element across the unit in the cycle it arrives. The register takes the elements
-  // in the cycle the two-element x registers of a pick took them, so every element issues in
-  // the same cycle as with those.
+  // Most of the x sources are ports from cel_mat, so the vector is registered before the pick
+  // and a port reaches only the source select within a cycle. An element written in one cycle
+  // is in the register in the next and can issue in the one after, the same cycle as a b pair
+  // picked a cycle ahead.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) x_vector_q <= '0;
     else x_vector_q <= x_vector;
