@@ -1291,7 +1291,7 @@ Tests for the cover points
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` within ``make ci`` on revision 6f0ee52, after the exclusions of ``dv/coverage_waivers.txt``
+Measured by ``make coverage`` within ``make ci`` on revision e9c9397, after the exclusions of ``dv/coverage_waivers.txt``
 (10 line exclusions, each checked against the text of its lines, and 13
 covergroup holes). 319 of the 357 cover-point bins were hit, and each of the
 other 38 is a listed hole.
@@ -1309,8 +1309,8 @@ other 38 is a listed hole.
      - 100.0% (48 of 48)
      - 98.4% (126 of 128)
    * - cel_arith
-     - 94.1% (192 of 204)
-     - 95.4% (439 of 460)
+     - 94.2% (195 of 207)
+     - 95.5% (443 of 464)
    * - cel_mat
      - 100.0% (102 of 102)
      - 96.6% (170 of 176)
@@ -1321,7 +1321,7 @@ other 38 is a listed hole.
      - 96.7% (89 of 92)
      - 95.1% (135 of 142)
    * - cel_seq
-     - 99.5% (600 of 603)
+     - 99.7% (600 of 602)
      - 94.1% (175 of 186)
    * - cel_jobq
      - 94.9% (56 of 59)
@@ -1336,8 +1336,8 @@ other 38 is a listed hole.
      - 100.0% (176 of 176)
      - 98.6% (207 of 210)
    * - total, with primitives, top and packages
-     - 97.5% (1776 of 1821)
-     - 96.5% (2230 of 2310)
+     - 97.6% (1779 of 1823)
+     - 96.5% (2234 of 2314)
 
 The functional points we track by test, outside the covergroups, are: a
 revealed round that starts a cover node and one inside it; each malformed
