@@ -169,16 +169,13 @@ Results
 This revision
 ~~~~~~~~~~~~~
 
-The four campaigns ran on revision eb9c30d, whose RTL is that of this
-revision up to the formatting of ``cel_arith``, with the forked runner and two
-parallel jobs each, on a machine shared with tests and a CI run. The tiny sets
-ran together (63 and 65 minutes), then the small sets (46 and 50 minutes).
-Every set ran its whole draw of 2,000, and no upset escaped, left the ring
-broken or hung. Every figure below is the one of d6e45c4 (the RTL of
-f1ae34f). No group holds a flop of ``cel_arith`` and the change keeps the
-SIGN's cycles, so the draws and their outcomes did not change. The new checks
-of ``cel_arith`` are tested by the ``fault_arith_x_source_*`` and
-``fault_arith_v_source_*`` tests instead. The issue stage's x vector
+The four campaigns ran on revision 33c2f02, whose RTL is that of this
+revision up to one comment, with the forked runner and three parallel jobs
+each, two campaigns at a time, on a machine shared with other runs. Every set
+ran its whole draw of 2,000, and no upset escaped, left the ring broken or
+hung. Every outcome count below is also that of eb9c30d. No group holds a flop of
+``cel_arith``, whose checks are tested by the ``fault_arith_x_source_*`` and
+``fault_arith_v_source_*`` tests instead. The x vector of its issue stage
 carries no check, and the ``fault_arith_x_vector_*`` tests flip it in the
 cycle in which an element is picked. One such upset in a commitment product
 releases another signature that the model accepts (a known issue).
@@ -263,5 +260,9 @@ Two-path campaign
 ~~~~~~~~~~~~~~~~~
 
 The campaign of the two-path build on tiny-r-t128
-(``make fault-campaign FAULT_PATHS=2``) ran on revision 60ef386 and handled
-2,000 of 2,000 upsets. It was not run on this revision's RTL.
+(``make fault-campaign FAULT_PATHS=2``) ran on revision 33c2f02, over a SIGN
+of 7,240 cycles, and handled 2,000 of 2,000 upsets with no escape. Of the 500
+Keccak upsets, 250 in each core, 415 ended with the right signature and 85 in
+FAULT (core 0 196 and 54, core 1 219 and 31). Of the sequencer's 500, 252
+ended with the right signature and 248 in FAULT. Every matrix and tree upset
+ended with the right signature.
